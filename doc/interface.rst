@@ -1,0 +1,449 @@
+.. ============================================================================
+.. interface.rst : Danube-ACL interface specification
+.. ============================================================================
+
+=====================================
+Danube-ACL Interface Specification
+=====================================
+
+1 Overview
+==========
+
+Danube-ACL classifies packet header fields against a table of 1,024 ternary
+entries of 160 bits, or 512 double-width entries of 320 bits for IPv6. One key
+is searched per cycle on a single clock of 64 MHz. The table is split into
+eight banks of 128 rows, and each bank is bound at run time to one of three
+profiles (IPv4 ACL, IPv6 ACL or egress ACL). A result leaves a fixed number of
+cycles after its key was accepted, so results are always in key order.
+
+The lookup pipeline runs in frames of eight cycles. Seven cycles of each frame
+search a key and the eighth is a maintenance slot, in which one table write,
+read or broadcast is executed. The key port accepts at most seven keys in
+every eight cycles, which is 56 M lookups/s at 64 MHz.
+
+This release is configured over APB4. Table entries, action words and range
+code tables are written by direct access through registers. The rule command
+rings, the update engine, the scrubber and the hit counters are not part of
+this release (see the README's known issues), so the AXI4 manager port is
+idle.
+
+2 Ports
+=======
+
+Every port is synchronous to ``clk`` and sampled on its rising edge.
+
+2.1 Clock and reset
+-------------------
+
+The clock and reset ports are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   clk, in, 1, "Block clock, 64 MHz nominal"
+   rst_n, in, 1, "Asynchronous reset, active low, released through an internal two-flop synchronizer"
+   irq, out, 1, "Level interrupt, high while any enabled INT_STATUS bit is set"
+
+2.2 Key input
+-------------
+
+The parser presents one header-field bundle per key with a valid/ready
+handshake. A key is accepted on a rising edge where ``key_valid`` and
+``key_ready`` are both high. ``key_valid`` may be asserted and dropped freely,
+and the bundle is sampled only on the accepting edge.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   key_valid, in, 1, "Bundle valid"
+   key_ready, out, 1, "Key accepted on this edge if valid"
+   key_ip_version, in, 1, "0 IPv4, 1 IPv6"
+   key_direction, in, 1, "0 ingress, 1 egress"
+   key_src_addr, in, 128, "Source address, IPv4 in bits 31:0"
+   key_dst_addr, in, 128, "Destination address, IPv4 in bits 31:0"
+   key_src_port, in, 16, "Source port"
+   key_dst_port, in, 16, "Destination port"
+   key_protocol, in, 8, "Protocol or IPv6 next header"
+   key_tcp_flags, in, 6, "TCP flags in header order, URG ACK PSH RST SYN FIN from bit 5 to bit 0"
+   key_frag_flags, in, 2, "Fragment flags, copied into the key"
+   key_ingress_port, in, 4, "Ingress port number"
+   key_egress_port, in, 4, "Egress port number"
+   key_vlan_id, in, 12, "VLAN ID"
+   key_vlan_pri, in, 3, "VLAN priority"
+   key_frame_len, in, 16, "Frame length in bytes (carried for later use, not part of any key)"
+   key_tag, in, 16, "Returned unchanged with the result"
+
+``key_ready`` is low while the block is in reset, while the initialization
+sweep runs (section 7), and in one cycle of every eight. That cycle is the one
+whose key would reach the array in the maintenance slot. It is otherwise high
+and does not depend on ``key_valid``.
+
+2.3 Result output
+-----------------
+
+A result is presented for one cycle with ``res_valid`` high. There is no ready,
+because a result cannot be held back.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   res_valid, out, 1, "Result valid"
+   res_tag, out, 16, "Tag of the key"
+   res_profile, out, 2, "Profile of the key (0 IPv4, 1 IPv6, 2 egress)"
+   res_hit, out, 1, "An entry matched"
+   res_rule_id, out, 10, "Rule ID of the winning entry, zero on a miss"
+   res_action, out, 32, "Action word"
+   res_error, out, 1, "An error was detected on this lookup and res_action is the fail-safe action"
+
+A key accepted on rising edge n produces ``res_valid`` high at rising edge
+n + 9. The latency L = 9 is fixed, independent of traffic, table contents or
+maintenance activity, and results leave in the order of their keys.
+
+2.4 APB4 completer
+------------------
+
+The configuration port is an APB4 completer with a 12-bit byte address and
+32-bit data. Only aligned word accesses are decoded and ``paddr[1:0]`` is
+ignored. ``pprot`` is ignored.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   apb_psel, in, 1, "Select"
+   apb_penable, in, 1, "Access phase"
+   apb_pwrite, in, 1, "Write"
+   apb_paddr, in, 12, "Byte address"
+   apb_pwdata, in, 32, "Write data"
+   apb_pstrb, in, 4, "Write byte strobes"
+   apb_pprot, in, 3, "Protection, ignored"
+   apb_prdata, out, 32, "Read data"
+   apb_pready, out, 1, "Transfer complete"
+   apb_pslverr, out, 1, "Transfer refused or address unmapped"
+
+Register accesses complete in the first access cycle. Command registers hold
+``apb_pready`` low until their command has finished (section 5.3). While the
+block is in reset ``apb_pready`` is low.
+
+2.5 AXI4 manager
+----------------
+
+The AXI4 manager port has 40-bit addresses, 64-bit data and 4-bit IDs, with the
+five standard channels (``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*``,
+``axi_r*``). In this release it issues no transaction. ``axi_awvalid``,
+``axi_wvalid`` and ``axi_arvalid`` are held low, and ``axi_bready`` and
+``axi_rready`` are held high so that a stray response cannot hang the
+interconnect.
+
+3 Classification
+================
+
+3.1 Profiles and banks
+----------------------
+
+The profile of a key is fixed by its bundle. Ingress IPv4 keys (version 0,
+direction 0) use the IPv4 profile, ingress IPv6 keys the IPv6 profile, and all
+egress keys the egress profile.
+
+Each bank is bound to one profile or to none by BANK_BIND. IPv6 entries are
+double width and use the same row of an even bank 2k and the odd bank 2k + 1,
+which must both be bound to the IPv6 profile. A key whose profile is disabled
+in PROFILE_EN, or which has no bank, misses and returns the profile's miss
+action with ``res_error`` low.
+
+3.2 Key formats
+---------------
+
+The key builder copies the bundle into one of three key formats and adds the
+phase bit and the range codes. The IPv4 and egress keys are 160 bits and are
+searched in every bank of their profile. The IPv6 key is 320 bits. Its bits
+159:0 are searched in the even bank of a pair and bits 319:160 in the odd bank.
+
+The IPv4 and egress keys are laid out as below. Fields are given by their
+lowest bit.
+
+.. csv-table::
+   :header: Bits, IPv4 key, Egress key
+
+   0, Phase, Phase
+   32:1, Source address 31:0, "Source address 31:0, zero for IPv6 packets"
+   64:33, Destination address 31:0, "Destination address 31:0, zero for IPv6 packets"
+   80:65, Source port, Source port
+   96:81, Destination port, Destination port
+   104:97, Protocol, Protocol
+   111:105, Source port code layer 0, Source port code layer 0
+   118:112, Source port code layer 1, Source port code layer 1
+   125:119, Destination port code layer 0, Destination port code layer 0
+   132:126, Destination port code layer 1, Destination port code layer 1
+   138:133, TCP flags, TCP flags
+   140:139, Fragment flags, Fragment flags
+   144:141, Ingress port, Egress port
+   156:145, VLAN ID, VLAN ID
+   159:157, VLAN priority, "IP version at bit 157, bits 159:158 zero"
+
+The IPv6 key is laid out as below.
+
+.. csv-table::
+   :header: Bits, IPv6 key
+
+   0, Phase
+   128:1, Source address
+   256:129, Destination address
+   272:257, Source port
+   288:273, Destination port
+   296:289, Next header
+   303:297, Source port code layer 0
+   310:304, Destination port code layer 0
+   314:311, Ingress port
+   315, TCP SYN
+   316, TCP ACK
+   317, TCP RST
+   319:318, Fragment flags
+
+3.3 Entries and matching
+------------------------
+
+An entry holds a value and a mask of the key's width. A mask bit of one makes
+the bit don't-care, and a mask bit of zero requires the key bit to equal the
+value bit. Besides value and mask, each row holds a 16-bit priority, a 10-bit
+rule ID, a version bit, a poison bit, a parity bit and a state (FREE, PENDING
+or VALID). Only VALID rows and rows whose state code is illegal take part in
+a search. A double-width entry matches when both of its rows match their half
+of the key, and it is reported at the even row.
+
+Among the matching entries of the key's profile the one at the earliest
+position wins. Position order is bank order (the profile's banks in ascending
+index) and then row order. Software must place entries so that position order
+is precedence order wherever entries overlap. Precedence is priority 0 first,
+and among equal priorities the lower rule ID first.
+
+3.4 Range codes
+---------------
+
+The source and destination ports each have two layers of range codes. A layer
+holds up to 64 disjoint ranges in slots 0 to 63. The code of a port in a
+layer is j + 1 for the range in slot j that contains it, and 0 when no range
+of the layer contains it. The code tables have two banks, one per phase. A
+key is built in S1 with the tables of the phase active in that cycle, and its
+phase bit is set to that phase. An entry that uses a coded range leaves the
+port bits don't-care and cares about the 7 code bits of its layer. Entries
+normally leave the phase bit don't-care.
+
+A layer is well formed when its valid slots are slots 0 to n - 1 for some n,
+each valid slot has lo <= hi, and hi of slot j is below lo of slot j + 1.
+Every code table entry carries a parity bit. A key whose profile is enabled
+and has a bank, and for which any entry of a layer that its key format
+carries (both layers for IPv4 and egress, layer 0 for IPv6) in the active bank
+has a parity error, is flagged (section 3.5).
+
+3.5 Results and errors
+----------------------
+
+The result action is chosen as below, from the first matching line.
+
+.. csv-table::
+   :header: Condition, res_hit, res_rule_id, res_action, res_error
+
+   "Profile disabled or without a bank", 0, 0, Miss action of the profile, 0
+   "Code table parity error in a used layer", as found, as found, Fail-safe action, 1
+   "Winner has a parity error, an illegal state or poison", 1, as stored, Fail-safe action, 1
+   "Winner's action word has an uncorrectable error", 1, rule ID, Fail-safe action, 1
+   "Hit", 1, rule ID, "Action word at {version, rule ID}, single-bit errors corrected", 0
+   "Miss", 0, 0, Miss action of the profile, 0
+
+The action word's bits 1:0 hold the verdict (0 permit, 1 deny, 2 punt to the
+CPU). Bits 31:2 are not interpreted by the block. The fail-safe action of a
+profile is the action word whose verdict is the profile's FAILSAFE field and
+whose other bits are zero.
+
+The action store holds 2,048 words at address {version, rule ID}, with the
+version in bit 10. Each word carries SECDED. A single-bit error is corrected
+in the result and a double-bit error flags the lookup.
+
+4 Register Map
+==============
+
+4.1 Summary
+-----------
+
+Registers are 32 bits wide at the offsets below. An access to an offset not
+listed completes with PSLVERR, returns zero and changes nothing. A write to a
+read-only register completes with PSLVERR and changes nothing. A read of a
+write-only register returns zero without error. Writes to read/write
+registers honour ``apb_pstrb`` byte by byte. Bits not listed read as zero and
+ignore writes.
+
+.. csv-table::
+   :header: Offset, Name, Access, Reset, Description
+
+   0x000, ID, RO, 0x444E4241, "Block identifier"
+   0x004, VERSION, RO, 0x00010000, "Major version in 31:16, minor in 15:0"
+   0x008, CTRL, RW, 0x00000001, "Bit 0 PAUSE: engine paused"
+   0x00C, STATUS, RO, 0x00000002, "Bit 0 INIT_DONE, bit 1 PAUSED, bit 2 PHASE"
+   0x010, PROFILE_EN, RW, 0x00000000, "Bit p enables profile p (0 IPv4, 1 IPv6, 2 egress)"
+   0x014, BANK_BIND, RW, 0x00000000, "Bits 2b+1:2b bind bank b (0 none, 1 IPv4, 2 IPv6, 3 egress)"
+   0x018, FAILSAFE, RW, 0x00000015, "Bits 2p+1:2p fail-safe verdict of profile p"
+   0x020, MISS_ACTION0, RW, 0x00000001, "Miss action word of the IPv4 profile"
+   0x024, MISS_ACTION1, RW, 0x00000001, "Miss action word of the IPv6 profile"
+   0x028, MISS_ACTION2, RW, 0x00000001, "Miss action word of the egress profile"
+   0x030, INT_STATUS, RW1C, 0x00000000, "Interrupt causes, write one to clear"
+   0x034, INT_ENABLE, RW, 0x00000000, "Interrupt enables, same bits as INT_STATUS"
+   0x100 to 0x110, ENTRY_VALUE0 to 4, RW, 0, "Staging value, word i holds bits 32i+31:32i"
+   0x120 to 0x130, ENTRY_MASK0 to 4, RW, 0, "Staging mask, one means don't-care"
+   0x140, ENTRY_META, RW, 0, "Staging priority, rule ID, version, poison and state"
+   0x144, ENTRY_CMD, WO, \-, "Direct entry command"
+   0x148, ENTRY_STATUS, RO, 0, "Outcome of the last entry read"
+   0x150, ACTION_DATA, RW, 0, "Action word to write, or the word last read"
+   0x154, ACTION_CMD, WO, \-, "Direct action command"
+   0x158, ACTION_STATUS, RO, 0, "Outcome of the last action read"
+   0x160, CODE_BOUNDS, RW, 0, "Range bounds, lo in 15:0, hi in 31:16"
+   0x164, CODE_CMD, WO, \-, "Direct code table command"
+   0x168, CODE_STATUS, RO, 0, "Outcome of the last code table read"
+   0x16C, PHASE_CTRL, WO, \-, "Bit 0 FLIP: make the idle code bank active"
+
+4.2 Control and status
+----------------------
+
+CTRL.PAUSE holds the update engine. This release has no engine, so STATUS.PAUSED
+follows CTRL.PAUSE in the next cycle. Direct commands (ENTRY_CMD, ACTION_CMD,
+CODE_CMD, PHASE_CTRL) and BANK_BIND writes are accepted only while
+STATUS.PAUSED is set, and are refused with PSLVERR otherwise.
+
+STATUS.INIT_DONE is set when the initialization sweep ends and stays set until
+the next reset. STATUS.PHASE is the active code bank.
+
+4.3 Bank binding
+----------------
+
+A write to BANK_BIND completes with PSLVERR and changes nothing when any of
+the following holds:
+
+* STATUS.PAUSED is clear.
+* A bank whose binding would change holds a row that is not FREE.
+* The new value binds bank 2k to IPv6 without bank 2k + 1, or the reverse.
+
+A write that does not change any binding is always accepted while paused.
+
+4.4 Interrupts
+--------------
+
+INT_STATUS collects the causes below. A bit is set by its event and cleared by
+writing one to it. When an event and a clearing write meet in one cycle the
+bit stays set. ``irq`` is high while (INT_STATUS AND INT_ENABLE) is not zero.
+
+.. csv-table::
+   :header: Bit, Name, Set when
+
+   0, INIT_DONE, "The initialization sweep has ended"
+   1, ROW_ERROR, "A result was flagged because its winning row had a parity error, an illegal state or poison"
+   2, ACT_CORRECTED, "A single-bit error was corrected in an action word (lookup or direct read)"
+   3, ACT_UNCORRECTABLE, "A double-bit error was found in an action word (lookup or direct read)"
+   4, CODE_ERROR, "A result was flagged because of a code table parity error"
+   5, SHADOW_ERROR, "A direct shadow read found an ECC error, corrected or not"
+
+5 Direct Access
+===============
+
+5.1 Entry staging and commands
+------------------------------
+
+ENTRY_VALUE, ENTRY_MASK and ENTRY_META stage one 160-bit row. ENTRY_META has
+these fields.
+
+.. csv-table::
+   :header: Bits, Field, Description
+
+   15:0, PRIORITY, "Priority, 0 highest"
+   25:16, RULE_ID, "Rule ID"
+   26, VERSION, "Version bit"
+   27, POISON, "Poison bit"
+   29:28, STATE, "0 FREE, 1 PENDING, 2 VALID, 3 illegal (read only)"
+
+A write to ENTRY_CMD starts a command. Its fields are ROW in bits 9:0 (bank in
+9:7, row in 6:0) and OP in bits 17:16.
+
+.. csv-table::
+   :header: OP, Command, Effect
+
+   0, READ_ROW, "Loads the staging registers from the array row. ENTRY_STATUS gets the raw state code and the row's parity check"
+   1, WRITE, "Writes the staged row into the array with its state, and its value, mask, priority, rule ID and version into the shadow store"
+   2, READ_SHADOW, "Loads ENTRY_VALUE, ENTRY_MASK and the priority, rule ID and version fields of ENTRY_META from the shadow store, corrected. ENTRY_STATUS gets the ECC outcome"
+   3, reserved, "Refused with PSLVERR"
+
+A WRITE with STATE 3 is refused with PSLVERR. The parity bit is computed by the
+block. The row write takes effect in a maintenance slot. Every key accepted
+after the cycle in which ``apb_pready`` completes the write sees the new row,
+and keys in flight see either the old or the new row.
+
+ENTRY_STATUS holds PARITY_ERR in bit 0, ECC_CORRECTED in bit 1,
+ECC_UNCORRECTABLE in bit 2 and the raw 3-bit state code in bits 6:4 (FREE
+000, PENDING 011, VALID 101, every other code illegal).
+
+5.2 Action and code table commands
+----------------------------------
+
+A write to ACTION_CMD with bit 16 set writes ACTION_DATA to the action word at
+ADDR (bits 10:0, version in bit 10). With bit 16 clear it reads the word,
+corrected, into ACTION_DATA, and ACTION_STATUS records CORRECTED (bit 0) and
+UNCORRECTABLE (bit 1).
+
+CODE_CMD addresses one code table entry by SLOT (bits 5:0), LAYER (bit 8) and
+FIELD (bit 9, 0 source port, 1 destination port). With WRITE (bit 16) set it
+writes CODE_BOUNDS and VALID (bit 12) into the idle bank. With WRITE clear it
+reads the entry of the idle bank, or of the active bank when ACTIVE (bit 17) is
+set, into CODE_BOUNDS, and CODE_STATUS records VALID (bit 0) and PARITY_ERR
+(bit 1).
+
+A write of one to PHASE_CTRL.FLIP checks every layer of the idle bank. When all
+are well formed (section 3.4) and free of parity errors, the idle bank becomes
+active and STATUS.PHASE toggles before ``apb_pready`` rises. Otherwise the
+write completes with PSLVERR and the phase is unchanged. The check takes about
+70 cycles. Keys accepted after the completing cycle use the new bank.
+
+5.3 Completion and collisions
+-----------------------------
+
+Command registers hold ``apb_pready`` low until the command has finished.
+An entry command waits for the next maintenance slot, at most about 16 cycles.
+During the initialization sweep every command register, and BANK_BIND, hold
+``apb_pready`` low until the sweep has ended, and then execute. A command
+accepted during the sweep is therefore never undone by it. Other registers
+(ID, STATUS, INT_STATUS and the staging registers among them) answer at once
+during the sweep.
+
+Only one APB transfer is in progress at a time, so direct commands never meet
+each other. Direct access and the update engine never meet, because commands
+are accepted only while the engine is paused. A direct row write and the
+lookups around it are ordered as given in section 5.1. A direct action write
+and a lookup that reads the same word in the same cycle are ordered with the
+write first. A code table write goes to the idle bank only, so it never
+affects a lookup.
+
+6 Timing and Throughput
+=======================
+
+The block runs at 64 MHz (15.625 ns). A key accepted on edge n gives its
+result at edge n + 9. The key port accepts at most seven keys in each frame of
+eight cycles, which is 56 M lookups/s at 64 MHz. Every key offered while
+``key_ready`` is high is accepted without loss.
+
+7 Reset and Initialization
+==========================
+
+``rst_n`` is the block's only reset and the block has a single clock domain.
+Asserting ``rst_n`` clears all control state at once. ``key_ready``,
+``apb_pready``, ``res_valid``, ``irq`` and every AXI valid are low while the
+reset is asserted and while the internal synchronizer holds it, which is two
+cycles after ``rst_n`` rises. Results of keys in flight are lost.
+
+After reset the block sweeps every storage location. Each array row is written
+FREE with zero value, mask, priority, rule ID, version and poison, and every
+action and shadow word is written to the all-zero word, which is a valid
+SECDED code word. The sweep takes about 2,050 cycles. During it ``key_ready`` is
+low, STATUS.INIT_DONE is clear and command registers wait as given in
+section 5.3. When the sweep ends, STATUS.INIT_DONE and INT_STATUS.INIT_DONE are
+set and ``key_ready`` follows its frame pattern. The code tables are cleared
+by the reset itself to invalid entries with good parity, and the phase is 0.
+
+Register values return to their reset values and the staging registers to
+zero. A key or an APB access in the first cycle after the sweep ends is served
+normally.
