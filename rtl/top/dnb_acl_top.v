@@ -1,0 +1,672 @@
+// =============================================================================
+// dnb_acl_top.v : Danube-ACL classifier top level
+// =============================================================================
+
+module dnb_acl_top (
+    input  wire          clk,
+    input  wire          rst_n,
+    output wire          irq,
+
+    // Parser bundle
+    input  wire          key_valid,
+    output wire          key_ready,
+    input  wire          key_ip_version,
+    input  wire          key_direction,
+    input  wire [127:0]  key_src_addr,
+    input  wire [127:0]  key_dst_addr,
+    input  wire [15:0]   key_src_port,
+    input  wire [15:0]   key_dst_port,
+    input  wire [7:0]    key_protocol,
+    input  wire [5:0]    key_tcp_flags,
+    input  wire [1:0]    key_frag_flags,
+    input  wire [3:0]    key_ingress_port,
+    input  wire [3:0]    key_egress_port,
+    input  wire [11:0]   key_vlan_id,
+    input  wire [2:0]    key_vlan_pri,
+    input  wire [15:0]   key_frame_len,
+    input  wire [15:0]   key_tag,
+
+    // Results
+    output wire          res_valid,
+    output wire [15:0]   res_tag,
+    output wire [1:0]    res_profile,
+    output wire          res_hit,
+    output wire [9:0]    res_rule_id,
+    output wire [31:0]   res_action,
+    output wire          res_error,
+
+    // APB4 completer
+    input  wire          apb_psel,
+    input  wire          apb_penable,
+    input  wire          apb_pwrite,
+    input  wire [11:0]   apb_paddr,
+    input  wire [31:0]   apb_pwdata,
+    input  wire [3:0]    apb_pstrb,
+    input  wire [2:0]    apb_pprot,
+    output wire [31:0]   apb_prdata,
+    output wire          apb_pready,
+    output wire          apb_pslverr,
+
+    // AXI4 manager
+    output wire [3:0]    axi_awid,
+    output wire [39:0]   axi_awaddr,
+    output wire [7:0]    axi_awlen,
+    output wire [2:0]    axi_awsize,
+    output wire [1:0]    axi_awburst,
+    output wire          axi_awvalid,
+    input  wire          axi_awready,
+    output wire [63:0]   axi_wdata,
+    output wire [7:0]    axi_wstrb,
+    output wire          axi_wlast,
+    output wire          axi_wvalid,
+    input  wire          axi_wready,
+    input  wire [3:0]    axi_bid,
+    input  wire [1:0]    axi_bresp,
+    input  wire          axi_bvalid,
+    output wire          axi_bready,
+    output wire [3:0]    axi_arid,
+    output wire [39:0]   axi_araddr,
+    output wire [7:0]    axi_arlen,
+    output wire [2:0]    axi_arsize,
+    output wire [1:0]    axi_arburst,
+    output wire          axi_arvalid,
+    input  wire          axi_arready,
+    input  wire [3:0]    axi_rid,
+    input  wire [63:0]   axi_rdata,
+    input  wire [1:0]    axi_rresp,
+    input  wire          axi_rlast,
+    input  wire          axi_rvalid,
+    output wire          axi_rready
+);
+
+`include "dnb_params.vh"
+`include "dnb_key_defs.vh"
+`include "dnb_entry_defs.vh"
+
+  localparam ENTRY_BITS = DNB_ENTRIES;
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  wire                              rst_sync_n;
+
+  dnb_rst_sync u_rst_sync (
+      .clk     (clk),
+      .rst_n_i (rst_n),
+      .rst_n_o (rst_sync_n)
+  );
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+
+  // Scheduler
+  wire [9:0]                        ms_slot_vec;
+  wire                              ms_init_done;
+  wire [DNB_OP_W-1:0]               ms_ta_op;
+  wire [DNB_ENTRY_AW-1:0]           ms_ta_row;
+  wire [DNB_ENTRY_AW-1:0]           ms_ta_src_row;
+  wire [DNB_KEY6_W-1:0]             ms_ta_value;
+  wire [DNB_KEY6_W-1:0]             ms_ta_mask;
+  wire [DNB_PRI_W-1:0]              ms_ta_priority;
+  wire [DNB_RID_W-1:0]              ms_ta_rule_id;
+  wire                              ms_ta_version;
+  wire                              ms_ta_poison;
+  wire [DNB_STATE_W-1:0]            ms_ta_state;
+  wire [DNB_BANKS-1:0]              ms_ta_bank_en;
+  wire                              ms_ta_pair;
+  wire                              ms_hu_gnt;
+  wire                              ms_hu_rsp_valid;
+  wire                              ms_ue_gnt;
+  wire                              ms_ue_rsp_valid;
+  wire                              ms_sc_gnt;
+  wire                              ms_sc_rsp_valid;
+
+  // Key builder and range encoder
+  wire [DNB_PORT_W-1:0]             kb_src_port_s0;
+  wire [DNB_PORT_W-1:0]             kb_dst_port_s0;
+  wire                              kb_valid_s0;
+  wire [DNB_BANKS*DNB_KEY_W-1:0]    kb_ta_key_s2;
+  wire [DNB_BANKS-1:0]              kb_ta_bank_en_s2;
+  wire                              kb_ta_pair_s2;
+  wire [DNB_SIDE_W-1:0]             kb_side_s3;
+  wire                              re_phase;
+  wire                              re_phase_s1;
+  wire [DNB_CODE_W-1:0]             re_src_code0_s2_d;
+  wire [DNB_CODE_W-1:0]             re_src_code1_s2_d;
+  wire [DNB_CODE_W-1:0]             re_dst_code0_s2_d;
+  wire [DNB_CODE_W-1:0]             re_dst_code1_s2_d;
+  wire [3:0]                        re_layer_err_s1;
+
+  // Array
+  wire [ENTRY_BITS-1:0]             ta_hit_s3;
+  wire                              ta_pair_s3;
+  wire [ENTRY_BITS*DNB_RID_W-1:0]   ta_row_rule_id;
+  wire [ENTRY_BITS-1:0]             ta_row_version;
+  wire [ENTRY_BITS-1:0]             ta_row_error;
+  wire [DNB_BANKS-1:0]              ta_bank_empty;
+  wire                              ta_err_any;
+  wire                              ta_rsp_valid;
+  wire [DNB_KEY_W-1:0]              ta_rd_value;
+  wire [DNB_KEY_W-1:0]              ta_rd_mask;
+  wire [DNB_PRI_W-1:0]              ta_rd_priority;
+  wire [DNB_RID_W-1:0]              ta_rd_rule_id;
+  wire                              ta_rd_version;
+  wire                              ta_rd_poison;
+  wire [DNB_STATE_W-1:0]            ta_rd_state;
+  wire                              ta_rd_parity_err;
+  wire [ENTRY_BITS-1:0]             ta_ovl_hit;
+  wire [ENTRY_BITS-1:0]             ta_ovl_prec;
+  wire                              ta_ovl_err;
+
+  // Resolver
+  wire                              pr_hit_s7;
+  wire [DNB_ENTRY_AW-1:0]           pr_entry_s7;
+  wire [DNB_RID_W-1:0]              pr_rule_id_s7;
+  wire                              pr_version_s7;
+  wire                              pr_error_s7;
+  wire [DNB_SIDE_W-1:0]             pr_side_s7;
+  wire                              pr_hit_s7_d;
+  wire [DNB_RID_W-1:0]              pr_rule_id_s7_d;
+  wire                              pr_version_s7_d;
+
+  // Action store
+  wire                              as_init_done;
+  wire                              as_hu_ack;
+  wire [DNB_ACT_W-1:0]              as_hu_rdata;
+  wire                              as_hu_corrected;
+  wire                              as_hu_uncorrectable;
+  wire                              as_evt_row_error;
+  wire                              as_evt_code_error;
+  wire                              as_evt_act_corrected;
+  wire                              as_evt_act_uncorrectable;
+
+  // Shadow store
+  wire                              ss_init_done;
+  wire                              ss_hu_ack;
+  wire                              ss_hu_rvalid;
+  wire [DNB_CONTENT_W-1:0]          ss_hu_rdata;
+  wire                              ss_hu_corrected;
+  wire                              ss_hu_uncorrectable;
+  wire                              ss_ue_ack;
+  wire                              ss_ue_rvalid;
+  wire [DNB_CONTENT_W-1:0]          ss_ue_rdata;
+  wire                              ss_ue_corrected;
+  wire                              ss_ue_uncorrectable;
+  wire                              ss_sc_ack;
+  wire                              ss_sc_rvalid;
+  wire [DNB_CONTENT_W-1:0]          ss_sc_rdata;
+  wire                              ss_sc_corrected;
+  wire                              ss_sc_uncorrectable;
+
+  // Host unit
+  wire [2:0]                        hu_profile_en;
+  wire [2*DNB_BANKS-1:0]            hu_bank_bind;
+  wire [3*DNB_ACT_W-1:0]            hu_miss_action;
+  wire [3*DNB_VERDICT_W-1:0]        hu_failsafe;
+  wire                              hu_ms_req;
+  wire [DNB_OP_W-1:0]               hu_ms_op;
+  wire [DNB_ENTRY_AW-1:0]           hu_ms_row;
+  wire [DNB_ENTRY_AW-1:0]           hu_ms_src_row;
+  wire [DNB_KEY6_W-1:0]             hu_ms_value;
+  wire [DNB_KEY6_W-1:0]             hu_ms_mask;
+  wire [DNB_PRI_W-1:0]              hu_ms_priority;
+  wire [DNB_RID_W-1:0]              hu_ms_rule_id;
+  wire                              hu_ms_version;
+  wire                              hu_ms_poison;
+  wire [DNB_STATE_W-1:0]            hu_ms_state;
+  wire [DNB_BANKS-1:0]              hu_ms_bank_en;
+  wire                              hu_ms_pair;
+  wire                              hu_ss_req;
+  wire                              hu_ss_we;
+  wire [DNB_ENTRY_AW-1:0]           hu_ss_addr;
+  wire [DNB_CONTENT_W-1:0]          hu_ss_wdata;
+  wire                              hu_as_req;
+  wire                              hu_as_we;
+  wire [DNB_ACT_AW-1:0]             hu_as_addr;
+  wire [DNB_ACT_W-1:0]              hu_as_wdata;
+  wire                              hu_re_req;
+  wire                              hu_re_we;
+  wire                              hu_re_active;
+  wire                              hu_re_field;
+  wire                              hu_re_layer;
+  wire [DNB_SLOT_AW-1:0]            hu_re_slot;
+  wire [DNB_PORT_W-1:0]             hu_re_lo;
+  wire [DNB_PORT_W-1:0]             hu_re_hi;
+  wire                              hu_re_valid;
+  wire                              re_hu_ack;
+  wire [DNB_PORT_W-1:0]             re_hu_lo;
+  wire [DNB_PORT_W-1:0]             re_hu_hi;
+  wire                              re_hu_valid;
+  wire                              re_hu_parity_err;
+  wire                              hu_re_flip_req;
+  wire                              re_hu_flip_done;
+  wire                              re_hu_flip_ok;
+
+  // Requesters of later units, idle in this release
+  wire                              ue_ms_req      = 1'b0;
+  wire                              sc_ms_req      = 1'b0;
+  wire                              ue_ss_req      = 1'b0;
+  wire                              sc_ss_req      = 1'b0;
+  wire [DNB_OP_W-1:0]               idle_op        = DNB_OP_NOP;
+  wire [DNB_ENTRY_AW-1:0]           idle_row       = {DNB_ENTRY_AW{1'b0}};
+  wire [DNB_KEY6_W-1:0]             idle_key       = {DNB_KEY6_W{1'b0}};
+  wire [DNB_CONTENT_W-1:0]          idle_content   = {DNB_CONTENT_W{1'b0}};
+
+  // ===========================================================================
+  // Key builder
+  // ===========================================================================
+  dnb_kb_builder #(
+      .BANKS (DNB_BANKS)
+  ) u_kb (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .key_valid         (key_valid),
+      .key_ready         (key_ready),
+      .key_ip_version    (key_ip_version),
+      .key_direction     (key_direction),
+      .key_src_addr      (key_src_addr),
+      .key_dst_addr      (key_dst_addr),
+      .key_src_port      (key_src_port),
+      .key_dst_port      (key_dst_port),
+      .key_protocol      (key_protocol),
+      .key_tcp_flags     (key_tcp_flags),
+      .key_frag_flags    (key_frag_flags),
+      .key_ingress_port  (key_ingress_port),
+      .key_egress_port   (key_egress_port),
+      .key_vlan_id       (key_vlan_id),
+      .key_vlan_pri      (key_vlan_pri),
+      .key_frame_len     (key_frame_len),
+      .key_tag           (key_tag),
+      .ms_init_done      (ms_init_done),
+      .ms_slot_vec       (ms_slot_vec),
+      .hu_profile_en     (hu_profile_en),
+      .hu_bank_bind      (hu_bank_bind),
+      .kb_src_port_s0    (kb_src_port_s0),
+      .kb_dst_port_s0    (kb_dst_port_s0),
+      .kb_valid_s0       (kb_valid_s0),
+      .re_phase_s1       (re_phase_s1),
+      .re_src_code0_s2_d (re_src_code0_s2_d),
+      .re_src_code1_s2_d (re_src_code1_s2_d),
+      .re_dst_code0_s2_d (re_dst_code0_s2_d),
+      .re_dst_code1_s2_d (re_dst_code1_s2_d),
+      .re_layer_err_s1   (re_layer_err_s1),
+      .kb_ta_key_s2      (kb_ta_key_s2),
+      .kb_ta_bank_en_s2  (kb_ta_bank_en_s2),
+      .kb_ta_pair_s2     (kb_ta_pair_s2),
+      .kb_side_s3        (kb_side_s3)
+  );
+
+  // ===========================================================================
+  // Range encoder
+  // ===========================================================================
+  dnb_re_encoder u_re (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .kb_src_port_s0    (kb_src_port_s0),
+      .kb_dst_port_s0    (kb_dst_port_s0),
+      .kb_valid_s0       (kb_valid_s0),
+      .re_phase          (re_phase),
+      .re_phase_s1       (re_phase_s1),
+      .re_src_code0_s2_d (re_src_code0_s2_d),
+      .re_src_code1_s2_d (re_src_code1_s2_d),
+      .re_dst_code0_s2_d (re_dst_code0_s2_d),
+      .re_dst_code1_s2_d (re_dst_code1_s2_d),
+      .re_layer_err_s1   (re_layer_err_s1),
+      .hu_re_req         (hu_re_req),
+      .hu_re_we          (hu_re_we),
+      .hu_re_active      (hu_re_active),
+      .hu_re_field       (hu_re_field),
+      .hu_re_layer       (hu_re_layer),
+      .hu_re_slot        (hu_re_slot),
+      .hu_re_lo          (hu_re_lo),
+      .hu_re_hi          (hu_re_hi),
+      .hu_re_valid       (hu_re_valid),
+      .re_hu_ack         (re_hu_ack),
+      .re_hu_lo          (re_hu_lo),
+      .re_hu_hi          (re_hu_hi),
+      .re_hu_valid       (re_hu_valid),
+      .re_hu_parity_err  (re_hu_parity_err),
+      .hu_re_flip_req    (hu_re_flip_req),
+      .re_hu_flip_done   (re_hu_flip_done),
+      .re_hu_flip_ok     (re_hu_flip_ok)
+  );
+
+  // ===========================================================================
+  // Ternary array
+  // ===========================================================================
+  dnb_ta_array #(
+      .BANKS (DNB_BANKS),
+      .ROWS  (DNB_ROWS),
+      .KEY_W (DNB_KEY_W)
+  ) u_ta (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .kb_ta_key_s2     (kb_ta_key_s2),
+      .kb_ta_bank_en_s2 (kb_ta_bank_en_s2),
+      .kb_ta_pair_s2    (kb_ta_pair_s2),
+      .ta_hit_s3        (ta_hit_s3),
+      .ta_pair_s3       (ta_pair_s3),
+      .ta_row_rule_id   (ta_row_rule_id),
+      .ta_row_version   (ta_row_version),
+      .ta_row_error     (ta_row_error),
+      .ta_bank_empty    (ta_bank_empty),
+      .ta_err_any       (ta_err_any),
+      .ms_ta_op         (ms_ta_op),
+      .ms_ta_row        (ms_ta_row),
+      .ms_ta_src_row    (ms_ta_src_row),
+      .ms_ta_value      (ms_ta_value),
+      .ms_ta_mask       (ms_ta_mask),
+      .ms_ta_priority   (ms_ta_priority),
+      .ms_ta_rule_id    (ms_ta_rule_id),
+      .ms_ta_version    (ms_ta_version),
+      .ms_ta_poison     (ms_ta_poison),
+      .ms_ta_state      (ms_ta_state),
+      .ms_ta_bank_en    (ms_ta_bank_en),
+      .ms_ta_pair       (ms_ta_pair),
+      .ta_rsp_valid     (ta_rsp_valid),
+      .ta_rd_value      (ta_rd_value),
+      .ta_rd_mask       (ta_rd_mask),
+      .ta_rd_priority   (ta_rd_priority),
+      .ta_rd_rule_id    (ta_rd_rule_id),
+      .ta_rd_version    (ta_rd_version),
+      .ta_rd_poison     (ta_rd_poison),
+      .ta_rd_state      (ta_rd_state),
+      .ta_rd_parity_err (ta_rd_parity_err),
+      .ta_ovl_hit       (ta_ovl_hit),
+      .ta_ovl_prec      (ta_ovl_prec),
+      .ta_ovl_err       (ta_ovl_err)
+  );
+
+  // ===========================================================================
+  // Priority resolver
+  // ===========================================================================
+  dnb_pr_resolver #(
+      .BANKS (DNB_BANKS),
+      .ROWS  (DNB_ROWS)
+  ) u_pr (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .ta_hit_s3       (ta_hit_s3),
+      .ta_pair_s3      (ta_pair_s3),
+      .ta_row_rule_id  (ta_row_rule_id),
+      .ta_row_version  (ta_row_version),
+      .ta_row_error    (ta_row_error),
+      .kb_side_s3      (kb_side_s3),
+      .pr_hit_s7       (pr_hit_s7),
+      .pr_entry_s7     (pr_entry_s7),
+      .pr_rule_id_s7   (pr_rule_id_s7),
+      .pr_version_s7   (pr_version_s7),
+      .pr_error_s7     (pr_error_s7),
+      .pr_side_s7      (pr_side_s7),
+      .pr_hit_s7_d     (pr_hit_s7_d),
+      .pr_rule_id_s7_d (pr_rule_id_s7_d),
+      .pr_version_s7_d (pr_version_s7_d)
+  );
+
+  // ===========================================================================
+  // Action store
+  // ===========================================================================
+  dnb_as_store u_as (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .pr_hit_s7                (pr_hit_s7),
+      .pr_entry_s7              (pr_entry_s7),
+      .pr_rule_id_s7            (pr_rule_id_s7),
+      .pr_version_s7            (pr_version_s7),
+      .pr_error_s7              (pr_error_s7),
+      .pr_side_s7               (pr_side_s7),
+      .pr_hit_s7_d              (pr_hit_s7_d),
+      .pr_rule_id_s7_d          (pr_rule_id_s7_d),
+      .pr_version_s7_d          (pr_version_s7_d),
+      .ms_slot_vec              (ms_slot_vec),
+      .hu_miss_action           (hu_miss_action),
+      .hu_failsafe              (hu_failsafe),
+      .hu_as_req                (hu_as_req),
+      .hu_as_we                 (hu_as_we),
+      .hu_as_addr               (hu_as_addr),
+      .hu_as_wdata              (hu_as_wdata),
+      .as_hu_ack                (as_hu_ack),
+      .as_hu_rdata              (as_hu_rdata),
+      .as_hu_corrected          (as_hu_corrected),
+      .as_hu_uncorrectable      (as_hu_uncorrectable),
+      .as_init_done             (as_init_done),
+      .res_valid                (res_valid),
+      .res_tag                  (res_tag),
+      .res_profile              (res_profile),
+      .res_hit                  (res_hit),
+      .res_rule_id              (res_rule_id),
+      .res_action               (res_action),
+      .res_error                (res_error),
+      .as_evt_row_error         (as_evt_row_error),
+      .as_evt_code_error        (as_evt_code_error),
+      .as_evt_act_corrected     (as_evt_act_corrected),
+      .as_evt_act_uncorrectable (as_evt_act_uncorrectable)
+  );
+
+  // ===========================================================================
+  // Shadow rule store
+  // ===========================================================================
+  dnb_ss_store u_ss (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ue_ss_req           (ue_ss_req),
+      .ue_ss_we            (1'b0),
+      .ue_ss_addr          (idle_row),
+      .ue_ss_wdata         (idle_content),
+      .ss_ue_ack           (ss_ue_ack),
+      .ss_ue_rvalid        (ss_ue_rvalid),
+      .ss_ue_rdata         (ss_ue_rdata),
+      .ss_ue_corrected     (ss_ue_corrected),
+      .ss_ue_uncorrectable (ss_ue_uncorrectable),
+      .sc_ss_req           (sc_ss_req),
+      .sc_ss_we            (1'b0),
+      .sc_ss_addr          (idle_row),
+      .sc_ss_wdata         (idle_content),
+      .ss_sc_ack           (ss_sc_ack),
+      .ss_sc_rvalid        (ss_sc_rvalid),
+      .ss_sc_rdata         (ss_sc_rdata),
+      .ss_sc_corrected     (ss_sc_corrected),
+      .ss_sc_uncorrectable (ss_sc_uncorrectable),
+      .hu_ss_req           (hu_ss_req),
+      .hu_ss_we            (hu_ss_we),
+      .hu_ss_addr          (hu_ss_addr),
+      .hu_ss_wdata         (hu_ss_wdata),
+      .ss_hu_ack           (ss_hu_ack),
+      .ss_hu_rvalid        (ss_hu_rvalid),
+      .ss_hu_rdata         (ss_hu_rdata),
+      .ss_hu_corrected     (ss_hu_corrected),
+      .ss_hu_uncorrectable (ss_hu_uncorrectable),
+      .ss_init_done        (ss_init_done)
+  );
+
+  // ===========================================================================
+  // Maintenance scheduler
+  // ===========================================================================
+  dnb_ms_sched #(
+      .BANKS (DNB_BANKS),
+      .ROWS  (DNB_ROWS),
+      .KEY_W (DNB_KEY_W)
+  ) u_ms (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .ms_slot_vec     (ms_slot_vec),
+      .ue_ms_req       (ue_ms_req),
+      .ue_ms_op        (idle_op),
+      .ue_ms_row       (idle_row),
+      .ue_ms_src_row   (idle_row),
+      .ue_ms_value     (idle_key),
+      .ue_ms_mask      (idle_key),
+      .ue_ms_priority  ({DNB_PRI_W{1'b0}}),
+      .ue_ms_rule_id   ({DNB_RID_W{1'b0}}),
+      .ue_ms_version   (1'b0),
+      .ue_ms_poison    (1'b0),
+      .ue_ms_state     (DNB_ST_FREE),
+      .ue_ms_bank_en   ({DNB_BANKS{1'b0}}),
+      .ue_ms_pair      (1'b0),
+      .ms_ue_gnt       (ms_ue_gnt),
+      .ms_ue_rsp_valid (ms_ue_rsp_valid),
+      .sc_ms_req       (sc_ms_req),
+      .sc_ms_op        (idle_op),
+      .sc_ms_row       (idle_row),
+      .sc_ms_src_row   (idle_row),
+      .sc_ms_value     (idle_key),
+      .sc_ms_mask      (idle_key),
+      .sc_ms_priority  ({DNB_PRI_W{1'b0}}),
+      .sc_ms_rule_id   ({DNB_RID_W{1'b0}}),
+      .sc_ms_version   (1'b0),
+      .sc_ms_poison    (1'b0),
+      .sc_ms_state     (DNB_ST_FREE),
+      .sc_ms_bank_en   ({DNB_BANKS{1'b0}}),
+      .sc_ms_pair      (1'b0),
+      .ms_sc_gnt       (ms_sc_gnt),
+      .ms_sc_rsp_valid (ms_sc_rsp_valid),
+      .hu_ms_req       (hu_ms_req),
+      .hu_ms_op        (hu_ms_op),
+      .hu_ms_row       (hu_ms_row),
+      .hu_ms_src_row   (hu_ms_src_row),
+      .hu_ms_value     (hu_ms_value),
+      .hu_ms_mask      (hu_ms_mask),
+      .hu_ms_priority  (hu_ms_priority),
+      .hu_ms_rule_id   (hu_ms_rule_id),
+      .hu_ms_version   (hu_ms_version),
+      .hu_ms_poison    (hu_ms_poison),
+      .hu_ms_state     (hu_ms_state),
+      .hu_ms_bank_en   (hu_ms_bank_en),
+      .hu_ms_pair      (hu_ms_pair),
+      .ms_hu_gnt       (ms_hu_gnt),
+      .ms_hu_rsp_valid (ms_hu_rsp_valid),
+      .ms_ta_op        (ms_ta_op),
+      .ms_ta_row       (ms_ta_row),
+      .ms_ta_src_row   (ms_ta_src_row),
+      .ms_ta_value     (ms_ta_value),
+      .ms_ta_mask      (ms_ta_mask),
+      .ms_ta_priority  (ms_ta_priority),
+      .ms_ta_rule_id   (ms_ta_rule_id),
+      .ms_ta_version   (ms_ta_version),
+      .ms_ta_poison    (ms_ta_poison),
+      .ms_ta_state     (ms_ta_state),
+      .ms_ta_bank_en   (ms_ta_bank_en),
+      .ms_ta_pair      (ms_ta_pair),
+      .as_init_done    (as_init_done),
+      .ss_init_done    (ss_init_done),
+      .ms_init_done    (ms_init_done)
+  );
+
+  // ===========================================================================
+  // Host unit
+  // ===========================================================================
+  dnb_hu_regs u_hu (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .apb_psel                 (apb_psel),
+      .apb_penable              (apb_penable),
+      .apb_pwrite               (apb_pwrite),
+      .apb_paddr                (apb_paddr),
+      .apb_pwdata               (apb_pwdata),
+      .apb_pstrb                (apb_pstrb),
+      .apb_pprot                (apb_pprot),
+      .apb_prdata               (apb_prdata),
+      .apb_pready               (apb_pready),
+      .apb_pslverr              (apb_pslverr),
+      .irq                      (irq),
+      .axi_awid                 (axi_awid),
+      .axi_awaddr               (axi_awaddr),
+      .axi_awlen                (axi_awlen),
+      .axi_awsize               (axi_awsize),
+      .axi_awburst              (axi_awburst),
+      .axi_awvalid              (axi_awvalid),
+      .axi_awready              (axi_awready),
+      .axi_wdata                (axi_wdata),
+      .axi_wstrb                (axi_wstrb),
+      .axi_wlast                (axi_wlast),
+      .axi_wvalid               (axi_wvalid),
+      .axi_wready               (axi_wready),
+      .axi_bid                  (axi_bid),
+      .axi_bresp                (axi_bresp),
+      .axi_bvalid               (axi_bvalid),
+      .axi_bready               (axi_bready),
+      .axi_arid                 (axi_arid),
+      .axi_araddr               (axi_araddr),
+      .axi_arlen                (axi_arlen),
+      .axi_arsize               (axi_arsize),
+      .axi_arburst              (axi_arburst),
+      .axi_arvalid              (axi_arvalid),
+      .axi_arready              (axi_arready),
+      .axi_rid                  (axi_rid),
+      .axi_rdata                (axi_rdata),
+      .axi_rresp                (axi_rresp),
+      .axi_rlast                (axi_rlast),
+      .axi_rvalid               (axi_rvalid),
+      .axi_rready               (axi_rready),
+      .ms_init_done             (ms_init_done),
+      .re_phase                 (re_phase),
+      .ta_bank_empty            (ta_bank_empty),
+      .hu_profile_en            (hu_profile_en),
+      .hu_bank_bind             (hu_bank_bind),
+      .hu_miss_action           (hu_miss_action),
+      .hu_failsafe              (hu_failsafe),
+      .hu_ms_req                (hu_ms_req),
+      .hu_ms_op                 (hu_ms_op),
+      .hu_ms_row                (hu_ms_row),
+      .hu_ms_src_row            (hu_ms_src_row),
+      .hu_ms_value              (hu_ms_value),
+      .hu_ms_mask               (hu_ms_mask),
+      .hu_ms_priority           (hu_ms_priority),
+      .hu_ms_rule_id            (hu_ms_rule_id),
+      .hu_ms_version            (hu_ms_version),
+      .hu_ms_poison             (hu_ms_poison),
+      .hu_ms_state              (hu_ms_state),
+      .hu_ms_bank_en            (hu_ms_bank_en),
+      .hu_ms_pair               (hu_ms_pair),
+      .ms_hu_gnt                (ms_hu_gnt),
+      .ms_hu_rsp_valid          (ms_hu_rsp_valid),
+      .ta_rd_value              (ta_rd_value),
+      .ta_rd_mask               (ta_rd_mask),
+      .ta_rd_priority           (ta_rd_priority),
+      .ta_rd_rule_id            (ta_rd_rule_id),
+      .ta_rd_version            (ta_rd_version),
+      .ta_rd_poison             (ta_rd_poison),
+      .ta_rd_state              (ta_rd_state),
+      .ta_rd_parity_err         (ta_rd_parity_err),
+      .hu_ss_req                (hu_ss_req),
+      .hu_ss_we                 (hu_ss_we),
+      .hu_ss_addr               (hu_ss_addr),
+      .hu_ss_wdata              (hu_ss_wdata),
+      .ss_hu_ack                (ss_hu_ack),
+      .ss_hu_rvalid             (ss_hu_rvalid),
+      .ss_hu_rdata              (ss_hu_rdata),
+      .ss_hu_corrected          (ss_hu_corrected),
+      .ss_hu_uncorrectable      (ss_hu_uncorrectable),
+      .hu_as_req                (hu_as_req),
+      .hu_as_we                 (hu_as_we),
+      .hu_as_addr               (hu_as_addr),
+      .hu_as_wdata              (hu_as_wdata),
+      .as_hu_ack                (as_hu_ack),
+      .as_hu_rdata              (as_hu_rdata),
+      .as_hu_corrected          (as_hu_corrected),
+      .as_hu_uncorrectable      (as_hu_uncorrectable),
+      .hu_re_req                (hu_re_req),
+      .hu_re_we                 (hu_re_we),
+      .hu_re_active             (hu_re_active),
+      .hu_re_field              (hu_re_field),
+      .hu_re_layer              (hu_re_layer),
+      .hu_re_slot               (hu_re_slot),
+      .hu_re_lo                 (hu_re_lo),
+      .hu_re_hi                 (hu_re_hi),
+      .hu_re_valid              (hu_re_valid),
+      .re_hu_ack                (re_hu_ack),
+      .re_hu_lo                 (re_hu_lo),
+      .re_hu_hi                 (re_hu_hi),
+      .re_hu_valid              (re_hu_valid),
+      .re_hu_parity_err         (re_hu_parity_err),
+      .hu_re_flip_req           (hu_re_flip_req),
+      .re_hu_flip_done          (re_hu_flip_done),
+      .re_hu_flip_ok            (re_hu_flip_ok),
+      .as_evt_row_error         (as_evt_row_error),
+      .as_evt_code_error        (as_evt_code_error),
+      .as_evt_act_corrected     (as_evt_act_corrected),
+      .as_evt_act_uncorrectable (as_evt_act_uncorrectable)
+  );
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/top/dnb_acl_top.v
