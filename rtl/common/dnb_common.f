@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/common/dnb_secded_enc.v
+rtl/common/dnb_secded_dec.v
+rtl/common/dnb_ram_1p.v
+rtl/common/dnb_ram_2p.v
+rtl/common/dnb_prio_enc.v
