@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/ms/dnb_ms_sched.v
