@@ -1,0 +1,130 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration, synthesis and mutants
+# =============================================================================
+
+include tools/tools.mk
+
+SHELL        := bash
+.SHELLFLAGS  := -euo pipefail -c
+.DEFAULT_GOAL := help
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+TOP          := dnb_acl_top
+FILELIST     := rtl/dnb_acl.f
+WAIVERS      := rtl/lint/verilator.vlt
+SDC          := syn/dnb_acl.sdc
+BUILD        ?= build
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+SEED         ?= 1
+TEST_TIMEOUT ?= 600
+UNIT_LISTS   := $(sort $(wildcard dv/unit/*/tb_*.f))
+UNIT_BENCHES := $(patsubst dv/unit/%/,%,$(dir $(UNIT_LISTS)))
+
+# Units whose mutants run in CI, because their own tests pass on the
+# unmodified tree.
+MUTANT_UNITS ?=
+
+export SIM
+export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
+
+.PHONY: help lint lint-verilator lint-slang test test-unit test-top test-one \
+        $(addprefix unit-,$(UNIT_BENCHES)) elab synth mutants mutants-all clean
+
+help:
+	@echo "Targets:"
+	@echo "  lint         lint the whole block ($(FILELIST)) with both linters"
+	@echo "  test         unit testbenches under dv/unit and the top-level tests"
+	@echo "  test-one     one test, TEST=unit/NAME or a top-level test name"
+	@echo "  elab         elaboration check: no latch, loop, undriven or multiply driven net"
+	@echo "  synth        full-size synthesis and timing at the slow corner"
+	@echo "  mutants      mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
+	@echo "  mutants-all  every mutant of the table"
+	@echo "  clean        remove $(BUILD)"
+	@echo "Outputs go under $(BUILD)/."
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(LINT_VERILATOR) --top-module $(TOP) $(WAIVERS) -f $(FILELIST)
+
+lint-slang:
+	$(LINT_SLANG) --top $(TOP) -f $(FILELIST)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test: test-unit test-top
+
+test-unit: $(addprefix unit-,$(UNIT_BENCHES))
+	@[[ -n "$(UNIT_BENCHES)" ]] || { echo "no unit testbench under dv/unit"; exit 1; }
+
+$(addprefix unit-,$(UNIT_BENCHES)): unit-%:
+	@mkdir -p $(BUILD)/test/unit
+	@echo "unit $*: running"
+	@if timeout $(TEST_TIMEOUT) $(SIM) -f dv/unit/$*/tb_$*.f +incdir+rtl/include \
+	      --top tb_$* --seed $(SEED) > $(BUILD)/test/unit/$*.log 2>&1; then \
+	  echo "unit $*: passed"; \
+	else \
+	  tail -n 20 $(BUILD)/test/unit/$*.log; echo "unit $*: FAILED"; exit 1; \
+	fi
+
+# The closing line of the suite is "N passed, N failed". A missing line, no
+# test passed or any test failed fails the target.
+test-top:
+	@mkdir -p $(BUILD)/test
+	@[[ -x dv/run_tests.sh ]] || { echo "dv/run_tests.sh is missing"; exit 1; }
+	@rc=0; timeout $(TEST_TIMEOUT) dv/run_tests.sh > $(BUILD)/test/top.log 2>&1 || rc=$$?; \
+	cat $(BUILD)/test/top.log; \
+	last=$$(grep -v '^[[:space:]]*$$' $(BUILD)/test/top.log | tail -n 1); \
+	if [[ ! $$last =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$$ ]]; then \
+	  echo "top-level tests: no closing line"; exit 1; \
+	fi; \
+	if (( rc != 0 || BASH_REMATCH[2] != 0 || BASH_REMATCH[1] == 0 )); then \
+	  echo "top-level tests: FAILED (exit $$rc)"; exit 1; \
+	fi
+
+test-one:
+	@[[ -n "$(TEST)" ]] || { echo "give TEST=unit/NAME or a top-level test name"; exit 1; }
+	@if [[ "$(TEST)" == unit/* ]]; then \
+	  $(MAKE) --no-print-directory unit-$(patsubst unit/%,%,$(TEST)); \
+	else \
+	  timeout $(TEST_TIMEOUT) dv/run_tests.sh $(TEST); \
+	fi
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+elab:
+	$(ELAB) --top $(TOP) -f $(FILELIST)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# The SRAM wrapper maps to the kit's macros only under DNB_SRAM_MACROS.
+synth:
+	@rm -rf $(BUILD)/synth
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH) $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth $(SYNTH_THREADS) DNB_SRAM_MACROS \
+	  > $(BUILD)/synth/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/synth.log; exit 1; }
+	$(SYNTH_SUMMARY) $(BUILD)/synth $(BUILD)/synth/synth.log
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+mutants:
+	@[[ -n "$(MUTANT_UNITS)" ]] || { echo "no unit is enabled for mutants"; exit 1; }
+	scripts/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
+
+mutants-all:
+	scripts/mutants/run.sh $(BUILD)/mutants all
+
+clean:
+	rm -rf $(BUILD)

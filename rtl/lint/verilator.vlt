@@ -1,0 +1,4 @@
+// =============================================================================
+// verilator.vlt : lint waivers, one reason each
+// =============================================================================
+`verilator_config
