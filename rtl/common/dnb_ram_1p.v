@@ -15,18 +15,34 @@ module dnb_ram_1p #(
     output wire [WIDTH-1:0] rdata_o
 );
 
-`ifdef DNB_SRAM_MACROS
-  localparam USE_MACRO = (WORDS * WIDTH > 4096);
+`ifndef DNB_SRAM_MACROS
+
+  // ===========================================================================
+  // Behavioural model
+  // ===========================================================================
+  reg [WIDTH-1:0] mem   [0:WORDS-1];
+  reg [WIDTH-1:0] rdata;
+
+  always @(posedge clk) begin
+    if (en_i) begin
+      if (we_i) begin
+        mem[addr_i] <= wdata_i;
+      end else begin
+        rdata <= mem[addr_i];
+      end
+    end
+  end
+
+  assign rdata_o = rdata;
+
 `else
-  localparam USE_MACRO = 0;
-`endif
+
+  localparam USE_MACRO = (WORDS * WIDTH > 4096);
 
   generate
     if (!USE_MACRO) begin : g_model
 
-      // ======================================================================
-      // Behavioural model
-      // ======================================================================
+      // Arrays of 4,096 bits or less stay in flip-flops
       reg [WIDTH-1:0] mem   [0:WORDS-1];
       reg [WIDTH-1:0] rdata;
 
@@ -127,5 +143,7 @@ module dnb_ram_1p #(
 
     end
   endgenerate
+
+`endif
 
 endmodule

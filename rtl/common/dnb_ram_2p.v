@@ -16,18 +16,36 @@ module dnb_ram_2p #(
     input  wire [WIDTH-1:0] wr_data_i
 );
 
-`ifdef DNB_SRAM_MACROS
-  localparam USE_MACRO = (WORDS * WIDTH > 4096);
+`ifndef DNB_SRAM_MACROS
+
+  // ===========================================================================
+  // Behavioural model
+  // ===========================================================================
+  reg [WIDTH-1:0] mem     [0:WORDS-1];
+  reg [WIDTH-1:0] rd_data;
+
+  always @(posedge clk) begin
+    if (wr_en_i) begin
+      mem[wr_addr_i] <= wr_data_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_en_i) begin
+      rd_data <= mem[rd_addr_i];
+    end
+  end
+
+  assign rd_data_o = rd_data;
+
 `else
-  localparam USE_MACRO = 0;
-`endif
+
+  localparam USE_MACRO = (WORDS * WIDTH > 4096);
 
   generate
     if (!USE_MACRO) begin : g_model
 
-      // ======================================================================
-      // Behavioural model
-      // ======================================================================
+      // Arrays of 4,096 bits or less stay in flip-flops
       reg [WIDTH-1:0] mem     [0:WORDS-1];
       reg [WIDTH-1:0] rd_data;
 
@@ -151,5 +169,7 @@ module dnb_ram_2p #(
 
     end
   endgenerate
+
+`endif
 
 endmodule
