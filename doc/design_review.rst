@@ -1,0 +1,138 @@
+.. ============================================================================
+.. design_review.rst : review findings on the architecture and their cover
+.. ============================================================================
+
+==========================
+Danube-ACL Design Review
+==========================
+
+1 Design
+========
+
+1.1 Description
+---------------
+
+Danube-ACL is a ternary packet classifier for multi-field access control
+lists. It holds 1,024 entries of 160 bits in eight banks of 128 rows, or 512
+double-width entries of 320 bits for IPv6, and searches one key per cycle on a
+single 64 MHz clock in IHP SG13G2. Each bank is bound at run time to the
+IPv4, IPv6 or egress profile, and each profile has its own miss action and
+fail-safe verdict.
+
+Port ranges are either expanded to prefixes or matched through layered
+interval codes carried in extra key bits. Two banks of code tables are
+selected by a phase bit, which lets codes change while traffic runs. Rules
+are managed on chip. The entries of a rule are written PENDING and made
+visible together by one tag broadcast, and an entry that has to move is
+written at its destination before its source is freed. Every array row
+carries parity and a three-bit state code in which any single upset is
+illegal, and every SRAM word carries SECDED.
+
+1.2 Key figures
+---------------
+
+The figures below are those of the Danube-ACL Interface Specification and
+the Danube-ACL Architecture that the review worked against.
+
+.. csv-table::
+   :header: Item, Value
+
+   Entries, "1,024 x 160 bits, or 512 x 320 bits for IPv6"
+   Banks, "8 x 128 rows, bound to three profiles"
+   Clock, 64 MHz
+   Lookup rate, "7 keys in every frame of 8 cycles, 56 M lookups/s (53.6 M lookups/s required)"
+   Latency, "9 cycles, fixed (10 cycles allowed)"
+   Maintenance, "One array operation per frame, at least one slot in twelve for the scrubber when it has work"
+   Scrub pass, "At most 98,304 cycles, 1.54 ms (2 ms required)"
+   Update rate, "50,000 single-range inserts/s at 90% occupancy, with deletes at the same rate (required)"
+   Action store, "2,048 x 32 bits with SECDED, addressed by version and rule ID"
+
+1.3 Units in this release
+-------------------------
+
+This release contains the lookup path and direct host access. The state of
+each unit is given below.
+
+.. csv-table::
+   :header: Unit, State
+
+   "Key builder, range encoder, ternary array, priority resolver, action store", Built
+   Maintenance scheduler and initialization sweep, Built
+   "Host unit (APB4 registers, direct entry, action and code table access)", Built
+   Shadow rule store, Built
+   Update engine and rule table, Not built
+   Re-encode sequencer, Not built
+   "Scrubber and error manager, code table backing copy", Not built
+   Hit counters, Not built
+   "Command and completion rings, DMA over AXI4", Not built
+
+2 Review
+========
+
+2.1 Method and severity
+-----------------------
+
+The architecture was reviewed before design work by engineers who had no
+part in it and who had only the requirements and the plan. They worked
+concrete cases through the plan step by step and reported only faults that
+they could show with a failing case. The plan was corrected for findings R1
+to R9 before RTL was written. A second review of the corrected plan worked
+further cases through the rule-management units and the reset sweep, and
+gave findings R10 to R14. Nothing was simulated in either review.
+
+Findings R10 to R13 are settled as rules in the Danube-ACL Rule Management
+Specification, which binds the units that are not built yet. Finding R14 is
+settled in the Danube-ACL Interface Specification, section 5.3.
+
+Severity is graded as below.
+
+.. csv-table::
+   :header: Severity, Meaning
+
+   High, "A lookup can return a wrong or stale answer without its error flag, a rule can be lost or revived, the block can hang, or a required figure is missed"
+   Medium, "A command that must be refused is accepted, statistics are lost or table space is wasted, while all lookup results stay correct or flagged"
+
+2.2 Coverage terms
+------------------
+
+The last column of each table names the test that checks the fix. A name
+stands only where that test, as written, checks the failing case. "Planned
+in" marks a test of this release whose check of the case is still to be
+confirmed. "No test yet" means that the unit holding the fix is not built.
+The tests are described in the Danube-ACL Verification Plan.
+
+3 Findings on the Architecture
+==============================
+
+The findings of the first review, with the correction made to the plan, are
+listed below.
+
+.. csv-table::
+   :header: No., Severity, Failing case, Fix, Covered by
+   :widths: 5, 8, 32, 32, 23
+
+   R1, High, "A COMMIT turns a rule's rows VALID in one slot while their shadow words still hold PENDING. A scrub compare then writes PENDING back and the rule loses an entry for good. After a RETIRE the same race brings a deleted entry back.", "Row state is kept only in flip-flops. The scrubber holds a mirror of every row state that the same operation updates in the same cycle. A queued correction is dropped by any write to its row and by any broadcast that matches the rule ID read with it.", "No test yet (scrubber not built). The shadow word of this release has no state field."
+   R2, High, "An upset turns a don't-care bit of rule X into a cared bit. The overlap search for a new higher-priority rule Y misses X and places Y after X. Once X is scrubbed, X hides Y with no flag.", "An overlap search also reports any row of its scope with a parity error or an illegal state (ta_ovl_err). The engine has those rows repaired and searches again before it places the entry.", "tb_ta checks ta_ovl_err against its row model under random upsets. The repair and repeated search have no test yet (engine not built)."
+   R3, High, "A REENCODE list names rule A twice and leaves out coded rule B. A count of rewrites still reaches the number of coded rules, the phase flips, and B never matches again under an OK completion. An AXI error halfway leaves rules committed under both versions.", "A 1,024-bit vector marks the listed rules. A repeated, unknown or wrongly coded entry is MALFORMED. The phase flips only when the marked set equals the set of changed rules, and a failure before the flip rolls back from the vector.", "No test yet (sequencer not built)."
+   R4, High, "REENCODE commits the new entries of a rule under its other version, where no action was written. The first hit reads the word left by an earlier modify or by a deleted rule.", "The action word is copied to the other version before the commit, and the new version is recorded in the rule table.", "No test yet (sequencer not built)."
+   R5, High, "One upset in a bound of the active code bank flags every IPv4 lookup with the fail-safe verdict. The only repair, a REENCODE, fails for lack of free rows. Traffic is then denied indefinitely and the error queue fills with one record per lookup.", "Both code banks get a SECDED backing copy in SRAM, which the scrubber compares with the flip-flop tables to rewrite bad entries. A location already waiting for repair is logged once. The idle bank is checked again before a flip.", "Lookup flagging on a code table parity error is planned in upsets, and the refusal of a flip to a bank with a parity error is planned in range_coded. The backing copy and its scrub have no test yet (not built)."
+   R6, Medium, "An IPv6 rule coded in layer 1 passes the code table check, but the IPv6 key carries no layer-1 bits. The rule matches any port or cares about another field.", "A coded field that names a layer which the profile's key does not carry is MALFORMED, in INSERT, MODIFY and REENCODE.", "No test yet (engine not built)."
+   R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "No test yet (scrubber and counters not built)."
+   R8, High, "The slot budget gave the engine 160 slots per insert, leaving out the scrubber's share and the deletes that hold 90% occupancy. Rows left by RETIRE were never freed, and repeated modifies ended in TABLE_FULL with nothing added.", "RETIRE, SWAP and MOVE free rows at once, because S4 has already taken the payload of every lookup in flight. The scrubber is guaranteed one slot in twelve, which leaves the engine about 146 slots per insert with its delete. The throughput test reports moves per insert and NO_SLOT rejections.", "tb_ta checks that RETIRE, SWAP and MOVE leave their rows FREE. The insert rate has no test yet (engine not built)."
+   R9, Medium, "A re-encode that duplicates all coded rules needs more free rows than 90% occupancy leaves (four 30-entry coded rules need 120 rows where 102 are free), even when only one range changes.", "Entries leave the phase bit don't-care in steady state. Only rules whose codes change are pinned, duplicated and retired. Free space is checked before anything is written, and a shortfall is TABLE_FULL.", "No test yet (sequencer not built). Matching of phase don't-care entries in both phases is planned in range_coded."
+
+4 Findings of the Second Review
+===============================
+
+The findings of the second review, with the rule that settles each, are
+listed below.
+
+.. csv-table::
+   :header: No., Severity, Failing case, Fix, Covered by
+   :widths: 5, 8, 32, 32, 23
+
+   R10, High, "An upset changes the rule ID of a row of rule 5 to 4. DELETE 5 then retires nothing in that row, and the scrubber restores it as rule 5 VALID. The deleted rule is back. Deleting rule 4 instead frees a row of rule 5, and a COMMIT that misses an upset row leaves that prefix PENDING for good.", "No broadcast is issued while ta_err_any is high. The rows in error are first repaired from the shadow store and the state mirror. A broadcast in whose slot ta_err_any rises is repeated after the repair, which is safe because COMMIT, RETIRE and SWAP are idempotent. Rule Management Specification, section 2.", "tb_ta checks ta_err_any against its row model under random upsets. The broadcast hold has no test yet (engine and scrubber not built)."
+   R11, High, "Placing a rule one prefix at a time moves the same blocking entries again for each prefix. At 90% occupancy a rule that overlaps three entries takes 60 moves, and an insert with its delete needs 182 slots against the 146 available, which breaks both the move limit and the insert rate.", "Only entries that overlap the new rule are moved, each at most once per command. Destinations are chosen from the number of prefixes still to be placed. One pass then makes room for all of them. A placement that would break either limit ends in NO_SLOT. Rule Management Specification, section 3.", "No test yet (engine not built)."
+   R12, High, "After the phase flip the sequencer still reads the list in system memory to finish the rule table and retire old entries. An AXI error there strands the re-encode with the old entries in place and a rule table that names the old version. A later DELETE then retires the stale version and leaves the live entries matching.", "Step 4 stores the new version and encoding of each listed rule in pending fields of its rule table word. The steps after the flip use on-chip state only and issue no AXI read. Rule Management Specification, section 4.", "No test yet (sequencer and rings not built)."
+   R13, Medium, "DELETE clears the rule's counters after the drain, and hits that the host has not yet read are lost.", "DELETE keeps the counters and completes only after the last increment of a lookup that matched the rule. INSERT clears the counters of its rule ID before its COMMIT. Rule Management Specification, section 5.", "No test yet (counters not built)."
+   R14, High, "A direct entry write accepted while the reset sweep runs is erased when the sweep reaches its row. The entry is then missing with no error reported.", "The command registers and BANK_BIND hold apb_pready low until the sweep ends, and the command then executes (Interface Specification, section 5.3).", sweep_access.
