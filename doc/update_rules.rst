@@ -1,0 +1,203 @@
+.. ============================================================================
+.. update_rules.rst : rule management rules for the update units
+.. ============================================================================
+
+=========================================
+Danube-ACL Rule Management Specification
+=========================================
+
+1 Rule State
+============
+
+Rules are managed on chip by the update engine, the re-encode sequencer, the
+scrubber and error manager, and the hit counters. These units are not part of
+this release, and they must be built to the rules given here. The engine
+executes rule commands one at a time and in ring order, and every array
+operation it needs takes one maintenance slot.
+
+A rule is held in the stores below.
+
+.. csv-table::
+   :header: Store, Contents per rule, Changed by
+
+   Array rows, "One row (or row pair) per entry with value, mask, priority, rule ID, version, poison, parity and state", "Row write, MOVE, COMMIT, RETIRE, SWAP"
+   Shadow rule store, "Value, mask, priority, rule ID and version of each row, with SECDED", "Row write, MOVE destination"
+   State mirror, "A copy of every row state in the same three-bit code", "The same operation as the array, in the same cycle"
+   Rule table, "Live version, priority, expansion count and encoding of both port fields, plus pending fields for a re-encode", "Engine and sequencer"
+   Action store, "Action word at {version, rule ID}", "Engine, sequencer, direct access"
+   Hit counters, "40-bit packet and 48-bit byte count per rule ID", "Lookups, host read-and-clear, INSERT"
+
+A tag broadcast (COMMIT, RETIRE or SWAP) acts in one slot on every row whose
+rule ID and version equal its tag. Because the tag is stored in every row, an
+upset of a row's rule ID or version changes which rule the row answers to.
+Section 2 keeps broadcasts to the rule's own rows.
+
+2 Broadcasts and Row Errors
+===========================
+
+2.1 Host view
+-------------
+
+Every command acts on exactly the rows of its own rule, also while rows of the
+array are in error. When rows are in error at the moment a command needs a
+broadcast, the command completes later by the time taken to repair them, and
+otherwise as it would without the error. Each repair is logged in the
+error queue as a corrected row error.
+
+2.2 Design rules
+----------------
+
+The engine and the sequencer follow these rules for every COMMIT, RETIRE and
+SWAP, including the RETIRE of a rollback.
+
+1. A broadcast is issued only in a slot in which ``ta_err_any`` is low.
+2. While a broadcast waits, the error manager repairs every row that shows a
+   parity error or an illegal state. It rewrites the contents from the
+   shadow store and the state from the mirror, and it is granted every slot
+   that the engine leaves idle. The wait is therefore about one frame per
+   row in error plus the shadow read.
+3. If ``ta_err_any`` is high in the cycle after the broadcast slot, the rows
+   in error are repaired and the same broadcast is issued again. This closes
+   the case of an upset that lands in the broadcast slot itself. Repeating is
+   safe because COMMIT, RETIRE and SWAP leave a row that they have already
+   changed as it is.
+4. The array applies no broadcast to a row whose ``ta_row_error`` is set.
+   Together with rule 1 this affects only poisoned rows (rule 5) and the
+   upset of rule 3.
+5. A row that cannot be repaired, because its shadow word is uncorrectable
+   as well, is poisoned. It is rewritten with its present contents, poison
+   set, good parity and its mirror state, which clears it from
+   ``ta_err_any``. It flags every lookup that it wins, no broadcast changes
+   it, and the error queue records it as uncorrectable with its row number.
+   It stays until the host rewrites the row by direct access while the
+   engine is paused.
+6. A row whose parity is still bad after it has been poisoned has a hard
+   fault. The engine then completes the waiting command with UNCORRECTABLE,
+   without its broadcast, and halts the rings with the interrupt raised.
+   The engine therefore never waits without bound.
+7. When a scrub compare finds a PENDING or VALID row whose rule ID or
+   version differs from its shadow word, the correction keeps that state
+   only if the rule table shows the shadow's rule and version in use (live,
+   being written by the command in progress, or pending in a re-encode).
+   Otherwise it writes the row FREE. A tag upset of two bits, which parity
+   cannot see, then cannot bring back a deleted rule.
+
+A two-bit upset that turns a row's tag into the tag of another rule can still
+let a broadcast for that other rule act on the row before the scrub pass
+reaches it. This is a known limit of row parity.
+
+3 Placement and Moves
+=====================
+
+3.1 Host view
+-------------
+
+An INSERT or MODIFY moves only existing entries that overlap the new rule,
+and each of them at most once. No command therefore moves more entries than
+the rule overlaps. A moved entry stays searchable throughout its move. A rule
+that cannot be placed within these limits is rejected with NO_SLOT and leaves
+none of its own entries behind. Moves already made keep every lookup result
+and are not undone.
+
+With single-range inserts and deletes at the same rate at 90% occupancy, the
+engine must sustain 50,000 inserts per second while lookups run at
+53.6 M lookups/s. This gives 1,280 cycles per insert, of which about 146
+slots are the engine's. A 30-prefix insert uses 30 overlap searches, 30 row
+writes and one COMMIT, and its delete one RETIRE, which leaves about 84
+slots, or 42 moves at one overlap search and one MOVE each.
+
+3.2 Design rules
+----------------
+
+1. The engine keeps, for the command in progress, the number of the rule's
+   prefixes still to be placed, a 1,024-bit vector of the rows that the
+   rule overlaps (the union of its overlap results so far), and a 1,024-bit
+   vector of the rows it has moved.
+2. When a prefix finds no free row between its boundaries, the engine opens
+   as many free rows in that window as the rule has prefixes left, the
+   current one included, in one pass. Each blocking entry is moved once, to
+   a free row outside the window that keeps it between its own boundaries,
+   so the prefixes that follow find room without further moves.
+3. Only a row in the overlap vector is moved, and never a row already in the
+   moved vector. A placement that would break either limit ends the command
+   with NO_SLOT, and one RETIRE frees the entries that it has written.
+4. Free rows are found with priority encoders over the state vector, and
+   every placement decision is complete within the eight cycles between two
+   slots.
+
+4 Re-encoding After the Phase Flip
+==================================
+
+4.1 Host view
+-------------
+
+Once STATUS.PHASE has toggled, a REENCODE always runs to its end, whatever
+happens on the AXI4 port, and the block takes no other command before that
+end. An error before the flip rolls the command back and leaves the phase
+unchanged, as in the Danube-ACL Architecture, section 7. The command buffer
+must stay unchanged until the completion is posted. If the completion write
+itself fails, the rings halt with the interrupt raised as for any AXI error,
+the re-encode still ends, and STATUS.PHASE shows that the flip took place.
+
+4.2 Design rules
+----------------
+
+1. Each rule table word has pending fields for the new version and the new
+   encoding of both port fields. They have meaning only while the rule's
+   bit is set in the 1,024-bit vector of listed rules. A rollback therefore
+   needs no clean-up of them.
+2. Step 4 writes the pending fields of a listed rule together with its new
+   entries, before its commit. The new version of each listed rule is also
+   kept in a second 1,024-bit flip-flop vector.
+3. After the flip the sequencer reads only on-chip state (the two vectors,
+   the rule table, the shadow store and the array) and issues no AXI read.
+   Step 6 retires the old version named by the version vector, copies the
+   pending fields into the live fields of the rule table word, and unpins
+   the new entries in place from their shadow words.
+4. An uncorrectable rule table word found after the flip is logged, the
+   retire and unpin of that rule still run from the vectors, and the
+   completion reports UNCORRECTABLE.
+
+5 Counters of a Deleted Rule
+============================
+
+5.1 Host view
+-------------
+
+A DELETE does not clear the counters of its rule. The counts that the host
+reads for a rule ID in each case are listed below.
+
+.. csv-table::
+   :header: After, Counts read for the rule ID
+
+   DELETE completed, "Final totals of the deleted rule, including every lookup that matched it, until they are read and cleared or the ID is inserted again"
+   Read-and-clear of a deleted ID, "The final totals, which are then zero"
+   INSERT of the ID completed with OK, "Zero when the rule becomes visible, then its own hits only"
+   INSERT rejected (any status), Unchanged
+   MODIFY or REENCODE of the rule, "Unchanged, counting goes on"
+
+The host that needs the final totals of a deleted rule must read them before
+it inserts a rule with the same ID.
+
+5.2 Design rules
+----------------
+
+1. DELETE retires the rule and posts its completion only after every lookup
+   accepted before the RETIRE slot has written its counter increment. That
+   is the lookup latency plus the depth of the counter pipeline.
+2. INSERT clears both counters of its rule ID through the counter pipeline
+   after its entries and action word are written and before its COMMIT. No
+   lookup can match the ID between the clear and the COMMIT, because its
+   entries are still PENDING. The new rule therefore starts from zero.
+3. A rejected INSERT clears nothing, because the clear comes after the last
+   check that can reject it.
+
+6 Commands During Initialization
+================================
+
+Direct commands and BANK_BIND writes that arrive during the initialization
+sweep wait and then execute, as the Danube-ACL Interface Specification gives
+in section 5.3. The rule-management units follow the same order. The engine
+fetches no command and the scrubber starts no pass before the sweep ends. A
+command producer index written during the sweep is kept, and its commands
+are fetched once the sweep has ended.
