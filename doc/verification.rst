@@ -1,0 +1,176 @@
+.. ============================================================================
+.. verification.rst : test plan, environment and cover points
+.. ============================================================================
+
+============================
+Danube-ACL Verification Plan
+============================
+
+1 Environment
+=============
+
+1.1 Structure
+-------------
+
+The block is verified at two levels. Top-level tests run the whole block in
+a SystemVerilog testbench against a C reference model called over DPI. The
+ternary array and the priority resolver also have unit testbenches, because
+much of their row-level behaviour cannot be reached from the ports.
+Concurrent assertions sit in checkers bound to the RTL. Every test runs in
+the simulator on fixed seeds with assertions on, and fails on any $error,
+failed assertion or expiry of its cycle watchdog.
+
+The parts of the environment are listed below.
+
+.. csv-table::
+   :header: Part, Role
+
+   Reference model, "C over DPI. Classifies each key by rule semantics and gives the expected result"
+   Rule loader, "Expands port ranges to prefixes, places the entries in precedence order and writes rows, actions and code tables by direct access"
+   Key driver, "Drives the parser bundle with random gaps on key_valid. Keys are random or built to hit a chosen rule or a range bound"
+   APB driver, "Drives APB4 transfers with random idle cycles and checks PREADY, PSLVERR and read data against a register model"
+   Scoreboard, "Pairs each result with its key in key order and compares it with the model"
+   Bound checkers, "Concurrent assertions and cover properties under dv/checkers, bound to the RTL"
+   Unit testbenches, "dv/unit/ta/tb_ta.sv for the array and dv/unit/pr/tb_pr.sv for the resolver, each with its own model"
+
+1.2 Reference model
+-------------------
+
+The model is written from the Danube-ACL Interface Specification, without
+reference to the RTL. It holds the rules of each profile as fields with
+address prefixes, exact or wildcard values and port ranges, with a priority,
+a rule ID and an action word. For each key it returns the rule of highest
+precedence whose fields and ranges contain the key, or the profile's miss
+action. It never sees prefixes, codes or row positions. A fault in expansion,
+placement, key assembly or range encoding therefore shows as a mismatch.
+The model also computes an MSIS layering of the ranges used by coded rules,
+which the testbench writes into the code tables. Profile enables, bank
+binding, miss actions and fail-safe verdicts are given to the model by the
+testbench as it writes them.
+
+Where upsets are forced, the expected result depends on which row wins, which
+the model cannot know. The upset test therefore keeps its own mirror of the
+rows it has written and the bits it has flipped, and finds the winner by
+position order itself. Expected values come from the model or from these
+independent row models, never from the design.
+
+1.3 Bound checkers
+------------------
+
+The checkers of this release are listed below.
+
+.. csv-table::
+   :header: Checker, Checks
+
+   dnb_top_chk, "key_ready low before the sweep ends and in the blocked cycle of each frame and high otherwise, one blocked cycle per frame, a result exactly 9 cycles after each key and never without one, no search in the maintenance slot, array operations only in the slot, AXI4 valids low, key_ready, apb_pready, res_valid and irq low in reset"
+   dnb_ms_chk, "Slot vector one-hot and advancing one stage per cycle with period 8, at most one grant and only in the slot, none before the sweep ends, grants only on request, responses one cycle after grants, host progress, the scrubber's share, every row swept before INIT_DONE"
+   dnb_fifo_chk, "No push when full, no pop when empty, count bounds and flags"
+
+1.4 Unit testbenches
+--------------------
+
+tb_ta builds the array at eight banks of eight rows with the full key width.
+Each cycle it checks every output against its own row model under random
+searches, random maintenance operations in the slot, bursts of back-to-back
+operations and random single-bit upsets of each row field. It checks hits,
+pair merge, row payload and error, bank empty, ``ta_err_any``, row reads,
+overlap hits, precedence and ``ta_ovl_err``, and the state changes of COMMIT,
+RETIRE, SWAP, MOVE and STATE.
+
+tb_pr drives random hit vectors, pair keys and row payloads into the
+resolver and compares the winner, its rule ID, version, error flag and
+sideband, four stages later, with a model that scans the positions in bank
+order and then row order.
+
+2 Tests of This Release
+=======================
+
+The top-level tests of this release are listed below. With the two unit
+testbenches they make up ``make test``, which reports their results.
+
+.. csv-table::
+   :header: Test, Location, Checks
+   :widths: 14, 10, 76
+
+   rand_ipv4, dv/tb, "IPv4 profile on all eight banks. Random rules with address prefixes, exact and wildcard fields and port ranges are loaded with their actions, then random keys, half of them built to hit a chosen rule, are offered with random gaps. Every result (hit, rule ID, action, error, tag and profile) must equal the model's."
+   formats, dv/tb, "All three profiles with mixed bindings, IPv6 rules in bank pairs, and egress keys from IPv4 and IPv6 packets. Rules that each care about one key field check each field position of the three key formats. A disabled profile and a profile without a bank return the miss action without the error flag."
+   range_prefix, dv/tb, "Port ranges expanded to prefixes, with keys on each bound and on the ports next to it, in both port fields and all profiles."
+   range_coded, dv/tb, "Code tables loaded from the model's layering, rules with coded port fields in both layers (layer 0 only for IPv6) and keys on and next to each bound. A flip under full traffic changes every code while the rule set stays the same, and all results must still equal the model's. Flips to a bank with an unordered, overlapping or parity-failing layer are refused with PSLVERR and the phase stays."
+   throughput, dv/tb, "A key offered in each cycle for many frames while direct writes run. Exactly seven keys must be accepted in every frame of eight (56 M lookups/s at 64 MHz against the required 53.6 M lookups/s), with a fixed latency of 9 cycles and results in key order."
+   regs, dv/tests, "Reset values and access types of all registers, byte strobes, PSLVERR for unmapped offsets and writes to read-only registers, RW1C and the event-and-clear collision in INT_STATUS, irq against INT_ENABLE, refusal of direct commands and BANK_BIND while not paused, and the three BANK_BIND refusals."
+   direct, dv/tests, "Entry WRITE, READ_ROW and READ_SHADOW on single and paired rows, action and code table reads and writes, refusal of STATE 3 and OP 3, and the order of a direct row write against the lookups around it and of an action write against a lookup of the same word."
+   sweep_access, dv/tests, "Writes to each command register and to BANK_BIND made during the initialization sweep hold apb_pready low until the sweep ends, then execute, and their effect is still present afterwards. Other registers answer at once during the sweep. A key and an APB access in the first cycle after the sweep are served."
+   reset_mid, dv/tests, "rst_n asserted in mid traffic and while an APB command waits. Outputs stay quiet through the reset and the synchronizer cycles, registers return to their reset values, the sweep runs again, no result of a key in flight appears, and a key and an APB access in the first cycle after the sweep are served."
+   random_init, dv/tests, "Every flip-flop starts from random values before reset, then random traffic runs against the model, which shows that no behaviour relies on initial values."
+   upsets, dv/tests, "Single-bit flips forced on each row field, on code table entries, on action words (one and two bits) and on shadow words. A result whose winning row or used code layer is corrupt must carry res_error with the profile's fail-safe action, and any other result must equal the answer of the row mirror. INT_STATUS, ENTRY_STATUS and ACTION_STATUS are checked."
+
+3 Cover Points
+==============
+
+The corner cases of the requirements are listed below with the state of
+their cover in this release.
+
+.. csv-table::
+   :header: Corner case, Cover point, This release
+   :widths: 26, 44, 30
+
+   Move chain that crosses a bank boundary, "A move chain of one command with source and destination in different banks, all entries searchable throughout", "Not testable (engine not built). tb_ta covers the MOVE operation between banks only."
+   Two-range rule whose expansion of 900 entries exceeds the free space, "INSERT rejected with TABLE_FULL, with no row, action or rule table word changed", "Not testable (engine not built)"
+   Delete that lands on a row under scrub correction, "RETIRE of a rule in the slots between the scrub read of one of its rows and the correction write, which must be dropped", "Not testable (engine and scrubber not built)"
+   Phase flip with the pipeline full, "The cycle in which STATUS.PHASE changes has a key in each stage that does not hold the maintenance bubble", "Testable, in range_coded"
+   Mask upset that turns an entry all don't-care, "An entry with one cared bit loses it and then wins a lookup, which must be flagged", "Lookup flag testable, in upsets. Repair not testable (scrubber not built)"
+
+The cover points of this release's own features are listed below.
+
+.. csv-table::
+   :header: Cover point, Test
+
+   "A command register write held during the sweep and executed at its end", sweep_access
+   "A key accepted in the first cycle after the sweep (c_key_after_init)", "sweep_access, reset_mid"
+   "Reset asserted while an APB command waits for its slot", reset_mid
+   "A winning entry in each of the eight banks, and a pair winner in each bank pair", "rand_ipv4, formats"
+   "A direct row write in the slot while keys that match the row are in flight", direct
+   "A double-bit action error on a winning lookup", upsets
+
+Each cover point is written as a cover property in a bound checker, or as a
+count that its test prints and requires to be nonzero.
+
+4 Planned Tests
+===============
+
+The tests below wait for units that are not built. Tests marked with a
+review finding check the rule that settles it in the Danube-ACL Rule
+Management Specification or the Danube-ACL Design Review.
+
+.. csv-table::
+   :header: Test, Units, Checks
+   :widths: 16, 16, 68
+
+   broadcast_upset, "Engine, scrubber", "(R10) The rule ID of one row of rule 5 is upset to 4 before DELETE 5, before DELETE 4, and before the COMMIT of an INSERT. Each command must act on exactly its own rows, the repair must come before the broadcast, and no deleted rule may match again. A variant forces the upset in the broadcast slot itself. A checker asserts that no COMMIT, RETIRE or SWAP is granted while ta_err_any is high."
+   move_limit, Engine, "(R11) Inserts at 90% occupancy whose prefixes all meet the same blocking entries. A checker counts the MOVE operations of each command and requires each moved row to move at most once and the total to stay within the entries that the rule overlaps, which the testbench finds in its own row mirror."
+   reencode_axi_error, "Sequencer, rings", "(R12) AXI error responses on each read of the REENCODE buffer before the flip (rolled back, phase unchanged) and on the completion write after it (sequence ends, old entries retired, rule table current). A checker asserts that no AXI read is issued between the flip and the end of the sequence. A DELETE of each listed rule afterwards must remove it."
+   delete_counters, "Counters, engine", "(R13) Traffic hits a rule, DELETE completes, and a read-and-clear must return the model's count of matching lookups, those in flight at the RETIRE included. Inserting the ID again gives zero counts before its first hit, and a rejected INSERT leaves them unchanged."
+   update_random, Engine, "Random INSERT, DELETE and MODIFY under full lookup traffic. Every result must equal the answer of the old or the new rule set. Checkers hold the invariants that overlapping valid entries sit in precedence order, that each rule holds exactly its expansion count of entries, and that no lookup sees a half-committed rule."
+   range_expand, Engine, "[1, 6] expands to {001, 01*, 10*, 110} and the worst 16-bit range to 30 prefixes, checked against an expansion written in the testbench."
+   table_full, Engine, "A two-range rule of 900 entries beyond the free space is rejected with TABLE_FULL and changes nothing, and a placement that fails is rejected with NO_SLOT with its pending entries freed."
+   move_chain_bank, Engine, "Move chains that cross each bank boundary of a profile, with lookups on the moved entries in every cycle."
+   reencode_random, Sequencer, "(R3, R4, R9) Random REENCODE commands under traffic, with lists that repeat, omit or misstate rules, and with too few free rows. Results must equal the old or the new answer, and a rejected command leaves the phase and table unchanged."
+   reencode_layers, "Engine, sequencer", "(R6) Coded fields that name a layer the profile's key does not carry are MALFORMED in INSERT, MODIFY and REENCODE."
+   scrub_period, Scrubber, "Every row checked within 98,304 cycles under full load, and a single-bit upset in any row, code table entry or SRAM word corrected within 2 ms. Includes the mask upset that turns an entry all don't-care."
+   scrub_races, "Scrubber, engine, counters", "(R1, R7) COMMIT and RETIRE between a scrub read and its correction, an engine write to a shadow word between its scrub read and write-back, and counter scrubs under increments. Includes the delete that lands on a row under correction."
+   counters, Counters, "Back-to-back increments of one rule with collision forwarding, and read-and-clear under traffic with no increment lost or counted twice."
+   rings, "Host unit, DMA", "Command and completion rings with wrap, the completion phase tag, malformed commands, an unconsumed completion never overwritten, and AXI errors that halt the rings."
+   throughput (extended), "Engine, scrubber", "(R8, R11) 53.6 M lookups/s with 50,000 single-range inserts/s and as many deletes at 90% occupancy. Reports inserts per second, moves per insert and NO_SLOT rejections."
+
+The first two invariants are also proved with SymbiYosys at 8 entries and
+8-bit fields once the engine exists, and each proved property is written as
+concurrent SVA for the simulator as well.
+
+5 Regression
+============
+
+``make test`` runs the unit testbenches and the tests of section 2. ``make
+lint`` and ``make elab`` run beside it in CI. Line and branch coverage with
+the cover points of section 3, formal proofs and the full mutant runs join CI
+once every unit runs at the top level. The mutants of a unit join as soon as
+its own tests pass.
