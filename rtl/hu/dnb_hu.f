@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/hu/dnb_hu_regs.v

@@ -1,0 +1,865 @@
+// =============================================================================
+// dnb_hu_regs.v : APB registers, direct access and idle AXI
+// =============================================================================
+
+module dnb_hu_regs (
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    irq,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    ms_init_done,
+    re_phase,
+    ta_bank_empty,
+    hu_profile_en,
+    hu_bank_bind,
+    hu_miss_action,
+    hu_failsafe,
+    hu_ms_req,
+    hu_ms_op,
+    hu_ms_row,
+    hu_ms_src_row,
+    hu_ms_value,
+    hu_ms_mask,
+    hu_ms_priority,
+    hu_ms_rule_id,
+    hu_ms_version,
+    hu_ms_poison,
+    hu_ms_state,
+    hu_ms_bank_en,
+    hu_ms_pair,
+    ms_hu_gnt,
+    ms_hu_rsp_valid,
+    ta_rd_value,
+    ta_rd_mask,
+    ta_rd_priority,
+    ta_rd_rule_id,
+    ta_rd_version,
+    ta_rd_poison,
+    ta_rd_state,
+    ta_rd_parity_err,
+    hu_ss_req,
+    hu_ss_we,
+    hu_ss_addr,
+    hu_ss_wdata,
+    ss_hu_ack,
+    ss_hu_rvalid,
+    ss_hu_rdata,
+    ss_hu_corrected,
+    ss_hu_uncorrectable,
+    hu_as_req,
+    hu_as_we,
+    hu_as_addr,
+    hu_as_wdata,
+    as_hu_ack,
+    as_hu_rdata,
+    as_hu_corrected,
+    as_hu_uncorrectable,
+    hu_re_req,
+    hu_re_we,
+    hu_re_active,
+    hu_re_field,
+    hu_re_layer,
+    hu_re_slot,
+    hu_re_lo,
+    hu_re_hi,
+    hu_re_valid,
+    re_hu_ack,
+    re_hu_lo,
+    re_hu_hi,
+    re_hu_valid,
+    re_hu_parity_err,
+    hu_re_flip_req,
+    re_hu_flip_done,
+    re_hu_flip_ok,
+    as_evt_row_error,
+    as_evt_code_error,
+    as_evt_act_corrected,
+    as_evt_act_uncorrectable
+);
+
+  `include "dnb_params.vh"
+  `include "dnb_entry_defs.vh"
+  `include "dnb_key_defs.vh"
+  `include "dnb_regs.vh"
+
+  localparam PROFILES = 3;
+  localparam BIND_W = 2;
+  localparam STAGE_WORDS = DNB_KEY_W / DNB_APB_DW;
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4 completer
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [DNB_APB_AW-1:0] apb_paddr;
+  input wire [DNB_APB_DW-1:0] apb_pwdata;
+  input wire [DNB_APB_DW/8-1:0] apb_pstrb;
+  input wire [2:0] apb_pprot;
+  output reg [DNB_APB_DW-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+  output reg irq;
+
+  // AXI4 manager, idle
+  output wire [DNB_AXI_IDW-1:0] axi_awid;
+  output wire [DNB_AXI_AW-1:0] axi_awaddr;
+  output wire [7:0] axi_awlen;
+  output wire [2:0] axi_awsize;
+  output wire [1:0] axi_awburst;
+  output wire axi_awvalid;
+  input wire axi_awready;
+  output wire [DNB_AXI_DW-1:0] axi_wdata;
+  output wire [DNB_AXI_DW/8-1:0] axi_wstrb;
+  output wire axi_wlast;
+  output wire axi_wvalid;
+  input wire axi_wready;
+  input wire [DNB_AXI_IDW-1:0] axi_bid;
+  input wire [1:0] axi_bresp;
+  input wire axi_bvalid;
+  output wire axi_bready;
+  output wire [DNB_AXI_IDW-1:0] axi_arid;
+  output wire [DNB_AXI_AW-1:0] axi_araddr;
+  output wire [7:0] axi_arlen;
+  output wire [2:0] axi_arsize;
+  output wire [1:0] axi_arburst;
+  output wire axi_arvalid;
+  input wire axi_arready;
+  input wire [DNB_AXI_IDW-1:0] axi_rid;
+  input wire [DNB_AXI_DW-1:0] axi_rdata;
+  input wire [1:0] axi_rresp;
+  input wire axi_rlast;
+  input wire axi_rvalid;
+  output wire axi_rready;
+
+  // Block status
+  input wire ms_init_done;
+  input wire re_phase;
+  input wire [DNB_BANKS-1:0] ta_bank_empty;
+
+  // Configuration to the lookup path
+  output wire [PROFILES-1:0] hu_profile_en;
+  output wire [DNB_BANKS*BIND_W-1:0] hu_bank_bind;
+  output wire [PROFILES*DNB_ACT_W-1:0] hu_miss_action;
+  output wire [PROFILES*DNB_VERDICT_W-1:0] hu_failsafe;
+
+  // Maintenance scheduler requester
+  output reg hu_ms_req;
+  output reg [DNB_OP_W-1:0] hu_ms_op;
+  output wire [DNB_ENTRY_AW-1:0] hu_ms_row;
+  output wire [DNB_ENTRY_AW-1:0] hu_ms_src_row;
+  output wire [DNB_KEY6_W-1:0] hu_ms_value;
+  output wire [DNB_KEY6_W-1:0] hu_ms_mask;
+  output wire [DNB_PRI_W-1:0] hu_ms_priority;
+  output wire [DNB_RID_W-1:0] hu_ms_rule_id;
+  output wire hu_ms_version;
+  output wire hu_ms_poison;
+  output reg [DNB_STATE_W-1:0] hu_ms_state;
+  output wire [DNB_BANKS-1:0] hu_ms_bank_en;
+  output wire hu_ms_pair;
+  input wire ms_hu_gnt;
+  input wire ms_hu_rsp_valid;
+
+  // Array row read
+  input wire [DNB_KEY_W-1:0] ta_rd_value;
+  input wire [DNB_KEY_W-1:0] ta_rd_mask;
+  input wire [DNB_PRI_W-1:0] ta_rd_priority;
+  input wire [DNB_RID_W-1:0] ta_rd_rule_id;
+  input wire ta_rd_version;
+  input wire ta_rd_poison;
+  input wire [DNB_STATE_W-1:0] ta_rd_state;
+  input wire ta_rd_parity_err;
+
+  // Shadow store port
+  output reg hu_ss_req;
+  output reg hu_ss_we;
+  output wire [DNB_ENTRY_AW-1:0] hu_ss_addr;
+  output wire [DNB_CONTENT_W-1:0] hu_ss_wdata;
+  input wire ss_hu_ack;
+  input wire ss_hu_rvalid;
+  input wire [DNB_CONTENT_W-1:0] ss_hu_rdata;
+  input wire ss_hu_corrected;
+  input wire ss_hu_uncorrectable;
+
+  // Action store port
+  output reg hu_as_req;
+  output wire hu_as_we;
+  output wire [DNB_ACT_AW-1:0] hu_as_addr;
+  output wire [DNB_ACT_W-1:0] hu_as_wdata;
+  input wire as_hu_ack;
+  input wire [DNB_ACT_W-1:0] as_hu_rdata;
+  input wire as_hu_corrected;
+  input wire as_hu_uncorrectable;
+
+  // Range encoder port
+  output reg hu_re_req;
+  output wire hu_re_we;
+  output wire hu_re_active;
+  output wire hu_re_field;
+  output wire hu_re_layer;
+  output wire [DNB_SLOT_AW-1:0] hu_re_slot;
+  output wire [DNB_PORT_W-1:0] hu_re_lo;
+  output wire [DNB_PORT_W-1:0] hu_re_hi;
+  output wire hu_re_valid;
+  input wire re_hu_ack;
+  input wire [DNB_PORT_W-1:0] re_hu_lo;
+  input wire [DNB_PORT_W-1:0] re_hu_hi;
+  input wire re_hu_valid;
+  input wire re_hu_parity_err;
+  output reg hu_re_flip_req;
+  input wire re_hu_flip_done;
+  input wire re_hu_flip_ok;
+
+  // Interrupt events
+  input wire as_evt_row_error;
+  input wire as_evt_code_error;
+  input wire as_evt_act_corrected;
+  input wire as_evt_act_uncorrectable;
+
+  // ===========================================================================
+  // Byte strobe merge
+  // ===========================================================================
+
+  function [DNB_APB_DW-1:0] merge_bytes;
+    input [DNB_APB_DW-1:0] old_value;
+    input [DNB_APB_DW-1:0] new_value;
+    input [DNB_APB_DW/8-1:0] strobe;
+    integer byte_index;
+    begin
+      merge_bytes = old_value;
+      for (byte_index = 0; byte_index < DNB_APB_DW / 8; byte_index = byte_index + 1) begin
+        if (strobe[byte_index]) begin
+          merge_bytes[byte_index*8+:8] = new_value[byte_index*8+:8];
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  // Low while the synchronized reset is asserted, so PREADY and the AXI
+  // readies stay low in reset.
+  reg live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+    end else begin
+      live <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+
+  wire [DNB_APB_AW-1:0] address = {apb_paddr[DNB_APB_AW-1:2], 2'b00};
+  wire access = live && apb_psel && apb_penable;
+  wire write_access = access && apb_pwrite;
+
+  wire sel_id = (address == DNB_REG_ID);
+  wire sel_version = (address == DNB_REG_VERSION);
+  wire sel_ctrl = (address == DNB_REG_CTRL);
+  wire sel_status = (address == DNB_REG_STATUS);
+  wire sel_profile_en = (address == DNB_REG_PROFILE_EN);
+  wire sel_bank_bind = (address == DNB_REG_BANK_BIND);
+  wire sel_failsafe = (address == DNB_REG_FAILSAFE);
+  wire sel_miss0 = (address == DNB_REG_MISS_ACTION0);
+  wire sel_miss1 = (address == DNB_REG_MISS_ACTION1);
+  wire sel_miss2 = (address == DNB_REG_MISS_ACTION2);
+  wire sel_int_status = (address == DNB_REG_INT_STATUS);
+  wire sel_int_enable = (address == DNB_REG_INT_ENABLE);
+  wire sel_entry_meta = (address == DNB_REG_ENTRY_META);
+  wire sel_entry_cmd = (address == DNB_REG_ENTRY_CMD);
+  wire sel_entry_status = (address == DNB_REG_ENTRY_STATUS);
+  wire sel_action_data = (address == DNB_REG_ACTION_DATA);
+  wire sel_action_cmd = (address == DNB_REG_ACTION_CMD);
+  wire sel_action_status = (address == DNB_REG_ACTION_STATUS);
+  wire sel_code_bounds = (address == DNB_REG_CODE_BOUNDS);
+  wire sel_code_cmd = (address == DNB_REG_CODE_CMD);
+  wire sel_code_status = (address == DNB_REG_CODE_STATUS);
+  wire sel_phase_ctrl = (address == DNB_REG_PHASE_CTRL);
+
+  wire [STAGE_WORDS-1:0] sel_value;
+  wire [STAGE_WORDS-1:0] sel_mask;
+
+  genvar stage_word;
+  generate
+    for (stage_word = 0; stage_word < STAGE_WORDS; stage_word = stage_word + 1) begin : g_select
+      localparam [DNB_APB_AW-1:0] VALUE_OFFSET = DNB_REG_ENTRY_VALUE0 + 4 * stage_word;
+      localparam [DNB_APB_AW-1:0] MASK_OFFSET = DNB_REG_ENTRY_MASK0 + 4 * stage_word;
+      assign sel_value[stage_word] = (address == VALUE_OFFSET);
+      assign sel_mask[stage_word]  = (address == MASK_OFFSET);
+    end
+  endgenerate
+
+  wire sel_read_only = sel_id || sel_version || sel_status || sel_entry_status
+                     || sel_action_status || sel_code_status;
+
+  wire sel_command = sel_entry_cmd || sel_action_cmd || sel_code_cmd || sel_phase_ctrl;
+
+  wire sel_mapped = sel_read_only || sel_command || sel_ctrl || sel_profile_en
+                  || sel_bank_bind || sel_failsafe || sel_miss0 || sel_miss1
+                  || sel_miss2 || sel_int_status || sel_int_enable || (|sel_value)
+                  || (|sel_mask) || sel_entry_meta || sel_action_data || sel_code_bounds;
+
+  // ===========================================================================
+  // Register file
+  // ===========================================================================
+
+  reg ctrl_pause;
+  reg status_paused;
+  reg status_init_done;
+  reg [PROFILES-1:0] profile_en;
+  reg [DNB_BANKS*BIND_W-1:0] bank_bind;
+  reg [PROFILES*DNB_VERDICT_W-1:0] failsafe;
+  reg [DNB_ACT_W-1:0] miss_action[0:PROFILES-1];
+  reg [DNB_INT_W-1:0] int_status;
+  reg [DNB_INT_W-1:0] int_enable;
+  reg [DNB_APB_DW-1:0] entry_value[0:STAGE_WORDS-1];
+  reg [DNB_APB_DW-1:0] entry_mask[0:STAGE_WORDS-1];
+  reg [DNB_PRI_W-1:0] meta_priority;
+  reg [DNB_RID_W-1:0] meta_rule_id;
+  reg meta_version;
+  reg meta_poison;
+  reg [1:0] meta_state;
+  reg estat_parity_err;
+  reg estat_ecc_corrected;
+  reg estat_ecc_uncorrectable;
+  reg [DNB_STATE_W-1:0] estat_state_code;
+  reg [DNB_ACT_W-1:0] action_data;
+  reg astat_corrected;
+  reg astat_uncorrectable;
+  reg [DNB_PORT_W-1:0] code_lo;
+  reg [DNB_PORT_W-1:0] code_hi;
+  reg cstat_valid;
+  reg cstat_parity_err;
+
+  wire [DNB_APB_DW-1:0] meta_word = {
+    2'b00, meta_state, meta_poison, meta_version, meta_rule_id, meta_priority
+  };
+
+  // ===========================================================================
+  // Bank binding check
+  // ===========================================================================
+
+  wire [DNB_BANKS*BIND_W-1:0] bind_new = {
+    apb_pstrb[1] ? apb_pwdata[15:8] : bank_bind[15:8],
+    apb_pstrb[0] ? apb_pwdata[7:0] : bank_bind[7:0]
+  };
+
+  reg bind_legal;
+  integer bank;
+  always @(*) begin
+    bind_legal = 1'b1;
+    for (bank = 0; bank < DNB_BANKS; bank = bank + 1) begin
+      if ((bind_new[bank*BIND_W+:BIND_W] != bank_bind[bank*BIND_W+:BIND_W])
+          && !ta_bank_empty[bank]) begin
+        bind_legal = 1'b0;
+      end
+      if ((bank % 2 == 0) && ((bind_new[bank*BIND_W+:BIND_W] == DNB_BIND_IPV6)
+          != (bind_new[(bank+1)*BIND_W+:BIND_W] == DNB_BIND_IPV6))) begin
+        bind_legal = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Command acceptance
+  // ===========================================================================
+
+  localparam [1:0] CMD_IDLE = 2'd0;
+  localparam [1:0] CMD_BUSY = 2'd1;
+
+  reg [1:0] cmd_state;
+  reg [DNB_APB_DW-1:0] cmd_word;
+  reg cmd_shadow_read;
+  reg cmd_row_read;
+  reg cmd_flip_failed;
+  reg ms_rsp_wait;
+  reg ss_rsp_wait;
+
+  wire [1:0] entry_op = apb_pwdata[DNB_ECMD_OP+:2];
+
+  // Command registers and BANK_BIND wait for the end of the sweep, so that
+  // the sweep never erases what they write. Their checks are made then.
+  wire held_write = write_access && (sel_command || sel_bank_bind);
+  wire held_ready = held_write && ms_init_done && (cmd_state == CMD_IDLE);
+
+  wire cmd_refused = !status_paused
+                   || (sel_command && (apb_pstrb != 4'hF))
+                   || (sel_entry_cmd && (entry_op == 2'd3))
+                   || (sel_entry_cmd && (entry_op == DNB_ECMD_WRITE) && (meta_state == DNB_SW_ILLEGAL))
+                   || (sel_bank_bind && !bind_legal);
+
+  wire flip_write = apb_pwdata[DNB_PHASE_FLIP];
+
+  // Accepted commands that run over a unit port
+  wire cmd_start = held_ready && !cmd_refused && sel_command && !(sel_phase_ctrl && !flip_write);
+  wire bind_update = held_ready && !cmd_refused && sel_bank_bind;
+
+  wire outstanding = hu_ms_req || ms_rsp_wait || hu_ss_req || ss_rsp_wait || hu_as_req
+                   || hu_re_req || hu_re_flip_req;
+
+  wire cmd_finished = (cmd_state == CMD_BUSY) && !outstanding;
+
+  // ===========================================================================
+  // APB response
+  // ===========================================================================
+
+  wire simple_ready = access && !(apb_pwrite && (sel_command || sel_bank_bind));
+  wire held_immediate = held_ready && (cmd_refused || sel_bank_bind
+                                       || (sel_phase_ctrl && !flip_write));
+
+  assign apb_pready = simple_ready || held_immediate || (access && cmd_finished);
+
+  assign apb_pslverr = (simple_ready && (!sel_mapped || (apb_pwrite && sel_read_only)))
+                     || (held_immediate && cmd_refused)
+                     || (access && cmd_finished && cmd_flip_failed);
+
+  wire simple_write = simple_ready && apb_pwrite && sel_mapped && !sel_read_only;
+
+  // Read data
+  integer read_word;
+  always @(*) begin
+    apb_prdata = {DNB_APB_DW{1'b0}};
+    if (access && !apb_pwrite) begin
+      if (sel_id) apb_prdata = DNB_ID_VALUE;
+      if (sel_version) apb_prdata = DNB_VERSION_VALUE;
+      if (sel_ctrl) apb_prdata[DNB_CTRL_PAUSE] = ctrl_pause;
+      if (sel_status) begin
+        apb_prdata[DNB_STATUS_INIT_DONE] = status_init_done;
+        apb_prdata[DNB_STATUS_PAUSED]    = status_paused;
+        apb_prdata[DNB_STATUS_PHASE]     = re_phase;
+      end
+      if (sel_profile_en) apb_prdata[PROFILES-1:0] = profile_en;
+      if (sel_bank_bind) apb_prdata[DNB_BANKS*BIND_W-1:0] = bank_bind;
+      if (sel_failsafe) apb_prdata[PROFILES*DNB_VERDICT_W-1:0] = failsafe;
+      if (sel_miss0) apb_prdata = miss_action[0];
+      if (sel_miss1) apb_prdata = miss_action[1];
+      if (sel_miss2) apb_prdata = miss_action[2];
+      if (sel_int_status) apb_prdata[DNB_INT_W-1:0] = int_status;
+      if (sel_int_enable) apb_prdata[DNB_INT_W-1:0] = int_enable;
+      for (read_word = 0; read_word < STAGE_WORDS; read_word = read_word + 1) begin
+        if (sel_value[read_word]) apb_prdata = entry_value[read_word];
+        if (sel_mask[read_word]) apb_prdata = entry_mask[read_word];
+      end
+      if (sel_entry_meta) apb_prdata = meta_word;
+      if (sel_entry_status) begin
+        apb_prdata[DNB_ESTAT_PARITY_ERR]              = estat_parity_err;
+        apb_prdata[DNB_ESTAT_ECC_CORRECTED]           = estat_ecc_corrected;
+        apb_prdata[DNB_ESTAT_ECC_UNCORRECTABLE]       = estat_ecc_uncorrectable;
+        apb_prdata[DNB_ESTAT_STATE_CODE+:DNB_STATE_W] = estat_state_code;
+      end
+      if (sel_action_data) apb_prdata = action_data;
+      if (sel_action_status) begin
+        apb_prdata[DNB_ASTAT_CORRECTED]     = astat_corrected;
+        apb_prdata[DNB_ASTAT_UNCORRECTABLE] = astat_uncorrectable;
+      end
+      if (sel_code_bounds) apb_prdata = {code_hi, code_lo};
+      if (sel_code_status) begin
+        apb_prdata[DNB_CSTAT_VALID]      = cstat_valid;
+        apb_prdata[DNB_CSTAT_PARITY_ERR] = cstat_parity_err;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Control, status and configuration
+  // ===========================================================================
+
+  // Fields of these registers sit in byte 0
+  wire byte0_write = simple_write && apb_pstrb[0];
+
+  integer profile;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_pause       <= DNB_CTRL_RESET[DNB_CTRL_PAUSE];
+      status_paused    <= DNB_CTRL_RESET[DNB_CTRL_PAUSE];
+      status_init_done <= 1'b0;
+      profile_en       <= {PROFILES{1'b0}};
+      bank_bind        <= {(DNB_BANKS * BIND_W) {1'b0}};
+      failsafe         <= DNB_FAILSAFE_RESET[PROFILES*DNB_VERDICT_W-1:0];
+      int_enable       <= {DNB_INT_W{1'b0}};
+      for (profile = 0; profile < PROFILES; profile = profile + 1) begin
+        miss_action[profile] <= DNB_MISS_ACTION_RESET;
+      end
+    end else begin
+      status_paused    <= ctrl_pause;
+      status_init_done <= ms_init_done;
+      if (byte0_write && sel_ctrl) ctrl_pause <= apb_pwdata[DNB_CTRL_PAUSE];
+      if (byte0_write && sel_profile_en) profile_en <= apb_pwdata[PROFILES-1:0];
+      if (byte0_write && sel_failsafe) failsafe <= apb_pwdata[PROFILES*DNB_VERDICT_W-1:0];
+      if (byte0_write && sel_int_enable) int_enable <= apb_pwdata[DNB_INT_W-1:0];
+      if (simple_write && sel_miss0) begin
+        miss_action[0] <= merge_bytes(miss_action[0], apb_pwdata, apb_pstrb);
+      end
+      if (simple_write && sel_miss1) begin
+        miss_action[1] <= merge_bytes(miss_action[1], apb_pwdata, apb_pstrb);
+      end
+      if (simple_write && sel_miss2) begin
+        miss_action[2] <= merge_bytes(miss_action[2], apb_pwdata, apb_pstrb);
+      end
+      if (bind_update) bank_bind <= bind_new;
+    end
+  end
+
+  assign hu_profile_en  = profile_en;
+  assign hu_bank_bind   = bank_bind;
+  assign hu_miss_action = {miss_action[2], miss_action[1], miss_action[0]};
+  assign hu_failsafe    = failsafe;
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+
+  wire shadow_error = ss_hu_rvalid && (ss_hu_corrected || ss_hu_uncorrectable);
+
+  reg [DNB_INT_W-1:0] int_event;
+  always @(*) begin
+    int_event                            = {DNB_INT_W{1'b0}};
+    int_event[DNB_INT_INIT_DONE]         = ms_init_done && !status_init_done;
+    int_event[DNB_INT_ROW_ERROR]         = as_evt_row_error;
+    int_event[DNB_INT_ACT_CORRECTED]     = as_evt_act_corrected;
+    int_event[DNB_INT_ACT_UNCORRECTABLE] = as_evt_act_uncorrectable;
+    int_event[DNB_INT_CODE_ERROR]        = as_evt_code_error;
+    int_event[DNB_INT_SHADOW_ERROR]      = shadow_error;
+  end
+
+  wire [DNB_INT_W-1:0] int_clear = (byte0_write && sel_int_status)
+                                 ? apb_pwdata[DNB_INT_W-1:0] : {DNB_INT_W{1'b0}};
+  wire [DNB_INT_W-1:0] int_status_d = (int_status & ~int_clear) | int_event;
+  wire [DNB_INT_W-1:0] int_enable_d = (byte0_write && sel_int_enable)
+                                    ? apb_pwdata[DNB_INT_W-1:0] : int_enable;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_status <= {DNB_INT_W{1'b0}};
+      irq        <= 1'b0;
+    end else begin
+      int_status <= int_status_d;
+      irq        <= |(int_status_d & int_enable_d);
+    end
+  end
+
+  // ===========================================================================
+  // Staging registers
+  // ===========================================================================
+
+  wire meta_write = simple_write && sel_entry_meta;
+  wire [DNB_APB_DW-1:0] meta_merged = merge_bytes(meta_word, apb_pwdata, apb_pstrb);
+  wire row_loaded = ms_rsp_wait && ms_hu_rsp_valid && cmd_row_read;
+  wire shadow_loaded = ss_rsp_wait && ss_hu_rvalid && cmd_shadow_read;
+  wire action_loaded = hu_as_req && as_hu_ack && !hu_as_we;
+  wire code_loaded = hu_re_req && re_hu_ack && !hu_re_we;
+
+  reg [1:0] state_decoded;
+  always @(*) begin
+    case (ta_rd_state)
+      DNB_ST_FREE: state_decoded = DNB_SW_FREE;
+      DNB_ST_PENDING: state_decoded = DNB_SW_PENDING;
+      DNB_ST_VALID: state_decoded = DNB_SW_VALID;
+      default: state_decoded = DNB_SW_ILLEGAL;
+    endcase
+  end
+
+  integer index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 0; index < STAGE_WORDS; index = index + 1) begin
+        entry_value[index] <= {DNB_APB_DW{1'b0}};
+        entry_mask[index]  <= {DNB_APB_DW{1'b0}};
+      end
+      meta_priority           <= {DNB_PRI_W{1'b0}};
+      meta_rule_id            <= {DNB_RID_W{1'b0}};
+      meta_version            <= 1'b0;
+      meta_poison             <= 1'b0;
+      meta_state              <= 2'd0;
+      estat_parity_err        <= 1'b0;
+      estat_ecc_corrected     <= 1'b0;
+      estat_ecc_uncorrectable <= 1'b0;
+      estat_state_code        <= {DNB_STATE_W{1'b0}};
+      action_data             <= {DNB_ACT_W{1'b0}};
+      astat_corrected         <= 1'b0;
+      astat_uncorrectable     <= 1'b0;
+      code_lo                 <= {DNB_PORT_W{1'b0}};
+      code_hi                 <= {DNB_PORT_W{1'b0}};
+      cstat_valid             <= 1'b0;
+      cstat_parity_err        <= 1'b0;
+    end else begin
+
+      // Value and mask
+      for (index = 0; index < STAGE_WORDS; index = index + 1) begin
+        if (simple_write && sel_value[index]) begin
+          entry_value[index] <= merge_bytes(entry_value[index], apb_pwdata, apb_pstrb);
+        end
+        if (simple_write && sel_mask[index]) begin
+          entry_mask[index] <= merge_bytes(entry_mask[index], apb_pwdata, apb_pstrb);
+        end
+        if (row_loaded) begin
+          entry_value[index] <= ta_rd_value[index*DNB_APB_DW+:DNB_APB_DW];
+          entry_mask[index]  <= ta_rd_mask[index*DNB_APB_DW+:DNB_APB_DW];
+        end
+        if (shadow_loaded) begin
+          entry_value[index] <= ss_hu_rdata[DNB_CT_VALUE+index*DNB_APB_DW+:DNB_APB_DW];
+          entry_mask[index]  <= ss_hu_rdata[DNB_CT_MASK+index*DNB_APB_DW+:DNB_APB_DW];
+        end
+      end
+
+      // Meta
+      if (meta_write) begin
+        meta_priority <= meta_merged[DNB_META_PRIORITY+:DNB_PRI_W];
+        meta_rule_id  <= meta_merged[DNB_META_RULE_ID+:DNB_RID_W];
+        meta_version  <= meta_merged[DNB_META_VERSION];
+        meta_poison   <= meta_merged[DNB_META_POISON];
+        meta_state    <= meta_merged[DNB_META_STATE+:2];
+      end
+      if (row_loaded) begin
+        meta_priority <= ta_rd_priority;
+        meta_rule_id  <= ta_rd_rule_id;
+        meta_version  <= ta_rd_version;
+        meta_poison   <= ta_rd_poison;
+        meta_state    <= state_decoded;
+      end
+      if (shadow_loaded) begin
+        meta_priority <= ss_hu_rdata[DNB_CT_PRIORITY+:DNB_PRI_W];
+        meta_rule_id  <= ss_hu_rdata[DNB_CT_RULE_ID+:DNB_RID_W];
+        meta_version  <= ss_hu_rdata[DNB_CT_VERSION];
+      end
+
+      // Entry read outcome
+      if (row_loaded) begin
+        estat_parity_err        <= ta_rd_parity_err;
+        estat_ecc_corrected     <= 1'b0;
+        estat_ecc_uncorrectable <= 1'b0;
+        estat_state_code        <= ta_rd_state;
+      end
+      if (shadow_loaded) begin
+        estat_parity_err        <= 1'b0;
+        estat_ecc_corrected     <= ss_hu_corrected;
+        estat_ecc_uncorrectable <= ss_hu_uncorrectable;
+        estat_state_code        <= {DNB_STATE_W{1'b0}};
+      end
+
+      // Action word
+      if (simple_write && sel_action_data) begin
+        action_data <= merge_bytes(action_data, apb_pwdata, apb_pstrb);
+      end
+      if (action_loaded) begin
+        action_data         <= as_hu_rdata;
+        astat_corrected     <= as_hu_corrected;
+        astat_uncorrectable <= as_hu_uncorrectable;
+      end
+
+      // Code table entry
+      if (simple_write && sel_code_bounds) begin
+        {code_hi, code_lo} <= merge_bytes({code_hi, code_lo}, apb_pwdata, apb_pstrb);
+      end
+      if (code_loaded) begin
+        code_lo          <= re_hu_lo;
+        code_hi          <= re_hu_hi;
+        cstat_valid      <= re_hu_valid;
+        cstat_parity_err <= re_hu_parity_err;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Direct command sequencing
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_state       <= CMD_IDLE;
+      cmd_word        <= {DNB_APB_DW{1'b0}};
+      cmd_row_read    <= 1'b0;
+      cmd_shadow_read <= 1'b0;
+      cmd_flip_failed <= 1'b0;
+      hu_ms_req       <= 1'b0;
+      hu_ms_op        <= DNB_OP_NOP;
+      hu_ms_state     <= DNB_ST_FREE;
+      ms_rsp_wait     <= 1'b0;
+      hu_ss_req       <= 1'b0;
+      hu_ss_we        <= 1'b0;
+      ss_rsp_wait     <= 1'b0;
+      hu_as_req       <= 1'b0;
+      hu_re_req       <= 1'b0;
+      hu_re_flip_req  <= 1'b0;
+    end else begin
+      case (cmd_state)
+        CMD_IDLE: begin
+          if (cmd_start) begin
+            cmd_state       <= CMD_BUSY;
+            cmd_word        <= apb_pwdata;
+            cmd_row_read    <= sel_entry_cmd && (entry_op == DNB_ECMD_READ_ROW);
+            cmd_shadow_read <= sel_entry_cmd && (entry_op == DNB_ECMD_READ_SHADOW);
+            cmd_flip_failed <= 1'b0;
+            if (sel_entry_cmd) begin
+              hu_ms_req <= (entry_op != DNB_ECMD_READ_SHADOW);
+              hu_ms_op  <= (entry_op == DNB_ECMD_WRITE) ? DNB_OP_WRITE : DNB_OP_READ;
+              hu_ss_req <= (entry_op != DNB_ECMD_READ_ROW);
+              hu_ss_we  <= (entry_op == DNB_ECMD_WRITE);
+              case (meta_state)
+                DNB_SW_PENDING: hu_ms_state <= DNB_ST_PENDING;
+                DNB_SW_VALID: hu_ms_state <= DNB_ST_VALID;
+                default: hu_ms_state <= DNB_ST_FREE;
+              endcase
+            end
+            hu_as_req      <= sel_action_cmd;
+            hu_re_req      <= sel_code_cmd;
+            hu_re_flip_req <= sel_phase_ctrl;
+          end
+        end
+        default: begin
+          if (ms_hu_gnt) begin
+            hu_ms_req   <= 1'b0;
+            ms_rsp_wait <= 1'b1;
+          end
+          if (ms_hu_rsp_valid) begin
+            ms_rsp_wait <= 1'b0;
+          end
+          if (ss_hu_ack) begin
+            hu_ss_req   <= 1'b0;
+            ss_rsp_wait <= !hu_ss_we;
+          end
+          if (ss_hu_rvalid) begin
+            ss_rsp_wait <= 1'b0;
+          end
+          if (as_hu_ack) begin
+            hu_as_req <= 1'b0;
+          end
+          if (re_hu_ack) begin
+            hu_re_req <= 1'b0;
+          end
+          if (re_hu_flip_done) begin
+            hu_re_flip_req  <= 1'b0;
+            cmd_flip_failed <= !re_hu_flip_ok;
+          end
+          if (cmd_finished && access) begin
+            cmd_state <= CMD_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Request bundles
+  wire [DNB_KEY_W-1:0] staged_value;
+  wire [DNB_KEY_W-1:0] staged_mask;
+
+  generate
+    for (stage_word = 0; stage_word < STAGE_WORDS; stage_word = stage_word + 1) begin : g_stage
+      assign staged_value[stage_word*DNB_APB_DW+:DNB_APB_DW] = entry_value[stage_word];
+      assign staged_mask[stage_word*DNB_APB_DW+:DNB_APB_DW]  = entry_mask[stage_word];
+    end
+  endgenerate
+
+  assign hu_ms_row      = cmd_word[DNB_ECMD_ROW+:DNB_ENTRY_AW];
+  assign hu_ms_src_row  = {DNB_ENTRY_AW{1'b0}};
+  assign hu_ms_value    = {{DNB_KEY_W{1'b0}}, staged_value};
+  assign hu_ms_mask     = {{DNB_KEY_W{1'b0}}, staged_mask};
+  assign hu_ms_priority = meta_priority;
+  assign hu_ms_rule_id  = meta_rule_id;
+  assign hu_ms_version  = meta_version;
+  assign hu_ms_poison   = meta_poison;
+  assign hu_ms_bank_en  = {DNB_BANKS{1'b0}};
+  assign hu_ms_pair     = 1'b0;
+
+  assign hu_ss_addr     = cmd_word[DNB_ECMD_ROW+:DNB_ENTRY_AW];
+  assign hu_ss_wdata    = {meta_version, meta_rule_id, meta_priority, staged_mask, staged_value};
+
+  assign hu_as_we       = cmd_word[DNB_ACMD_WRITE];
+  assign hu_as_addr     = cmd_word[DNB_ACMD_ADDR+:DNB_ACT_AW];
+  assign hu_as_wdata    = action_data;
+
+  // Writes always go to the idle bank, so ACTIVE only applies to reads.
+  assign hu_re_we       = cmd_word[DNB_CCMD_WRITE];
+  assign hu_re_active   = cmd_word[DNB_CCMD_ACTIVE] && !cmd_word[DNB_CCMD_WRITE];
+  assign hu_re_field    = cmd_word[DNB_CCMD_FIELD];
+  assign hu_re_layer    = cmd_word[DNB_CCMD_LAYER];
+  assign hu_re_slot     = cmd_word[DNB_CCMD_SLOT+:DNB_SLOT_AW];
+  assign hu_re_lo       = code_lo;
+  assign hu_re_hi       = code_hi;
+  assign hu_re_valid    = cmd_word[DNB_CCMD_VALID];
+
+  // ===========================================================================
+  // AXI4 manager, idle in this release
+  // ===========================================================================
+
+  assign axi_awid       = {DNB_AXI_IDW{1'b0}};
+  assign axi_awaddr     = {DNB_AXI_AW{1'b0}};
+  assign axi_awlen      = 8'd0;
+  assign axi_awsize     = 3'd0;
+  assign axi_awburst    = 2'd0;
+  assign axi_awvalid    = 1'b0;
+  assign axi_wdata      = {DNB_AXI_DW{1'b0}};
+  assign axi_wstrb      = {(DNB_AXI_DW / 8) {1'b0}};
+  assign axi_wlast      = 1'b0;
+  assign axi_wvalid     = 1'b0;
+  assign axi_bready     = live;
+  assign axi_arid       = {DNB_AXI_IDW{1'b0}};
+  assign axi_araddr     = {DNB_AXI_AW{1'b0}};
+  assign axi_arlen      = 8'd0;
+  assign axi_arsize     = 3'd0;
+  assign axi_arburst    = 2'd0;
+  assign axi_arvalid    = 1'b0;
+  assign axi_rready     = live;
+
+  wire unused_inputs = ^{
+    apb_paddr[1:0],
+    apb_pprot,
+    axi_awready,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid
+  };
+
+endmodule
