@@ -151,9 +151,9 @@ the re-encode still ends, and STATUS.PHASE shows that the flip took place.
    kept in a second 1,024-bit flip-flop vector.
 3. After the flip the sequencer reads only on-chip state (the two vectors,
    the rule table, the shadow store and the array) and issues no AXI read.
-   Step 6 retires the old version named by the version vector, copies the
-   pending fields into the live fields of the rule table word, and unpins
-   the new entries in place from their shadow words.
+   Step 6 retires the version opposite to the one in the version vector,
+   copies the pending fields into the live fields of the rule table word,
+   and unpins the new entries in place from their shadow words.
 4. An uncorrectable rule table word found after the flip is logged, the
    retire and unpin of that rule still run from the vectors, and the
    completion reports UNCORRECTABLE.
@@ -173,7 +173,7 @@ reads for a rule ID in each case are listed below.
    DELETE completed, "Final totals of the deleted rule, including every lookup that matched it, until they are read and cleared or the ID is inserted again"
    Read-and-clear of a deleted ID, "The final totals, which are then zero"
    INSERT of the ID completed with OK, "Zero when the rule becomes visible, then its own hits only"
-   INSERT rejected (any status), Unchanged
+   "INSERT rejected with MALFORMED, EXISTS, TABLE_FULL or NO_SLOT", Unchanged
    MODIFY or REENCODE of the rule, "Unchanged, counting goes on"
 
 The host that needs the final totals of a deleted rule must read them before
@@ -189,8 +189,9 @@ it inserts a rule with the same ID.
    after its entries and action word are written and before its COMMIT. No
    lookup can match the ID between the clear and the COMMIT, because its
    entries are still PENDING. The new rule therefore starts from zero.
-3. A rejected INSERT clears nothing, because the clear comes after the last
-   check that can reject it.
+3. An INSERT rejected with MALFORMED, EXISTS, TABLE_FULL or NO_SLOT clears
+   nothing, because the clear comes after the last check that can give
+   these.
 
 6 Commands During Initialization
 ================================
