@@ -113,9 +113,8 @@ module dnb_pr_chk #(
   // Winner
   // ===========================================================================
   a_winner_had_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      history_full && pr_hit_s7 |-> |hit_hist[DEPTH-1])
-  else $error("winner reported without a hit four cycles earlier");
+  assert property (@(posedge clk) disable iff (!rst_n) history_full |-> pr_hit_s7 == ref_hit)
+  else $error("winner flag %b, hits four cycles earlier %b", pr_hit_s7, ref_hit);
 
   a_hit_reported :
   assert property (@(posedge clk) disable iff (!rst_n) |ta_hit_s3 |-> ##4 pr_hit_s7)
