@@ -34,9 +34,9 @@ module dnb_ms_chk #(
   localparam int SCRUB_WAIT = 12 * 8;
   localparam int HOST_WAIT = 2 * 8;
 
-  logic       past_valid;
-  logic [2:0] grants;
-  logic [9:0] sweep_expect;
+  logic        past_valid;
+  logic [ 2:0] grants;
+  logic [10:0] sweep_expect;
 
   assign grants = {ms_hu_gnt, ms_sc_gnt, ms_ue_gnt};
 
@@ -141,13 +141,13 @@ module dnb_ms_chk #(
   a_sweep_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
       !ms_init_done && ms_ta_op != OP_NOP |->
-      ms_ta_op == OP_WRITE && ms_ta_state == 3'b000 && ms_ta_row == sweep_expect)
+      ms_ta_op == OP_WRITE && ms_ta_state == 3'b000 && ms_ta_row == sweep_expect[9:0])
   else $error("sweep write out of order or not FREE");
 
   a_sweep_complete :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       ms_init_done
-  ) |-> sweep_expect == (BANKS * ROWS) % 1024)
+  ) |-> sweep_expect == 11'(BANKS * ROWS))
   else $error("initialization ended after %0d sweep writes", sweep_expect);
 
   a_init_needs_srams :
