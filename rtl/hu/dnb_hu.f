@@ -1,2 +1,3 @@
 +incdir+rtl/include
+rtl/hu/dnb_hu_direct.v
 rtl/hu/dnb_hu_regs.v

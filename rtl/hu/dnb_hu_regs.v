@@ -183,8 +183,8 @@ module dnb_hu_regs (
   output wire [PROFILES*DNB_VERDICT_W-1:0] hu_failsafe;
 
   // Maintenance scheduler requester
-  output reg hu_ms_req;
-  output reg [DNB_OP_W-1:0] hu_ms_op;
+  output wire hu_ms_req;
+  output wire [DNB_OP_W-1:0] hu_ms_op;
   output wire [DNB_ENTRY_AW-1:0] hu_ms_row;
   output wire [DNB_ENTRY_AW-1:0] hu_ms_src_row;
   output wire [DNB_KEY6_W-1:0] hu_ms_value;
@@ -193,7 +193,7 @@ module dnb_hu_regs (
   output wire [DNB_RID_W-1:0] hu_ms_rule_id;
   output wire hu_ms_version;
   output wire hu_ms_poison;
-  output reg [DNB_STATE_W-1:0] hu_ms_state;
+  output wire [DNB_STATE_W-1:0] hu_ms_state;
   output wire [DNB_BANKS-1:0] hu_ms_bank_en;
   output wire hu_ms_pair;
   input wire ms_hu_gnt;
@@ -210,8 +210,8 @@ module dnb_hu_regs (
   input wire ta_rd_parity_err;
 
   // Shadow store port
-  output reg hu_ss_req;
-  output reg hu_ss_we;
+  output wire hu_ss_req;
+  output wire hu_ss_we;
   output wire [DNB_ENTRY_AW-1:0] hu_ss_addr;
   output wire [DNB_CONTENT_W-1:0] hu_ss_wdata;
   input wire ss_hu_ack;
@@ -221,7 +221,7 @@ module dnb_hu_regs (
   input wire ss_hu_uncorrectable;
 
   // Action store port
-  output reg hu_as_req;
+  output wire hu_as_req;
   output wire hu_as_we;
   output wire [DNB_ACT_AW-1:0] hu_as_addr;
   output wire [DNB_ACT_W-1:0] hu_as_wdata;
@@ -231,7 +231,7 @@ module dnb_hu_regs (
   input wire as_hu_uncorrectable;
 
   // Range encoder port
-  output reg hu_re_req;
+  output wire hu_re_req;
   output wire hu_re_we;
   output wire hu_re_active;
   output wire hu_re_field;
@@ -245,7 +245,7 @@ module dnb_hu_regs (
   input wire [DNB_PORT_W-1:0] re_hu_hi;
   input wire re_hu_valid;
   input wire re_hu_parity_err;
-  output reg hu_re_flip_req;
+  output wire hu_re_flip_req;
   input wire re_hu_flip_done;
   input wire re_hu_flip_ok;
 
@@ -409,23 +409,20 @@ module dnb_hu_regs (
   // Command acceptance
   // ===========================================================================
 
-  localparam [1:0] CMD_IDLE = 2'd0;
-  localparam [1:0] CMD_BUSY = 2'd1;
-
-  reg [1:0] cmd_state;
-  reg [DNB_APB_DW-1:0] cmd_word;
-  reg cmd_shadow_read;
-  reg cmd_row_read;
-  reg cmd_flip_failed;
-  reg ms_rsp_wait;
-  reg ss_rsp_wait;
+  wire cmd_busy;
+  wire cmd_finished;
+  wire cmd_flip_failed;
+  wire row_loaded;
+  wire shadow_loaded;
+  wire action_loaded;
+  wire code_loaded;
 
   wire [1:0] entry_op = apb_pwdata[DNB_ECMD_OP+:2];
 
   // Command registers and BANK_BIND wait for the end of the sweep, so that
   // the sweep never erases what they write. Their checks are made then.
   wire held_write = write_access && (sel_command || sel_bank_bind);
-  wire held_ready = held_write && ms_init_done && (cmd_state == CMD_IDLE);
+  wire held_ready = held_write && ms_init_done && !cmd_busy;
 
   wire cmd_refused = !status_paused
                    || (sel_command && (apb_pstrb != 4'hF))
@@ -439,10 +436,7 @@ module dnb_hu_regs (
   wire cmd_start = held_ready && !cmd_refused && sel_command && !(sel_phase_ctrl && !flip_write);
   wire bind_update = held_ready && !cmd_refused && sel_bank_bind;
 
-  wire outstanding = hu_ms_req || ms_rsp_wait || hu_ss_req || ss_rsp_wait || hu_as_req
-                   || hu_re_req || hu_re_flip_req;
-
-  wire cmd_finished = (cmd_state == CMD_BUSY) && !outstanding;
+  wire cmd_taken = access && cmd_finished;
 
   // ===========================================================================
   // APB response
@@ -452,11 +446,11 @@ module dnb_hu_regs (
   wire held_immediate = held_ready && (cmd_refused || sel_bank_bind
                                        || (sel_phase_ctrl && !flip_write));
 
-  assign apb_pready = simple_ready || held_immediate || (access && cmd_finished);
+  assign apb_pready = simple_ready || held_immediate || cmd_taken;
 
   assign apb_pslverr = (simple_ready && (!sel_mapped || (apb_pwrite && sel_read_only)))
                      || (held_immediate && cmd_refused)
-                     || (access && cmd_finished && cmd_flip_failed);
+                     || (cmd_taken && cmd_flip_failed);
 
   wire simple_write = simple_ready && apb_pwrite && sel_mapped && !sel_read_only;
 
@@ -589,11 +583,6 @@ module dnb_hu_regs (
 
   wire meta_write = simple_write && sel_entry_meta;
   wire [DNB_APB_DW-1:0] meta_merged = merge_bytes(meta_word, apb_pwdata, apb_pstrb);
-  wire row_loaded = ms_rsp_wait && ms_hu_rsp_valid && cmd_row_read;
-  wire shadow_loaded = ss_rsp_wait && ss_hu_rvalid && cmd_shadow_read;
-  wire action_loaded = hu_as_req && as_hu_ack && !hu_as_we;
-  wire code_loaded = hu_re_req && re_hu_ack && !hu_re_we;
-
   reg [1:0] state_decoded;
   always @(*) begin
     case (ta_rd_state)
@@ -709,82 +698,6 @@ module dnb_hu_regs (
   // Direct command sequencing
   // ===========================================================================
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_state       <= CMD_IDLE;
-      cmd_word        <= {DNB_APB_DW{1'b0}};
-      cmd_row_read    <= 1'b0;
-      cmd_shadow_read <= 1'b0;
-      cmd_flip_failed <= 1'b0;
-      hu_ms_req       <= 1'b0;
-      hu_ms_op        <= DNB_OP_NOP;
-      hu_ms_state     <= DNB_ST_FREE;
-      ms_rsp_wait     <= 1'b0;
-      hu_ss_req       <= 1'b0;
-      hu_ss_we        <= 1'b0;
-      ss_rsp_wait     <= 1'b0;
-      hu_as_req       <= 1'b0;
-      hu_re_req       <= 1'b0;
-      hu_re_flip_req  <= 1'b0;
-    end else begin
-      case (cmd_state)
-        CMD_IDLE: begin
-          if (cmd_start) begin
-            cmd_state       <= CMD_BUSY;
-            cmd_word        <= apb_pwdata;
-            cmd_row_read    <= sel_entry_cmd && (entry_op == DNB_ECMD_READ_ROW);
-            cmd_shadow_read <= sel_entry_cmd && (entry_op == DNB_ECMD_READ_SHADOW);
-            cmd_flip_failed <= 1'b0;
-            if (sel_entry_cmd) begin
-              hu_ms_req <= (entry_op != DNB_ECMD_READ_SHADOW);
-              hu_ms_op  <= (entry_op == DNB_ECMD_WRITE) ? DNB_OP_WRITE : DNB_OP_READ;
-              hu_ss_req <= (entry_op != DNB_ECMD_READ_ROW);
-              hu_ss_we  <= (entry_op == DNB_ECMD_WRITE);
-              case (meta_state)
-                DNB_SW_PENDING: hu_ms_state <= DNB_ST_PENDING;
-                DNB_SW_VALID: hu_ms_state <= DNB_ST_VALID;
-                default: hu_ms_state <= DNB_ST_FREE;
-              endcase
-            end
-            hu_as_req      <= sel_action_cmd;
-            hu_re_req      <= sel_code_cmd;
-            hu_re_flip_req <= sel_phase_ctrl;
-          end
-        end
-        default: begin
-          if (ms_hu_gnt) begin
-            hu_ms_req   <= 1'b0;
-            ms_rsp_wait <= 1'b1;
-          end
-          if (ms_hu_rsp_valid) begin
-            ms_rsp_wait <= 1'b0;
-          end
-          if (ss_hu_ack) begin
-            hu_ss_req   <= 1'b0;
-            ss_rsp_wait <= !hu_ss_we;
-          end
-          if (ss_hu_rvalid) begin
-            ss_rsp_wait <= 1'b0;
-          end
-          if (as_hu_ack) begin
-            hu_as_req <= 1'b0;
-          end
-          if (re_hu_ack) begin
-            hu_re_req <= 1'b0;
-          end
-          if (re_hu_flip_done) begin
-            hu_re_flip_req  <= 1'b0;
-            cmd_flip_failed <= !re_hu_flip_ok;
-          end
-          if (cmd_finished && access) begin
-            cmd_state <= CMD_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Request bundles
   wire [DNB_KEY_W-1:0] staged_value;
   wire [DNB_KEY_W-1:0] staged_mask;
 
@@ -795,56 +708,96 @@ module dnb_hu_regs (
     end
   endgenerate
 
-  assign hu_ms_row      = cmd_word[DNB_ECMD_ROW+:DNB_ENTRY_AW];
-  assign hu_ms_src_row  = {DNB_ENTRY_AW{1'b0}};
-  assign hu_ms_value    = {{DNB_KEY_W{1'b0}}, staged_value};
-  assign hu_ms_mask     = {{DNB_KEY_W{1'b0}}, staged_mask};
-  assign hu_ms_priority = meta_priority;
-  assign hu_ms_rule_id  = meta_rule_id;
-  assign hu_ms_version  = meta_version;
-  assign hu_ms_poison   = meta_poison;
-  assign hu_ms_bank_en  = {DNB_BANKS{1'b0}};
-  assign hu_ms_pair     = 1'b0;
-
-  assign hu_ss_addr     = cmd_word[DNB_ECMD_ROW+:DNB_ENTRY_AW];
-  assign hu_ss_wdata    = {meta_version, meta_rule_id, meta_priority, staged_mask, staged_value};
-
-  assign hu_as_we       = cmd_word[DNB_ACMD_WRITE];
-  assign hu_as_addr     = cmd_word[DNB_ACMD_ADDR+:DNB_ACT_AW];
-  assign hu_as_wdata    = action_data;
-
-  // Writes always go to the idle bank, so ACTIVE only applies to reads.
-  assign hu_re_we       = cmd_word[DNB_CCMD_WRITE];
-  assign hu_re_active   = cmd_word[DNB_CCMD_ACTIVE] && !cmd_word[DNB_CCMD_WRITE];
-  assign hu_re_field    = cmd_word[DNB_CCMD_FIELD];
-  assign hu_re_layer    = cmd_word[DNB_CCMD_LAYER];
-  assign hu_re_slot     = cmd_word[DNB_CCMD_SLOT+:DNB_SLOT_AW];
-  assign hu_re_lo       = code_lo;
-  assign hu_re_hi       = code_hi;
-  assign hu_re_valid    = cmd_word[DNB_CCMD_VALID];
+  dnb_hu_direct u_direct (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cmd_start      (cmd_start),
+      .cmd_entry      (sel_entry_cmd),
+      .cmd_action     (sel_action_cmd),
+      .cmd_code       (sel_code_cmd),
+      .cmd_flip       (sel_phase_ctrl),
+      .cmd_word_d     (apb_pwdata),
+      .cmd_taken      (cmd_taken),
+      .cmd_busy       (cmd_busy),
+      .cmd_finished   (cmd_finished),
+      .cmd_flip_failed(cmd_flip_failed),
+      .staged_value   (staged_value),
+      .staged_mask    (staged_mask),
+      .meta_priority  (meta_priority),
+      .meta_rule_id   (meta_rule_id),
+      .meta_version   (meta_version),
+      .meta_poison    (meta_poison),
+      .meta_state     (meta_state),
+      .action_data    (action_data),
+      .code_lo        (code_lo),
+      .code_hi        (code_hi),
+      .row_loaded     (row_loaded),
+      .shadow_loaded  (shadow_loaded),
+      .action_loaded  (action_loaded),
+      .code_loaded    (code_loaded),
+      .hu_ms_req      (hu_ms_req),
+      .hu_ms_op       (hu_ms_op),
+      .hu_ms_row      (hu_ms_row),
+      .hu_ms_src_row  (hu_ms_src_row),
+      .hu_ms_value    (hu_ms_value),
+      .hu_ms_mask     (hu_ms_mask),
+      .hu_ms_priority (hu_ms_priority),
+      .hu_ms_rule_id  (hu_ms_rule_id),
+      .hu_ms_version  (hu_ms_version),
+      .hu_ms_poison   (hu_ms_poison),
+      .hu_ms_state    (hu_ms_state),
+      .hu_ms_bank_en  (hu_ms_bank_en),
+      .hu_ms_pair     (hu_ms_pair),
+      .ms_hu_gnt      (ms_hu_gnt),
+      .ms_hu_rsp_valid(ms_hu_rsp_valid),
+      .hu_ss_req      (hu_ss_req),
+      .hu_ss_we       (hu_ss_we),
+      .hu_ss_addr     (hu_ss_addr),
+      .hu_ss_wdata    (hu_ss_wdata),
+      .ss_hu_ack      (ss_hu_ack),
+      .ss_hu_rvalid   (ss_hu_rvalid),
+      .hu_as_req      (hu_as_req),
+      .hu_as_we       (hu_as_we),
+      .hu_as_addr     (hu_as_addr),
+      .hu_as_wdata    (hu_as_wdata),
+      .as_hu_ack      (as_hu_ack),
+      .hu_re_req      (hu_re_req),
+      .hu_re_we       (hu_re_we),
+      .hu_re_active   (hu_re_active),
+      .hu_re_field    (hu_re_field),
+      .hu_re_layer    (hu_re_layer),
+      .hu_re_slot     (hu_re_slot),
+      .hu_re_lo       (hu_re_lo),
+      .hu_re_hi       (hu_re_hi),
+      .hu_re_valid    (hu_re_valid),
+      .re_hu_ack      (re_hu_ack),
+      .hu_re_flip_req (hu_re_flip_req),
+      .re_hu_flip_done(re_hu_flip_done),
+      .re_hu_flip_ok  (re_hu_flip_ok)
+  );
 
   // ===========================================================================
   // AXI4 manager, idle in this release
   // ===========================================================================
 
-  assign axi_awid       = {DNB_AXI_IDW{1'b0}};
-  assign axi_awaddr     = {DNB_AXI_AW{1'b0}};
-  assign axi_awlen      = 8'd0;
-  assign axi_awsize     = 3'd0;
-  assign axi_awburst    = 2'd0;
-  assign axi_awvalid    = 1'b0;
-  assign axi_wdata      = {DNB_AXI_DW{1'b0}};
-  assign axi_wstrb      = {(DNB_AXI_DW / 8) {1'b0}};
-  assign axi_wlast      = 1'b0;
-  assign axi_wvalid     = 1'b0;
-  assign axi_bready     = live;
-  assign axi_arid       = {DNB_AXI_IDW{1'b0}};
-  assign axi_araddr     = {DNB_AXI_AW{1'b0}};
-  assign axi_arlen      = 8'd0;
-  assign axi_arsize     = 3'd0;
-  assign axi_arburst    = 2'd0;
-  assign axi_arvalid    = 1'b0;
-  assign axi_rready     = live;
+  assign axi_awid    = {DNB_AXI_IDW{1'b0}};
+  assign axi_awaddr  = {DNB_AXI_AW{1'b0}};
+  assign axi_awlen   = 8'd0;
+  assign axi_awsize  = 3'd0;
+  assign axi_awburst = 2'd0;
+  assign axi_awvalid = 1'b0;
+  assign axi_wdata   = {DNB_AXI_DW{1'b0}};
+  assign axi_wstrb   = {(DNB_AXI_DW / 8) {1'b0}};
+  assign axi_wlast   = 1'b0;
+  assign axi_wvalid  = 1'b0;
+  assign axi_bready  = live;
+  assign axi_arid    = {DNB_AXI_IDW{1'b0}};
+  assign axi_araddr  = {DNB_AXI_AW{1'b0}};
+  assign axi_arlen   = 8'd0;
+  assign axi_arsize  = 3'd0;
+  assign axi_arburst = 2'd0;
+  assign axi_arvalid = 1'b0;
+  assign axi_rready  = live;
 
   wire unused_inputs = ^{
     apb_paddr[1:0],
