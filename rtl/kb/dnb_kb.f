@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/kb/dnb_kb_builder.v
