@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/re/dnb_re_encoder.v
