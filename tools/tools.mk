@@ -9,12 +9,13 @@
 # random two-state start from the seed, as $(call SIM_RANDOM_START,SEED,MODULE).
 SIM              := poppy sim
 SIM_RANDOM_START  = --two-state=random:$(1) --two-state-module $(2)
+SIM_CHECK        := poppy sim --lint-only
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
 LINT_VERILATOR   := verilator --lint-only -Wall
-LINT_SLANG       := slang --quiet
+LINT_SLANG       := slang --quiet -Werror
 
 # -----------------------------------------------------------------------------
 # Elaboration check
