@@ -13,7 +13,7 @@ SHELL        := bash
 # -----------------------------------------------------------------------------
 TOP          := dnb_acl_top
 FILELIST     := rtl/dnb_acl.f
-WAIVERS      := rtl/lint/verilator.vlt
+WAIVERS      := rtl/lint/waivers.vlt
 SDC          := syn/dnb_acl.sdc
 BUILD        ?= build
 
@@ -33,7 +33,7 @@ export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
 .PHONY: help lint lint-verilator lint-slang test test-unit test-top test-one \
-        $(addprefix unit-,$(UNIT_BENCHES)) elab synth mutants mutants-all clean
+        $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all clean
 
 help:
 	@echo "Targets:"
@@ -119,6 +119,10 @@ synth:
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
+# The whole block must compile for a mutant to count.
+build-check:
+	$(SIM_CHECK) -f $(FILELIST) --top $(TOP)
+
 mutants:
 	@[[ -n "$(MUTANT_UNITS)" ]] || { echo "no unit is enabled for mutants"; exit 1; }
 	scripts/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)

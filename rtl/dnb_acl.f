@@ -2,14 +2,23 @@
 // dnb_acl.f : source list of the whole block
 // =============================================================================
 +incdir+rtl/include
+
+// Shared blocks
 -f rtl/common/dnb_common.f
 -f rtl/common/dnb_hums_common.f
+
+// Units
+// The lists of the action store, shadow store and resolver also name shared
+// files for their unit testbenches, so their own sources are listed here to
+// keep every file named once.
 -f rtl/kb/dnb_kb.f
 -f rtl/re/dnb_re.f
 -f rtl/ta/dnb_ta.f
--f rtl/pr/dnb_pr.f
--f rtl/as/dnb_as.f
--f rtl/ss/dnb_ss.f
+rtl/pr/dnb_pr_resolver.v
+rtl/as/dnb_as_store.v
+rtl/ss/dnb_ss_store.v
 -f rtl/ms/dnb_ms.f
 -f rtl/hu/dnb_hu.f
+
+// Top level
 -f rtl/top/dnb_top.f

@@ -1,4 +1,0 @@
-// =============================================================================
-// verilator.vlt : lint waivers, one reason each
-// =============================================================================
-`verilator_config
