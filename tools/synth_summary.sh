@@ -61,6 +61,14 @@ awk '
 period=$(awk '/^Module [^ ]+: period [0-9.]+,/ { sub(",", "", $4); print $4; exit }' "$outdir/estimate.rpt")
 [[ -n $period ]] || fail "no clock period in estimate.rpt"
 
+# Latest path between registers by the layout estimate, which the port
+# budgets would otherwise hide behind port-to-port paths
+internal=$(awk '
+  /^Path from [^ ]+\$_[A-Z0-9_]+\/Q to [^ ]+\$_[A-Z0-9_]+\/D: / {
+    sub(/^Path from /, ""); sub(/: starts at .*, slack /, ", slack "); print; exit
+  }' "$outdir/estimate.rpt")
+[[ -n $internal ]] || fail "no register-to-register path in estimate.rpt"
+
 # -----------------------------------------------------------------------------
 # Worst path
 # -----------------------------------------------------------------------------
@@ -76,6 +84,8 @@ read -r endpoint startpoint levels path_slack < <(awk '
     if (paths == 1) levels++
     next
   }
+  /^ +-?[0-9.]+ +-?[0-9.]+ +input delay and latency$/ { next }
+  /^ +-?[0-9.]+ +-?[0-9.]+ [v^] +[0-9]+ +[0-9.]+ +[0-9.]+ +[^ ]+ \(port\) [^ ]+$/ { next }
   /^ +-?[0-9.]+ +arrival at / { next }
   /^ +-?[0-9.]+ +required$/   { next }
   /^ +-?[0-9.]+ +slack \((met|VIOLATED)\)$/ { next }
@@ -103,6 +113,7 @@ met=$(awk -v s="$slack" 'BEGIN { print (s >= 0) ? "met" : "not met" }')
   printf '%-22s %s\n' "cells" "$cells"
   printf '%-22s %s\n' "registers" "$registers"
   printf '%-22s %s um2\n' "area" "$area"
+  printf '%-22s %s\n' "register path" "$internal"
   printf '%-22s %s\n' "layout estimate" "$estimate"
 } > "$outdir/summary.txt"
 cat "$outdir/summary.txt"
