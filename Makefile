@@ -27,7 +27,7 @@ UNIT_BENCHES := $(patsubst dv/unit/%/,%,$(dir $(UNIT_LISTS)))
 
 # Units whose mutants run in CI, because their own tests pass on the
 # unmodified tree.
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= pr
 
 export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
