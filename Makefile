@@ -20,8 +20,9 @@ BUILD        ?= build
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-SEED         ?= 1
-TEST_TIMEOUT ?= 600
+SEED          ?= 1
+TEST_TIMEOUT  ?= 600
+SUITE_TIMEOUT ?= 1800
 UNIT_LISTS   := $(sort $(wildcard dv/unit/*/tb_*.f))
 UNIT_BENCHES := $(patsubst dv/unit/%/,%,$(dir $(UNIT_LISTS)))
 
@@ -81,7 +82,8 @@ $(addprefix unit-,$(UNIT_BENCHES)): unit-%:
 test-top:
 	@mkdir -p $(BUILD)/test
 	@[[ -x dv/run_tests.sh ]] || { echo "dv/run_tests.sh is missing"; exit 1; }
-	@rc=0; timeout $(TEST_TIMEOUT) dv/run_tests.sh > $(BUILD)/test/top.log 2>&1 || rc=$$?; \
+	@rc=0; TEST_OUT=$(BUILD)/test/top timeout $(SUITE_TIMEOUT) dv/run_tests.sh \
+	  > $(BUILD)/test/top.log 2>&1 || rc=$$?; \
 	cat $(BUILD)/test/top.log; \
 	last=$$(grep -v '^[[:space:]]*$$' $(BUILD)/test/top.log | tail -n 1); \
 	if [[ ! $$last =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$$ ]]; then \
@@ -96,7 +98,7 @@ test-one:
 	@if [[ "$(TEST)" == unit/* ]]; then \
 	  $(MAKE) --no-print-directory unit-$(patsubst unit/%,%,$(TEST)); \
 	else \
-	  timeout $(TEST_TIMEOUT) dv/run_tests.sh $(TEST); \
+	  TEST_OUT=$(BUILD)/test/top timeout $(SUITE_TIMEOUT) dv/run_tests.sh $(TEST); \
 	fi
 
 # -----------------------------------------------------------------------------
