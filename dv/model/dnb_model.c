@@ -422,8 +422,8 @@ typedef struct {
 
 static int interval_by_hi(const void *a, const void *b)
 {
-    const dnb_interval_t *x = a;
-    const dnb_interval_t *y = b;
+    const dnb_interval_t *x = (const dnb_interval_t *)a;
+    const dnb_interval_t *y = (const dnb_interval_t *)b;
 
     if (x->hi != y->hi)
         return x->hi < y->hi ? -1 : 1;

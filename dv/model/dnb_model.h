@@ -40,6 +40,11 @@
 #define DNB_FAULT_SINGLE     2
 #define DNB_FAULT_DOUBLE     3
 
+/* The testbench simulator may build this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* -----------------------------------------------------------------------------
  * Configuration
  * ----------------------------------------------------------------------------- */
@@ -80,5 +85,9 @@ int dnb_prefix_cover_check(int lo, int hi, int width, int count,
                            const int *value, const int *mask);
 int dnb_msis_layering(int count, const int *lo, const int *hi,
                       int *layer, int *slot);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif
