@@ -1,0 +1,25 @@
+// =============================================================================
+// dnb_tb.f : top-level testbench sources, run from the repository root
+// =============================================================================
+-f rtl/dnb_acl.f
+
++incdir+rtl/include
++incdir+dv/tb
++incdir+dv/tests
+
+// Bound checkers
+dv/checkers/dnb_fifo_chk.sv
+dv/checkers/dnb_kb_chk.sv
+dv/checkers/dnb_re_chk.sv
+dv/checkers/dnb_ta_chk.sv
+dv/checkers/dnb_pr_chk.sv
+dv/checkers/dnb_as_chk.sv
+dv/checkers/dnb_ss_chk.sv
+dv/checkers/dnb_ms_chk.sv
+dv/checkers/dnb_hu_chk.sv
+dv/checkers/dnb_top_chk.sv
+
+// Testbench
+dv/tb/dnb_tb_if.sv
+dv/tb/dnb_tb_pkg.sv
+dv/tb/tb_top.sv

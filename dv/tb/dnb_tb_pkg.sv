@@ -1,0 +1,1088 @@
+// =============================================================================
+// dnb_tb_pkg.sv : testbench types, model imports and classes
+// =============================================================================
+package dnb_tb_pkg;
+
+  `include "dnb_params.vh"
+  `include "dnb_key_defs.vh"
+  `include "dnb_regs.vh"
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+  import "DPI-C" function void dnb_model_reset();
+  import "DPI-C" function void dnb_model_config(input int profile_en, input int bank_bind,
+                                                input int failsafe);
+  import "DPI-C" function void dnb_model_miss_action(input int profile, input int action);
+  import "DPI-C" function void dnb_model_action_write(input int addr, input int action);
+  import "DPI-C" function void dnb_model_action_fault(input int addr, input int fault);
+  import "DPI-C" function void dnb_model_code_fault(input int field, input int layer,
+                                                    input int on);
+  import "DPI-C" function int dnb_model_rule_add(input int profile, input int prio,
+                                                 input int rule_id, input int version);
+  import "DPI-C" function void dnb_model_rule_addr(input int handle, input int dst,
+                                                   input bit [127:0] addr, input int length);
+  import "DPI-C" function void dnb_model_rule_ports(input int handle, input int src_lo,
+                                                    input int src_hi, input int dst_lo,
+                                                    input int dst_hi);
+  import "DPI-C" function void dnb_model_rule_field(input int handle, input int field,
+                                                    input int value, input int mask);
+  import "DPI-C" function void dnb_model_rule_fault(input int handle, input int fault);
+  import "DPI-C" function void dnb_model_rule_remove(input int handle);
+  import "DPI-C" function int dnb_model_rule_count();
+  import "DPI-C" function int dnb_model_lookup(
+      input int ip_version, input int direction, input bit [127:0] src_addr,
+      input bit [127:0] dst_addr, input int src_port, input int dst_port, input int protocol,
+      input int tcp_flags, input int frag_flags, input int ingress_port, input int egress_port,
+      input int vlan_id, input int vlan_pri, output int profile, output int hit,
+      output int rule_id, output int action, output int error);
+  import "DPI-C" function int dnb_range_prefixes(input int lo, input int hi, input int width,
+                                                 output int value[32], output int mask[32]);
+  import "DPI-C" function int dnb_prefix_cover_check(input int lo, input int hi,
+                                                     input int width, input int count,
+                                                     input int value[32], input int mask[32]);
+  import "DPI-C" function int dnb_msis_layering(input int count, input int lo[256],
+                                                input int hi[256], output int layer[256],
+                                                output int slot[256]);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam int FIELD_PROTOCOL   = 0;
+  localparam int FIELD_TCP_FLAGS  = 1;
+  localparam int FIELD_FRAG       = 2;
+  localparam int FIELD_PORT_ID    = 3;
+  localparam int FIELD_VLAN_ID    = 4;
+  localparam int FIELD_VLAN_PRI   = 5;
+  localparam int FIELD_IP_VERSION = 6;
+
+  localparam int FAULT_NONE       = 0;
+  localparam int FAULT_ROW        = 1;
+  localparam int FAULT_SINGLE     = 2;
+  localparam int FAULT_DOUBLE     = 3;
+
+  localparam int MAX_MISMATCH_REPORTS = 20;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+  typedef struct {
+    bit         ip_version;
+    bit         direction;
+    bit [127:0] src_addr;
+    bit [127:0] dst_addr;
+    bit [15:0]  src_port;
+    bit [15:0]  dst_port;
+    bit [7:0]   protocol;
+    bit [5:0]   tcp_flags;
+    bit [1:0]   frag_flags;
+    bit [3:0]   ingress_port;
+    bit [3:0]   egress_port;
+    bit [11:0]  vlan_id;
+    bit [2:0]   vlan_pri;
+    bit [15:0]  frame_len;
+    bit [15:0]  tag;
+  } dnb_packet_t;
+
+  // A port range is coded when its layer is 0 or 1, and expanded to prefixes
+  // when its layer is -1. Value and mask fields use mask bit one as don't-care.
+  typedef struct {
+    int         handle;
+    int         profile;
+    bit [15:0]  prio;
+    bit [9:0]   rule_id;
+    bit         version;
+    bit [31:0]  action;
+    bit [127:0] src_addr;
+    int         src_len;
+    bit [127:0] dst_addr;
+    int         dst_len;
+    bit [15:0]  src_lo;
+    bit [15:0]  src_hi;
+    bit [15:0]  dst_lo;
+    bit [15:0]  dst_hi;
+    int         src_layer;
+    int         src_code;
+    int         dst_layer;
+    int         dst_code;
+    bit [7:0]   proto_value;
+    bit [7:0]   proto_mask;
+    bit [5:0]   flags_value;
+    bit [5:0]   flags_mask;
+    bit [1:0]   frag_value;
+    bit [1:0]   frag_mask;
+    bit [3:0]   port_value;
+    bit [3:0]   port_mask;
+    bit [11:0]  vlan_value;
+    bit [11:0]  vlan_mask;
+    bit [2:0]   pri_value;
+    bit [2:0]   pri_mask;
+    bit         ipver_value;
+    bit         ipver_mask;
+  } dnb_rule_t;
+
+  typedef struct {
+    bit [319:0] value;
+    bit [319:0] mask;
+    bit [15:0]  prio;
+    bit [9:0]   rule_id;
+    bit         version;
+    bit         pair;
+  } dnb_entry_t;
+
+  typedef struct {
+    bit [15:0]  tag;
+    bit [1:0]   profile;
+    bit         hit;
+    bit [9:0]   rule_id;
+    bit [31:0]  action;
+    bit         error;
+    longint     accept_cycle;
+    int         handle;
+  } dnb_expect_t;
+
+  // ===========================================================================
+  // Rule helpers
+  // ===========================================================================
+
+  // Catch-all rule of a profile, to be narrowed by the caller
+  function automatic dnb_rule_t rule_any(int profile, int prio, int rule_id, bit version,
+                                         bit [31:0] action);
+    dnb_rule_t r;
+    r.handle      = -1;
+    r.profile     = profile;
+    r.prio        = prio[15:0];
+    r.rule_id     = rule_id[9:0];
+    r.version     = version;
+    r.action      = action;
+    r.src_addr    = '0;
+    r.src_len     = 0;
+    r.dst_addr    = '0;
+    r.dst_len     = 0;
+    r.src_lo      = 16'h0000;
+    r.src_hi      = 16'hffff;
+    r.dst_lo      = 16'h0000;
+    r.dst_hi      = 16'hffff;
+    r.src_layer   = -1;
+    r.src_code    = 0;
+    r.dst_layer   = -1;
+    r.dst_code    = 0;
+    r.proto_value = '0;
+    r.proto_mask  = '1;
+    r.flags_value = '0;
+    r.flags_mask  = '1;
+    r.frag_value  = '0;
+    r.frag_mask   = '1;
+    r.port_value  = '0;
+    r.port_mask   = '1;
+    r.vlan_value  = '0;
+    r.vlan_mask   = '1;
+    r.pri_value   = '0;
+    r.pri_mask    = '1;
+    r.ipver_value = 1'b0;
+    r.ipver_mask  = 1'b1;
+    return r;
+  endfunction
+
+  function automatic int addr_width(int profile);
+    return profile == DNB_PROF_IPV6 ? 128 : 32;
+  endfunction
+
+  // Don't-care mask of a prefix of the given length
+  function automatic bit [127:0] prefix_mask(int length, int width);
+    bit [128:0] ones;
+    ones = (129'd1 << (width - length)) - 1;
+    return ones[127:0];
+  endfunction
+
+  // Precedence, priority 0 first, then the lower rule ID
+  function automatic bit precedes(dnb_rule_t a, dnb_rule_t b);
+    if (a.prio != b.prio) return a.prio < b.prio;
+    return a.rule_id < b.rule_id;
+  endfunction
+
+  // Prefix count of a port field, one when coded or full
+  function automatic int port_expansion(bit [15:0] lo, bit [15:0] hi, int layer);
+    int value[32];
+    int mask[32];
+    if (layer >= 0) return 1;
+    return dnb_range_prefixes(int'(lo), int'(hi), 16, value, mask);
+  endfunction
+
+  function automatic int rule_expansion(dnb_rule_t r);
+    return port_expansion(r.src_lo, r.src_hi, r.src_layer) *
+        port_expansion(r.dst_lo, r.dst_hi, r.dst_layer);
+  endfunction
+
+  // Rule into the model, returns the handle
+  function automatic int model_add_rule(dnb_rule_t r);
+    int h;
+    h = dnb_model_rule_add(r.profile, int'(r.prio), int'(r.rule_id), int'(r.version));
+    if (h < 0) $fatal(1, "model rule table full");
+    dnb_model_rule_addr(h, 0, r.src_addr, r.src_len);
+    dnb_model_rule_addr(h, 1, r.dst_addr, r.dst_len);
+    dnb_model_rule_ports(h, int'(r.src_lo), int'(r.src_hi), int'(r.dst_lo), int'(r.dst_hi));
+    dnb_model_rule_field(h, FIELD_PROTOCOL, int'(r.proto_value), int'(r.proto_mask));
+    dnb_model_rule_field(h, FIELD_TCP_FLAGS, int'(r.flags_value), int'(r.flags_mask));
+    dnb_model_rule_field(h, FIELD_FRAG, int'(r.frag_value), int'(r.frag_mask));
+    dnb_model_rule_field(h, FIELD_PORT_ID, int'(r.port_value), int'(r.port_mask));
+    dnb_model_rule_field(h, FIELD_VLAN_ID, int'(r.vlan_value), int'(r.vlan_mask));
+    dnb_model_rule_field(h, FIELD_VLAN_PRI, int'(r.pri_value), int'(r.pri_mask));
+    dnb_model_rule_field(h, FIELD_IP_VERSION, int'(r.ipver_value), int'(r.ipver_mask));
+    return h;
+  endfunction
+
+  // ===========================================================================
+  // Entry builder
+  // ===========================================================================
+
+  // One ternary entry of a rule for one source and one destination port
+  // prefix. The phase bit and unused code layers stay don't-care.
+  function automatic dnb_entry_t build_entry(dnb_rule_t r, bit [15:0] sp_value,
+                                             bit [15:0] sp_mask, bit [15:0] dp_value,
+                                             bit [15:0] dp_mask);
+    dnb_entry_t e;
+    bit [127:0] am;
+    e.value   = '0;
+    e.mask    = '1;
+    e.prio    = r.prio;
+    e.rule_id = r.rule_id;
+    e.version = r.version;
+    e.pair    = r.profile == DNB_PROF_IPV6;
+
+    if (r.profile == DNB_PROF_IPV6) begin
+      // Addresses
+      am = prefix_mask(r.src_len, 128);
+      e.value[DNB_K6_SRC_ADDR+:128] = r.src_addr & ~am;
+      e.mask[DNB_K6_SRC_ADDR+:128]  = am;
+      am = prefix_mask(r.dst_len, 128);
+      e.value[DNB_K6_DST_ADDR+:128] = r.dst_addr & ~am;
+      e.mask[DNB_K6_DST_ADDR+:128]  = am;
+
+      // Ports or codes
+      if (r.src_layer >= 0) begin
+        e.value[DNB_K6_SRC_CODE0+:7] = r.src_code[6:0];
+        e.mask[DNB_K6_SRC_CODE0+:7]  = '0;
+      end else begin
+        e.value[DNB_K6_SRC_PORT+:16] = sp_value & ~sp_mask;
+        e.mask[DNB_K6_SRC_PORT+:16]  = sp_mask;
+      end
+      if (r.dst_layer >= 0) begin
+        e.value[DNB_K6_DST_CODE0+:7] = r.dst_code[6:0];
+        e.mask[DNB_K6_DST_CODE0+:7]  = '0;
+      end else begin
+        e.value[DNB_K6_DST_PORT+:16] = dp_value & ~dp_mask;
+        e.mask[DNB_K6_DST_PORT+:16]  = dp_mask;
+      end
+
+      // Remaining fields
+      e.value[DNB_K6_NEXT_HDR+:8] = r.proto_value & ~r.proto_mask;
+      e.mask[DNB_K6_NEXT_HDR+:8]  = r.proto_mask;
+      e.value[DNB_K6_PORT_ID+:4]  = r.port_value & ~r.port_mask;
+      e.mask[DNB_K6_PORT_ID+:4]   = r.port_mask;
+      e.value[DNB_K6_SYN]         = r.flags_value[DNB_TCP_SYN] & ~r.flags_mask[DNB_TCP_SYN];
+      e.mask[DNB_K6_SYN]          = r.flags_mask[DNB_TCP_SYN];
+      e.value[DNB_K6_ACK]         = r.flags_value[DNB_TCP_ACK] & ~r.flags_mask[DNB_TCP_ACK];
+      e.mask[DNB_K6_ACK]          = r.flags_mask[DNB_TCP_ACK];
+      e.value[DNB_K6_RST]         = r.flags_value[DNB_TCP_RST] & ~r.flags_mask[DNB_TCP_RST];
+      e.mask[DNB_K6_RST]          = r.flags_mask[DNB_TCP_RST];
+      e.value[DNB_K6_FRAG+:2]     = r.frag_value & ~r.frag_mask;
+      e.mask[DNB_K6_FRAG+:2]      = r.frag_mask;
+    end else begin
+      // Addresses
+      am = prefix_mask(r.src_len, 32);
+      e.value[DNB_K4_SRC_ADDR+:32] = r.src_addr[31:0] & ~am[31:0];
+      e.mask[DNB_K4_SRC_ADDR+:32]  = am[31:0];
+      am = prefix_mask(r.dst_len, 32);
+      e.value[DNB_K4_DST_ADDR+:32] = r.dst_addr[31:0] & ~am[31:0];
+      e.mask[DNB_K4_DST_ADDR+:32]  = am[31:0];
+
+      // Ports or codes
+      if (r.src_layer >= 0) begin
+        e.value[(r.src_layer == 0 ? DNB_K4_SRC_CODE0 : DNB_K4_SRC_CODE1)+:7] = r.src_code[6:0];
+        e.mask[(r.src_layer == 0 ? DNB_K4_SRC_CODE0 : DNB_K4_SRC_CODE1)+:7]  = '0;
+      end else begin
+        e.value[DNB_K4_SRC_PORT+:16] = sp_value & ~sp_mask;
+        e.mask[DNB_K4_SRC_PORT+:16]  = sp_mask;
+      end
+      if (r.dst_layer >= 0) begin
+        e.value[(r.dst_layer == 0 ? DNB_K4_DST_CODE0 : DNB_K4_DST_CODE1)+:7] = r.dst_code[6:0];
+        e.mask[(r.dst_layer == 0 ? DNB_K4_DST_CODE0 : DNB_K4_DST_CODE1)+:7]  = '0;
+      end else begin
+        e.value[DNB_K4_DST_PORT+:16] = dp_value & ~dp_mask;
+        e.mask[DNB_K4_DST_PORT+:16]  = dp_mask;
+      end
+
+      // Remaining fields
+      e.value[DNB_K4_PROTO+:8]     = r.proto_value & ~r.proto_mask;
+      e.mask[DNB_K4_PROTO+:8]      = r.proto_mask;
+      e.value[DNB_K4_TCP_FLAGS+:6] = r.flags_value & ~r.flags_mask;
+      e.mask[DNB_K4_TCP_FLAGS+:6]  = r.flags_mask;
+      e.value[DNB_K4_FRAG+:2]      = r.frag_value & ~r.frag_mask;
+      e.mask[DNB_K4_FRAG+:2]       = r.frag_mask;
+      e.value[DNB_K4_PORT_ID+:4]   = r.port_value & ~r.port_mask;
+      e.mask[DNB_K4_PORT_ID+:4]    = r.port_mask;
+      e.value[DNB_K4_VLAN_ID+:12]  = r.vlan_value & ~r.vlan_mask;
+      e.mask[DNB_K4_VLAN_ID+:12]   = r.vlan_mask;
+      if (r.profile == DNB_PROF_IPV4) begin
+        e.value[DNB_K4_VLAN_PRI+:3] = r.pri_value & ~r.pri_mask;
+        e.mask[DNB_K4_VLAN_PRI+:3]  = r.pri_mask;
+      end else begin
+        e.value[DNB_KE_IP_VERSION] = r.ipver_value & ~r.ipver_mask;
+        e.mask[DNB_KE_IP_VERSION]  = r.ipver_mask;
+      end
+    end
+    return e;
+  endfunction
+
+  // Every entry of a rule, source prefixes outer, destination inner
+  function automatic void rule_entries(dnb_rule_t r, ref dnb_entry_t entries[$]);
+    int sv[32];
+    int sm[32];
+    int dv[32];
+    int dm[32];
+    int sn;
+    int dn;
+    if (r.src_layer >= 0) begin
+      sn    = 1;
+      sv[0] = 0;
+      sm[0] = 32'hffff;
+    end else begin
+      sn = dnb_range_prefixes(int'(r.src_lo), int'(r.src_hi), 16, sv, sm);
+    end
+    if (r.dst_layer >= 0) begin
+      dn    = 1;
+      dv[0] = 0;
+      dm[0] = 32'hffff;
+    end else begin
+      dn = dnb_range_prefixes(int'(r.dst_lo), int'(r.dst_hi), 16, dv, dm);
+    end
+    for (int i = 0; i < sn; i++)
+      for (int j = 0; j < dn; j++)
+        entries.push_back(build_entry(r, sv[i][15:0], sm[i][15:0], dv[j][15:0], dm[j][15:0]));
+  endfunction
+
+  // Sort by precedence, stable, in place
+  function automatic void sort_rules(ref dnb_rule_t rules[$]);
+    for (int i = 1; i < rules.size(); i++) begin
+      dnb_rule_t r;
+      int j;
+      r = rules[i];
+      j = i - 1;
+      while (j >= 0 && precedes(r, rules[j])) begin
+        rules[j+1] = rules[j];
+        j--;
+      end
+      rules[j+1] = r;
+    end
+  endfunction
+
+  // ===========================================================================
+  // APB4 requester
+  // ===========================================================================
+  class dnb_apb_requester;
+    virtual dnb_apb_if vif;
+    int unsigned transfers;
+    int unsigned refused;
+    int unsigned unexpected;
+
+    function new(virtual dnb_apb_if vif);
+      this.vif = vif;
+      transfers = 0;
+      refused = 0;
+      unexpected = 0;
+    endfunction
+
+    function void idle();
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= 1'b0;
+      vif.paddr   <= '0;
+      vif.pwdata  <= '0;
+      vif.pstrb   <= '0;
+      vif.pprot   <= '0;
+    endfunction
+
+    // One transfer, started right after a rising edge
+    task transfer(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                  output bit [31:0] rdata, output bit slverr);
+      vif.psel    <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= write;
+      vif.paddr   <= addr;
+      vif.pwdata  <= write ? wdata : 32'h0;
+      vif.pstrb   <= write ? strb : 4'h0;
+      vif.pprot   <= 3'b000;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      do @(posedge vif.clk); while (vif.pready !== 1'b1);
+      rdata  = vif.prdata;
+      slverr = vif.pslverr;
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+      transfers++;
+      if (slverr) refused++;
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data, output bit slverr);
+      bit [31:0] unused;
+      transfer(1'b1, addr, data, 4'hf, unused, slverr);
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data, output bit slverr);
+      transfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
+    endtask
+
+    // Accesses that must complete without PSLVERR
+    task write_ok(bit [11:0] addr, bit [31:0] data);
+      bit slverr;
+      write(addr, data, slverr);
+      if (slverr) begin
+        unexpected++;
+        $error("APB write 0x%03h <= 0x%08h refused with PSLVERR", addr, data);
+      end
+    endtask
+
+    task read_ok(bit [11:0] addr, output bit [31:0] data);
+      bit slverr;
+      read(addr, data, slverr);
+      if (slverr) begin
+        unexpected++;
+        $error("APB read 0x%03h refused with PSLVERR", addr);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+  class dnb_scoreboard;
+    dnb_expect_t pending[$];
+    int unsigned keys;
+    int unsigned results;
+    int unsigned hits;
+    int unsigned misses;
+    int unsigned flagged;
+    int unsigned profile_hits[3];
+    int unsigned mismatches;
+    int unsigned late;
+    int unsigned wrong;
+    int          latency;
+
+    function new(int latency);
+      this.latency = latency;
+      keys = 0;
+      results = 0;
+      hits = 0;
+      misses = 0;
+      flagged = 0;
+      profile_hits = '{0, 0, 0};
+      mismatches = 0;
+      late = 0;
+      wrong = 0;
+    endfunction
+
+    // Expected result of a key accepted on the given edge
+    function void expect_key(dnb_packet_t p, longint cycle);
+      dnb_expect_t x;
+      int profile;
+      int hit;
+      int rule_id;
+      int action;
+      int error;
+      x.handle = dnb_model_lookup(
+          int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr, int'(p.src_port),
+          int'(p.dst_port), int'(p.protocol), int'(p.tcp_flags), int'(p.frag_flags),
+          int'(p.ingress_port), int'(p.egress_port), int'(p.vlan_id), int'(p.vlan_pri),
+          profile, hit, rule_id, action, error);
+      x.tag          = p.tag;
+      x.profile      = profile[1:0];
+      x.hit          = hit[0];
+      x.rule_id      = rule_id[9:0];
+      x.action       = action;
+      x.error        = error[0];
+      x.accept_cycle = cycle;
+      pending.push_back(x);
+      keys++;
+    endfunction
+
+    function void mismatch(string what);
+      mismatches++;
+      if (mismatches <= MAX_MISMATCH_REPORTS) $error("%s", what);
+      else if (mismatches == MAX_MISMATCH_REPORTS + 1)
+        $error("further mismatches are counted, not printed");
+    endfunction
+
+    function void check_result(bit [15:0] tag, bit [1:0] profile, bit hit, bit [9:0] rule_id,
+                               bit [31:0] action, bit error, longint cycle);
+      dnb_expect_t x;
+      results++;
+      if (pending.size() == 0) begin
+        mismatch($sformatf("edge %0d: result tag 0x%04h with no key in flight", cycle, tag));
+        return;
+      end
+      x = pending.pop_front();
+      if (cycle - x.accept_cycle != latency) begin
+        late++;
+        mismatch($sformatf("tag 0x%04h accepted on edge %0d, result on edge %0d (L=%0d)", x.tag,
+                           x.accept_cycle, cycle, latency));
+      end
+      if (tag !== x.tag || profile !== x.profile || hit !== x.hit || rule_id !== x.rule_id ||
+          action !== x.action || error !== x.error) begin
+        wrong++;
+        mismatch($sformatf(
+                 "edge %0d tag 0x%04h: got profile %0d hit %0b rule %0d action 0x%08h error %0b, model tag 0x%04h profile %0d hit %0b rule %0d action 0x%08h error %0b",
+                 cycle, tag, profile, hit, rule_id, action, error, x.tag, x.profile, x.hit,
+                 x.rule_id, x.action, x.error));
+      end
+      if (x.hit) begin
+        hits++;
+        if (x.profile < 3) profile_hits[x.profile]++;
+      end else misses++;
+      if (x.error) flagged++;
+    endfunction
+
+    function void report(string name);
+      $display("%s: %0d keys, %0d results, %0d hits, %0d misses, %0d flagged, %0d mismatches (%0d at the wrong edge, %0d with wrong contents)",
+               name, keys, results, hits, misses, flagged, mismatches, late, wrong);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Parser driver
+  // ===========================================================================
+  class dnb_key_driver;
+    virtual dnb_key_if vif;
+    dnb_scoreboard sb;
+    bit [15:0] next_tag;
+    int unsigned accepted;
+    int unsigned offered_cycles;
+    int unsigned ready_low_cycles;
+    longint ready_low_edges[$];
+    longint first_accept;
+    longint last_accept;
+
+    function new(virtual dnb_key_if vif, dnb_scoreboard sb);
+      this.vif = vif;
+      this.sb = sb;
+      next_tag = 16'h0;
+      accepted = 0;
+    endfunction
+
+    function void idle();
+      vif.valid <= 1'b0;
+    endfunction
+
+    // Bundle on the port, with noise on the fields when not valid
+    function void put(dnb_packet_t p, bit valid);
+      if (!valid) begin
+        p.src_addr = {$urandom, $urandom, $urandom, $urandom};
+        p.dst_addr = {$urandom, $urandom, $urandom, $urandom};
+        p.src_port = $urandom;
+        p.dst_port = $urandom;
+        p.tag      = $urandom;
+      end
+      vif.valid        <= valid;
+      vif.ip_version   <= p.ip_version;
+      vif.direction    <= p.direction;
+      vif.src_addr     <= p.src_addr;
+      vif.dst_addr     <= p.dst_addr;
+      vif.src_port     <= p.src_port;
+      vif.dst_port     <= p.dst_port;
+      vif.protocol     <= p.protocol;
+      vif.tcp_flags    <= p.tcp_flags;
+      vif.frag_flags   <= p.frag_flags;
+      vif.ingress_port <= p.ingress_port;
+      vif.egress_port  <= p.egress_port;
+      vif.vlan_id      <= p.vlan_id;
+      vif.vlan_pri     <= p.vlan_pri;
+      vif.frame_len    <= p.frame_len;
+      vif.tag          <= p.tag;
+    endfunction
+
+    // Drive every packet once, started right after a rising edge. With
+    // valid_percent at 100 the port is offered a key in every cycle.
+    // Otherwise bursts of up to max_burst keys alternate with gaps of up to
+    // max_gap cycles, and valid may drop while ready is low.
+    task drive(dnb_packet_t packets[$], int valid_percent, int max_burst, int max_gap);
+      int index;
+      int burst;
+      int gap;
+      bit valid;
+      dnb_packet_t p;
+      index = 0;
+      burst = 0;
+      gap = 0;
+      offered_cycles = 0;
+      ready_low_cycles = 0;
+      ready_low_edges.delete();
+      first_accept = -1;
+      last_accept = -1;
+      while (index < packets.size()) begin
+        // Next bundle
+        if (valid_percent >= 100) begin
+          valid = 1'b1;
+        end else if (gap > 0) begin
+          valid = 1'b0;
+          gap--;
+        end else begin
+          if (burst == 0) burst = 1 + ($urandom % max_burst);
+          valid = ($urandom % 100) < valid_percent;
+        end
+        p = packets[index];
+        p.tag = next_tag;
+        put(p, valid);
+
+        // Handshake on the next edge
+        @(posedge vif.clk);
+        if (vif.valid === 1'b1) begin
+          offered_cycles++;
+          if (vif.ready !== 1'b1) begin
+            ready_low_cycles++;
+            ready_low_edges.push_back(vif.cycle);
+          end
+        end
+        if (vif.valid === 1'b1 && vif.ready === 1'b1) begin
+          sb.expect_key(p, vif.cycle);
+          if (first_accept < 0) first_accept = vif.cycle;
+          last_accept = vif.cycle;
+          accepted++;
+          next_tag++;
+          index++;
+          if (valid_percent < 100 && burst > 0) begin
+            burst--;
+            if (burst == 0) gap = $urandom % (max_gap + 1);
+          end
+        end
+      end
+      put(p, 1'b0);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Result monitor
+  // ===========================================================================
+  class dnb_result_monitor;
+    virtual dnb_res_if rif;
+    virtual dnb_key_if kif;
+    dnb_scoreboard sb;
+    int unsigned axi_violations;
+
+    function new(virtual dnb_res_if rif, virtual dnb_key_if kif, dnb_scoreboard sb);
+      this.rif = rif;
+      this.kif = kif;
+      this.sb = sb;
+      axi_violations = 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge rif.clk);
+        if (rif.axi_awvalid !== 1'b0 || rif.axi_wvalid !== 1'b0 || rif.axi_arvalid !== 1'b0) begin
+          axi_violations++;
+          if (axi_violations <= MAX_MISMATCH_REPORTS)
+            $error("edge %0d: AXI valid not low (aw %b w %b ar %b)", kif.cycle, rif.axi_awvalid,
+                   rif.axi_wvalid, rif.axi_arvalid);
+        end
+        if (rif.rst_n === 1'b1 && rif.valid === 1'b1 &&
+            $isunknown({rif.tag, rif.profile, rif.hit, rif.rule_id, rif.action, rif.error}))
+          sb.mismatch($sformatf("edge %0d: result with unknown bits", kif.cycle));
+        if (rif.rst_n === 1'b1 && rif.valid === 1'b1)
+          sb.check_result(rif.tag, rif.profile, rif.hit, rif.rule_id, rif.action, rif.error,
+                          kif.cycle);
+        else if (rif.rst_n === 1'b1 && rif.valid !== 1'b0)
+          sb.mismatch($sformatf("edge %0d: res_valid is %b", kif.cycle, rif.valid));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Entry writer
+  // ===========================================================================
+  class dnb_entry_writer;
+    dnb_apb_requester apb;
+    bit [31:0] staged_value[5];
+    bit [31:0] staged_mask[5];
+    bit [31:0] staged_meta;
+    bit staged_known;
+    int unsigned rows_written;
+
+    function new(dnb_apb_requester apb);
+      this.apb = apb;
+      staged_known = 1'b0;
+      rows_written = 0;
+    endfunction
+
+    // Staging registers are written only where they change
+    task stage(bit [159:0] value, bit [159:0] mask, bit [31:0] meta);
+      for (int w = 0; w < 5; w++) begin
+        if (!staged_known || staged_value[w] != value[32*w+:32])
+          apb.write_ok(DNB_REG_ENTRY_VALUE0 + 12'(4 * w), value[32*w+:32]);
+        if (!staged_known || staged_mask[w] != mask[32*w+:32])
+          apb.write_ok(DNB_REG_ENTRY_MASK0 + 12'(4 * w), mask[32*w+:32]);
+        staged_value[w] = value[32*w+:32];
+        staged_mask[w]  = mask[32*w+:32];
+      end
+      if (!staged_known || staged_meta != meta) apb.write_ok(DNB_REG_ENTRY_META, meta);
+      staged_meta  = meta;
+      staged_known = 1'b1;
+    endtask
+
+    static function bit [31:0] meta_word(bit [15:0] prio, bit [9:0] rule_id, bit version,
+                                         bit poison, bit [1:0] state);
+      bit [31:0] m;
+      m = '0;
+      m[DNB_META_PRIORITY+:16] = prio;
+      m[DNB_META_RULE_ID+:10]  = rule_id;
+      m[DNB_META_VERSION]      = version;
+      m[DNB_META_POISON]       = poison;
+      m[DNB_META_STATE+:2]     = state;
+      return m;
+    endfunction
+
+    task write_row(int bank, int row, bit [159:0] value, bit [159:0] mask, bit [31:0] meta);
+      bit [31:0] cmd;
+      stage(value, mask, meta);
+      cmd = '0;
+      cmd[DNB_ECMD_ROW+:10] = 10'(bank * DNB_ROWS + row);
+      cmd[DNB_ECMD_OP+:2]   = DNB_ECMD_WRITE;
+      apb.write_ok(DNB_REG_ENTRY_CMD, cmd);
+      rows_written++;
+    endtask
+
+    // A pair entry goes to the even bank first, then the odd bank
+    task write_entry(dnb_entry_t e, int bank, int row);
+      bit [31:0] meta;
+      meta = meta_word(e.prio, e.rule_id, e.version, 1'b0, 2'd2);
+      write_row(bank, row, e.value[159:0], e.mask[159:0], meta);
+      if (e.pair) write_row(bank + 1, row, e.value[319:160], e.mask[319:160], meta);
+    endtask
+
+    task write_action(bit [10:0] addr, bit [31:0] data);
+      bit [31:0] cmd;
+      apb.write_ok(DNB_REG_ACTION_DATA, data);
+      cmd = '0;
+      cmd[DNB_ACMD_ADDR+:11] = addr;
+      cmd[DNB_ACMD_WRITE]    = 1'b1;
+      apb.write_ok(DNB_REG_ACTION_CMD, cmd);
+      dnb_model_action_write(int'(addr), int'(data));
+    endtask
+
+    // Rules of one profile in precedence order, written to consecutive
+    // positions of the banks in the mask, and added to the model. Returns the
+    // number of entries written, or -1 when they do not fit.
+    task place_rules(ref dnb_rule_t rules[$], input bit [7:0] banks, output int written);
+      dnb_entry_t entries[$];
+      int positions[$];
+      int profile;
+      written = 0;
+      if (rules.size() == 0) return;
+      profile = rules[0].profile;
+      sort_rules(rules);
+
+      // Positions in bank order, then row order
+      for (int b = 0; b < DNB_BANKS; b++) begin
+        if (!banks[b]) continue;
+        if (profile == DNB_PROF_IPV6 && (b % 2) != 0) continue;
+        for (int r = 0; r < DNB_ROWS; r++) positions.push_back(b * DNB_ROWS + r);
+      end
+
+      foreach (rules[i]) rule_entries(rules[i], entries);
+      if (entries.size() > positions.size()) begin
+        $error("%0d entries do not fit in %0d positions", entries.size(), positions.size());
+        written = -1;
+        return;
+      end
+
+      foreach (rules[i]) begin
+        write_action({rules[i].version, rules[i].rule_id}, rules[i].action);
+        rules[i].handle = model_add_rule(rules[i]);
+      end
+      foreach (entries[i]) write_entry(entries[i], positions[i] / DNB_ROWS, positions[i] % DNB_ROWS);
+      written = entries.size();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  // Rules and keys draw addresses and ports from small pools, so that rules
+  // overlap and random keys land near them.
+  class dnb_stimulus;
+    bit [127:0] addr_pool[8];
+    bit [15:0]  port_pool[8];
+    bit [7:0]   proto_pool[4];
+
+    function new();
+      foreach (addr_pool[i]) addr_pool[i] = {$urandom, $urandom, $urandom, $urandom};
+      port_pool  = '{16'd22, 16'd53, 16'd80, 16'd443, 16'd1024, 16'd8080, 16'($urandom),
+                     16'($urandom)};
+      proto_pool = '{8'd6, 8'd17, 8'd1, 8'($urandom)};
+    endfunction
+
+    function int pick(int n);
+      return $urandom % n;
+    endfunction
+
+    function bit chance(int percent);
+      return ($urandom % 100) < percent;
+    endfunction
+
+    // Port range, from very narrow to nearly full
+    function void random_range(output bit [15:0] lo, output bit [15:0] hi);
+      int span;
+      int base;
+      case (pick(6))
+        0: span = 1 + pick(8);
+        1: span = 1 + pick(64);
+        2: span = 1 + pick(1024);
+        3: span = 1 + pick(16384);
+        4: span = 1 + pick(65535);
+        default: span = 2 + pick(300);
+      endcase
+      base = pick(65536 - span + 1);
+      lo = 16'(base);
+      hi = 16'(base + span - 1);
+      if (chance(10)) begin
+        lo = 16'd1024;
+        hi = 16'hffff;
+      end
+    endfunction
+
+    function void random_port_field(int any_percent, output bit [15:0] lo, output bit [15:0] hi);
+      int p;
+      p = pick(100);
+      if (p < any_percent) begin
+        lo = 16'h0000;
+        hi = 16'hffff;
+      end else if (p < any_percent + (100 - any_percent) / 3) begin
+        lo = port_pool[pick(8)];
+        hi = lo;
+      end else begin
+        random_range(lo, hi);
+      end
+    endfunction
+
+    function int random_prefix_length(int profile);
+      if (profile == DNB_PROF_IPV6) begin
+        case (pick(6))
+          0: return 32;
+          1: return 48;
+          2: return 64;
+          3: return 96;
+          4: return 128;
+          default: return 1 + pick(128);
+        endcase
+      end
+      case (pick(6))
+        0: return 8;
+        1: return 16;
+        2: return 24;
+        3: return 32;
+        default: return 1 + pick(32);
+      endcase
+    endfunction
+
+    function bit [127:0] pool_address(int profile);
+      bit [127:0] a;
+      a = addr_pool[pick(8)];
+      if (profile != DNB_PROF_IPV6) a[127:32] = '0;
+      return a;
+    endfunction
+
+    // Random rule over every field of the profile's key
+    function dnb_rule_t random_rule(int profile, int prio, int rule_id);
+      dnb_rule_t r;
+      r = rule_any(profile, prio, rule_id, 1'($urandom), $urandom);
+      if (chance(60)) begin
+        r.src_addr = pool_address(profile);
+        r.src_len  = random_prefix_length(profile);
+      end
+      if (chance(60)) begin
+        r.dst_addr = pool_address(profile);
+        r.dst_len  = random_prefix_length(profile);
+      end
+      random_port_field(45, r.src_lo, r.src_hi);
+      random_port_field(40, r.dst_lo, r.dst_hi);
+      if (chance(50)) begin
+        r.proto_value = proto_pool[pick(4)];
+        r.proto_mask  = chance(85) ? 8'h00 : 8'($urandom);
+      end
+      if (chance(20)) begin
+        r.flags_value = 6'($urandom);
+        r.flags_mask  = 6'($urandom) | 6'($urandom);
+      end
+      if (chance(10)) begin
+        r.frag_value = 2'($urandom);
+        r.frag_mask  = 2'($urandom);
+      end
+      if (chance(15)) begin
+        r.port_value = 4'($urandom);
+        r.port_mask  = chance(70) ? 4'h0 : 4'($urandom);
+      end
+      if (chance(15)) begin
+        r.vlan_value = 12'($urandom);
+        r.vlan_mask  = chance(60) ? 12'h000 : 12'h00f;
+      end
+      if (chance(10)) begin
+        r.pri_value = 3'($urandom);
+        r.pri_mask  = 3'h0;
+      end
+      if (profile == DNB_PROF_EGRESS && chance(30)) begin
+        r.ipver_value = 1'($urandom);
+        r.ipver_mask  = 1'b0;
+        // The egress key carries no address of an IPv6 packet
+        if (r.ipver_value) begin
+          r.src_len = 0;
+          r.dst_len = 0;
+        end
+      end
+      return r;
+    endfunction
+
+    // Packet of a profile with every field random
+    function dnb_packet_t random_packet(int profile);
+      dnb_packet_t p;
+      p.ip_version   = profile == DNB_PROF_IPV6 ? 1'b1 :
+                       profile == DNB_PROF_EGRESS ? 1'($urandom) : 1'b0;
+      p.direction    = profile == DNB_PROF_EGRESS;
+      p.src_addr     = {$urandom, $urandom, $urandom, $urandom};
+      p.dst_addr     = {$urandom, $urandom, $urandom, $urandom};
+      if (chance(50)) p.src_addr[31:0] = pool_address(DNB_PROF_IPV4) ^ 32'($urandom % 256);
+      if (chance(50)) p.dst_addr[31:0] = pool_address(DNB_PROF_IPV4) ^ 32'($urandom % 256);
+      if (profile == DNB_PROF_IPV6 && chance(50)) p.src_addr = pool_address(profile);
+      p.src_port     = chance(40) ? port_pool[pick(8)] : 16'($urandom);
+      p.dst_port     = chance(40) ? port_pool[pick(8)] : 16'($urandom);
+      p.protocol     = chance(60) ? proto_pool[pick(4)] : 8'($urandom);
+      p.tcp_flags    = 6'($urandom);
+      p.frag_flags   = 2'($urandom);
+      p.ingress_port = 4'($urandom);
+      p.egress_port  = 4'($urandom);
+      p.vlan_id      = 12'($urandom);
+      p.vlan_pri     = 3'($urandom);
+      p.frame_len    = 16'($urandom);
+      p.tag          = '0;
+      return p;
+    endfunction
+
+    // Port inside [lo, hi], often at a bound
+    function bit [15:0] port_in(bit [15:0] lo, bit [15:0] hi);
+      int span;
+      case (pick(4))
+        0: return lo;
+        1: return hi;
+        default: begin
+          span = int'(hi) - int'(lo) + 1;
+          return 16'(int'(lo) + pick(span));
+        end
+      endcase
+    endfunction
+
+    // Value with the cared bits of the rule and random don't-care bits
+    function bit [127:0] inside_prefix(bit [127:0] value, int length, int width);
+      bit [127:0] m;
+      bit [127:0] noise;
+      m = prefix_mask(length, width);
+      case (pick(4))
+        0: noise = '0;
+        1: noise = '1;
+        default: noise = {$urandom, $urandom, $urandom, $urandom};
+      endcase
+      return (value & ~m) | (noise & m);
+    endfunction
+
+    // A key that the rule contains, or with near_miss set, one that misses
+    // the rule in a single field by one bit or one port value
+    function dnb_packet_t packet_from_rule(dnb_rule_t r, bit near_miss);
+      dnb_packet_t p;
+      int width;
+      int choices[$];
+      p = random_packet(r.profile);
+      width = addr_width(r.profile);
+      if (r.profile == DNB_PROF_EGRESS && !r.ipver_mask) p.ip_version = r.ipver_value;
+      if (r.profile != DNB_PROF_EGRESS || !p.ip_version) begin
+        if (width == 128) begin
+          p.src_addr = inside_prefix(r.src_addr, r.src_len, width);
+          p.dst_addr = inside_prefix(r.dst_addr, r.dst_len, width);
+        end else begin
+          p.src_addr[31:0] = inside_prefix(r.src_addr, r.src_len, width);
+          p.dst_addr[31:0] = inside_prefix(r.dst_addr, r.dst_len, width);
+        end
+      end
+      p.src_port     = port_in(r.src_lo, r.src_hi);
+      p.dst_port     = port_in(r.dst_lo, r.dst_hi);
+      p.protocol     = (r.proto_value & ~r.proto_mask) | (p.protocol & r.proto_mask);
+      p.tcp_flags    = (r.flags_value & ~r.flags_mask) | (p.tcp_flags & r.flags_mask);
+      p.frag_flags   = (r.frag_value & ~r.frag_mask) | (p.frag_flags & r.frag_mask);
+      if (r.profile == DNB_PROF_EGRESS)
+        p.egress_port = (r.port_value & ~r.port_mask) | (p.egress_port & r.port_mask);
+      else p.ingress_port = (r.port_value & ~r.port_mask) | (p.ingress_port & r.port_mask);
+      p.vlan_id      = (r.vlan_value & ~r.vlan_mask) | (p.vlan_id & r.vlan_mask);
+      p.vlan_pri     = (r.pri_value & ~r.pri_mask) | (p.vlan_pri & r.pri_mask);
+      if (!near_miss) return p;
+
+      // Fields that the rule constrains
+      if (r.src_len > 0 && !(r.profile == DNB_PROF_EGRESS && p.ip_version)) choices.push_back(0);
+      if (r.dst_len > 0 && !(r.profile == DNB_PROF_EGRESS && p.ip_version)) choices.push_back(1);
+      if (r.src_lo != 0 || r.src_hi != 16'hffff) choices.push_back(2);
+      if (r.dst_lo != 0 || r.dst_hi != 16'hffff) choices.push_back(3);
+      if (r.proto_mask != 8'hff) choices.push_back(4);
+      if (r.profile == DNB_PROF_IPV6) begin
+        if ((~r.flags_mask & 6'h16) != 0) choices.push_back(5);
+      end else if (r.flags_mask != 6'h3f) choices.push_back(5);
+      if (r.frag_mask != 2'h3) choices.push_back(6);
+      if (r.port_mask != 4'hf) choices.push_back(7);
+      if (r.vlan_mask != 12'hfff && r.profile != DNB_PROF_IPV6) choices.push_back(8);
+      if (r.pri_mask != 3'h7 && r.profile == DNB_PROF_IPV4) choices.push_back(9);
+      if (choices.size() == 0) return p;
+
+      case (choices[pick(choices.size())])
+        0: p.src_addr[width-r.src_len+(chance(50) ? 0 : pick(r.src_len))] ^= 1'b1;
+        1: p.dst_addr[width-r.dst_len+(chance(50) ? 0 : pick(r.dst_len))] ^= 1'b1;
+        2: p.src_port = (r.src_lo != 0 && (r.src_hi == 16'hffff || chance(50))) ?
+               r.src_lo - 1 : r.src_hi + 1;
+        3: p.dst_port = (r.dst_lo != 0 && (r.dst_hi == 16'hffff || chance(50))) ?
+               r.dst_lo - 1 : r.dst_hi + 1;
+        4: p.protocol ^= flip_cared(8, r.proto_mask);
+        5: p.tcp_flags ^= 6'(flip_cared(6, r.profile == DNB_PROF_IPV6 ?
+                                           (r.flags_mask | 6'h29) : r.flags_mask));
+        6: p.frag_flags ^= 2'(flip_cared(2, r.frag_mask));
+        7: begin
+          if (r.profile == DNB_PROF_EGRESS) p.egress_port ^= 4'(flip_cared(4, r.port_mask));
+          else p.ingress_port ^= 4'(flip_cared(4, r.port_mask));
+        end
+        8: p.vlan_id ^= 12'(flip_cared(12, r.vlan_mask));
+        default: p.vlan_pri ^= 3'(flip_cared(3, r.pri_mask));
+      endcase
+      return p;
+    endfunction
+
+    // One bit that the mask cares about, as a single-bit word
+    function bit [15:0] flip_cared(int width, bit [15:0] mask);
+      int bits[$];
+      for (int i = 0; i < width; i++) if (!mask[i]) bits.push_back(i);
+      if (bits.size() == 0) return '0;
+      return 16'd1 << bits[pick(bits.size())];
+    endfunction
+
+    // Keys against a rule set: hits, near misses and random keys of the
+    // profiles given as a mask
+    function void mixed_keys(dnb_rule_t rules[$], int count, bit [2:0] profiles,
+                             ref dnb_packet_t packets[$]);
+      int profile;
+      int choice;
+      for (int i = 0; i < count; i++) begin
+        choice = pick(100);
+        if (rules.size() > 0 && choice < 45) begin
+          packets.push_back(packet_from_rule(rules[pick(rules.size())], 1'b0));
+        end else if (rules.size() > 0 && choice < 75) begin
+          packets.push_back(packet_from_rule(rules[pick(rules.size())], 1'b1));
+        end else begin
+          do profile = pick(3); while (!profiles[profile]);
+          packets.push_back(random_packet(profile));
+        end
+      end
+    endfunction
+  endclass
+
+endpackage
