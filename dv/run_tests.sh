@@ -1,0 +1,91 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : top-level tests on their seeds
+# =============================================================================
+# Usage: SIM="<simulator command>" dv/run_tests.sh [TEST]
+# The simulator command takes -f LIST, a C file, --top, --seed and plusargs.
+# TEST_OUT names the log folder (build/test/top by default) and
+# TEST_RUN_TIMEOUT the wall-clock limit of one run in seconds.
+
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root" || exit 1
+
+list=dv/tests/tests.list
+known=dv/tests/known_issues.txt
+out=${TEST_OUT:-build/test/top}
+limit=${TEST_RUN_TIMEOUT:-300}
+only=${1:-}
+
+passed=0
+failed=0
+known_failed=0
+
+# -----------------------------------------------------------------------------
+# Setup
+# -----------------------------------------------------------------------------
+if [[ -z "${SIM:-}" ]]; then
+  echo "SIM is not set, so no test can run"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+if [[ ! -f $list ]]; then
+  echo "$list is missing"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+mkdir -p "$out"
+
+known_reason() {
+  [[ -f $known ]] || return 1
+  awk -v name="$1" '$1 == name { $1 = ""; sub(/^ +/, ""); print; found = 1 } END { exit !found }' "$known"
+}
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+ran=0
+while read -r name seeds plusargs; do
+  [[ -z $name || $name == \#* ]] && continue
+  [[ -n $only && $name != "$only" ]] && continue
+  for seed in ${seeds//,/ }; do
+    ran=$((ran + 1))
+    log=$out/${name}_${seed}.log
+    start=$(date +%s)
+    # shellcheck disable=SC2086
+    timeout "$limit" $SIM -f dv/tb/dnb_tb.f dv/model/dnb_model.c --top tb_top --seed "$seed" \
+      +TEST="$name" $plusargs > "$log" 2>&1
+    rc=$?
+    seconds=$(( $(date +%s) - start ))
+    if [[ $rc -eq 0 ]] && grep -qx "TEST PASSED: $name" "$log" && ! grep -q "TEST FAILED" "$log"; then
+      passed=$((passed + 1))
+      if reason=$(known_reason "$name"); then
+        echo "$name seed $seed: passed in ${seconds} s (listed as a known issue: $reason)"
+      else
+        echo "$name seed $seed: passed in ${seconds} s"
+      fi
+    elif reason=$(known_reason "$name"); then
+      known_failed=$((known_failed + 1))
+      echo "$name seed $seed: FAILED in ${seconds} s, exit $rc, known issue: $reason ($log)"
+    else
+      failed=$((failed + 1))
+      echo "$name seed $seed: FAILED in ${seconds} s, exit $rc ($log)"
+      grep -m 5 -E "ERROR|Error|error|check failed|watchdog" "$log" | sed 's/^/  /'
+    fi
+  done
+done < "$list"
+
+if [[ $ran -eq 0 ]]; then
+  echo "no test named ${only:-in $list}"
+  failed=$((failed + 1))
+fi
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+if [[ $known_failed -gt 0 ]]; then
+  echo "$known_failed runs of known issues failed"
+fi
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

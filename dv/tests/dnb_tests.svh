@@ -1,0 +1,21 @@
+// =============================================================================
+// dnb_tests.svh : top-level test files and dispatch by name
+// =============================================================================
+
+// Test files
+`include "dnb_tests_top.svh"
+`include "dnb_tests_regs.svh"
+
+// Dispatch
+task automatic run_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "rand_ipv4":    test_rand_ipv4();
+    "formats":      test_formats();
+    "range_prefix": test_range_prefix();
+    "range_coded":  test_range_coded();
+    "throughput":   test_throughput();
+    "regs":         test_regs();
+    default:        found = 1'b0;
+  endcase
+endtask
