@@ -17,6 +17,14 @@ WAIVERS      := rtl/lint/waivers.vlt
 SDC          := syn/dnb_acl.sdc
 BUILD        ?= build
 
+# The synthesis build maps the RAM wrappers to the kit's SRAM macros, whose
+# simulation models stand in for them in the lint of that build.
+SRAM_MODEL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_MACROS    := $(sort $(shell grep -oh 'RM_IHPSG13_[A-Za-z0-9_]*' rtl/common/*.v))
+SRAM_MODELS    := $(foreach macro,$(SRAM_MACROS),-v $(SRAM_MODEL_DIR)/$(macro).v) \
+                  -v $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+                  -v $(SRAM_MODEL_DIR)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
@@ -33,16 +41,17 @@ MUTANT_UNITS ?= pr
 export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
-.PHONY: help lint lint-verilator lint-slang test test-unit test-top test-one \
+.PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one \
         $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all clean
 
 help:
 	@echo "Targets:"
 	@echo "  lint         lint the whole block ($(FILELIST)) with both linters"
+	@echo "  lint-synth   the same for the synthesis build with the SRAM macros (needs PDK_ROOT)"
 	@echo "  test         unit testbenches under dv/unit and the top-level tests"
 	@echo "  test-one     one test, TEST=unit/NAME or a top-level test name"
 	@echo "  elab         elaboration check: no latch, loop, undriven or multiply driven net"
-	@echo "  synth        full-size synthesis and timing at the slow corner"
+	@echo "  synth        lint-synth, then full-size synthesis and timing at the slow corner"
 	@echo "  mutants      mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "  mutants-all  every mutant of the table"
 	@echo "  clean        remove $(BUILD)"
@@ -53,11 +62,26 @@ help:
 # -----------------------------------------------------------------------------
 lint: lint-verilator lint-slang
 
+# The synthesis build, which needs the kit, is linted before synthesis.
+lint-synth: lint-macros-verilator lint-macros-slang
+
 lint-verilator:
 	$(LINT_VERILATOR) --top-module $(TOP) $(WAIVERS) -f $(FILELIST)
 
 lint-slang:
 	$(LINT_SLANG) --top $(TOP) -f $(FILELIST)
+
+lint-macros-verilator: sram-models
+	$(LINT_VERILATOR) -DDNB_SRAM_MACROS --top-module $(TOP) $(WAIVERS) -f $(FILELIST) $(SRAM_MODELS)
+
+lint-macros-slang: sram-models
+	$(LINT_SLANG) -DDNB_SRAM_MACROS --top $(TOP) -f $(FILELIST) $(SRAM_MODELS)
+
+sram-models:
+	@[[ -n "$(PDK_ROOT)" && -n "$(SRAM_MACROS)" ]] || { echo "PDK_ROOT or the macro names are missing"; exit 1; }
+	@for model in $(filter-out -v,$(SRAM_MODELS)); do \
+	  [[ -f $$model ]] || { echo "missing macro model $$model"; exit 1; }; \
+	done
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -111,7 +135,7 @@ elab:
 # Synthesis
 # -----------------------------------------------------------------------------
 # The SRAM wrapper maps to the kit's macros only under DNB_SRAM_MACROS.
-synth:
+synth: lint-synth
 	@rm -rf $(BUILD)/synth
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH) $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth $(SYNTH_THREADS) DNB_SRAM_MACROS \

@@ -20,3 +20,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ss_sc_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_ovl_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_rsp_valid'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_err_any'"
+
+// SRAM macro build
+// The kit's macro models are read only to check the wrapper's connections
+// under DNB_SRAM_MACROS.
+lint_off -file "*/sg13g2_sram/verilog/*"
+// Their specify blocks are reported before a file waiver can act, and the
+// block's own sources hold none.
+lint_off -rule SPECIFYIGN
+// A word narrower than the 64-bit macro leaves the top pad bits unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dnb_ram_1p.v" -match "*'dout_pad'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dnb_ram_2p.v" -match "*'dout_pad'*"
