@@ -85,7 +85,7 @@ fi
 # Summary
 # -----------------------------------------------------------------------------
 if [[ $known_failed -gt 0 ]]; then
-  echo "$known_failed runs of known issues failed"
+  echo "known issues: $known_failed runs failed"
 fi
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -750,6 +750,26 @@ package dnb_tb_pkg;
       rows_written++;
     endtask
 
+    // Row contents through the staging registers, which it overwrites
+    task read_row(int bank, int row, output bit [159:0] value, output bit [159:0] mask,
+                  output bit [31:0] meta, output bit [31:0] status);
+      bit [31:0] cmd;
+      bit [31:0] word;
+      cmd = '0;
+      cmd[DNB_ECMD_ROW+:10] = 10'(bank * DNB_ROWS + row);
+      cmd[DNB_ECMD_OP+:2]   = DNB_ECMD_READ_ROW;
+      apb.write_ok(DNB_REG_ENTRY_CMD, cmd);
+      for (int w = 0; w < 5; w++) begin
+        apb.read_ok(DNB_REG_ENTRY_VALUE0 + 12'(4 * w), word);
+        value[32*w+:32] = word;
+        apb.read_ok(DNB_REG_ENTRY_MASK0 + 12'(4 * w), word);
+        mask[32*w+:32] = word;
+      end
+      apb.read_ok(DNB_REG_ENTRY_META, meta);
+      apb.read_ok(DNB_REG_ENTRY_STATUS, status);
+      staged_known = 1'b0;
+    endtask
+
     // A pair entry goes to the even bank first, then the odd bank
     task write_entry(dnb_entry_t e, int bank, int row);
       bit [31:0] meta;

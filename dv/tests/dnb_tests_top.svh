@@ -367,6 +367,32 @@ task automatic test_range_prefix();
                   total_expansion(rules)));
   set_profile_en(3'b001);
 
+  // The first rule sits in rows 0 to 3 as {001, 01*, 10*, 110} in the
+  // destination port, and the next one in the 30 rows after them
+  for (int row = 0; row < 34; row++) begin
+    bit [159:0] rvalue;
+    bit [159:0] rmask;
+    bit [31:0] meta;
+    bit [31:0] status;
+    dnb_entry_t e;
+    dnb_entry_t expected[$];
+    writer.read_row(0, row, rvalue, rmask, meta, status);
+    rule_entries(rules[row < 4 ? 0 : 1], expected);
+    e = expected[row < 4 ? row : row - 4];
+    check(rvalue == e.value[159:0] && rmask == e.mask[159:0],
+          $sformatf("row %0d holds prefix %0d of rule %0d", row, row < 4 ? row : row - 4,
+                    rules[row < 4 ? 0 : 1].rule_id));
+    check(meta[DNB_META_RULE_ID+:10] == rules[row < 4 ? 0 : 1].rule_id &&
+          meta[DNB_META_STATE+:2] == 2'd2, $sformatf("row %0d META 0x%08h", row, meta));
+    check(status[DNB_ESTAT_STATE_CODE+:3] == 3'b101 && !status[DNB_ESTAT_PARITY_ERR],
+          $sformatf("row %0d ENTRY_STATUS 0x%08h", row, status));
+    if (row < 4)
+      check(rvalue[DNB_K4_DST_PORT+:16] == 16'(expect_value[row]) &&
+            rmask[DNB_K4_DST_PORT+:16] == 16'(expect_mask[row]),
+            $sformatf("row %0d destination port %0d/%0h", row, rvalue[DNB_K4_DST_PORT+:16],
+                      rmask[DNB_K4_DST_PORT+:16]));
+  end
+
   // Ports at every bound, each against random and bound ports of the other field
   foreach (rules[i]) begin
     range_probe_ports(rules[i].src_lo, rules[i].src_hi, src_ports);
