@@ -29,7 +29,7 @@ function automatic void random_rules(dnb_stimulus stim, int profile, int max_rul
   int n;
   total = 0;
   misses = 0;
-  while (rules.size() < max_rules && misses < 20) begin
+  while (rules.size() < max_rules && misses < 50) begin
     r = stim.random_rule(profile, stim.pick(max_prio + 1), 0);
     n = rule_expansion(r);
     if (n > max_expansion || total + n > budget) begin
@@ -91,13 +91,13 @@ task automatic test_rand_ipv4();
 
   stim = new();
   keys = plusarg_int("KEYS", 5000);
-  max_rules = 120 + stim.pick(81);
-  budget = 600 + stim.pick(301);
+  max_rules = 150 + stim.pick(51);
+  budget = 700 + stim.pick(251);
   shuffle_rule_ids();
 
   random_result_words();
   set_bank_bind(16'h5555);
-  random_rules(stim, DNB_PROF_IPV4, max_rules, budget, 31, 60, rules);
+  random_rules(stim, DNB_PROF_IPV4, max_rules, budget, 31, 30, rules);
   $display("rand_ipv4: %0d rules, %0d entries", rules.size(), total_expansion(rules));
 
   start = kif.cycle;
