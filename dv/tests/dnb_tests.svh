@@ -5,6 +5,7 @@
 // Test files
 `include "dnb_tests_top.svh"
 `include "dnb_tests_regs.svh"
+`include "dnb_tests_directed.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -16,6 +17,11 @@ task automatic run_test(string name, output bit found);
     "range_coded":  test_range_coded();
     "throughput":   test_throughput();
     "regs":         test_regs();
+    "direct":       test_direct();
+    "sweep_access": test_sweep_access();
+    "reset_mid":    test_reset_mid();
+    "random_init":  test_random_init();
+    "upsets":       test_upsets();
     default:        found = 1'b0;
   endcase
 endtask

@@ -16,11 +16,11 @@ typedef enum {
 } reg_access_t;
 
 typedef struct {
-  bit [11:0]   offset;
-  string       name;
+  bit [11:0]           offset;
+  string               name;
   reg_access_t access;
-  bit [31:0]   reset;
-  bit [31:0]   writable;
+  bit [31:0]           reset;
+  bit [31:0]           writable;
 } reg_info_t;
 
 reg_info_t reg_map[$];
@@ -54,8 +54,7 @@ function automatic void reg_build_map();
   reg_add(DNB_REG_INT_STATUS, "INT_STATUS", REG_RW1C, 32'h0000_0001, 32'h0000_003f);
   reg_add(DNB_REG_INT_ENABLE, "INT_ENABLE", REG_RW, 32'h0, 32'h0000_003f);
   for (int w = 0; w < 5; w++) begin
-    reg_add(DNB_REG_ENTRY_VALUE0 + 12'(4 * w), $sformatf("ENTRY_VALUE%0d", w), REG_RW, 32'h0,
-            '1);
+    reg_add(DNB_REG_ENTRY_VALUE0 + 12'(4 * w), $sformatf("ENTRY_VALUE%0d", w), REG_RW, 32'h0, '1);
     reg_add(DNB_REG_ENTRY_MASK0 + 12'(4 * w), $sformatf("ENTRY_MASK%0d", w), REG_RW, 32'h0, '1);
   end
   reg_add(DNB_REG_ENTRY_META, "ENTRY_META", REG_RW, 32'h0, 32'h3fff_ffff);
@@ -80,26 +79,37 @@ endfunction
 // =============================================================================
 // Checked accesses
 // =============================================================================
-task automatic reg_expect_read(bit [11:0] addr, bit [31:0] expected, bit expect_error,
-                               string what);
+task automatic reg_expect_read(bit [11:0] addr, bit [31:0] expected, bit expect_error, string what);
   bit [31:0] data;
   bit slverr;
   apb.read(addr, data, slverr);
   reg_checks++;
-  check(slverr == expect_error && data == expected,
-        $sformatf("%s: read 0x%03h gave 0x%08h pslverr %0b, expected 0x%08h pslverr %0b", what,
-                  addr, data, slverr, expected, expect_error));
+  check(slverr == expect_error && data == expected, $sformatf(
+        "%s: read 0x%03h gave 0x%08h pslverr %0b, expected 0x%08h pslverr %0b",
+        what,
+        addr,
+        data,
+        slverr,
+        expected,
+        expect_error
+        ));
 endtask
 
-task automatic reg_expect_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
-                                bit expect_error, string what);
+task automatic reg_expect_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit expect_error,
+                                string what);
   bit [31:0] unused;
   bit slverr;
   apb.transfer(1'b1, addr, data, strb, unused, slverr);
   reg_checks++;
   check(slverr == expect_error, $sformatf(
-        "%s: write 0x%03h <= 0x%08h strobe %b gave pslverr %0b, expected %0b", what, addr, data,
-        strb, slverr, expect_error));
+        "%s: write 0x%03h <= 0x%08h strobe %b gave pslverr %0b, expected %0b",
+        what,
+        addr,
+        data,
+        strb,
+        slverr,
+        expect_error
+        ));
 endtask
 
 // Every readable register against its expected value
@@ -111,8 +121,8 @@ task automatic reg_check_all(string what);
   end
 endtask
 
-function automatic bit [31:0] strobe_merge(bit [31:0] old_value, bit [31:0] data,
-                                           bit [3:0] strb, bit [31:0] writable);
+function automatic bit [31:0] strobe_merge(bit [31:0] old_value, bit [31:0] data, bit [3:0] strb,
+                                           bit [31:0] writable);
   bit [31:0] value;
   value = old_value;
   for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
@@ -132,7 +142,7 @@ function automatic bit [31:0] entry_cmd_word(int row, bit [1:0] op);
   bit [31:0] cmd;
   cmd = '0;
   cmd[DNB_ECMD_ROW+:10] = 10'(row);
-  cmd[DNB_ECMD_OP+:2]   = op;
+  cmd[DNB_ECMD_OP+:2] = op;
   return cmd;
 endfunction
 
@@ -163,32 +173,31 @@ task automatic test_regs();
   // Read/write registers with byte strobes
   foreach (reg_map[i]) begin
     bit [31:0] value;
-    bit [3:0] strb;
+    bit [ 3:0] strb;
     if (reg_map[i].access != REG_RW) continue;
     if (reg_map[i].offset == DNB_REG_CTRL || reg_map[i].offset == DNB_REG_BANK_BIND) continue;
     for (int n = 0; n < 6; n++) begin
       value = $urandom;
       strb  = n == 0 ? 4'hf : n == 1 ? 4'h0 : 4'($urandom);
       reg_expect_write(reg_map[i].offset, value, strb, 1'b0, reg_map[i].name);
-      reg_expect[reg_map[i].offset] = strobe_merge(reg_expect[reg_map[i].offset], value, strb,
-                                                   reg_map[i].writable);
-      reg_expect_read(reg_map[i].offset, reg_expect[reg_map[i].offset], 1'b0,
-                      {reg_map[i].name, " after strobed write"});
+      reg_expect[reg_map[i].offset] =
+          strobe_merge(reg_expect[reg_map[i].offset], value, strb, reg_map[i].writable);
+      reg_expect_read(reg_map[i].offset, reg_expect[reg_map[i].offset], 1'b0, {
+                      reg_map[i].name, " after strobed write"});
     end
   end
   writer.staged_known = 1'b0;
   cfg_profile_en = reg_expect[DNB_REG_PROFILE_EN][2:0];
   cfg_failsafe = reg_expect[DNB_REG_FAILSAFE][5:0];
   dnb_model_config(cfg_profile_en, cfg_bank_bind, cfg_failsafe);
-  for (int p = 0; p < 3; p++)
-    dnb_model_miss_action(p, reg_expect[DNB_REG_MISS_ACTION0+12'(4*p)]);
+  for (int p = 0; p < 3; p++) dnb_model_miss_action(p, reg_expect[DNB_REG_MISS_ACTION0+12'(4*p)]);
   reg_check_all("after strobed writes");
 
   // Read-only registers refuse writes
   foreach (reg_map[i]) begin
     if (reg_map[i].access != REG_RO) continue;
-    reg_expect_write(reg_map[i].offset, ~reg_expect[reg_map[i].offset], 4'hf, 1'b1,
-                     {reg_map[i].name, " is read-only"});
+    reg_expect_write(reg_map[i].offset, ~reg_expect[reg_map[i].offset], 4'hf, 1'b1, {
+                     reg_map[i].name, " is read-only"});
   end
   reg_check_all("after writes to read-only registers");
 
@@ -211,6 +220,8 @@ task automatic regs_int_status();
   bit slverr;
 
   // irq follows INT_ENABLE on the edge that completes the write
+  reg_expect_write(DNB_REG_INT_ENABLE, 32'h0, 4'hf, 1'b0, "INT_ENABLE clear");
+  reg_expect[DNB_REG_INT_ENABLE] = 32'h0;
   expect_irq(1'b0, "irq with INT_ENABLE clear");
   fork
     apb.transfer(1'b1, DNB_REG_INT_ENABLE, 32'h1, 4'hf, data, slverr);
@@ -284,7 +295,7 @@ task automatic regs_pause_refusals();
   reg_expect_write(DNB_REG_CTRL, 32'h0, 4'h0, 1'b0, "CTRL without strobe");
   reg_expect_read(DNB_REG_STATUS, 32'h3, 1'b0, "still paused");
   reg_expect_write(DNB_REG_CTRL, 32'h0, 4'h1, 1'b0, "CTRL.PAUSE clear");
-  reg_expect[DNB_REG_CTRL] = 32'h0;
+  reg_expect[DNB_REG_CTRL]   = 32'h0;
   reg_expect[DNB_REG_STATUS] = 32'h1;
   reg_expect_read(DNB_REG_STATUS, 32'h1, 1'b0, "STATUS.PAUSED follows CTRL.PAUSE");
 
@@ -302,7 +313,7 @@ task automatic regs_pause_refusals();
 
   // The refused WRITE must not have reached the row
   reg_expect_write(DNB_REG_CTRL, 32'h1, 4'hf, 1'b0, "CTRL.PAUSE set");
-  reg_expect[DNB_REG_CTRL] = 32'h1;
+  reg_expect[DNB_REG_CTRL]   = 32'h1;
   reg_expect[DNB_REG_STATUS] = 32'h3;
   reg_expect_write(DNB_REG_ENTRY_CMD, entry_cmd_word(5, DNB_ECMD_READ_ROW), 4'hf, 1'b0,
                    "ENTRY_CMD READ_ROW");
@@ -310,7 +321,7 @@ task automatic regs_pause_refusals();
     reg_expect[DNB_REG_ENTRY_VALUE0+12'(4*w)] = 32'h0;
     reg_expect[DNB_REG_ENTRY_MASK0+12'(4*w)]  = 32'h0;
   end
-  reg_expect[DNB_REG_ENTRY_META]   = 32'h0;
+  reg_expect[DNB_REG_ENTRY_META] = 32'h0;
   reg_expect[DNB_REG_ENTRY_STATUS] = 32'h0;
   writer.staged_known = 1'b0;
   reg_check_all("row 5 after the refused WRITE");
@@ -326,8 +337,8 @@ task automatic regs_bind(bit [15:0] value, bit expect_error, string what);
 endtask
 
 task automatic regs_row_state(int row, bit [1:0] state);
-  writer.write_row(row / DNB_ROWS, row % DNB_ROWS, {5{$urandom}}, '0,
-                   dnb_entry_writer::meta_word(16'h0, 10'h3ff, 1'b0, 1'b0, state));
+  writer.write_row(row / DNB_ROWS, row % DNB_ROWS, {5{$urandom}}, '0, dnb_entry_writer::meta_word(
+                   16'h0, 10'h3ff, 1'b0, 1'b0, state));
 endtask
 
 task automatic regs_bank_bind();
@@ -390,7 +401,7 @@ task automatic regs_int_collision();
   set_bank_bind(16'h0001);
   r = rule_any(DNB_PROF_IPV4, 0, 77, 1'b0, 32'h0000_0100);
   r.proto_value = 8'd99;
-  r.proto_mask  = 8'h00;
+  r.proto_mask = 8'h00;
   rules.push_back(r);
   writer.place_rules(rules, 8'h01, written);
   dut.u_ta.g_bank[0].u_bank.ta_poison_q[0] = 1'b1;
@@ -437,8 +448,8 @@ task automatic regs_int_collision();
 
   reg_expect_write(DNB_REG_INT_STATUS, 32'h3f, 4'hf, 1'b0, "INT_STATUS clear");
   reg_expect_write(DNB_REG_INT_ENABLE, 32'h0, 4'hf, 1'b0, "INT_ENABLE");
-  reg_expect[DNB_REG_PROFILE_EN] = {29'h0, cfg_profile_en};
-  reg_expect[DNB_REG_BANK_BIND] = {16'h0, cfg_bank_bind};
+  reg_expect[DNB_REG_PROFILE_EN]  = {29'h0, cfg_profile_en};
+  reg_expect[DNB_REG_BANK_BIND]   = {16'h0, cfg_bank_bind};
   reg_expect[DNB_REG_ACTION_DATA] = r.action;
   for (int w = 0; w < 5; w++) begin
     reg_expect[DNB_REG_ENTRY_VALUE0+12'(4*w)] = writer.staged_value[w];
