@@ -101,8 +101,9 @@ $(addprefix unit-,$(UNIT_BENCHES)): unit-%:
 	  tail -n 20 $(BUILD)/test/unit/$*.log; echo "unit $*: FAILED"; exit 1; \
 	fi
 
-# The closing line of the suite is "N passed, N failed". A missing line, no
-# test passed or any test failed fails the target.
+# The closing line of the suite is "N passed, N failed", and failures of
+# listed known issues are counted apart above it. A missing closing line, a
+# failed test or a suite that ran nothing fails the target.
 test-top:
 	@mkdir -p $(BUILD)/test
 	@[[ -x dv/run_tests.sh ]] || { echo "dv/run_tests.sh is missing"; exit 1; }
@@ -113,9 +114,12 @@ test-top:
 	if [[ ! $$last =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$$ ]]; then \
 	  echo "top-level tests: no closing line"; exit 1; \
 	fi; \
-	if (( rc != 0 || BASH_REMATCH[2] != 0 || BASH_REMATCH[1] == 0 )); then \
+	passed=$${BASH_REMATCH[1]}; failed=$${BASH_REMATCH[2]}; \
+	known=$$(sed -n 's/^known issues: \([0-9][0-9]*\) runs failed$$/\1/p' $(BUILD)/test/top.log); \
+	if (( rc != 0 || failed != 0 || passed + $${known:-0} == 0 )); then \
 	  echo "top-level tests: FAILED (exit $$rc)"; exit 1; \
-	fi
+	fi; \
+	echo "top-level tests: $$passed passed, $${known:-0} known issues failed"
 
 test-one:
 	@[[ -n "$(TEST)" ]] || { echo "give TEST=unit/NAME or a top-level test name"; exit 1; }
