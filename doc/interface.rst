@@ -96,7 +96,9 @@ because a result cannot be held back.
    res_error, out, 1, "An error was detected on this lookup and res_action is the fail-safe action"
 
 A key accepted on rising edge n produces ``res_valid`` high at rising edge
-n + 9. The latency L = 9 is fixed, independent of traffic, table contents or
+n + 10. The key is registered on edge n and passes nine pipeline stages
+(S1 to S9), the last of which is the result register loaded on edge n + 9.
+The latency L = 10 is fixed, independent of traffic, table contents or
 maintenance activity, and results leave in the order of their keys.
 
 2.4 APB4 completer
@@ -422,7 +424,7 @@ affects a lookup.
 =======================
 
 The block runs at 64 MHz (15.625 ns). A key accepted on edge n gives its
-result at edge n + 9. The key port accepts at most seven keys in each frame of
+result at edge n + 10, which is the specification's limit of 10 cycles. The key port accepts at most seven keys in each frame of
 eight cycles, which is 56 M lookups/s at 64 MHz. Every key offered while
 ``key_ready`` is high is accepted without loss.
 

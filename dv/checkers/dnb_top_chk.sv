@@ -3,7 +3,7 @@
 // =============================================================================
 
 module dnb_top_chk #(
-    parameter int LATENCY = 9
+    parameter int LATENCY = 10
 ) (
     input logic        clk,
     input logic        rst_sync_n,

@@ -42,7 +42,7 @@ module dnb_as_store (
   `include "dnb_params.vh"
   `include "dnb_key_defs.vh"
 
-  localparam SLOT_W = DNB_LATENCY + 1;
+  localparam SLOT_W = DNB_STAGES + 1;
   localparam CHECK_W = DNB_ACT_ECC_W - DNB_ACT_W;
   localparam PROFILES = 3;
   localparam HOST_SLOT = 7;

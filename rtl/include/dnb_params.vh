@@ -31,7 +31,8 @@ localparam DNB_LAYERS         = 2;
 localparam DNB_FIELDS         = 2;
 
 // Pipeline and maintenance frame
-localparam DNB_LATENCY        = 9;
+localparam DNB_STAGES         = 9;    // S1 to S9
+localparam DNB_LATENCY        = 10;   // accepting edge to result edge
 localparam DNB_FRAME          = 8;
 localparam DNB_FRAME_AW       = 3;
 localparam DNB_SCRUB_PERIOD   = 12;

@@ -76,7 +76,7 @@ module dnb_ms_sched #(
   `include "dnb_entry_defs.vh"
 
   localparam VALUE_W = 2 * KEY_W;
-  localparam SLOT_W = DNB_LATENCY + 1;
+  localparam SLOT_W = DNB_STAGES + 1;
   localparam [31:0] LAST_ROW = BANKS * ROWS - 1;
   localparam [DNB_FRAME_AW-1:0] ARRAY_SLOT = 3'd3;
   localparam [31:0] LAST_PHASE = DNB_FRAME - 1;
