@@ -107,7 +107,11 @@ e / ROWS, row e % ROWS) at bits [e*W +: W].
 Parameters BANKS, ROWS and KEY_W. The maintenance port carries one operation
 in the cycle ``ms_slot_vec[3]`` (or any cycle during the sweep). Writes take
 effect on the edge that ends that cycle. Read and overlap results are
-registered on the same edge and held until the next operation.
+registered on the same edge and held until the next operation. A row in an
+illegal state takes part in an overlap search as it does in a search, so it
+is reported in ``ta_ovl_hit`` as well as in ``ta_ovl_err``. ``ta_ovl_prec`` is
+given for every row in scope and is meaningful only where ``ta_ovl_hit`` is
+set.
 
 .. csv-table::
    :header: Port, Dir, Width, Description
@@ -129,7 +133,7 @@ registered on the same edge and held until the next operation.
    ta_rsp_valid, out, 1, "Pulse the cycle after an operation"
    "ta_rd_value, ta_rd_mask", out, "KEY_W each", "Row read"
    "ta_rd_priority, ta_rd_rule_id, ta_rd_version, ta_rd_poison, ta_rd_state, ta_rd_parity_err", out, "16, 10, 1, 1, 3, 1", "Row read"
-   "ta_ovl_hit, ta_ovl_prec", out, "BANKS*ROWS each", "Overlapping VALID or PENDING rows, rows that precede the key in precedence"
+   "ta_ovl_hit, ta_ovl_prec", out, "BANKS*ROWS each", "Overlapping rows in VALID, PENDING or an illegal state, and rows that precede the key in precedence"
    ta_ovl_err, out, 1, "A row in the overlap scope has a parity error or an illegal state"
 
 3.4 Priority resolver

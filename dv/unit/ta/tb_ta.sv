@@ -128,6 +128,11 @@ module tb_ta_bench #(
     return state == DNB_ST_VALID || state == DNB_ST_PENDING;
   endfunction
 
+  // Overlap search reports every row that is not FREE, illegal codes included
+  function automatic logic overlap_candidate(logic [2:0] state);
+    return state != DNB_ST_FREE;
+  endfunction
+
   function automatic logic parity_of(int e);
     return ^{m_value[e], m_mask[e], m_priority[e], m_rule_id[e], m_version[e], m_poison[e]};
   endfunction
@@ -210,9 +215,9 @@ module tb_ta_bench #(
     for (int b = 0; b < BANKS; b++) begin
       for (int r = 0; r < ROWS; r++) begin
         int e = b * ROWS + r;
-        single[e] = bank_en[b] && live(m_state[e]) &&
+        single[e] = bank_en[b] && overlap_candidate(m_state[e]) &&
             ternary_overlap(value[KEY_W-1:0], mask[KEY_W-1:0], e);
-        high[e] = bank_en[b] && live(m_state[e]) &&
+        high[e] = bank_en[b] && overlap_candidate(m_state[e]) &&
             ternary_overlap(value[2*KEY_W-1:KEY_W], mask[2*KEY_W-1:KEY_W], e);
         if (bank_en[b] && (parity_bad(e) || !legal_state(m_state[e]))) x_ovl_err = 1'b1;
         x_ovl_prec[e] = precedes(e, row_priority, rule_id);
