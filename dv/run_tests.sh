@@ -5,7 +5,9 @@
 # Usage: SIM="<simulator command>" dv/run_tests.sh [TEST]
 # The simulator command takes -f LIST, a C file, --top, --seed and plusargs.
 # TEST_OUT names the log folder (build/test/top by default) and
-# TEST_RUN_TIMEOUT the wall-clock limit of one run in seconds.
+# TEST_RUN_TIMEOUT the wall-clock limit of one run in seconds. A plusargs word
+# RANDOM_START=MODULE is replaced by SIM_RANDOM_START_FORMAT, a printf format
+# that takes the seed and the module.
 
 set -u
 
@@ -53,10 +55,31 @@ while read -r name seeds plusargs; do
     ran=$((ran + 1))
     log=$out/${name}_${seed}.log
     start=$(date +%s)
-    # shellcheck disable=SC2086
-    timeout "$limit" $SIM -f dv/tb/dnb_tb.f dv/model/dnb_model.c --top tb_top --seed "$seed" \
-      +TEST="$name" $plusargs > "$log" 2>&1
-    rc=$?
+
+    # RANDOM_START=MODULE asks for a random two-state start of that module
+    args=()
+    rc=0
+    for word in $plusargs; do
+      if [[ $word == RANDOM_START=* ]]; then
+        if [[ -z "${SIM_RANDOM_START_FORMAT:-}" ]]; then
+          echo "SIM_RANDOM_START_FORMAT is not set, so $name cannot start at random" > "$log"
+          rc=2
+        else
+          # shellcheck disable=SC2059
+          read -r -a start_args <<< "$(printf "$SIM_RANDOM_START_FORMAT" "$seed" "${word#RANDOM_START=}")"
+          args+=("${start_args[@]}")
+        fi
+      else
+        args+=("$word")
+      fi
+    done
+
+    if [[ $rc -eq 0 ]]; then
+      # shellcheck disable=SC2086
+      timeout "$limit" $SIM -f dv/tb/dnb_tb.f dv/model/dnb_model.c --top tb_top --seed "$seed" \
+        +TEST="$name" "${args[@]}" > "$log" 2>&1
+      rc=$?
+    fi
     seconds=$(( $(date +%s) - start ))
     if [[ $rc -eq 0 ]] && grep -qx "TEST PASSED: $name" "$log" && ! grep -q "TEST FAILED" "$log"; then
       passed=$((passed + 1))

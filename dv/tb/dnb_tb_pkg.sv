@@ -63,6 +63,9 @@ package dnb_tb_pkg;
 
   localparam int MAX_MISMATCH_REPORTS = 20;
 
+  // Accepting edge to result edge, kept apart from the design's own constant
+  localparam int RESULT_LATENCY   = 10;
+
   // ===========================================================================
   // Types
   // ===========================================================================

@@ -189,7 +189,7 @@ module tb_top;
 
   // Wait until every key in flight has its result
   task automatic drain();
-    repeat (DNB_LATENCY + 2) @(posedge clk);
+    repeat (RESULT_LATENCY + 2) @(posedge clk);
     check(sb.pending.size() == 0,
           $sformatf("%0d results missing after the pipeline drained", sb.pending.size()));
   endtask
@@ -221,7 +221,7 @@ module tb_top;
   initial begin
     bit found;
     apb    = new(aif);
-    sb     = new(DNB_LATENCY);
+    sb     = new(RESULT_LATENCY);
     drv    = new(kif, sb);
     mon    = new(rif, kif, sb);
     writer = new(apb);
