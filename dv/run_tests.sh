@@ -66,7 +66,7 @@ while read -r name seeds plusargs; do
           rc=2
         else
           # shellcheck disable=SC2059
-          read -r -a start_args <<< "$(printf "$SIM_RANDOM_START_FORMAT" "$seed" "${word#RANDOM_START=}")"
+          read -r -a start_args <<< "$(printf -- "$SIM_RANDOM_START_FORMAT" "$seed" "${word#RANDOM_START=}")"
           args+=("${start_args[@]}")
         fi
       else
