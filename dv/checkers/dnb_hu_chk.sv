@@ -62,8 +62,13 @@ module dnb_hu_chk (
   assert property (@(posedge clk) apb_pslverr |-> apb_pready)
   else $error("PSLVERR without PREADY");
 
+  // From a random start state the simulator applies an asynchronous reset only
+  // on an edge of it, so the check starts once a clock edge has passed.
+  logic clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready && !irq && !axi_bready && !axi_rready)
+  assert property (@(posedge clk) (clocked && !rst_n) |-> !apb_pready && !irq && !axi_bready && !axi_rready)
   else $error("PREADY, irq or an AXI ready high in reset");
 
   // AXI manager idle

@@ -100,8 +100,10 @@ module dnb_ta_chk #(
   else $error("illegal state code in a row written by op %0d", $past(ms_ta_op));
 
   // Response strobe
+  // The sampled reset in the antecedent skips the releasing edge, on which the
+  // response register was still held in reset.
   a_rsp_after_op :
-  assert property (@(posedge clk) disable iff (!rst_n) op_any |=> ta_rsp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) (rst_n && op_any) |=> ta_rsp_valid)
   else $error("no response after op %0d", $past(ms_ta_op));
 
   a_rsp_only_after_op :

@@ -36,14 +36,16 @@ module dnb_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_sync_n)
                    (ms_init_done && !ms_slot_vec[0]) |-> key_ready);
 
+  // The sampled reset in the antecedent skips the releasing edge, on which the
+  // frame counter was still held in reset.
   a_one_block_per_frame :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
-                   ms_slot_vec[0] |=> !ms_slot_vec[0] [* 7] ##1 ms_slot_vec[0]);
+                   (rst_sync_n && ms_slot_vec[0]) |=> !ms_slot_vec[0] [* 7] ##1 ms_slot_vec[0]);
 
   // Fixed latency and order
   a_result_after_latency :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
-                   accept |-> ##LATENCY (res_valid && res_tag == $past(key_tag, LATENCY)));
+                   (rst_sync_n && accept) |-> ##LATENCY (res_valid && res_tag == $past(key_tag, LATENCY)));
 
   a_no_result_without_key :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
@@ -62,8 +64,13 @@ module dnb_top_chk #(
   a_axi_idle :
   assert property (@(posedge clk) !(axi_awvalid || axi_wvalid || axi_arvalid));
 
+  // From a random start state the simulator applies an asynchronous reset only
+  // on an edge of it, so the check starts once a clock edge has passed.
+  logic clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_sync_n |-> !(key_ready || apb_pready || res_valid || irq));
+  assert property (@(posedge clk) (clocked && !rst_sync_n) |-> !(key_ready || apb_pready || res_valid || irq));
 
   // Coverage
   c_back_to_back_keys : cover property (@(posedge clk) accept ##1 accept ##1 accept);

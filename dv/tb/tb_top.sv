@@ -16,7 +16,11 @@ module tb_top;
   // ===========================================================================
   // 64 MHz, 15.625 ns, split into 7.812 ns high and 7.813 ns low
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Power-on reset falls after time 0, so that every asynchronous reset
+  // process already waits for the edge, also from a random start state.
+  initial #1 rst_n = 1'b0;
 
   always begin
     #7.812 clk = 1'b1;
