@@ -246,11 +246,16 @@ The result action is chosen as below, from the first matching line.
    :header: Condition, res_hit, res_rule_id, res_action, res_error
 
    "Profile disabled or without a bank", 0, 0, Miss action of the profile, 0
-   "Code table parity error in a used layer", as found, as found, Fail-safe action, 1
+   "Code table parity error in a used layer", as searched, "as searched, 0 on a miss", Fail-safe action, 1
    "Winner has a parity error, an illegal state or poison", 1, as stored, Fail-safe action, 1
    "Winner's action word has an uncorrectable error", 1, rule ID, Fail-safe action, 1
    "Hit", 1, rule ID, "Action word at {version, rule ID}, single-bit errors corrected", 0
    "Miss", 0, 0, Miss action of the profile, 0
+
+A rule field that a key format does not carry (VLAN fields and the TCP flags
+other than SYN, ACK and RST for IPv6, VLAN priority for egress) cannot be
+matched in that profile and must be written don't-care. An egress key of an
+IPv6 packet carries zero in its address fields.
 
 The action word's bits 1:0 hold the verdict (0 permit, 1 deny, 2 punt to the
 CPU). Bits 31:2 are not interpreted by the block. The fail-safe action of a
@@ -271,8 +276,10 @@ Registers are 32 bits wide at the offsets below. An access to an offset not
 listed completes with PSLVERR, returns zero and changes nothing. A write to a
 read-only register completes with PSLVERR and changes nothing. A read of a
 write-only register returns zero without error. Writes to read/write
-registers honour ``apb_pstrb`` byte by byte. Bits not listed read as zero and
-ignore writes.
+registers honour ``apb_pstrb`` byte by byte, and INT_STATUS is cleared only by
+a write whose ``apb_pstrb[0]`` is set. A write to a command register (ENTRY_CMD,
+ACTION_CMD, CODE_CMD, PHASE_CTRL) must set all four strobes, and is otherwise
+refused with PSLVERR. Bits not listed read as zero and ignore writes.
 
 .. csv-table::
    :header: Offset, Name, Access, Reset, Description
@@ -324,13 +331,15 @@ the following holds:
 * The new value binds bank 2k to IPv6 without bank 2k + 1, or the reverse.
 
 A write that does not change any binding is always accepted while paused.
+The strobes are applied first and the merged value is the one checked.
 
 4.4 Interrupts
 --------------
 
 INT_STATUS collects the causes below. A bit is set by its event and cleared by
 writing one to it. When an event and a clearing write meet in one cycle the
-bit stays set. ``irq`` is high while (INT_STATUS AND INT_ENABLE) is not zero.
+bit stays set. ``irq`` is high while (INT_STATUS AND INT_ENABLE) is not zero,
+and follows a change of either register on the same edge as the register.
 
 .. csv-table::
    :header: Bit, Name, Set when
@@ -371,14 +380,19 @@ A write to ENTRY_CMD starts a command. Its fields are ROW in bits 9:0 (bank in
    2, READ_SHADOW, "Loads ENTRY_VALUE, ENTRY_MASK and the priority, rule ID and version fields of ENTRY_META from the shadow store, corrected. ENTRY_STATUS gets the ECC outcome"
    3, reserved, "Refused with PSLVERR"
 
-A WRITE with STATE 3 is refused with PSLVERR. The parity bit is computed by the
-block. The row write takes effect in a maintenance slot. Every key accepted
+A WRITE with STATE 3 is refused with PSLVERR, although STATE 3 can be staged
+and read back. The parity bit is computed by the block. The row write takes effect in a maintenance slot. Every key accepted
 after the cycle in which ``apb_pready`` completes the write sees the new row,
 and keys in flight see either the old or the new row.
 
 ENTRY_STATUS holds PARITY_ERR in bit 0, ECC_CORRECTED in bit 1,
 ECC_UNCORRECTABLE in bit 2 and the raw 3-bit state code in bits 6:4 (FREE
-000, PENDING 011, VALID 101, every other code illegal).
+000, PENDING 011, VALID 101, every other code illegal). A READ_ROW rewrites
+the whole register with the ECC bits clear. A READ_SHADOW rewrites it with
+PARITY_ERR and the state code clear, and leaves the POISON and STATE fields of
+ENTRY_META unchanged. An uncorrectable shadow word is still loaded into the
+staging registers. A WRITE leaves ENTRY_STATUS unchanged. Any ECC error on a
+READ_SHADOW sets INT_STATUS.SHADOW_ERROR.
 
 5.2 Action and code table commands
 ----------------------------------
@@ -393,22 +407,27 @@ FIELD (bit 9, 0 source port, 1 destination port). With WRITE (bit 16) set it
 writes CODE_BOUNDS and VALID (bit 12) into the idle bank. With WRITE clear it
 reads the entry of the idle bank, or of the active bank when ACTIVE (bit 17) is
 set, into CODE_BOUNDS, and CODE_STATUS records VALID (bit 0) and PARITY_ERR
-(bit 1).
+(bit 1). Writes leave CODE_BOUNDS, CODE_STATUS and ACTION_STATUS unchanged,
+and ACTIVE is ignored on a write.
 
 A write of one to PHASE_CTRL.FLIP checks every layer of the idle bank. When all
 are well formed (section 3.4) and free of parity errors, the idle bank becomes
 active and STATUS.PHASE toggles before ``apb_pready`` rises. Otherwise the
 write completes with PSLVERR and the phase is unchanged. The check takes about
-70 cycles. Keys accepted after the completing cycle use the new bank.
+70 cycles, and a code table command waits while it runs. A write with FLIP
+clear does nothing and completes without error. Keys accepted after the
+completing cycle use the new bank.
 
 5.3 Completion and collisions
 -----------------------------
 
 Command registers hold ``apb_pready`` low until the command has finished.
 An entry command waits for the next maintenance slot, at most about 16 cycles.
-During the initialization sweep every command register, and BANK_BIND, hold
-``apb_pready`` low until the sweep has ended, and then execute. A command
-accepted during the sweep is therefore never undone by it. Other registers
+During the initialization sweep every write to a command register, and every
+write to BANK_BIND, holds ``apb_pready`` low until the sweep has ended. The
+write is then checked (pause, strobes, fields, binding rules) and executed. A
+command accepted during the sweep is therefore never undone by it. Reads of
+these registers answer at once. Other registers
 (ID, STATUS, INT_STATUS and the staging registers among them) answer at once
 during the sweep.
 
@@ -443,7 +462,7 @@ action and shadow word is written to the all-zero word, which is a valid
 SECDED code word. The sweep takes about 2,050 cycles. During it ``key_ready`` is
 low, STATUS.INIT_DONE is clear and command registers wait as given in
 section 5.3. When the sweep ends, STATUS.INIT_DONE and INT_STATUS.INIT_DONE are
-set and ``key_ready`` follows its frame pattern. The code tables are cleared
+set on the same edge and ``key_ready`` follows its frame pattern. The code tables are cleared
 by the reset itself to invalid entries with good parity, and the phase is 0.
 
 Register values return to their reset values and the staging registers to
