@@ -121,12 +121,19 @@ test-top:
 	fi; \
 	echo "top-level tests: $$passed passed, $${known:-0} known issues failed"
 
+# One test passes only if every run of it passes, known issue or not.
 test-one:
 	@[[ -n "$(TEST)" ]] || { echo "give TEST=unit/NAME or a top-level test name"; exit 1; }
 	@if [[ "$(TEST)" == unit/* ]]; then \
 	  $(MAKE) --no-print-directory unit-$(patsubst unit/%,%,$(TEST)); \
 	else \
-	  TEST_OUT=$(BUILD)/test/top timeout $(SUITE_TIMEOUT) dv/run_tests.sh $(TEST); \
+	  mkdir -p $(BUILD)/test; \
+	  rc=0; TEST_OUT=$(BUILD)/test/top timeout $(SUITE_TIMEOUT) dv/run_tests.sh $(TEST) \
+	    > $(BUILD)/test/$(TEST).log 2>&1 || rc=$$?; \
+	  cat $(BUILD)/test/$(TEST).log; \
+	  last=$$(grep -v '^[[:space:]]*$$' $(BUILD)/test/$(TEST).log | tail -n 1); \
+	  [[ $$last =~ ^([0-9]+)\ passed,\ 0\ failed$$ ]] && (( rc == 0 && BASH_REMATCH[1] > 0 )) && \
+	    ! grep -q '^known issues: ' $(BUILD)/test/$(TEST).log || { echo "$(TEST): FAILED"; exit 1; }; \
 	fi
 
 # -----------------------------------------------------------------------------
