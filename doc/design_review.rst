@@ -41,7 +41,7 @@ the Danube-ACL Architecture that the review worked against.
    Banks, "8 x 128 rows, bound to three profiles"
    Clock, 64 MHz
    Lookup rate, "7 keys in every frame of 8 cycles, 56 M lookups/s (53.6 M lookups/s required)"
-   Latency, "9 cycles, fixed (10 cycles allowed)"
+   Latency, "10 cycles from the accepting edge to the result edge, fixed (10 cycles allowed), through nine pipeline stages"
    Maintenance, "One array operation per frame, at least one slot in twelve for the scrubber when it has work"
    Scrub pass, "At most 98,304 cycles, 1.54 ms (2 ms required)"
    Update rate, "50,000 single-range inserts/s at 90% occupancy, with deletes at the same rate (required)"

@@ -62,7 +62,7 @@ The checkers of this release are listed below.
 .. csv-table::
    :header: Checker, Checks
 
-   dnb_top_chk, "key_ready low before the sweep ends and in the blocked cycle of each frame and high otherwise, one blocked cycle per frame, a result exactly 9 cycles after each key and never without one, no search in the maintenance slot, array operations only in the slot, AXI4 valids low, key_ready, apb_pready, res_valid and irq low in reset"
+   dnb_top_chk, "key_ready low before the sweep ends and in the blocked cycle of each frame and high otherwise, one blocked cycle per frame, a result exactly 10 cycles after each key and never without one, no search in the maintenance slot, array operations only in the slot, AXI4 valids low, key_ready, apb_pready, res_valid and irq low in reset"
    dnb_kb_chk, "Bundle loaded only on an accepting edge and held otherwise, sideband valid, tag, profile, lookup and code error flags, bank enables only for an accepted key, pair keys only for IPv6, IPv6 enables and bindings in bank pairs"
    dnb_re_chk, "Table access and flip handshakes, no table access during the flip check, the phase changing only on a successful flip, writes to the idle bank only, codes within range and zero in a cycle without a key"
    dnb_ta_chk, "No search in the slot, defined operation codes, pair operations on even rows, legal state codes in the rows that an operation writes, a response after each operation only, pair hits at the even row"
@@ -101,7 +101,7 @@ testbenches they make up ``make test``, which reports their results.
    formats, dv/tb, "All three profiles with mixed bindings, IPv6 rules in bank pairs, and egress keys from IPv4 and IPv6 packets. Rules that each care about one key field check each field position of the three key formats. A disabled profile and a profile without a bank return the miss action without the error flag."
    range_prefix, dv/tb, "Port ranges expanded to prefixes, with keys on each bound and on the ports next to it, in both port fields and all profiles."
    range_coded, dv/tb, "Code tables loaded from the model's layering, rules with coded port fields in both layers (layer 0 only for IPv6) and keys on and next to each bound. A flip under full traffic changes every code while the rule set stays the same, and all results must still equal the model's. Flips to a bank with an unordered, overlapping or parity-failing layer are refused with PSLVERR and the phase stays."
-   throughput, dv/tb, "A key offered in each cycle for many frames while direct writes run. Exactly seven keys must be accepted in every frame of eight (56 M lookups/s at 64 MHz against the required 53.6 M lookups/s), with a fixed latency of 9 cycles and results in key order."
+   throughput, dv/tb, "A key offered in each cycle for many frames while direct writes run. Exactly seven keys must be accepted in every frame of eight (56 M lookups/s at 64 MHz against the required 53.6 M lookups/s), with a fixed latency of 10 cycles and results in key order."
    regs, dv/tests, "Reset values and access types of all registers, byte strobes, PSLVERR for unmapped offsets and writes to read-only registers, RW1C and the event-and-clear collision in INT_STATUS, irq against INT_ENABLE, refusal of direct commands and BANK_BIND while not paused, and the three BANK_BIND refusals."
    direct, dv/tests, "Entry WRITE, READ_ROW and READ_SHADOW on single and paired rows, action and code table reads and writes, refusal of STATE 3 and OP 3, and the order of a direct row write against the lookups around it and of an action write against a lookup of the same word."
    sweep_access, dv/tests, "Writes to each command register and to BANK_BIND made during the initialization sweep hold apb_pready low until the sweep ends, then execute, and their effect is still present afterwards. Other registers answer at once during the sweep. A key and an APB access in the first cycle after the sweep are served."
