@@ -134,7 +134,8 @@ module dnb_ta_bank #(
       assign ta_row_state[r*DNB_STATE_W+:DNB_STATE_W] = state;
 
       // Broadcast match
-      wire tag_hit = ta_rule_id_q[r] == ms_ta_rule_id;
+      // A row in error is left alone, because its stored tag cannot be trusted.
+      wire tag_hit = (ta_rule_id_q[r] == ms_ta_rule_id) & ~ta_row_error[r];
       wire same_version = ta_version_q[r] == ms_ta_version;
       wire to_valid = ta_commit & tag_hit & same_version & is_pending;
       wire retire = same_version ? ta_retire_same : ta_retire_other;

@@ -568,7 +568,8 @@ module tb_ta_bench #(
         ms_ta_rule_id = random_rule_id();
         ms_ta_version = 1'($urandom);
         for (int i = 0; i < ENTRIES; i++) begin
-          if (m_rule_id[i] == ms_ta_rule_id) begin
+          // Rows in error keep their state under a broadcast
+          if (m_rule_id[i] == ms_ta_rule_id && !row_error(i)) begin
             logic same = (m_version[i] == ms_ta_version);
             if (op == DNB_OP_COMMIT && same && m_state[i] == DNB_ST_PENDING)
               m_state[i] = DNB_ST_VALID;
