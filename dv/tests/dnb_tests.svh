@@ -6,6 +6,7 @@
 `include "dnb_tests_top.svh"
 `include "dnb_tests_regs.svh"
 `include "dnb_tests_directed.svh"
+`include "dnb_tests_stress.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -22,6 +23,9 @@ task automatic run_test(string name, output bit found);
     "reset_mid":    test_reset_mid();
     "random_init":  test_random_init();
     "upsets":       test_upsets();
+    "flip_traffic": test_flip_traffic();
+    "upsets_more":  test_upsets_more();
+    "bank_order":   test_bank_order();
     default:        found = 1'b0;
   endcase
 endtask
