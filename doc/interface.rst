@@ -210,7 +210,10 @@ value bit. Besides value and mask, each row holds a 16-bit priority, a 10-bit
 rule ID, a version bit, a poison bit, a parity bit and a state (FREE, PENDING
 or VALID). Only VALID rows and rows whose state code is illegal take part in
 a search. A double-width entry matches when both of its rows match their half
-of the key, and it is reported at the even row.
+of the key, and it is reported at the even row. The parity bit covers value,
+mask, priority, rule ID, version and poison. The state is protected by its own
+code, in which a single upset always gives an illegal code. An error in either
+row of a double-width entry counts as an error of the entry.
 
 Among the matching entries of the key's profile the one at the earliest
 position wins. Position order is bank order (the profile's banks in ascending
@@ -391,7 +394,10 @@ ECC_UNCORRECTABLE in bit 2 and the raw 3-bit state code in bits 6:4 (FREE
 the whole register with the ECC bits clear. A READ_SHADOW rewrites it with
 PARITY_ERR and the state code clear, and leaves the POISON and STATE fields of
 ENTRY_META unchanged. An uncorrectable shadow word is still loaded into the
-staging registers. A WRITE leaves ENTRY_STATUS unchanged. Any ECC error on a
+staging registers, and the contents of its uncorrectable lane are undefined.
+ECC_CORRECTED is set when any lane of the word was corrected and
+ECC_UNCORRECTABLE when any lane was not. A WRITE leaves ENTRY_STATUS
+unchanged. Any ECC error on a
 READ_SHADOW sets INT_STATUS.SHADOW_ERROR.
 
 5.2 Action and code table commands
@@ -416,7 +422,9 @@ active and STATUS.PHASE toggles before ``apb_pready`` rises. Otherwise the
 write completes with PSLVERR and the phase is unchanged. The check takes about
 70 cycles, and a code table command waits while it runs. A write with FLIP
 clear does nothing and completes without error. Keys accepted after the
-completing cycle use the new bank.
+completing cycle use the new bank, and keys accepted before the PHASE_CTRL
+write began use the old bank. A key accepted during the check uses one bank or
+the other, and once a key has used the new bank no later key uses the old one.
 
 5.3 Completion and collisions
 -----------------------------
