@@ -42,7 +42,8 @@ mkdir -p "$outdir/base"
 # Baselines
 # -----------------------------------------------------------------------------
 # Every test named by a selected row must pass on the unmodified copy, and its
-# time there sets the wall-clock limit of its mutants.
+# time there, ten times over and at least two minutes, sets the wall-clock
+# limit of its mutants, because they run side by side.
 declare -A limit
 baseline_failed=0
 for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
@@ -50,7 +51,7 @@ for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
   start=$(date +%s)
   if make -C "$outdir/base" --no-print-directory test-one TEST="$test" BUILD="$outdir/base/build" > "$log" 2>&1; then
     seconds=$(( $(date +%s) - start ))
-    limit[$test]=$(( seconds * 5 > 60 ? seconds * 5 : 60 ))
+    limit[$test]=$(( seconds * 10 > 120 ? seconds * 10 : 120 ))
     echo "baseline $test: passed in ${seconds}s"
   else
     echo "baseline $test: FAILED, its mutants cannot run (see $log)"
@@ -126,21 +127,33 @@ for row in "${rows[@]}"; do
 done
 wait
 
+# Survivors claimed equivalent are proved again here
+equivalents=$here/equivalent.tsv
 printf 'id\tunit\ttest\tstatus\tseconds\n' > "$outdir/results.tsv"
 for row in "${rows[@]}"; do
   id=${row%%$'\t'*}
-  if [[ -f $outdir/work/$id.result ]]; then
-    cat "$outdir/work/$id.result" >> "$outdir/results.tsv"
-  else
+  if [[ ! -f $outdir/work/$id.result ]]; then
     printf '%s\t-\t-\tcrashed\t0\n' "$id" >> "$outdir/results.tsv"
+    continue
   fi
+  result=$(cat "$outdir/work/$id.result")
+  claim=$(awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 }' "$equivalents" 2>/dev/null || true)
+  if [[ $result == *$'\t'survived$'\t'* && -n $claim ]]; then
+    IFS=$'\t' read -r module files <<< "$claim"
+    # shellcheck disable=SC2086
+    if PROOF_DIR=$outdir/proofs "$here/prove.sh" "$id" "$module" $files; then
+      result=${result/$'\t'survived$'\t'/$'\t'equivalent$'\t'}
+    fi
+  fi
+  printf '%s\n' "$result" >> "$outdir/results.tsv"
 done
 
 # -----------------------------------------------------------------------------
 # Verdict
 # -----------------------------------------------------------------------------
 # A build error, a line that is gone and a time-out are never kills. A
-# survivor passes only if it is waived with a reason, and at most two are.
+# survivor passes only if it was proved equivalent above, or is waived with a
+# reason, and at most two are.
 waived=$(awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/ && $2 != "" { print $1 }' "$waivers" 2>/dev/null || true)
 (( $(grep -c . <<< "$waived" || true) <= max_waived )) || { echo "more than $max_waived waivers" >&2; exit 1; }
 
@@ -150,10 +163,10 @@ awk -F'\t' -v waived="$waived" '
   NR == 1 { next }
   { count[$4]++ }
   $4 == "survived" && ($1 in ok) { count["waived"]++; count["survived"]--; next }
-  $4 != "killed" { bad++ }
+  $4 != "killed" && $4 != "equivalent" { bad++ }
   END {
-    printf "%d mutants: %d killed, %d survived, %d waived, %d timeout, %d no-build, %d line-gone, %d untested\n",
-      NR - 1, count["killed"], count["survived"], count["waived"], count["timeout"],
+    printf "%d mutants: %d killed, %d equivalent, %d survived, %d waived, %d timeout, %d no-build, %d line-gone, %d untested\n",
+      NR - 1, count["killed"], count["equivalent"], count["survived"], count["waived"], count["timeout"],
       count["no-build"], count["line-gone"], count["untested"] + count["crashed"]
     exit (bad > 0)
   }' "$outdir/results.tsv" | tee "$outdir/summary.txt"
