@@ -42,7 +42,7 @@ export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
 .PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one \
-        $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all clean
+        $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all check-tools clean
 
 help:
 	@echo "Targets:"
@@ -166,6 +166,13 @@ mutants:
 
 mutants-all:
 	scripts/mutants/run.sh $(BUILD)/mutants all
+
+# Every command that CI uses must be on PATH.
+check-tools:
+	@for command in $(firstword $(LINT_VERILATOR)) $(firstword $(LINT_SLANG)) \
+	    $(firstword $(SIM)) $(firstword $(ELAB)) yosys; do \
+	  command -v $$command > /dev/null || { echo "$$command is not on PATH"; exit 1; }; \
+	done
 
 clean:
 	rm -rf $(BUILD)
