@@ -99,15 +99,19 @@ testbenches they make up ``make test``, which reports their results.
 
    rand_ipv4, dv/tb, "IPv4 profile on all eight banks. Random rules with address prefixes, exact and wildcard fields and port ranges are loaded with their actions, then random keys, half of them built to hit a chosen rule, are offered with random gaps. Every result (hit, rule ID, action, error, tag and profile) must equal the model's."
    formats, dv/tb, "All three profiles with mixed bindings, IPv6 rules in bank pairs, and egress keys from IPv4 and IPv6 packets. Rules that each care about one key field check each field position of the three key formats. A disabled profile and a profile without a bank return the miss action without the error flag."
-   range_prefix, dv/tb, "Port ranges expanded to prefixes, with keys on each bound and on the ports next to it, in both port fields and all profiles."
-   range_coded, dv/tb, "Code tables loaded from the model's layering, rules with coded port fields in both layers (layer 0 only for IPv6) and keys on and next to each bound. A flip under full traffic changes every code while the rule set stays the same, and all results must still equal the model's. Flips to a bank with an unordered, overlapping or parity-failing layer are refused with PSLVERR and the phase stays."
-   throughput, dv/tb, "A key offered in each cycle for many frames while direct writes run. Exactly seven keys must be accepted in every frame of eight (56 M lookups/s at 64 MHz against the required 53.6 M lookups/s), with a fixed latency of 10 cycles and results in key order."
+   range_prefix, dv/tb, "Port ranges expanded to prefixes on the IPv4 profile. [1, 6] gives the four prefixes 001, 01*, 10* and 110, read back from their rows, [1, 65534] gives 30 prefixes and a rule on two such ranges 900 entries, each count checked against an independent cover check. Keys fall on each bound and on the ports next to it."
+   range_coded, dv/tb, "Code tables loaded from the model's layering, rules with coded port fields in both layers (layer 0 only for IPv6) and keys on and next to each bound. The tables are loaded into the idle bank and made active by a flip. A flip to a bank with overlapping slots is refused with PSLVERR and the phase stays."
+   throughput, dv/tb, "A key offered in each cycle for many frames. Exactly seven keys must be accepted in every frame of eight (56 M lookups/s at 64 MHz against the required 53.6 M lookups/s), with a fixed latency of 10 cycles and results in key order."
    regs, dv/tests, "Reset values and access types of all registers, byte strobes, PSLVERR for unmapped offsets and writes to read-only registers, RW1C and the event-and-clear collision in INT_STATUS, irq against INT_ENABLE, refusal of direct commands and BANK_BIND while not paused, and the three BANK_BIND refusals."
    direct, dv/tests, "Entry WRITE, READ_ROW and READ_SHADOW on single and paired rows, action and code table reads and writes, refusal of STATE 3 and OP 3, and the order of a direct row write against the lookups around it and of an action write against a lookup of the same word."
    sweep_access, dv/tests, "Writes to each command register and to BANK_BIND made during the initialization sweep hold apb_pready low until the sweep ends, then execute, and their effect is still present afterwards. Other registers answer at once during the sweep. A key and an APB access in the first cycle after the sweep are served."
    reset_mid, dv/tests, "rst_n asserted in mid traffic and while an APB command waits. Outputs stay quiet through the reset and the synchronizer cycles, registers return to their reset values, the sweep runs again, no result of a key in flight appears, and a key and an APB access in the first cycle after the sweep are served."
    random_init, dv/tests, "Every flip-flop starts from random values before reset, then random traffic runs against the model, which shows that no behaviour relies on initial values."
-   upsets, dv/tests, "Single-bit flips forced on each row field, on code table entries, on action words (one and two bits) and on shadow words. A result whose winning row or used code layer is corrupt must carry res_error with the profile's fail-safe action, and any other result must equal the answer of the row mirror. INT_STATUS, ENTRY_STATUS and ACTION_STATUS are checked."
+   upsets, dv/tests, "Single-bit flips forced on each row field, on code table entries and on action words (one and two bits). A result whose winning row or used code layer is corrupt must carry res_error with the profile's fail-safe action, and any other result must equal the answer of the row mirror. INT_STATUS, ENTRY_STATUS and ACTION_STATUS are checked."
+   upsets_more, dv/tests, "Single- and double-bit upsets of shadow words in every lane, read back by READ_SHADOW. A code table upset in layer 0 flags IPv6 and IPv4 lookups, one in layer 1 flags IPv4 lookups only, and one in the idle bank flags nothing and makes a flip fail. An illegal state on a losing row flags nothing. A parity upset on the odd row of a winning IPv6 pair and a poison bit on a winning row flag their results."
+   flip_traffic, dv/tests, "Two code sets from the model's layering, rules with coded fields pinned to a phase where their codes differ, and six flips while a key is offered in every cycle. Keys accepted before a flip write get the old answer, keys after its completion the new one, and no key after a new answer gets an old one. A flip to a malformed bank under traffic is refused and changes nothing."
+   bank_order, dv/tests, "The IPv4 profile on three non-adjacent banks with the other profiles on the rest, entries placed so that only bank order picks the right winner. Every result must equal the model's, and no other profile's bank may answer."
+   sweep_check, dv/tests, "After power-on and after a reset in mid run, every array row reads FREE and zero with good parity, every shadow and action word reads zero with no ECC error, both code banks are invalid, and keys miss with the miss action."
 
 3 Cover Points
 ==============
@@ -122,7 +126,7 @@ their cover in this release.
    Move chain that crosses a bank boundary, "A move chain of one command with source and destination in different banks, all entries searchable throughout", "Not testable (engine not built). tb_ta covers the MOVE operation between banks only."
    Two-range rule whose expansion of 900 entries exceeds the free space, "INSERT rejected with TABLE_FULL, with no row, action or rule table word changed", "Not testable (engine not built)"
    Delete that lands on a row under scrub correction, "RETIRE of a rule in the slots between the scrub read of one of its rows and the correction write, which must be dropped", "Not testable (engine and scrubber not built)"
-   Phase flip with the pipeline full, "The cycle in which STATUS.PHASE changes has a key in each stage that does not hold the maintenance bubble", "Testable, in range_coded"
+   Phase flip with the pipeline full, "The cycle in which STATUS.PHASE changes has a key in each stage that does not hold the maintenance bubble", "Testable, in flip_traffic"
    Mask upset that turns an entry all don't-care, "An entry with one cared bit loses it and then wins a lookup, which must be flagged", "Lookup flag testable, in upsets. Repair not testable (scrubber not built)"
 
 The cover points of this release's own features are listed below.
