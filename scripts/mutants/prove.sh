@@ -3,15 +3,25 @@
 # prove.sh : prove a surviving mutant equivalent to its module
 # =============================================================================
 #
-# Usage: scripts/mutants/prove.sh ID MODULE [FILE..]
+# Usage: scripts/mutants/prove.sh [-m MITER] ID MODULE [FILE..]
 # Builds the module from the tree and from a copy with mutant ID applied, and
 # proves the two equal with Yosys's equivalence passes (registers matched by
 # name, induction over them). Extra files give the submodules. Exit 0 only on
 # a full proof.
+#
+# With -m, the two copies are named MODULE_gold and MODULE_gate and the miter
+# file's module of the same base name compares them with its own assertions,
+# proved unbounded by SymbiYosys (abc pdr). Its covers must all be reached too.
 set -euo pipefail
 
-id=${1:?usage: prove.sh ID MODULE [FILE..]}
-module=${2:?usage: prove.sh ID MODULE [FILE..]}
+usage="usage: prove.sh [-m MITER] ID MODULE [FILE..]"
+miter=""
+if [[ ${1:-} == -m ]]; then
+  miter=${2:?$usage}
+  shift 2
+fi
+id=${1:?$usage}
+module=${2:?$usage}
 shift 2
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -23,6 +33,7 @@ IFS=$'\t' read -r _ _ _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id
 
 rm -rf "$work"
 mkdir -p "$work"
+work=$(cd "$work" && pwd)
 cp "$root/$file" "$work/gold.v"
 awk -v at="$line" -v old="$old" -v new="$new" '
   { body = $0; p = index(body, "//"); if (p) body = substr(body, 1, p - 1)
@@ -35,6 +46,59 @@ others=""
 for extra in "$@"; do
   others="$others $root/$extra"
 done
+
+if [[ -n $miter ]]; then
+  top=$(basename "$miter" .sv)
+  names=""
+  files=""
+  for extra in "$@"; do
+    names="$names $(basename "$extra")"
+    files="$files"$'\n'"$root/$extra"
+  done
+
+  cat > "$work/$top.sby" <<SCRIPT
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 8
+timeout 600
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_verilog -I$root/rtl/include gold.v$names
+prep -flatten -top $module
+rename $module ${module}_gold
+design -stash gold
+read_verilog -I$root/rtl/include gate.v$names
+prep -flatten -top $module
+rename $module ${module}_gate
+design -stash gate
+design -copy-from gold -as ${module}_gold ${module}_gold
+design -copy-from gate -as ${module}_gate ${module}_gate
+read_verilog -formal -I$root/rtl/include $top.sv
+prep -top $top
+
+[files]
+$work/gold.v
+$work/gate.v
+$root/$miter$files
+SCRIPT
+
+  if (cd "$work" && sby -f "$top.sby") > "$work/prove.log" 2>&1; then
+    echo "$id: proved equivalent in $module by $top (abc pdr, unbounded)"
+  else
+    echo "$id: not proved (see ${work#"$root"/}/prove.log)"
+    exit 1
+  fi
+  exit 0
+fi
 
 cat > "$work/prove.ys" <<SCRIPT
 read_verilog -I$root/rtl/include $work/gold.v $others

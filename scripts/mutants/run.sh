@@ -137,11 +137,14 @@ for row in "${rows[@]}"; do
     continue
   fi
   result=$(cat "$outdir/work/$id.result")
-  claim=$(awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 }' "$equivalents" 2>/dev/null || true)
+  claim=$(awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 "\t" $5 }' "$equivalents" 2>/dev/null || true)
   if [[ $result == *$'\t'survived$'\t'* && -n $claim ]]; then
-    IFS=$'\t' read -r module files <<< "$claim"
+    IFS=$'\t' read -r module files miter <<< "$claim"
+    [[ $files == - ]] && files=""
+    options=()
+    [[ -n $miter ]] && options=(-m "$miter")
     # shellcheck disable=SC2086
-    if PROOF_DIR=$outdir/proofs "$here/prove.sh" "$id" "$module" $files; then
+    if PROOF_DIR=$outdir/proofs "$here/prove.sh" "${options[@]}" "$id" "$module" $files; then
       result=${result/$'\t'survived$'\t'/$'\t'equivalent$'\t'}
     fi
   fi
