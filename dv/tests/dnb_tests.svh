@@ -7,6 +7,7 @@
 `include "dnb_tests_regs.svh"
 `include "dnb_tests_directed.svh"
 `include "dnb_tests_stress.svh"
+`include "dnb_tests_init.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -26,6 +27,7 @@ task automatic run_test(string name, output bit found);
     "flip_traffic": test_flip_traffic();
     "upsets_more":  test_upsets_more();
     "bank_order":   test_bank_order();
+    "sweep_check":  test_sweep_check();
     default:        found = 1'b0;
   endcase
 endtask
