@@ -470,8 +470,9 @@ action and shadow word is written to the all-zero word, which is a valid
 SECDED code word. The sweep takes about 2,050 cycles. During it ``key_ready`` is
 low, STATUS.INIT_DONE is clear and command registers wait as given in
 section 5.3. When the sweep ends, STATUS.INIT_DONE and INT_STATUS.INIT_DONE are
-set on the same edge and ``key_ready`` follows its frame pattern. The code tables are cleared
-by the reset itself to invalid entries with good parity, and the phase is 0.
+set on the same edge on which ``key_ready`` starts to follow its frame
+pattern. The code tables are cleared by the reset itself to invalid entries
+with good parity, and the phase is 0.
 
 Register values return to their reset values and the staging registers to
 zero. A key or an APB access in the first cycle after the sweep ends is served

@@ -71,7 +71,7 @@ module dnb_kb_chk #(
   else $error("key_ready high in the bubble cycle or before the sweep ended");
 
   a_ready_open :
-  assert property (@(posedge clk) disable iff (!rst_n) (ms_init_done && !ms_bubble) |-> key_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) (ms_init_done && $past(ms_init_done) && !ms_bubble) |-> key_ready)
   else $error("key_ready low outside the bubble cycle");
 
   a_accept :

@@ -25,16 +25,21 @@ module dnb_top_chk #(
 
   wire accept = key_valid && key_ready;
 
+  // From a random start state the simulator applies an asynchronous reset only
+  // on an edge of it, so checks outside reset start once a clock edge has passed.
+  logic clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   // Key handshake
   a_ready_low_before_init :
-  assert property (@(posedge clk) !ms_init_done |-> !key_ready);
+  assert property (@(posedge clk) (clocked && !ms_init_done) |-> !key_ready);
 
   a_ready_low_in_block_cycle :
-  assert property (@(posedge clk) ms_slot_vec[0] |-> !key_ready);
+  assert property (@(posedge clk) (clocked && ms_slot_vec[0]) |-> !key_ready);
 
   a_ready_high_otherwise :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
-                   (ms_init_done && !ms_slot_vec[0]) |-> key_ready);
+                   (ms_init_done && $past(ms_init_done) && !ms_slot_vec[0]) |-> key_ready);
 
   // The sampled reset in the antecedent skips the releasing edge, on which the
   // frame counter was still held in reset.
@@ -63,11 +68,6 @@ module dnb_top_chk #(
   // Idle manager port and reset behaviour
   a_axi_idle :
   assert property (@(posedge clk) !(axi_awvalid || axi_wvalid || axi_arvalid));
-
-  // From a random start state the simulator applies an asynchronous reset only
-  // on an edge of it, so the check starts once a clock edge has passed.
-  logic clocked = 1'b0;
-  always @(posedge clk) clocked <= 1'b1;
 
   a_quiet_in_reset :
   assert property (@(posedge clk) (clocked && !rst_sync_n) |-> !(key_ready || apb_pready || res_valid || irq));

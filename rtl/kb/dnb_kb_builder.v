@@ -138,7 +138,18 @@ module dnb_kb_builder #(
   reg  [VLAN_PRI_W-1:0] kb_vlan_pri_s0;
   reg  [ DNB_TAG_W-1:0] kb_tag_s0;
 
-  assign key_ready  = ms_init_done & ~ms_slot_vec[0];
+  // Sweep end seen one edge late, on the edge that sets the host's INIT_DONE bits
+  reg kb_init_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kb_init_done <= 1'b0;
+    end else begin
+      kb_init_done <= ms_init_done;
+    end
+  end
+
+  assign key_ready  = kb_init_done & ~ms_slot_vec[0];
   assign key_accept = key_valid & key_ready;
 
   always @(posedge clk or negedge rst_n) begin
