@@ -11,6 +11,10 @@ SIM              := poppy sim
 SIM_RANDOM_START  = --two-state=random:$(1) --two-state-module $(2)
 SIM_CHECK        := poppy sim --lint-only
 
+# Open simulator, built once into one executable for every test and seed
+VERILATOR_SIM    := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                    -Wno-TIMESCALEMOD
+
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
