@@ -294,7 +294,20 @@ module dnb_hu_regs (
   // Address decode
   // ===========================================================================
 
-  wire [DNB_APB_AW-1:0] address = {apb_paddr[DNB_APB_AW-1:2], 2'b00};
+  // The address is registered while the requester selects the block, so that
+  // the response in the access phase is decoded from a register and not from
+  // the port. The bus holds it stable through the transfer, and live is still
+  // low in the first cycle after reset, when a setup phase may have been missed.
+  reg [DNB_APB_AW-1:0] address;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address <= {DNB_APB_AW{1'b0}};
+    end else if (apb_psel) begin
+      address <= {apb_paddr[DNB_APB_AW-1:2], 2'b00};
+    end
+  end
+
   wire access = live && apb_psel && apb_penable;
   wire write_access = access && apb_pwrite;
 
