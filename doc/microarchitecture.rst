@@ -187,13 +187,17 @@ Three requester ports with prefixes ``ue_ms_``, ``sc_ms_`` and ``hu_ms_``
 carry the operation bundle of section 3.3 (op, row, src_row, value, mask,
 priority, rule_id, version, poison, state, bank_en, pair) with a request held
 until granted. The scrubber owns one slot in twelve whenever it requests, and
-otherwise the order is host, engine, scrubber.
+otherwise the order is host, engine, scrubber. The grant is made in the cycle
+``ms_slot_vec[2]``, and the granted bundle is registered on that edge, so the
+array receives its operation from flip-flops in the slot cycle
+``ms_slot_vec[3]``. During the sweep the scheduler's own row writes pass the
+same register.
 
 .. csv-table::
    :header: Port, Dir, Width, Description
 
    ms_slot_vec, out, 10, "Bubble position"
-   "ms_xx_gnt, ms_xx_rsp_valid", out, 1 each, "Executed in this slot, result on ta_rd_* and ta_ovl_* next cycle"
+   "ms_xx_gnt, ms_xx_rsp_valid", out, 1 each, "Granted in the cycle before the slot, when the bundle is registered. The response pulse follows the slot, with the result on ta_rd_* and ta_ovl_*"
    "ms_ta_*", out, , "Operation to the array"
    "as_init_done, ss_init_done", in, 1 each, "SRAM sweeps"
    ms_init_done, out, 1, "Array sweep and both SRAM sweeps finished"

@@ -76,8 +76,8 @@ module dnb_ms_chk #(
 
   a_op_has_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_init_done && ms_ta_op != OP_NOP |-> $onehot(
-      grants
+      past_valid && ms_init_done && ms_ta_op != OP_NOP |-> $onehot(
+      $past(grants)
   ))
   else $error("array operation without exactly one grant");
 
@@ -86,17 +86,19 @@ module dnb_ms_chk #(
   else $error("more than one grant in a slot");
 
   a_grant_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) grants != 0 |-> ms_slot_vec[3])
-  else $error("grant outside the maintenance slot");
+  assert property (@(posedge clk) disable iff (!rst_n) grants != 0 |-> ms_slot_vec[2])
+  else $error("grant outside the cycle before the maintenance slot");
 
   a_no_grant_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !ms_init_done |-> grants == 0)
   else $error("grant before initialization ended");
 
+  // The operation reaches the array from a register, one cycle after its grant
   a_op_of_winner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_ta_op == (ms_ue_gnt ? ue_ms_op : ms_sc_gnt ? sc_ms_op : ms_hu_gnt ? hu_ms_op
-                   : (ms_init_done ? OP_NOP : ms_ta_op)))
+      past_valid && $past(ms_init_done) |-> ms_ta_op == $past(
+      ms_ue_gnt ? ue_ms_op : ms_sc_gnt ? sc_ms_op : ms_hu_gnt ? hu_ms_op : OP_NOP
+  ))
   else $error("array opcode is not the granted requester's");
 
   // Grants and responses
@@ -112,19 +114,19 @@ module dnb_ms_chk #(
 
   a_ue_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> ms_ue_rsp_valid == $past(
-      ms_ue_gnt
+      ms_ue_gnt, 2
   ))
-  else $error("engine response not one cycle after grant");
+  else $error("engine response not two cycles after grant");
   a_sc_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> ms_sc_rsp_valid == $past(
-      ms_sc_gnt
+      ms_sc_gnt, 2
   ))
-  else $error("scrubber response not one cycle after grant");
+  else $error("scrubber response not two cycles after grant");
   a_hu_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> ms_hu_rsp_valid == $past(
-      ms_hu_gnt
+      ms_hu_gnt, 2
   ))
-  else $error("host response not one cycle after grant");
+  else $error("host response not two cycles after grant");
 
   // Progress, with requests held until granted
   a_host_progress :

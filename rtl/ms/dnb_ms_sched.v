@@ -78,7 +78,7 @@ module dnb_ms_sched #(
   localparam VALUE_W = 2 * KEY_W;
   localparam SLOT_W = DNB_STAGES + 1;
   localparam [31:0] LAST_ROW = BANKS * ROWS - 1;
-  localparam [DNB_FRAME_AW-1:0] ARRAY_SLOT = 3'd3;
+  localparam [DNB_FRAME_AW-1:0] GRANT_SLOT = 3'd2;
   localparam [31:0] LAST_PHASE = DNB_FRAME - 1;
   localparam [3:0] LAST_SCRUB_SLOT = DNB_SCRUB_PERIOD - 1;
 
@@ -142,18 +142,18 @@ module dnb_ms_sched #(
   output reg ms_hu_rsp_valid;
 
   // Array maintenance port
-  output wire [DNB_OP_W-1:0] ms_ta_op;
-  output wire [DNB_ENTRY_AW-1:0] ms_ta_row;
-  output wire [DNB_ENTRY_AW-1:0] ms_ta_src_row;
-  output wire [VALUE_W-1:0] ms_ta_value;
-  output wire [VALUE_W-1:0] ms_ta_mask;
-  output wire [DNB_PRI_W-1:0] ms_ta_priority;
-  output wire [DNB_RID_W-1:0] ms_ta_rule_id;
-  output wire ms_ta_version;
-  output wire ms_ta_poison;
-  output wire [DNB_STATE_W-1:0] ms_ta_state;
-  output wire [BANKS-1:0] ms_ta_bank_en;
-  output wire ms_ta_pair;
+  output reg [DNB_OP_W-1:0] ms_ta_op;
+  output reg [DNB_ENTRY_AW-1:0] ms_ta_row;
+  output reg [DNB_ENTRY_AW-1:0] ms_ta_src_row;
+  output reg [VALUE_W-1:0] ms_ta_value;
+  output reg [VALUE_W-1:0] ms_ta_mask;
+  output reg [DNB_PRI_W-1:0] ms_ta_priority;
+  output reg [DNB_RID_W-1:0] ms_ta_rule_id;
+  output reg ms_ta_version;
+  output reg ms_ta_poison;
+  output reg [DNB_STATE_W-1:0] ms_ta_state;
+  output reg [BANKS-1:0] ms_ta_bank_en;
+  output reg ms_ta_pair;
 
   // Frame and initialization
   output wire [SLOT_W-1:0] ms_slot_vec;
@@ -235,7 +235,9 @@ module dnb_ms_sched #(
 
   reg [3:0] scrub_slot;
 
-  wire slot_open = ms_init_done && (frame_phase == ARRAY_SLOT);
+  // Grants are made one cycle ahead of the array slot, so that the operation
+  // reaches the array from a register.
+  wire slot_open = ms_init_done && (frame_phase == GRANT_SLOT);
   wire scrub_turn = (scrub_slot == 4'd0) && sc_ms_req;
 
   always @(posedge clk or negedge rst_n) begin
@@ -250,16 +252,26 @@ module dnb_ms_sched #(
   assign ms_ue_gnt = slot_open && ue_ms_req && !hu_ms_req && !scrub_turn;
   assign ms_sc_gnt = slot_open && sc_ms_req && (scrub_turn || (!hu_ms_req && !ue_ms_req));
 
-  // Responses
+  // Responses, the cycle after the slot
+  reg ue_slot;
+  reg sc_slot;
+  reg hu_slot;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ue_slot         <= 1'b0;
+      sc_slot         <= 1'b0;
+      hu_slot         <= 1'b0;
       ms_ue_rsp_valid <= 1'b0;
       ms_sc_rsp_valid <= 1'b0;
       ms_hu_rsp_valid <= 1'b0;
     end else begin
-      ms_ue_rsp_valid <= ms_ue_gnt;
-      ms_sc_rsp_valid <= ms_sc_gnt;
-      ms_hu_rsp_valid <= ms_hu_gnt;
+      ue_slot         <= ms_ue_gnt;
+      sc_slot         <= ms_sc_gnt;
+      hu_slot         <= ms_hu_gnt;
+      ms_ue_rsp_valid <= ue_slot;
+      ms_sc_rsp_valid <= sc_slot;
+      ms_hu_rsp_valid <= hu_slot;
     end
   end
 
@@ -269,54 +281,83 @@ module dnb_ms_sched #(
 
   // The sweep writes a zero FREE row, which is the all-zero bundle with a
   // WRITE opcode, so only op and row need the sweep term.
-  assign ms_ta_op = sweep_active ? DNB_OP_WRITE
+  wire [DNB_OP_W-1:0] op_op_d = sweep_active ? DNB_OP_WRITE
                   : ({DNB_OP_W{ms_ue_gnt}} & ue_ms_op)
                   | ({DNB_OP_W{ms_sc_gnt}} & sc_ms_op)
                   | ({DNB_OP_W{ms_hu_gnt}} & hu_ms_op);
 
-  assign ms_ta_row = sweep_active ? sweep_row
+  wire [DNB_ENTRY_AW-1:0] op_row_d = sweep_active ? sweep_row
                    : ({DNB_ENTRY_AW{ms_ue_gnt}} & ue_ms_row)
                    | ({DNB_ENTRY_AW{ms_sc_gnt}} & sc_ms_row)
                    | ({DNB_ENTRY_AW{ms_hu_gnt}} & hu_ms_row);
 
-  assign ms_ta_src_row = ({DNB_ENTRY_AW{ms_ue_gnt}} & ue_ms_src_row)
+  wire [DNB_ENTRY_AW-1:0] op_src_row_d = ({DNB_ENTRY_AW{ms_ue_gnt}} & ue_ms_src_row)
                        | ({DNB_ENTRY_AW{ms_sc_gnt}} & sc_ms_src_row)
                        | ({DNB_ENTRY_AW{ms_hu_gnt}} & hu_ms_src_row);
 
-  assign ms_ta_value = ({VALUE_W{ms_ue_gnt}} & ue_ms_value)
+  wire [VALUE_W-1:0] op_value_d = ({VALUE_W{ms_ue_gnt}} & ue_ms_value)
                      | ({VALUE_W{ms_sc_gnt}} & sc_ms_value)
                      | ({VALUE_W{ms_hu_gnt}} & hu_ms_value);
 
-  assign ms_ta_mask = ({VALUE_W{ms_ue_gnt}} & ue_ms_mask)
+  wire [VALUE_W-1:0] op_mask_d = ({VALUE_W{ms_ue_gnt}} & ue_ms_mask)
                     | ({VALUE_W{ms_sc_gnt}} & sc_ms_mask)
                     | ({VALUE_W{ms_hu_gnt}} & hu_ms_mask);
 
-  assign ms_ta_priority = ({DNB_PRI_W{ms_ue_gnt}} & ue_ms_priority)
+  wire [DNB_PRI_W-1:0] op_priority_d = ({DNB_PRI_W{ms_ue_gnt}} & ue_ms_priority)
                         | ({DNB_PRI_W{ms_sc_gnt}} & sc_ms_priority)
                         | ({DNB_PRI_W{ms_hu_gnt}} & hu_ms_priority);
 
-  assign ms_ta_rule_id = ({DNB_RID_W{ms_ue_gnt}} & ue_ms_rule_id)
+  wire [DNB_RID_W-1:0] op_rule_id_d = ({DNB_RID_W{ms_ue_gnt}} & ue_ms_rule_id)
                        | ({DNB_RID_W{ms_sc_gnt}} & sc_ms_rule_id)
                        | ({DNB_RID_W{ms_hu_gnt}} & hu_ms_rule_id);
 
-  assign ms_ta_version = (ms_ue_gnt & ue_ms_version)
+  wire op_version_d = (ms_ue_gnt & ue_ms_version)
                        | (ms_sc_gnt & sc_ms_version)
                        | (ms_hu_gnt & hu_ms_version);
 
-  assign ms_ta_poison = (ms_ue_gnt & ue_ms_poison)
+  wire op_poison_d = (ms_ue_gnt & ue_ms_poison)
                       | (ms_sc_gnt & sc_ms_poison)
                       | (ms_hu_gnt & hu_ms_poison);
 
-  assign ms_ta_state = ({DNB_STATE_W{ms_ue_gnt}} & ue_ms_state)
+  wire [DNB_STATE_W-1:0] op_state_d = ({DNB_STATE_W{ms_ue_gnt}} & ue_ms_state)
                      | ({DNB_STATE_W{ms_sc_gnt}} & sc_ms_state)
                      | ({DNB_STATE_W{ms_hu_gnt}} & hu_ms_state);
 
-  assign ms_ta_bank_en = ({BANKS{ms_ue_gnt}} & ue_ms_bank_en)
+  wire [BANKS-1:0] op_bank_en_d = ({BANKS{ms_ue_gnt}} & ue_ms_bank_en)
                        | ({BANKS{ms_sc_gnt}} & sc_ms_bank_en)
                        | ({BANKS{ms_hu_gnt}} & hu_ms_bank_en);
 
-  assign ms_ta_pair = (ms_ue_gnt & ue_ms_pair)
-                    | (ms_sc_gnt & sc_ms_pair)
-                    | (ms_hu_gnt & hu_ms_pair);
+  wire op_pair_d = (ms_ue_gnt & ue_ms_pair) | (ms_sc_gnt & sc_ms_pair) | (ms_hu_gnt & hu_ms_pair);
+
+  // Registered operation, NOP outside the slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_ta_op       <= DNB_OP_NOP;
+      ms_ta_row      <= {DNB_ENTRY_AW{1'b0}};
+      ms_ta_src_row  <= {DNB_ENTRY_AW{1'b0}};
+      ms_ta_value    <= {VALUE_W{1'b0}};
+      ms_ta_mask     <= {VALUE_W{1'b0}};
+      ms_ta_priority <= {DNB_PRI_W{1'b0}};
+      ms_ta_rule_id  <= {DNB_RID_W{1'b0}};
+      ms_ta_version  <= 1'b0;
+      ms_ta_poison   <= 1'b0;
+      ms_ta_state    <= DNB_ST_FREE;
+      ms_ta_bank_en  <= {BANKS{1'b0}};
+      ms_ta_pair     <= 1'b0;
+    end else begin
+      ms_ta_op       <= op_op_d;
+      ms_ta_row      <= op_row_d;
+      ms_ta_src_row  <= op_src_row_d;
+      ms_ta_value    <= op_value_d;
+      ms_ta_mask     <= op_mask_d;
+      ms_ta_priority <= op_priority_d;
+      ms_ta_rule_id  <= op_rule_id_d;
+      ms_ta_version  <= op_version_d;
+      ms_ta_poison   <= op_poison_d;
+      ms_ta_state    <= op_state_d;
+      ms_ta_bank_en  <= op_bank_en_d;
+      ms_ta_pair     <= op_pair_d;
+    end
+  end
 
 endmodule
