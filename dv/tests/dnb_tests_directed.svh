@@ -511,7 +511,9 @@ task automatic sweep_command(dnb_stimulus stim, int kind);
   check(finished >= first_ready_edge - 1, $sformatf(
         "%s written during the sweep completed on edge %0d, key_ready first high on edge %0d",
         names[kind], finished, first_ready_edge));
-  wait (drv.accepted > 0 && drv.first_accept >= 0);
+  // The conditions of waits in tasks not yet called are evaluated by Verilator
+  // too, at time 0 before drv is constructed, so each of them tests it first.
+  wait (drv != null && drv.accepted > 0 && drv.first_accept >= 0);
   check(drv.first_accept == first_ready_edge, $sformatf(
         "key held through the sweep accepted on edge %0d, key_ready first high on edge %0d",
         drv.first_accept, first_ready_edge));
@@ -602,7 +604,7 @@ task automatic sweep_status_poll(dnb_stimulus stim, int phase);
         "first read with INIT_DONE on edge %0d, key_ready first high on edge %0d", done_edge,
         first_ready_edge));
   reg_expect_read(DNB_REG_INT_STATUS, 32'h1, 1'b0, "INT_STATUS.INIT_DONE after the sweep");
-  wait (drv.accepted > 0 && drv.first_accept >= 0);
+  wait (drv != null && drv.accepted > 0 && drv.first_accept >= 0);
   check(drv.first_accept == first_ready_edge, $sformatf(
         "key held through the sweep accepted on edge %0d, key_ready first high on edge %0d",
         drv.first_accept, first_ready_edge));
@@ -691,7 +693,7 @@ task automatic reset_after(dnb_stimulus stim, dnb_rule_t rules[$]);
     sweep_key(stim, accepted);
   join_none
   wait_init();
-  wait (drv.accepted > 0 && drv.first_accept >= 0);
+  wait (drv != null && drv.accepted > 0 && drv.first_accept >= 0);
   check(drv.first_accept == first_ready_edge, $sformatf(
         "key after reset accepted on edge %0d, key_ready first high on edge %0d",
         drv.first_accept, first_ready_edge));
