@@ -41,7 +41,7 @@ MUTANT_UNITS ?= kb re ta pr as ss ms hu
 export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
-.PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one \
+.PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one test-vl \
         $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all check-tools clean
 
 help:
@@ -50,6 +50,7 @@ help:
 	@echo "  lint-synth   the same for the synthesis build with the SRAM macros (needs PDK_ROOT)"
 	@echo "  test         unit testbenches under dv/unit and the top-level tests"
 	@echo "  test-one     one test, TEST=unit/NAME or a top-level test name"
+	@echo "  test-vl      the top-level tests under Verilator (TEST=NAME for one)"
 	@echo "  elab         elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "  synth        lint-synth, then full-size synthesis and timing at the slow corner"
 	@echo "  mutants      mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
@@ -135,6 +136,57 @@ test-one:
 	  [[ $$last =~ ^([0-9]+)\ passed,\ 0\ failed$$ ]] && (( rc == 0 && BASH_REMATCH[1] > 0 )) && \
 	    ! grep -q '^known issues: ' $(BUILD)/test/$(TEST).log || { echo "$(TEST): FAILED"; exit 1; }; \
 	fi
+
+# -----------------------------------------------------------------------------
+# Top-level tests under Verilator
+# -----------------------------------------------------------------------------
+# Not run in CI, whose time budget the build of several minutes does not fit.
+# The testbench is built once, and each run of tests.list takes its test, seed
+# and plusargs at run time. A random start state is an option of the main
+# simulator only, so runs that ask for one are skipped and listed.
+VL_BUILD      := $(BUILD)/vl
+VL_JOBS       ?= 8
+VL_TIMEOUT    ?= 600
+
+test-vl:
+	@mkdir -p $(VL_BUILD)/test
+	@echo "building the testbench under Verilator"
+	@start=$$(date +%s); \
+	if ! $(VERILATOR_SIM) -f dv/tb/dnb_tb.f dv/model/dnb_model.c --top-module tb_top \
+	    -CFLAGS "-I$(CURDIR)/dv/model" -Mdir $(VL_BUILD)/obj -j $(VL_JOBS) \
+	    > $(VL_BUILD)/build.log 2>&1; then \
+	  tail -n 30 $(VL_BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; \
+	fi; \
+	echo "built in $$(( $$(date +%s) - start )) s"
+	@passed=0; failed=0; skipped=0; \
+	while read -r name seeds plusargs; do \
+	  [[ -z $$name || $$name == \#* ]] && continue; \
+	  [[ -n "$(TEST)" && $$name != "$(TEST)" ]] && continue; \
+	  for seed in $${seeds//,/ }; do \
+	    if [[ " $$plusargs " == *" RANDOM_START="* ]]; then \
+	      skipped=$$((skipped + 1)); \
+	      echo "$$name seed $$seed: skipped, it needs a random start state"; \
+	      continue; \
+	    fi; \
+	    log=$(VL_BUILD)/test/$${name}_$${seed}.log; \
+	    start=$$(date +%s); rc=0; \
+	    timeout $(VL_TIMEOUT) $(VL_BUILD)/obj/Vtb_top +verilator+seed+$$seed +TEST=$$name \
+	      $$plusargs > $$log 2>&1 || rc=$$?; \
+	    seconds=$$(( $$(date +%s) - start )); \
+	    if (( rc == 0 )) && grep -qx "TEST PASSED: $$name" $$log && ! grep -q "TEST FAILED" $$log; then \
+	      passed=$$((passed + 1)); \
+	      echo "$$name seed $$seed: passed in $$seconds s"; \
+	    else \
+	      failed=$$((failed + 1)); \
+	      echo "$$name seed $$seed: FAILED in $$seconds s, exit $$rc ($$log)"; \
+	      grep -m 5 -E "Error|ERROR|check failed|watchdog" $$log | sed 's/^/  /' || true; \
+	    fi; \
+	  done; \
+	done < dv/tests/tests.list; \
+	(( passed + failed + skipped > 0 )) || { echo "no test named $(TEST)"; failed=1; }; \
+	(( skipped == 0 )) || echo "skipped: $$skipped runs that need a random start state"; \
+	echo "$$passed passed, $$failed failed"; \
+	(( failed == 0 && passed > 0 ))
 
 # -----------------------------------------------------------------------------
 # Elaboration check
