@@ -122,8 +122,10 @@ ignored. ``pprot`` is ignored.
    apb_pready, out, 1, "Transfer complete"
    apb_pslverr, out, 1, "Transfer refused or address unmapped"
 
-Register accesses complete in the first access cycle. Command registers hold
-``apb_pready`` low until their command has finished (section 5.3). While the
+Register accesses complete in the first access cycle. A write to a command
+register or to BANK_BIND completes no earlier than the second access cycle,
+also when it is refused, and a command register holds ``apb_pready`` low until
+its command has finished (section 5.3). While the
 block is in reset ``apb_pready`` is low.
 
 2.5 AXI4 manager

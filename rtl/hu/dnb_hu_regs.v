@@ -435,7 +435,6 @@ module dnb_hu_regs (
   // Command registers and BANK_BIND wait for the end of the sweep, so that
   // the sweep never erases what they write. Their checks are made then.
   wire held_write = write_access && (sel_command || sel_bank_bind);
-  wire held_ready = held_write && ms_init_done && !cmd_busy;
 
   wire cmd_refused = !status_paused
                    || (sel_command && (apb_pstrb != 4'hF))
@@ -445,9 +444,30 @@ module dnb_hu_regs (
 
   wire flip_write = apb_pwdata[DNB_PHASE_FLIP];
 
+  // The checks of a held write are registered, and the write is answered from
+  // the second cycle of its access phase on, so that no write data or strobe
+  // reaches PREADY or PSLVERR in the same cycle.
+  reg held_seen;
+  reg cmd_refused_q;
+  reg flip_write_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_seen     <= 1'b0;
+      cmd_refused_q <= 1'b0;
+      flip_write_q  <= 1'b0;
+    end else begin
+      held_seen     <= held_write && !apb_pready;
+      cmd_refused_q <= cmd_refused;
+      flip_write_q  <= flip_write;
+    end
+  end
+
+  wire held_ready = held_write && held_seen && ms_init_done && !cmd_busy;
+
   // Accepted commands that run over a unit port
-  wire cmd_start = held_ready && !cmd_refused && sel_command && !(sel_phase_ctrl && !flip_write);
-  wire bind_update = held_ready && !cmd_refused && sel_bank_bind;
+  wire cmd_start = held_ready && !cmd_refused_q && sel_command && !(sel_phase_ctrl && !flip_write_q);
+  wire bind_update = held_ready && !cmd_refused_q && sel_bank_bind;
 
   wire cmd_taken = access && cmd_finished;
 
@@ -456,13 +476,13 @@ module dnb_hu_regs (
   // ===========================================================================
 
   wire simple_ready = access && !(apb_pwrite && (sel_command || sel_bank_bind));
-  wire held_immediate = held_ready && (cmd_refused || sel_bank_bind
-                                       || (sel_phase_ctrl && !flip_write));
+  wire held_immediate = held_ready && (cmd_refused_q || sel_bank_bind
+                                       || (sel_phase_ctrl && !flip_write_q));
 
   assign apb_pready = simple_ready || held_immediate || cmd_taken;
 
   assign apb_pslverr = (simple_ready && (!sel_mapped || (apb_pwrite && sel_read_only)))
-                     || (held_immediate && cmd_refused)
+                     || (held_immediate && cmd_refused_q)
                      || (cmd_taken && cmd_flip_failed);
 
   wire simple_write = simple_ready && apb_pwrite && sel_mapped && !sel_read_only;
@@ -470,45 +490,45 @@ module dnb_hu_regs (
   // Read data
   integer read_word;
   always @(*) begin
+    // Read data follows the registered address alone, because the requester
+    // samples it only with PREADY in a read access.
     apb_prdata = {DNB_APB_DW{1'b0}};
-    if (access && !apb_pwrite) begin
-      if (sel_id) apb_prdata = DNB_ID_VALUE;
-      if (sel_version) apb_prdata = DNB_VERSION_VALUE;
-      if (sel_ctrl) apb_prdata[DNB_CTRL_PAUSE] = ctrl_pause;
-      if (sel_status) begin
-        apb_prdata[DNB_STATUS_INIT_DONE] = status_init_done;
-        apb_prdata[DNB_STATUS_PAUSED]    = status_paused;
-        apb_prdata[DNB_STATUS_PHASE]     = re_phase;
-      end
-      if (sel_profile_en) apb_prdata[PROFILES-1:0] = profile_en;
-      if (sel_bank_bind) apb_prdata[DNB_BANKS*BIND_W-1:0] = bank_bind;
-      if (sel_failsafe) apb_prdata[PROFILES*DNB_VERDICT_W-1:0] = failsafe;
-      if (sel_miss0) apb_prdata = miss_action[0];
-      if (sel_miss1) apb_prdata = miss_action[1];
-      if (sel_miss2) apb_prdata = miss_action[2];
-      if (sel_int_status) apb_prdata[DNB_INT_W-1:0] = int_status;
-      if (sel_int_enable) apb_prdata[DNB_INT_W-1:0] = int_enable;
-      for (read_word = 0; read_word < STAGE_WORDS; read_word = read_word + 1) begin
-        if (sel_value[read_word]) apb_prdata = entry_value[read_word];
-        if (sel_mask[read_word]) apb_prdata = entry_mask[read_word];
-      end
-      if (sel_entry_meta) apb_prdata = meta_word;
-      if (sel_entry_status) begin
-        apb_prdata[DNB_ESTAT_PARITY_ERR]              = estat_parity_err;
-        apb_prdata[DNB_ESTAT_ECC_CORRECTED]           = estat_ecc_corrected;
-        apb_prdata[DNB_ESTAT_ECC_UNCORRECTABLE]       = estat_ecc_uncorrectable;
-        apb_prdata[DNB_ESTAT_STATE_CODE+:DNB_STATE_W] = estat_state_code;
-      end
-      if (sel_action_data) apb_prdata = action_data;
-      if (sel_action_status) begin
-        apb_prdata[DNB_ASTAT_CORRECTED]     = astat_corrected;
-        apb_prdata[DNB_ASTAT_UNCORRECTABLE] = astat_uncorrectable;
-      end
-      if (sel_code_bounds) apb_prdata = {code_hi, code_lo};
-      if (sel_code_status) begin
-        apb_prdata[DNB_CSTAT_VALID]      = cstat_valid;
-        apb_prdata[DNB_CSTAT_PARITY_ERR] = cstat_parity_err;
-      end
+    if (sel_id) apb_prdata = DNB_ID_VALUE;
+    if (sel_version) apb_prdata = DNB_VERSION_VALUE;
+    if (sel_ctrl) apb_prdata[DNB_CTRL_PAUSE] = ctrl_pause;
+    if (sel_status) begin
+      apb_prdata[DNB_STATUS_INIT_DONE] = status_init_done;
+      apb_prdata[DNB_STATUS_PAUSED]    = status_paused;
+      apb_prdata[DNB_STATUS_PHASE]     = re_phase;
+    end
+    if (sel_profile_en) apb_prdata[PROFILES-1:0] = profile_en;
+    if (sel_bank_bind) apb_prdata[DNB_BANKS*BIND_W-1:0] = bank_bind;
+    if (sel_failsafe) apb_prdata[PROFILES*DNB_VERDICT_W-1:0] = failsafe;
+    if (sel_miss0) apb_prdata = miss_action[0];
+    if (sel_miss1) apb_prdata = miss_action[1];
+    if (sel_miss2) apb_prdata = miss_action[2];
+    if (sel_int_status) apb_prdata[DNB_INT_W-1:0] = int_status;
+    if (sel_int_enable) apb_prdata[DNB_INT_W-1:0] = int_enable;
+    for (read_word = 0; read_word < STAGE_WORDS; read_word = read_word + 1) begin
+      if (sel_value[read_word]) apb_prdata = entry_value[read_word];
+      if (sel_mask[read_word]) apb_prdata = entry_mask[read_word];
+    end
+    if (sel_entry_meta) apb_prdata = meta_word;
+    if (sel_entry_status) begin
+      apb_prdata[DNB_ESTAT_PARITY_ERR]              = estat_parity_err;
+      apb_prdata[DNB_ESTAT_ECC_CORRECTED]           = estat_ecc_corrected;
+      apb_prdata[DNB_ESTAT_ECC_UNCORRECTABLE]       = estat_ecc_uncorrectable;
+      apb_prdata[DNB_ESTAT_STATE_CODE+:DNB_STATE_W] = estat_state_code;
+    end
+    if (sel_action_data) apb_prdata = action_data;
+    if (sel_action_status) begin
+      apb_prdata[DNB_ASTAT_CORRECTED]     = astat_corrected;
+      apb_prdata[DNB_ASTAT_UNCORRECTABLE] = astat_uncorrectable;
+    end
+    if (sel_code_bounds) apb_prdata = {code_hi, code_lo};
+    if (sel_code_status) begin
+      apb_prdata[DNB_CSTAT_VALID]      = cstat_valid;
+      apb_prdata[DNB_CSTAT_PARITY_ERR] = cstat_parity_err;
     end
   end
 
