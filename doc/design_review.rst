@@ -135,4 +135,4 @@ listed below.
    R11, High, "Placing a rule one prefix at a time moves the same blocking entries again for each prefix. At 90% occupancy a rule that overlaps three entries takes 60 moves, and an insert with its delete needs 182 slots against the 146 available, which breaks both the move limit and the insert rate.", "Only entries that overlap the new rule are moved, each at most once per command. Destinations are chosen from the number of prefixes still to be placed. One pass then makes room for all of them. A placement that would break either limit ends in NO_SLOT. Rule Management Specification, section 3.", "No test yet (engine not built)."
    R12, High, "After the phase flip the sequencer still reads the list in system memory to finish the rule table and retire old entries. An AXI error there strands the re-encode with the old entries in place and a rule table that names the old version. A later DELETE then retires the stale version and leaves the live entries matching.", "Step 4 stores the new version and encoding of each listed rule in pending fields of its rule table word. The steps after the flip use on-chip state only and issue no AXI read. Rule Management Specification, section 4.", "No test yet (sequencer and rings not built)."
    R13, Medium, "DELETE clears the rule's counters after the drain, and hits that the host has not yet read are lost.", "DELETE keeps the counters and completes only after the last increment of a lookup that matched the rule. INSERT clears the counters of its rule ID before its COMMIT. Rule Management Specification, section 5.", "No test yet (counters not built)."
-   R14, High, "A direct entry write accepted while the reset sweep runs is erased when the sweep reaches its row. The entry is then missing with no error reported.", "The command registers and BANK_BIND hold apb_pready low until the sweep ends, and the command then executes (Interface Specification, section 5.3).", sweep_access.
+   R14, High, "A direct entry write accepted while the reset sweep runs is erased when the sweep reaches its row. The entry is then missing with no error reported.", "The command registers and BANK_BIND hold apb_pready low until the sweep ends, and the command then executes (Interface Specification, section 5.3).", "sweep_access, and sweep_check for the sweep itself"

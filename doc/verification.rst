@@ -179,7 +179,10 @@ concurrent SVA for the simulator as well.
 ============
 
 ``make test`` runs the unit testbenches and the tests of section 2. ``make
-lint`` and ``make elab`` run beside it in CI. Line and branch coverage with
+lint`` and ``make elab`` run beside it in CI. ``make test-vl`` runs the same
+top-level tests in the open simulator that will measure line and branch
+coverage, except the runs that need a random start state. It is not in CI yet
+because its build takes several minutes. Line and branch coverage with
 the cover points of section 3, formal proofs and the full mutant runs join CI
 once every unit runs at the top level. The mutants of a unit join as soon as
 its own tests pass.
