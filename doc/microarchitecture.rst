@@ -66,7 +66,7 @@ e / ROWS, row e % ROWS) at bits [e*W +: W].
    :header: Port, Dir, Width, Description
 
    "key_* bundle, key_valid", in, see interface, "Parser bundle"
-   key_ready, out, 1, "rst released and ms_init_done and not ms_slot_vec[0]"
+   key_ready, out, 1, "ms_init_done registered once (so the port opens on the edge that sets the host's INIT_DONE bits) and not ms_slot_vec[0]"
    ms_init_done, in, 1, "Sweep finished"
    ms_slot_vec, in, 10, "Bubble position"
    hu_profile_en, in, 3, "Profile enables"

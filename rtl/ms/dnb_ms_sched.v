@@ -281,7 +281,7 @@ module dnb_ms_sched #(
 
   // The sweep writes a zero FREE row, which is the all-zero bundle with a
   // WRITE opcode, so only op and row need the sweep term.
-  wire [DNB_OP_W-1:0] op_op_d = sweep_active ? DNB_OP_WRITE
+  wire [DNB_OP_W-1:0] op_code_d = sweep_active ? DNB_OP_WRITE
                   : ({DNB_OP_W{ms_ue_gnt}} & ue_ms_op)
                   | ({DNB_OP_W{ms_sc_gnt}} & sc_ms_op)
                   | ({DNB_OP_W{ms_hu_gnt}} & hu_ms_op);
@@ -345,7 +345,7 @@ module dnb_ms_sched #(
       ms_ta_bank_en  <= {BANKS{1'b0}};
       ms_ta_pair     <= 1'b0;
     end else begin
-      ms_ta_op       <= op_op_d;
+      ms_ta_op       <= op_code_d;
       ms_ta_row      <= op_row_d;
       ms_ta_src_row  <= op_src_row_d;
       ms_ta_value    <= op_value_d;
