@@ -15,23 +15,8 @@ module dnb_secded_dec #(
 
   localparam HAM_W = CHECK_W - 1;
 
-  // Same position map as the encoder
-  function [DATA_W-1:0] cover_mask;
-    input integer check_bit;
-    integer position;
-    integer index;
-    begin
-      cover_mask = {DATA_W{1'b0}};
-      index      = 0;
-      for (position = 3; position < (1 << HAM_W); position = position + 1) begin
-        if (((position & (position - 1)) != 0) && (index < DATA_W)) begin
-          cover_mask[index] = ((position >> check_bit) & 1) != 0;
-          index             = index + 1;
-        end
-      end
-    end
-  endfunction
-
+  // Data bit d sits at the d-th code position that is not a power of two,
+  // the position map of the encoder.
   function [HAM_W-1:0] data_position;
     input integer data_index;
     integer position;
@@ -50,28 +35,28 @@ module dnb_secded_dec #(
     end
   endfunction
 
-  wire [ HAM_W-1:0] syndrome;
-  wire              parity_odd;
-  wire [DATA_W-1:0] data_flip;
-  wire              syndrome_zero;
-  wire              syndrome_check;
-  wire              syndrome_known;
+  wire [  HAM_W-1:0] syndrome;
+  wire               parity_odd;
+  wire [ DATA_W-1:0] data_flip;
+  wire               syndrome_zero;
+  wire               syndrome_check;
+  wire               syndrome_known;
 
-  // Width check
-  generate
-    if (DATA_W > (1 << HAM_W) - HAM_W - 1) begin : g_bad_width
-      dnb_secded_width_too_large u_width_too_large ();
-    end
-  endgenerate
+  // Syndrome, from the encoder's check bits of the received data
+  wire [CHECK_W-1:0] check_expected;
 
-  // Syndrome
-  genvar bit_index;
-  generate
-    for (bit_index = 0; bit_index < HAM_W; bit_index = bit_index + 1) begin : g_syndrome
-      localparam [DATA_W-1:0] MASK = cover_mask(bit_index);
-      assign syndrome[bit_index] = ^(data_i & MASK) ^ check_i[bit_index];
-    end
-  endgenerate
+  dnb_secded_enc #(
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W)
+  ) u_enc (
+      .data_i (data_i),
+      .check_o(check_expected)
+  );
+
+  assign syndrome = check_expected[HAM_W-1:0] ^ check_i[HAM_W-1:0];
+
+  // The overall parity is taken over the received word below
+  wire unused_parity = check_expected[HAM_W];
 
   assign parity_odd = ^{data_i, check_i};
 
