@@ -21,11 +21,12 @@ search a key and the eighth is a maintenance slot, in which one table write,
 read or broadcast is executed. The key port accepts at most seven keys in
 every eight cycles, which is 56 M lookups/s at 64 MHz.
 
-This release is configured over APB4. Table entries, action words and range
-code tables are written by direct access through registers. The rule command
-rings, the update engine, the scrubber and the hit counters are not part of
-this release (see the README's known issues), so the AXI4 manager port is
-idle.
+Rules are managed by the block. The host places rule commands in a command
+ring in system memory, and the block fetches them over its AXI4 manager port,
+executes them one at a time in ring order while lookups go on at full rate,
+and writes a completion record for each into a completion ring (section 8).
+APB4 carries configuration, status, the hit counters, the error queue and a
+direct access path to entries, action words and code tables for bring-up.
 
 2 Ports
 =======
@@ -133,10 +134,28 @@ block is in reset ``apb_pready`` is low.
 
 The AXI4 manager port has 40-bit addresses, 64-bit data and 4-bit IDs, with the
 five standard channels (``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*``,
-``axi_r*``). In this release it issues no transaction. ``axi_awvalid``,
-``axi_wvalid`` and ``axi_arvalid`` are held low, and ``axi_bready`` and
-``axi_rready`` are held high so that a stray response cannot hang the
-interconnect.
+``axi_r*``). It carries the command fetches and completion writes of
+section 8, and nothing else.
+
+The transactions are listed below. Every burst is INCR with 8-byte beats
+(``axsize`` 3) and ID 0, and is aligned to its own length, so no burst crosses
+a 4 KB boundary.
+
+.. csv-table::
+   :header: Transaction, Channel, Length, Address
+
+   Command fetch, "AR, R", "16 beats (``arlen`` 15)", "CMD_BASE + 128 x index"
+   Completion write, "AW, W, B", "2 beats (``awlen`` 1), ``wstrb`` 0xFF", "CPL_BASE + 16 x index"
+
+At most one read burst and one write burst are outstanding at a time. The
+block follows the AXI4 handshake rules on every channel and accepts any delay
+of ``awready``, ``wready``, ``arready``, ``rvalid`` and ``bvalid``. Write data
+may be offered before or after the address is accepted. ``rready`` and
+``bready`` may be held low for a while, but never while the reset is asserted,
+and every beat of a started burst is eventually accepted. A response of OKAY
+or EXOKAY is a success, and SLVERR or DECERR is an error (section 8.6). An
+error on any beat of a read burst fails the whole fetch, and the remaining
+beats are still accepted.
 
 3 Classification
 ================
@@ -284,7 +303,8 @@ write-only register returns zero without error. Writes to read/write
 registers honour ``apb_pstrb`` byte by byte, and INT_STATUS is cleared only by
 a write whose ``apb_pstrb[0]`` is set. A write to a command register (ENTRY_CMD,
 ACTION_CMD, CODE_CMD, PHASE_CTRL) must set all four strobes, and is otherwise
-refused with PSLVERR. Bits not listed read as zero and ignore writes.
+refused with PSLVERR. CNT_CMD is a command register as well. Bits not listed
+read as zero and ignore writes.
 
 .. csv-table::
    :header: Offset, Name, Access, Reset, Description
@@ -313,14 +333,44 @@ refused with PSLVERR. Bits not listed read as zero and ignore writes.
    0x164, CODE_CMD, WO, \-, "Direct code table command"
    0x168, CODE_STATUS, RO, 0, "Outcome of the last code table read"
    0x16C, PHASE_CTRL, WO, \-, "Bit 0 FLIP: make the idle code bank active"
+   0x200, CMD_BASE_LO, RW, 0, "Command ring base, address bits 31:7 in bits 31:7"
+   0x204, CMD_BASE_HI, RW, 0, "Command ring base, address bits 39:32 in bits 7:0"
+   0x208, CMD_SIZE, RW, 0, "Records in the command ring, 0 (off) or 2 to 1,024, in bits 10:0"
+   0x20C, CMD_PROD, RW, 0, "Command producer index, written by the host, bits 9:0"
+   0x210, CMD_CONS, RO, 0, "Command consumer index, the next record to fetch, bits 9:0"
+   0x220, CPL_BASE_LO, RW, 0, "Completion ring base, address bits 31:4 in bits 31:4"
+   0x224, CPL_BASE_HI, RW, 0, "Completion ring base, address bits 39:32 in bits 7:0"
+   0x228, CPL_SIZE, RW, 0, "Records in the completion ring, 0 (off) or 2 to 1,024, in bits 10:0"
+   0x22C, CPL_PROD, RO, 0x00010000, "Completion producer index in bits 9:0, phase tag of the next record in bit 16"
+   0x230, CPL_CONS, RW, 0, "Completion consumer index, written by the host, bits 9:0"
+   0x240, RING_STATUS, RO, 0, "Bit 0 HALTED, bit 1 FETCHING, bit 2 CPL_WAIT"
+   0x244, RING_CTRL, WO, \-, "Bit 0 RESTART: leave the halted state"
+   0x248, RING_ERR_INFO, RO, 0, "Last AXI error: bit 0 CHANNEL (0 fetch, 1 completion), bits 3:2 RESP, bits 25:16 ring index"
+   0x24C, RING_ERR_ADDR_LO, RO, 0, "Start address of the failed burst, bits 31:0"
+   0x250, RING_ERR_ADDR_HI, RO, 0, "Start address of the failed burst, bits 39:32 in bits 7:0"
+   0x300, CNT_CMD, WO, \-, "Counter read, RULE_ID in bits 9:0, bit 16 CLEAR"
+   0x304, CNT_PKT_LO, RO, 0, "Packet count read, bits 31:0"
+   0x308, CNT_PKT_HI, RO, 0, "Packet count read, bits 39:32 in bits 7:0"
+   0x30C, CNT_BYTE_LO, RO, 0, "Byte count read, bits 31:0"
+   0x310, CNT_BYTE_HI, RO, 0, "Byte count read, bits 47:32 in bits 15:0"
+   0x314, CNT_STATUS, RO, 0, "ECC outcome of the last counter read, bit 0 CORRECTED, bit 1 UNCORRECTABLE"
+   0x380, ERRQ_STATUS, RO, 0, "Bits 5:0 COUNT, bit 8 OVERFLOW, bits 31:16 DROPPED"
+   0x384, ERRQ_DATA0, RO, 0, "Oldest error record, word 0"
+   0x388, ERRQ_DATA1, RO, 0, "Oldest error record, word 1"
+   0x38C, ERRQ_POP, WO, \-, "Bit 0 POP the oldest record, bit 1 CLEAR_OVERFLOW"
 
 4.2 Control and status
 ----------------------
 
-CTRL.PAUSE holds the update engine. This release has no engine, so STATUS.PAUSED
-follows CTRL.PAUSE in the next cycle. Direct commands (ENTRY_CMD, ACTION_CMD,
-CODE_CMD, PHASE_CTRL) and BANK_BIND writes are accepted only while
-STATUS.PAUSED is set, and are refused with PSLVERR otherwise.
+CTRL.PAUSE holds the update engine. While it is set the block starts no
+command fetch and no command. STATUS.PAUSED is set once CTRL.PAUSE is set, no
+command is being executed, no AXI burst is outstanding and no completion waits
+to be written (a completion held by a halt, section 8.6, does not count). It
+clears in the cycle after CTRL.PAUSE is cleared. A command fetched before the
+pause stays buffered and is executed after it. Direct commands (ENTRY_CMD,
+ACTION_CMD, CODE_CMD, PHASE_CTRL), BANK_BIND writes and writes of the ring
+base and size registers are accepted only while STATUS.PAUSED is set, and are
+refused with PSLVERR otherwise.
 
 STATUS.INIT_DONE is set when the initialization sweep ends and stays set until
 the next reset. STATUS.PHASE is the active code bank.
@@ -355,6 +405,37 @@ and follows a change of either register on the same edge as the register.
    3, ACT_UNCORRECTABLE, "A double-bit error was found in an action word (lookup or direct read)"
    4, CODE_ERROR, "A result was flagged because of a code table parity error"
    5, SHADOW_ERROR, "A direct shadow read found an ECC error, corrected or not"
+   6, CPL, "A completion record has been written (B response OKAY)"
+   7, RING_ERROR, "The rings halted on an AXI error or a hard row fault (section 8.6)"
+   8, ERR_UNCORRECTABLE, "The error manager logged an uncorrectable error"
+   9, ERRQ_OVERFLOW, "An error record was dropped because the error queue was full"
+
+4.5 Hit counters
+----------------
+
+Each rule ID has a 40-bit packet count and a 48-bit byte count. A result adds
+one packet and the key's ``key_frame_len`` to the counts of ``res_rule_id``
+when ``res_valid``, ``res_hit`` are high and ``res_error`` is low. Misses and
+flagged results are not counted. Counts wrap modulo 2^40 and 2^48.
+
+A write to CNT_CMD reads the two counts of RULE_ID into CNT_PKT and CNT_BYTE,
+and with CLEAR set it also sets both counts to zero in the same access of the
+counter pipeline. The write holds ``apb_pready`` low until the values are
+loaded, at most 32 cycles, and CNT_STATUS then holds the ECC outcome. CNT_CMD
+is accepted whatever the state of CTRL.PAUSE. Every result counted by the
+block is either in a value read with CLEAR or in the counts that remain after
+it, and never in both, whichever cycles the results and the clear take.
+
+A single-bit error in a counter word is corrected in the value read and in
+the word, and reported to the error manager. A double-bit error sets
+CNT_STATUS.UNCORRECTABLE, and the values read are undefined. The word then
+keeps its error and drops increments until it is rewritten by a read with
+CLEAR, which writes zero counts with good ECC. Each detection is reported to
+the error manager.
+
+Counts of a rule ID that is deleted and inserted again follow the Danube-ACL
+Rule Management Specification, section 5. DELETE keeps the counts, and an
+INSERT that completes with OK starts from zero.
 
 5 Direct Access
 ===============
@@ -468,7 +549,7 @@ cycles after ``rst_n`` rises. Results of keys in flight are lost.
 
 After reset the block sweeps every storage location. Each array row is written
 FREE with zero value, mask, priority, rule ID, version and poison, and every
-action and shadow word is written to the all-zero word, which is a valid
+action, shadow, rule table and counter word is written to the all-zero word, which is a valid
 SECDED code word. The sweep takes about 2,050 cycles. During it ``key_ready`` is
 low, STATUS.INIT_DONE is clear and command registers wait as given in
 section 5.3. When the sweep ends, STATUS.INIT_DONE and INT_STATUS.INIT_DONE are
@@ -477,5 +558,186 @@ pattern. The code tables are cleared by the reset itself to invalid entries
 with good parity, and the phase is 0.
 
 Register values return to their reset values and the staging registers to
-zero. A key or an APB access in the first cycle after the sweep ends is served
+zero. A reset abandons any AXI burst in flight, so the memory side must be
+reset with the block. The rings start empty and unconfigured, and the engine
+fetches no command before the sweep has ended. A CMD_PROD written during the
+sweep is kept. A key or an APB access in the first cycle after the sweep ends is served
 normally.
+
+8 Rule Commands
+===============
+
+8.1 Rings
+---------
+
+The command ring holds CMD_SIZE records of 128 bytes from CMD_BASE, and the
+completion ring CPL_SIZE records of 16 bytes from CPL_BASE. A ring whose size
+is 0 is off. The host writes command records from index CMD_PROD on and then
+advances CMD_PROD, modulo CMD_SIZE. The block fetches the record at CMD_CONS
+whenever CMD_CONS differs from CMD_PROD, CTRL.PAUSE is clear, INIT_DONE is set
+and the rings are not halted, and it advances CMD_CONS once the last beat has
+arrived without error. It fetches at most one record ahead of the command in
+execution, so a fetch overlaps the execution of the previous command. The
+host must leave one record of the ring unused, because CMD_PROD equal to
+CMD_CONS means that the ring is empty.
+
+The block writes the completion of each command at CPL_PROD and advances
+CPL_PROD once the B response is OKAY. The phase tag in each record is the
+value of CPL_PROD bit 16 when it is written. It is 1 after reset and after a
+write of CPL_BASE_LO, CPL_BASE_HI or CPL_SIZE, and toggles each time CPL_PROD
+wraps to 0, so the host finds new records by their phase tag or by CPL_PROD.
+The host advances CPL_CONS as it consumes records. The block never writes the
+slot before CPL_CONS, so at most CPL_SIZE - 1 completions are unconsumed. It
+starts a command only when a slot is free for its completion as well as for
+every completion still waiting to be written. RING_STATUS.CPL_WAIT is set
+while a command waits for a slot for that reason.
+
+A write of CMD_BASE_LO, CMD_BASE_HI or CMD_SIZE sets CMD_PROD and CMD_CONS to
+zero and drops a record fetched but not yet started. A write of CPL_BASE_LO,
+CPL_BASE_HI or CPL_SIZE sets CPL_PROD and CPL_CONS to zero, sets the phase
+tag to 1 and drops a completion held by a halt. These writes are accepted only
+while STATUS.PAUSED is set. A size other than 0 or 2 to 1,024, and an index
+write of a value not below the ring's size, are refused with PSLVERR. Index
+registers may be written at any time.
+
+8.2 Command record
+------------------
+
+A command record is sixteen 64-bit little-endian words W0 to W15. Bit n of
+the record is bit n mod 64 of word n / 64. The fields are listed below.
+
+.. csv-table::
+   :header: Bits, Field, Description
+
+   3:0, OPCODE, "1 INSERT, 2 DELETE, 3 MODIFY. Every other value is refused"
+   9:8, PROFILE, "0 IPv4, 1 IPv6, 2 egress. Ignored by DELETE"
+   25:16, RULE_ID, "Rule ID, 0 to 1,023"
+   47:32, PRIORITY, "Priority, 0 highest. Ignored by DELETE"
+   63:48, TAG, "Returned in the completion"
+   95:64, ACTION, "Action word of the rule"
+   191:128, SRC_FIELD, "Source port field (section 8.3)"
+   255:192, DST_FIELD, "Destination port field"
+   575:256, VALUE, "Entry value in the profile's key format (section 3.2)"
+   895:576, MASK, "Entry mask, one means don't-care"
+
+Every other bit is reserved and must be zero. DELETE reads only W0, whose
+reserved bits must still be zero. For the IPv4 and egress profiles bits
+319:160 of VALUE and MASK are reserved. The key bits that the block fills in
+are reserved in VALUE and MASK as well: the phase bit, the source and
+destination port fields and every range code field of the profile's key
+format.
+
+8.3 Port fields and expansion
+-----------------------------
+
+Each port field word has LO in bits 15:0, HI in bits 31:16, MODE in bits
+33:32, LAYER in bit 36 and CODE in bits 46:40. Its other bits are reserved.
+
+.. csv-table::
+   :header: MODE, Name, Entries written
+
+   0, ANY, "The port and its code fields are don't-care. LO, HI, LAYER and CODE must be zero"
+   1, RANGE, "The range [LO, HI] is expanded to its minimal prefix cover on the port bits, and the code fields are don't-care. LAYER and CODE must be zero"
+   2, CODED, "The port bits are don't-care and the code field of LAYER holds CODE, whose range in the active code bank must be [LO, HI]. The other layer's code field is don't-care"
+   3, \-, Refused
+
+A rule is written as one entry for each combination of a source prefix and a
+destination prefix, where an ANY or CODED field counts as one prefix. The
+expansion count is therefore the product of the two fields' counts, at most
+30 x 30 = 900. [1, 6] expands to 001, 01*, 10* and 110 on the low bits, and
+[1, 65534] to 30 prefixes. An IPv6 entry takes a row pair. The phase bit of
+every entry is don't-care.
+
+8.4 Checks and status
+---------------------
+
+A command is checked in the order below, and the first failing check gives
+its status. A refused command changes nothing that a lookup or a register can
+see, and its completion reports ENTRIES and MOVES as zero.
+
+.. csv-table::
+   :header: Order, Check, Status, REASON
+
+   1, "OPCODE is not INSERT, DELETE or MODIFY", MALFORMED, "1 OPCODE"
+   2, "A reserved bit of W0 is set", MALFORMED, "2 RESERVED"
+   3, "PROFILE is 3 (INSERT, MODIFY)", MALFORMED, "3 PROFILE"
+   4, "Any other reserved bit is set (INSERT, MODIFY)", MALFORMED, "2 RESERVED"
+   5, "A field's MODE is 3", MALFORMED, "4 FIELD_MODE"
+   6, "A RANGE or CODED field has LO above HI", MALFORMED, "5 RANGE_ORDER"
+   7, "A CODED field names layer 1 in the IPv6 profile", MALFORMED, "6 LAYER"
+   8, "A CODED field's CODE is 0 or above 64", MALFORMED, "7 CODE"
+   9, "A VALUE bit is set where its MASK bit is set", MALFORMED, "8 VALUE_MASK"
+   10, "A CODED field's entry in the active code bank is not valid, not [LO, HI] or has a parity error", MALFORMED, "9 CODE_TABLE"
+   11, "The rule table word of RULE_ID is uncorrectable", UNCORRECTABLE, 0
+   12, "INSERT of a rule ID in use", EXISTS, 0
+   13, "DELETE or MODIFY of a rule ID not in use", NOT_FOUND, 0
+   14, "MODIFY with another profile than the rule's", MALFORMED, "10 PROFILE_CHANGE"
+   15, "The expansion count is above the profile's free rows (row pairs for IPv6)", TABLE_FULL, 0
+   16, "An entry cannot be placed (section 8.5)", NO_SLOT, 0
+
+Checks 1 to 15 are made before anything is written. The free rows of a
+profile are the FREE rows of its banks, or for IPv6 the row pairs of its bank
+pairs with both rows FREE. A MODIFY needs free rows for all its new entries,
+because the old entries stay until the swap.
+
+8.5 Execution and ordering
+--------------------------
+
+An INSERT writes its entries PENDING under the version that the rule ID did
+not last use, writes the action word at {version, rule ID}, clears the rule
+ID's counters and makes every entry VALID in one maintenance slot. A MODIFY
+writes the new entries and action word in the same way under the other
+version and swaps the two versions in one slot. A DELETE retires every entry
+of the rule in one slot and completes once every lookup accepted before that
+slot has been counted. Lookups run at full rate throughout, and the latency
+stays 10 cycles.
+
+Each lookup sees every command either not at all or entirely. A key accepted
+before the command's record was fetched sees the old table, a key accepted
+after the completion's AW handshake sees the new table, and once a key has
+seen the new table no later key sees the old one. A command with a status
+other than OK leaves every lookup result as before.
+
+Entries are placed so that overlapping entries keep precedence order. To make
+room the block may move existing entries that overlap the new rule, each at
+most once per command, and a moved entry matches throughout its move. A rule
+that cannot be placed within these limits completes with NO_SLOT. Its own
+entries are then removed in one slot, and moves already made are kept. The
+completion's MOVES field counts the moves of the command.
+
+8.6 Completion record and errors
+--------------------------------
+
+A completion record is two 64-bit words. Its fields are listed below, and
+every other bit is zero.
+
+.. csv-table::
+   :header: Bits, Field, Description
+
+   15:0, TAG, "TAG of the command"
+   25:16, INDEX, "Command ring index of the command"
+   35:32, STATUS, "0 OK, 1 MALFORMED, 2 TABLE_FULL, 3 NO_SLOT, 4 NOT_FOUND, 5 EXISTS, 6 UNCORRECTABLE"
+   47:40, REASON, "MALFORMED reason, otherwise 0"
+   73:64, RULE_ID, "RULE_ID of the command"
+   89:80, ENTRIES, "Entries written (row pairs for IPv6), 0 for DELETE and refused commands"
+   111:96, MOVES, "Entries moved"
+   127, PHASE, "Phase tag"
+
+An error response on a command fetch or a completion write halts both rings.
+RING_STATUS.HALTED and INT_STATUS.RING_ERROR are set, and RING_ERR_INFO and
+RING_ERR_ADDR record the channel, response, ring index and burst address.
+A record whose fetch failed is not executed and CMD_CONS stays on it. A
+command whose completion write failed keeps its effect, and CPL_PROD stays on
+its slot. While the rings are halted the block fetches nothing, starts no
+command and writes no completion. A command already in execution runs to its
+end and its completion waits.
+
+Software restarts the rings by writing RING_CTRL.RESTART while HALTED is set.
+HALTED clears, a completion that waits is written first, and fetching resumes
+at CMD_CONS. RING_ERR_INFO and RING_ERR_ADDR keep their values until the next
+error. A RESTART while HALTED is clear does nothing.
+
+A row whose parity error stays after it has been poisoned (Danube-ACL Rule
+Management Specification, section 2.2) is a hard fault. A command that waits
+for it completes with UNCORRECTABLE and halts the rings in the same way, with
+CHANNEL and RESP zero and the command's index.

@@ -61,4 +61,5 @@ localparam DNB_SIDE_LOOKUP    = 1;    // profile enabled with at least one bank
 localparam DNB_SIDE_CODE_ERR  = 2;    // a used code layer had a parity error
 localparam DNB_SIDE_PROF      = 3;    // 2 bits
 localparam DNB_SIDE_TAG       = 5;    // 16 bits
-localparam DNB_SIDE_W         = 21;
+localparam DNB_SIDE_LEN       = 21;   // 16 bits, frame length for the counters
+localparam DNB_SIDE_W         = 37;
