@@ -69,6 +69,8 @@ module dnb_ms_sched #(
     ms_slot_vec,
     as_init_done,
     ss_init_done,
+    rt_init_done,
+    hc_init_done,
     ms_init_done
 );
 
@@ -159,6 +161,8 @@ module dnb_ms_sched #(
   output wire [SLOT_W-1:0] ms_slot_vec;
   input wire as_init_done;
   input wire ss_init_done;
+  input wire rt_init_done;
+  input wire hc_init_done;
   output wire ms_init_done;
 
   // ===========================================================================
@@ -216,7 +220,7 @@ module dnb_ms_sched #(
           end
         end
         INIT_WAIT: begin
-          if (as_init_done && ss_init_done) begin
+          if (as_init_done && ss_init_done && rt_init_done && hc_init_done) begin
             init_state <= INIT_DONE;
           end
         end

@@ -21,6 +21,9 @@ module dnb_ta_array #(
     output wire [BANKS*ROWS*10-1:0] ta_row_rule_id,
     output wire [   BANKS*ROWS-1:0] ta_row_version,
     output wire [   BANKS*ROWS-1:0] ta_row_error,
+    output wire [   BANKS*ROWS-1:0] ta_row_fault,
+    output wire [   BANKS*ROWS-1:0] ta_row_free,
+    output wire [ BANKS*ROWS*3-1:0] ta_row_state,
     output wire [        BANKS-1:0] ta_bank_empty,
     output wire                     ta_err_any,
 
@@ -185,6 +188,7 @@ module dnb_ta_array #(
           .ta_row_version  (ta_row_version[b*ROWS+:ROWS]),
           .ta_row_error    (ta_row_error[b*ROWS+:ROWS]),
           .ta_row_state    (row_state[b*ROWS*DNB_STATE_W+:ROWS*DNB_STATE_W]),
+          .ta_row_fault    (ta_row_fault[b*ROWS+:ROWS]),
           .ta_bank_err     (bank_err[b]),
           .ta_rd           (op_read & (dst_bank == BANK)),
           .ta_rd_value     (bank_rd_value[b*KEY_W+:KEY_W]),
@@ -202,6 +206,15 @@ module dnb_ta_array #(
   endgenerate
 
   assign ta_err_any = |bank_err;
+  assign ta_row_state = row_state;
+
+  // Free rows, for the engine's placement and free counts
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_free
+      assign ta_row_free[e] = row_state[e*DNB_STATE_W+:DNB_STATE_W] == DNB_ST_FREE;
+    end
+  endgenerate
 
   // ===========================================================================
   // Qualification and pair merge

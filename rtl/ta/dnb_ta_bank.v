@@ -43,6 +43,7 @@ module dnb_ta_bank #(
     output wire [   ROWS-1:0] ta_row_version,
     output wire [   ROWS-1:0] ta_row_error,
     output wire [ ROWS*3-1:0] ta_row_state,
+    output wire [   ROWS-1:0] ta_row_fault,
     output wire               ta_bank_err,
 
     // Row read
@@ -132,6 +133,7 @@ module dnb_ta_bank #(
       assign ta_row_version[r] = ta_version_q[r];
       assign ta_row_error[r] = parity_err[r] | illegal[r] | ta_poison_q[r];
       assign ta_row_state[r*DNB_STATE_W+:DNB_STATE_W] = state;
+      assign ta_row_fault[r] = parity_err[r] | illegal[r];
 
       // Broadcast match
       // A row in error is left alone, because its stored tag cannot be trusted.
@@ -152,7 +154,7 @@ module dnb_ta_bank #(
     end
   endgenerate
 
-  assign ta_bank_err = |(parity_err | illegal);
+  assign ta_bank_err = |ta_row_fault;
 
   // ===========================================================================
   // Storage update

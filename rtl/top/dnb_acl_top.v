@@ -144,6 +144,9 @@ module dnb_acl_top (
   wire [ENTRY_BITS*DNB_RID_W-1:0]   ta_row_rule_id;
   wire [ENTRY_BITS-1:0]             ta_row_version;
   wire [ENTRY_BITS-1:0]             ta_row_error;
+  wire [ENTRY_BITS-1:0]             ta_row_fault;
+  wire [ENTRY_BITS-1:0]             ta_row_free;
+  wire [ENTRY_BITS*DNB_STATE_W-1:0] ta_row_state;
   wire [DNB_BANKS-1:0]              ta_bank_empty;
   wire                              ta_err_any;
   wire                              ta_rsp_valid;
@@ -350,6 +353,9 @@ module dnb_acl_top (
       .ta_row_rule_id   (ta_row_rule_id),
       .ta_row_version   (ta_row_version),
       .ta_row_error     (ta_row_error),
+      .ta_row_fault     (ta_row_fault),
+      .ta_row_free      (ta_row_free),
+      .ta_row_state     (ta_row_state),
       .ta_bank_empty    (ta_bank_empty),
       .ta_err_any       (ta_err_any),
       .ms_ta_op         (ms_ta_op),
@@ -550,6 +556,8 @@ module dnb_acl_top (
       .ms_ta_pair      (ms_ta_pair),
       .as_init_done    (as_init_done),
       .ss_init_done    (ss_init_done),
+      .rt_init_done    (1'b1),
+      .hc_init_done    (1'b1),
       .ms_init_done    (ms_init_done)
   );
 
