@@ -8,14 +8,15 @@
 -f rtl/common/dnb_hums_common.f
 
 // Units
-// The lists of the action store, shadow store and resolver also name shared
-// files for their unit testbenches, so their own sources are listed here to
-// keep every file named once.
+// The lists of the action store, counters, shadow store and resolver also
+// name shared files for their unit testbenches, so their own sources are
+// listed here to keep every file named once.
 -f rtl/kb/dnb_kb.f
 -f rtl/re/dnb_re.f
 -f rtl/ta/dnb_ta.f
 rtl/pr/dnb_pr_resolver.v
 rtl/as/dnb_as_store.v
+rtl/hc/dnb_hc_counters.v
 rtl/ss/dnb_ss_store.v
 -f rtl/ms/dnb_ms.f
 -f rtl/hu/dnb_hu.f

@@ -33,6 +33,7 @@ module dnb_as_store (
     res_rule_id,
     res_action,
     res_error,
+    as_res_frame_len,
     as_evt_row_error,
     as_evt_code_error,
     as_evt_act_corrected,
@@ -46,6 +47,7 @@ module dnb_as_store (
   localparam CHECK_W = DNB_ACT_ECC_W - DNB_ACT_W;
   localparam PROFILES = 3;
   localparam HOST_SLOT = 7;
+  localparam FRAME_LEN_W = DNB_SIDE_W - DNB_SIDE_LEN;
   localparam [31:0] LAST_WORD = DNB_ACT_WORDS - 1;
 
   // ===========================================================================
@@ -86,6 +88,7 @@ module dnb_as_store (
   output reg [DNB_RID_W-1:0] res_rule_id;
   output reg [DNB_ACT_W-1:0] res_action;
   output reg res_error;
+  output reg [FRAME_LEN_W-1:0] as_res_frame_len;
   output reg as_evt_row_error;
   output reg as_evt_code_error;
   output reg as_evt_act_corrected;
@@ -306,6 +309,7 @@ module dnb_as_store (
       res_rule_id              <= {DNB_RID_W{1'b0}};
       res_action               <= {DNB_ACT_W{1'b0}};
       res_error                <= 1'b0;
+      as_res_frame_len         <= {FRAME_LEN_W{1'b0}};
       as_evt_row_error         <= 1'b0;
       as_evt_code_error        <= 1'b0;
       as_evt_act_corrected     <= 1'b0;
@@ -318,6 +322,7 @@ module dnb_as_store (
       res_rule_id              <= res_rule_id_s9_d;
       res_action               <= res_action_s9_d;
       res_error                <= res_error_s9_d;
+      as_res_frame_len         <= side_s8[DNB_SIDE_LEN+:FRAME_LEN_W];
       as_evt_row_error         <= side_s8[DNB_SIDE_VALID] & flag_row_s9;
       as_evt_code_error        <= side_s8[DNB_SIDE_VALID] & flag_code_s9;
       as_evt_act_corrected     <= (lookup_read_s8 | host_read_s8) & word_single_s9;

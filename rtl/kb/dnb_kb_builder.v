@@ -87,10 +87,7 @@ module dnb_kb_builder #(
   input wire [PORT_ID_W-1:0] key_egress_port;
   input wire [VLAN_ID_W-1:0] key_vlan_id;
   input wire [VLAN_PRI_W-1:0] key_vlan_pri;
-  // The frame length is carried for later use and is not part of any key.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [LEN_W-1:0] key_frame_len;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [DNB_TAG_W-1:0] key_tag;
 
   // Scheduler and host configuration
@@ -137,6 +134,7 @@ module dnb_kb_builder #(
   reg  [ VLAN_ID_W-1:0] kb_vlan_id_s0;
   reg  [VLAN_PRI_W-1:0] kb_vlan_pri_s0;
   reg  [ DNB_TAG_W-1:0] kb_tag_s0;
+  reg  [     LEN_W-1:0] kb_frame_len_s0;
 
   // Sweep end seen one edge late, on the edge that sets the host's INIT_DONE bits
   reg kb_init_done;
@@ -176,6 +174,7 @@ module dnb_kb_builder #(
       kb_vlan_id_s0      <= {VLAN_ID_W{1'b0}};
       kb_vlan_pri_s0     <= {VLAN_PRI_W{1'b0}};
       kb_tag_s0          <= {DNB_TAG_W{1'b0}};
+      kb_frame_len_s0    <= {LEN_W{1'b0}};
     end else if (key_accept) begin
       kb_ip_version_s0   <= key_ip_version;
       kb_direction_s0    <= key_direction;
@@ -191,6 +190,7 @@ module dnb_kb_builder #(
       kb_vlan_id_s0      <= key_vlan_id;
       kb_vlan_pri_s0     <= key_vlan_pri;
       kb_tag_s0          <= key_tag;
+      kb_frame_len_s0    <= key_frame_len;
     end
   end
 
@@ -243,6 +243,7 @@ module dnb_kb_builder #(
   reg [ VLAN_ID_W-1:0] kb_vlan_id_s1;
   reg [VLAN_PRI_W-1:0] kb_vlan_pri_s1;
   reg [ DNB_TAG_W-1:0] kb_tag_s1;
+  reg [     LEN_W-1:0] kb_frame_len_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,6 +264,7 @@ module dnb_kb_builder #(
       kb_vlan_id_s1      <= {VLAN_ID_W{1'b0}};
       kb_vlan_pri_s1     <= {VLAN_PRI_W{1'b0}};
       kb_tag_s1          <= {DNB_TAG_W{1'b0}};
+      kb_frame_len_s1    <= {LEN_W{1'b0}};
     end else begin
       kb_valid_s1        <= kb_valid_s0;
       kb_profile_s1      <= profile_s1_d;
@@ -281,6 +283,7 @@ module dnb_kb_builder #(
       kb_vlan_id_s1      <= kb_vlan_id_s0;
       kb_vlan_pri_s1     <= kb_vlan_pri_s0;
       kb_tag_s1          <= kb_tag_s0;
+      kb_frame_len_s1    <= kb_frame_len_s0;
     end
   end
 
@@ -429,6 +432,7 @@ module dnb_kb_builder #(
     side_s2_d[DNB_SIDE_CODE_ERR]         = code_err_s2_d;
     side_s2_d[DNB_SIDE_PROF+:DNB_PROF_W] = kb_profile_s1;
     side_s2_d[DNB_SIDE_TAG+:DNB_TAG_W]   = kb_tag_s1;
+    side_s2_d[DNB_SIDE_LEN+:LEN_W]       = kb_frame_len_s1;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -183,6 +183,21 @@ module dnb_acl_top (
   wire                              as_evt_code_error;
   wire                              as_evt_act_corrected;
   wire                              as_evt_act_uncorrectable;
+  wire [15:0]                       as_res_frame_len;
+
+  // Hit counters
+  // The window bus, the engine clear and the error events have no other end
+  // until the register windows, the engine and the error queue are wired.
+  wire                              hc_init_done;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                              hc_hu_rb_ready;
+  wire [31:0]                       hc_hu_rb_rdata;
+  wire                              hc_hu_rb_err;
+  wire                              hc_ue_clear_ack;
+  wire                              hc_err_valid;
+  wire                              hc_err_uncorrectable;
+  wire [DNB_RID_W-1:0]              hc_err_addr;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Shadow store
   wire                              ss_init_done;
@@ -444,10 +459,41 @@ module dnb_acl_top (
       .res_rule_id              (res_rule_id),
       .res_action               (res_action),
       .res_error                (res_error),
+      .as_res_frame_len         (as_res_frame_len),
       .as_evt_row_error         (as_evt_row_error),
       .as_evt_code_error        (as_evt_code_error),
       .as_evt_act_corrected     (as_evt_act_corrected),
       .as_evt_act_uncorrectable (as_evt_act_uncorrectable)
+  );
+
+  // ===========================================================================
+  // Hit counters
+  // ===========================================================================
+  dnb_hc_counters u_hc (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .res_valid            (res_valid),
+      .res_hit              (res_hit),
+      .res_error            (res_error),
+      .res_rule_id          (res_rule_id),
+      .as_res_frame_len     (as_res_frame_len),
+      .ms_slot_vec          (ms_slot_vec),
+      .ms_init_done         (ms_init_done),
+      .hu_rb_cnt_valid      (1'b0),
+      .hu_rb_write          (1'b0),
+      .hu_rb_addr           (12'h000),
+      .hu_rb_wdata          (32'h0000_0000),
+      .hu_rb_strb           (4'h0),
+      .hc_hu_rb_ready       (hc_hu_rb_ready),
+      .hc_hu_rb_rdata       (hc_hu_rb_rdata),
+      .hc_hu_rb_err         (hc_hu_rb_err),
+      .ue_hc_clear_req      (1'b0),
+      .ue_hc_clear_id       ({DNB_RID_W{1'b0}}),
+      .hc_ue_clear_ack      (hc_ue_clear_ack),
+      .hc_init_done         (hc_init_done),
+      .hc_err_valid         (hc_err_valid),
+      .hc_err_uncorrectable (hc_err_uncorrectable),
+      .hc_err_addr          (hc_err_addr)
   );
 
   // ===========================================================================
@@ -557,7 +603,7 @@ module dnb_acl_top (
       .as_init_done    (as_init_done),
       .ss_init_done    (ss_init_done),
       .rt_init_done    (1'b1),
-      .hc_init_done    (1'b1),
+      .hc_init_done    (hc_init_done),
       .ms_init_done    (ms_init_done)
   );
 
