@@ -426,12 +426,28 @@ is accepted whatever the state of CTRL.PAUSE. Every result counted by the
 block is either in a value read with CLEAR or in the counts that remain after
 it, and never in both, whichever cycles the results and the clear take.
 
+The values read include every result presented on the result ports up to
+and including the first access cycle of the CNT_CMD write, and no result
+presented in the cycle in which ``apb_pready`` completes it or later. A result
+presented between those cycles is either in the values read or in the counts
+that remain. A CNT_CMD write without all four strobes completes with PSLVERR
+in its second access cycle and reads and clears nothing. A CNT_CMD write
+during the initialization sweep waits as given in section 5.3. CNT_PKT,
+CNT_BYTE and CNT_STATUS keep their values until the next CNT_CMD write
+completes without error.
+
 A single-bit error in a counter word is corrected in the value read and in
 the word, and reported to the error manager. A double-bit error sets
 CNT_STATUS.UNCORRECTABLE, and the values read are undefined. The word then
 keeps its error and drops increments until it is rewritten by a read with
 CLEAR, which writes zero counts with good ECC. Each detection is reported to
-the error manager.
+the error manager, so a word with a double-bit error is reported again by
+every access to it, counted results included, until it is cleared.
+
+Every counter word is also read, corrected and rewritten by a background
+scrub at least once in every 65,536 cycles (1.02 ms at 64 MHz), whatever the
+traffic, so a single-bit upset is corrected within the specification's 2 ms
+even in a counter that takes no hits.
 
 Counts of a rule ID that is deleted and inserted again follow the Danube-ACL
 Rule Management Specification, section 5. DELETE keeps the counts, and an

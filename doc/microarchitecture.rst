@@ -208,3 +208,88 @@ same register.
 The host unit holds the APB4 completer, the registers of the interface
 specification, the sequencing of direct commands over the ports above, the
 interrupt and the idle AXI4 manager.
+
+3.9 Hit counters
+----------------
+
+``dnb_hc_counters`` keeps the packet and byte counts of every rule ID in one
+two-port SRAM of 1,024 words of 96 bits (three 2P 1024x32 macros). Port A
+writes and port B reads, so one read and one write can take place in every
+cycle. A word holds the fields below, with SECDED over bits 87:0 from the
+shared encoder and decoder.
+
+.. csv-table::
+   :header: Bits, Field
+
+   39:0, Packet count
+   87:40, Byte count
+   95:88, SECDED check bits
+
+Every access to a word passes one read-modify-write pipeline of four stages,
+one access per cycle. The stages are listed below.
+
+.. csv-table::
+   :header: Stage, Work, Registers at the end
+
+   P0, "Access select, SRAM read address", "SRAM read, op_p1, addr_p1, len_p1"
+   P1, "SRAM access, address compare with the three accesses ahead", "word_p2, match_p2"
+   P2, "SECDED correction, forward select, add or clear", "data_p3, we_p3"
+   P3, "Check bits of the new word, SRAM write", "SRAM write, data_p4, then data_p5"
+
+An access reads the SRAM at the end of P0, but the three accesses ahead of it
+write their words at the end of their P3, in the same cycle as that read or
+later. An access therefore takes its value from the newest of them with the
+same address (data_p3, data_p4 or data_p5) and ignores the SRAM word, which
+also covers the macro's undefined read of an address written on the same
+edge. The address compare is registered in P1, and only the write enable of
+the access one ahead is added in P2, where it is known. The loop from the
+decoder through the forward select and the 48-bit adder to data_p3 is the
+unit's longest path.
+
+A counted result (``res_valid`` and ``res_hit`` high, ``res_error`` low)
+enters P0 in the cycle in which it is on the result ports and adds one packet
+and ``as_res_frame_len`` bytes. Every other cycle is free, at least one in
+eight because of the maintenance bubble, and serves one of three other
+accesses in turn, so none waits for more than three free cycles.
+
+.. csv-table::
+   :header: Access, Source, Effect
+
+   Host read, "CNT_CMD write, held on the window bus", "Loads CNT_PKT, CNT_BYTE and CNT_STATUS from the value in P2, and writes zero with CLEAR or the corrected value without"
+   Engine clear, "ue_hc_clear_req, held until ack", "Writes zero. ``hc_ue_clear_ack`` rises on the edge that writes the word"
+   Scrub, "One word every 64 cycles, in address order", "Writes the corrected value back"
+
+Because every access writes back in P3, a read with CLEAR takes exactly the
+increments ahead of it in the pipeline and the ones behind it find zero. The
+scrub is the same zero increment, so its write-back never drops a count. A
+full scrub pass takes 1,024 x 64 = 65,536 cycles (1.02 ms at 64 MHz), since a
+scrub request waits less than 64 cycles for its free cycle. The unit testbench
+measures the pass from single-bit upsets in every idle word under full
+traffic (``make test-one TEST=unit/hc``).
+
+A word whose check finds a double-bit error is not written, unless the access
+is a clear, so it keeps its error and its increments are dropped. A forwarded
+value never saw the SRAM word and reports nothing. Every other detection gives
+one pulse on ``hc_err_valid``. A host read is issued only once
+``ms_init_done`` is high. Results and clears cannot arrive before
+``hc_init_done``. A CNT_CMD write waits one cycle for its registered checks,
+at most three free cycles of 8 and three pipeline stages, so it completes
+within 28 access cycles.
+
+After reset the unit writes zero words with good check bits from address 0
+to 1,023, one a cycle, and then sets ``hc_init_done``. The ports are listed
+below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "res_valid, res_hit, res_error, res_rule_id", in, "1, 1, 1, 10", "Result ports"
+   as_res_frame_len, in, 16, "Frame length of the result, registered with res_*"
+   ms_slot_vec, in, 10, "Bubble position, not used"
+   ms_init_done, in, 1, "CNT_CMD is held until it rises"
+   "hu_rb_cnt_valid, hu_rb_write, hu_rb_addr, hu_rb_wdata, hu_rb_strb", in, "1, 1, 12, 32, 4", "Window bus for 0x300 to 0x37F"
+   "hc_hu_rb_ready, hc_hu_rb_rdata, hc_hu_rb_err", out, "1, 32, 1", "Window response, zero outside an access"
+   "ue_hc_clear_req, ue_hc_clear_id", in, "1, 10", "Engine clear, held until ack"
+   hc_ue_clear_ack, out, 1, "Pulse, the zero word has been written"
+   hc_init_done, out, 1, "1,024 words swept"
+   "hc_err_valid, hc_err_uncorrectable, hc_err_addr", out, "1, 1, 10", "Detection event, one pulse per access that found an error"
