@@ -271,8 +271,8 @@ A word whose check finds a double-bit error is not written, unless the access
 is a clear, so it keeps its error and its increments are dropped. A forwarded
 value never saw the SRAM word and reports nothing. Every other detection gives
 one pulse on ``hc_err_valid``. A host read is issued only once
-``ms_init_done`` is high. Results and clears cannot arrive before
-``hc_init_done``. A CNT_CMD write waits one cycle for its registered checks,
+``ms_init_done`` is high, and results and engine clears are taken only once
+``hc_init_done`` is high. A CNT_CMD write waits one cycle for its registered checks,
 at most three free cycles of 8 and three pipeline stages, so it completes
 within 28 access cycles.
 
