@@ -248,9 +248,10 @@ unit's longest path.
 
 A counted result (``res_valid`` and ``res_hit`` high, ``res_error`` low)
 enters P0 in the cycle in which it is on the result ports and adds one packet
-and ``as_res_frame_len`` bytes. Every other cycle is free, at least one in
-eight because of the maintenance bubble, and serves one of three other
-accesses in turn, so none waits for more than three free cycles.
+and ``as_res_frame_len`` bytes. A cycle without a counted result is free.
+At least one cycle in eight is free because of the maintenance bubble. Free
+cycles serve three other accesses in turn, so none waits for more than three
+free cycles.
 
 .. csv-table::
    :header: Access, Source, Effect
@@ -272,9 +273,9 @@ is a clear, so it keeps its error and its increments are dropped. A forwarded
 value never saw the SRAM word and reports nothing. Every other detection gives
 one pulse on ``hc_err_valid``. A host read is issued only once
 ``ms_init_done`` is high, and results and engine clears are taken only once
-``hc_init_done`` is high. A CNT_CMD write waits one cycle for its registered checks,
-at most three free cycles of 8 and three pipeline stages, so it completes
-within 28 access cycles.
+``hc_init_done`` is high. A CNT_CMD write waits one cycle for its registered
+checks, at most three free cycles of 8 and three pipeline stages, so it
+completes within 28 access cycles.
 
 After reset the unit writes zero words with good check bits from address 0
 to 1,023, one a cycle, and then sets ``hc_init_done``. The ports are listed
