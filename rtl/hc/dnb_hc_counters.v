@@ -80,6 +80,7 @@ module dnb_hc_counters (
   // Register window
   input wire hu_rb_cnt_valid;
   input wire hu_rb_write;
+  // Only the word offset and the CNT_CMD fields are decoded
   // verilator lint_off UNUSEDSIGNAL
   input wire [DNB_APB_AW-1:0] hu_rb_addr;
   input wire [DNB_APB_DW-1:0] hu_rb_wdata;
