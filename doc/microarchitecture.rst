@@ -80,7 +80,7 @@ e / ROWS, row e % ROWS) at bits [e*W +: W].
    kb_ta_key_s2, out, BANKS*160, "Key per bank. IPv6 keys give the low half to even banks and the high half to odd banks"
    kb_ta_bank_en_s2, out, BANKS, "Bank searched: key valid, profile enabled, bank bound to the key's profile"
    kb_ta_pair_s2, out, 1, "Key is IPv6"
-   kb_side_s3, out, 21, "Sideband (valid, lookup, code error, profile, tag) aligned with ta_hit_s3"
+   kb_side_s3, out, 37, "Sideband (valid, lookup, code error, profile, tag, frame length) aligned with ta_hit_s3"
 
 3.2 Range encoder
 -----------------
@@ -147,7 +147,7 @@ Parameters BANKS and ROWS.
    "ta_hit_s3, ta_pair_s3", in, "BANKS*ROWS, 1", "Matches"
    "ta_row_rule_id, ta_row_version, ta_row_error", in, per row, "Read in S4"
    kb_side_s3, in, 21, "Sideband"
-   "pr_hit_s7, pr_entry_s7, pr_rule_id_s7, pr_version_s7, pr_error_s7, pr_side_s7", out, "1, 10, 10, 1, 1, 21", "Winner"
+   "pr_hit_s7, pr_entry_s7, pr_rule_id_s7, pr_version_s7, pr_error_s7, pr_side_s7", out, "1, 10, 10, 1, 1, 37", "Winner"
    "pr_hit_s7_d, pr_rule_id_s7_d, pr_version_s7_d", out, "1, 10, 1", "Winner before the S7 register, for the SRAM address"
 
 3.5 Action store
@@ -162,6 +162,7 @@ Parameters BANKS and ROWS.
    "hu_as_req, hu_as_we, hu_as_addr, hu_as_wdata", in, "1, 1, 11, 32", "Direct access, held until ack"
    "as_hu_ack, as_hu_rdata, as_hu_corrected, as_hu_uncorrectable", out, "1, 32, 1, 1", "Pulse with read data"
    as_init_done, out, 1, "2,048 words swept"
+   as_res_frame_len, out, 16, "Frame length of the result, registered with res_*"
    "res_valid .. res_error", out, , "Result ports"
    "as_evt_row_error, as_evt_code_error, as_evt_act_corrected, as_evt_act_uncorrectable", out, 1 each, "Pulses for INT_STATUS, lookups and direct reads"
 
@@ -199,7 +200,7 @@ same register.
    ms_slot_vec, out, 10, "Bubble position"
    "ms_xx_gnt, ms_xx_rsp_valid", out, 1 each, "Granted in the cycle before the slot, when the bundle is registered. The response pulse follows the slot, with the result on ta_rd_* and ta_ovl_*"
    "ms_ta_*", out, , "Operation to the array"
-   "as_init_done, ss_init_done", in, 1 each, "SRAM sweeps"
+   "as_init_done, ss_init_done, rt_init_done, hc_init_done", in, 1 each, "SRAM sweeps of the action store, shadow store, rule table and counters"
    ms_init_done, out, 1, "Array sweep and both SRAM sweeps finished"
 
 3.8 Host unit

@@ -7,7 +7,7 @@ module dnb_as_chk (
     input logic        rst_n,
     input logic        pr_hit_s7,
     input logic        pr_error_s7,
-    input logic [20:0] pr_side_s7,
+    input logic [36:0] pr_side_s7,
     input logic        pr_hit_s7_d,
     input logic [ 9:0] ms_slot_vec,
     input logic [ 5:0] hu_failsafe,

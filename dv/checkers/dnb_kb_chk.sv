@@ -14,6 +14,7 @@ module dnb_kb_chk #(
     input logic [       15:0] key_src_port,
     input logic [       15:0] key_dst_port,
     input logic [       15:0] key_tag,
+    input logic [       15:0] key_frame_len,
     input logic               ms_init_done,
     input logic               ms_bubble,
     input logic [2*BANKS-1:0] hu_bank_bind,
@@ -22,7 +23,7 @@ module dnb_kb_chk #(
     input logic               kb_valid_s0,
     input logic [  BANKS-1:0] kb_ta_bank_en_s2,
     input logic               kb_ta_pair_s2,
-    input logic [       20:0] kb_side_s3
+    input logic [       36:0] kb_side_s3
 );
 
   `include "dnb_key_defs.vh"
@@ -118,6 +119,14 @@ module dnb_kb_chk #(
       key_tag, S3_TICKS
   ))
   else $error("sideband tag differs from the accepted key");
+
+  a_side_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live >= S3_TICKS && kb_side_s3[DNB_SIDE_VALID] |->
+      kb_side_s3[DNB_SIDE_LEN+:16] == $past(
+      key_frame_len, S3_TICKS
+  ))
+  else $error("sideband frame length differs from the accepted key");
 
   assign expected_profile = key_direction ? DNB_PROF_EGRESS :
       (key_ip_version ? DNB_PROF_IPV6 : DNB_PROF_IPV4);
@@ -217,6 +226,7 @@ bind dnb_kb_builder dnb_kb_chk #(
     .key_src_port    (key_src_port),
     .key_dst_port    (key_dst_port),
     .key_tag         (key_tag),
+    .key_frame_len   (key_frame_len),
     .ms_init_done    (ms_init_done),
     .ms_bubble       (ms_slot_vec[0]),
     .hu_bank_bind    (hu_bank_bind),

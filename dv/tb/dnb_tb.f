@@ -17,6 +17,7 @@ dv/checkers/dnb_as_chk.sv
 dv/checkers/dnb_ss_chk.sv
 dv/checkers/dnb_ms_chk.sv
 dv/checkers/dnb_hu_chk.sv
+dv/checkers/dnb_hc_chk.sv
 dv/checkers/dnb_top_chk.sv
 
 // Testbench
