@@ -1,0 +1,133 @@
+// =============================================================================
+// dnb_hu_ring_fetch.v : command record fetch over the AXI4 read channels
+// =============================================================================
+
+module dnb_hu_ring_fetch (
+    clk,
+    rst_n,
+    fetch_start,
+    fetch_addr,
+    fetch_busy,
+    fetch_beat_error,
+    fetch_ok,
+    fetch_record,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready
+);
+
+  `include "dnb_params.vh"
+  `include "dnb_cmd_defs.vh"
+
+  localparam BEAT_AW = 4;
+  localparam [7:0] BURST_LEN = DNB_CMD_BEATS - 1;
+  localparam [BEAT_AW-1:0] LAST_BEAT = BURST_LEN[BEAT_AW-1:0];
+  localparam [1:0] BURST_INCR = 2'b01;
+  localparam [2:0] SIZE_8_BYTES = 3'd3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Control
+  input wire fetch_start;
+  input wire [DNB_AXI_AW-1:0] fetch_addr;
+  output wire fetch_busy;
+  output wire fetch_beat_error;
+  output wire fetch_ok;
+  output reg [DNB_CMD_W-1:0] fetch_record;
+
+  // AXI4 read address
+  output wire [DNB_AXI_IDW-1:0] axi_arid;
+  output reg [DNB_AXI_AW-1:0] axi_araddr;
+  output wire [7:0] axi_arlen;
+  output wire [2:0] axi_arsize;
+  output wire [1:0] axi_arburst;
+  output reg axi_arvalid;
+  input wire axi_arready;
+
+  // AXI4 read data
+  input wire [DNB_AXI_IDW-1:0] axi_rid;
+  input wire [DNB_AXI_DW-1:0] axi_rdata;
+  input wire [1:0] axi_rresp;
+  input wire axi_rlast;
+  input wire axi_rvalid;
+  output reg axi_rready;
+
+  // ===========================================================================
+  // Read address
+  // ===========================================================================
+
+  assign axi_arid    = {DNB_AXI_IDW{1'b0}};
+  assign axi_arlen   = BURST_LEN;
+  assign axi_arsize  = SIZE_8_BYTES;
+  assign axi_arburst = BURST_INCR;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_arvalid <= 1'b0;
+      axi_araddr  <= {DNB_AXI_AW{1'b0}};
+    end else begin
+      if (fetch_start) begin
+        axi_arvalid <= 1'b1;
+        axi_araddr  <= fetch_addr;
+      end else if (axi_arready) begin
+        axi_arvalid <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  // The burst ends on the sixteenth beat by count. RLAST is left to the
+  // checker, so that a late or early RLAST cannot leave a burst open.
+  reg [BEAT_AW-1:0] beat;
+  reg error_seen;
+
+  wire beat_taken = axi_rvalid && axi_rready;
+  wire beat_last = beat_taken && (beat == LAST_BEAT);
+  wire beat_bad = beat_taken && axi_rresp[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_rready <= 1'b0;
+      beat       <= {BEAT_AW{1'b0}};
+      error_seen <= 1'b0;
+    end else begin
+      if (fetch_start) begin
+        axi_rready <= 1'b1;
+        beat       <= {BEAT_AW{1'b0}};
+        error_seen <= 1'b0;
+      end else if (beat_taken) begin
+        beat <= beat + 1'b1;
+        if (beat_bad) error_seen <= 1'b1;
+        if (beat_last) axi_rready <= 1'b0;
+      end
+    end
+  end
+
+  // Record buffer, data only
+  always @(posedge clk) begin
+    if (beat_taken) begin
+      fetch_record[beat*DNB_AXI_DW+:DNB_AXI_DW] <= axi_rdata;
+    end
+  end
+
+  assign fetch_busy       = axi_rready;
+  assign fetch_beat_error = beat_bad && !error_seen;
+  assign fetch_ok         = beat_last && !error_seen && !axi_rresp[1];
+
+  wire unused_inputs = ^{axi_rid, axi_rlast, axi_rresp[0]};
+
+endmodule
