@@ -1,5 +1,5 @@
 // =============================================================================
-// dnb_hu_chk.sv : APB completer and direct request checks
+// dnb_hu_chk.sv : APB completer, window and direct request checks
 // =============================================================================
 
 module dnb_hu_chk (
@@ -11,11 +11,6 @@ module dnb_hu_chk (
     input logic        apb_pready,
     input logic        apb_pslverr,
     input logic        irq,
-    input logic        axi_awvalid,
-    input logic        axi_wvalid,
-    input logic        axi_arvalid,
-    input logic        axi_bready,
-    input logic        axi_rready,
     input logic        ms_init_done,
     input logic        hu_ms_req,
     input logic [ 3:0] hu_ms_op,
@@ -38,9 +33,12 @@ module dnb_hu_chk (
     input logic        re_hu_flip_done,
     input logic        re_hu_flip_ok,
     input logic        status_paused,
-    input logic [ 5:0] int_status,
-    input logic [ 5:0] int_enable,
-    input logic [ 5:0] int_event
+    input logic        hu_rb_ring_valid,
+    input logic        hu_rb_cnt_valid,
+    input logic        hu_rb_errq_valid,
+    input logic [ 9:0] int_status,
+    input logic [ 9:0] int_enable,
+    input logic [ 9:0] int_event
 );
 
   logic past_valid;
@@ -68,17 +66,20 @@ module dnb_hu_chk (
   always @(posedge clk) clocked <= 1'b1;
 
   a_reset_quiet :
-  assert property (@(posedge clk) (clocked && !rst_n) |-> !apb_pready && !irq && !axi_bready && !axi_rready)
-  else $error("PREADY, irq or an AXI ready high in reset");
+  assert property (@(posedge clk) (clocked && !rst_n) |-> !apb_pready && !irq)
+  else $error("PREADY or irq high in reset");
 
-  // AXI manager idle
-  a_axi_idle :
-  assert property (@(posedge clk) !axi_awvalid && !axi_wvalid && !axi_arvalid)
-  else $error("AXI valid raised");
+  // Register windows
+  a_window_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hu_rb_ring_valid || hu_rb_cnt_valid || hu_rb_errq_valid) |-> apb_psel && apb_penable)
+  else $error("window access outside the APB access phase");
 
-  a_axi_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> axi_bready && axi_rready)
-  else $error("AXI response readies low out of reset");
+  a_window_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {hu_rb_ring_valid, hu_rb_cnt_valid, hu_rb_errq_valid}
+  ))
+  else $error("two register windows selected at once");
 
   // Requests held until acknowledged
   a_ms_hold :
@@ -180,6 +181,8 @@ module dnb_hu_chk (
   cover property (@(posedge clk) disable iff (!rst_n) re_hu_flip_done && !re_hu_flip_ok);
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+  c_ring_window :
+  cover property (@(posedge clk) disable iff (!rst_n) hu_rb_ring_valid && apb_pready);
 
 endmodule
 
@@ -192,11 +195,6 @@ bind dnb_hu_regs dnb_hu_chk u_hu_chk (
     .apb_pready     (apb_pready),
     .apb_pslverr    (apb_pslverr),
     .irq            (irq),
-    .axi_awvalid    (axi_awvalid),
-    .axi_wvalid     (axi_wvalid),
-    .axi_arvalid    (axi_arvalid),
-    .axi_bready     (axi_bready),
-    .axi_rready     (axi_rready),
     .ms_init_done   (ms_init_done),
     .hu_ms_req      (hu_ms_req),
     .hu_ms_op       (hu_ms_op),
@@ -219,6 +217,9 @@ bind dnb_hu_regs dnb_hu_chk u_hu_chk (
     .re_hu_flip_done(re_hu_flip_done),
     .re_hu_flip_ok  (re_hu_flip_ok),
     .status_paused  (status_paused),
+    .hu_rb_ring_valid(hu_rb_ring_valid),
+    .hu_rb_cnt_valid(hu_rb_cnt_valid),
+    .hu_rb_errq_valid(hu_rb_errq_valid),
     .int_status     (int_status),
     .int_enable     (int_enable),
     .int_event      (int_event)

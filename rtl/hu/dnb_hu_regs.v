@@ -1,5 +1,5 @@
 // =============================================================================
-// dnb_hu_regs.v : APB registers, direct access and idle AXI
+// dnb_hu_regs.v : APB registers, register windows and direct access
 // =============================================================================
 
 module dnb_hu_regs (
@@ -16,35 +16,6 @@ module dnb_hu_regs (
     apb_pready,
     apb_pslverr,
     irq,
-    axi_awid,
-    axi_awaddr,
-    axi_awlen,
-    axi_awsize,
-    axi_awburst,
-    axi_awvalid,
-    axi_awready,
-    axi_wdata,
-    axi_wstrb,
-    axi_wlast,
-    axi_wvalid,
-    axi_wready,
-    axi_bid,
-    axi_bresp,
-    axi_bvalid,
-    axi_bready,
-    axi_arid,
-    axi_araddr,
-    axi_arlen,
-    axi_arsize,
-    axi_arburst,
-    axi_arvalid,
-    axi_arready,
-    axi_rid,
-    axi_rdata,
-    axi_rresp,
-    axi_rlast,
-    axi_rvalid,
-    axi_rready,
     ms_init_done,
     re_phase,
     ta_bank_empty,
@@ -112,7 +83,31 @@ module dnb_hu_regs (
     as_evt_row_error,
     as_evt_code_error,
     as_evt_act_corrected,
-    as_evt_act_uncorrectable
+    as_evt_act_uncorrectable,
+    ring_evt_cpl,
+    ring_evt_error,
+    sc_evt_uncorrectable,
+    sc_evt_overflow,
+    hu_pause,
+    hu_paused,
+    ue_hu_idle,
+    ring_hu_idle,
+    hu_rb_ring_valid,
+    hu_rb_cnt_valid,
+    hu_rb_errq_valid,
+    hu_rb_write,
+    hu_rb_addr,
+    hu_rb_wdata,
+    hu_rb_strb,
+    ring_hu_rb_ready,
+    ring_hu_rb_rdata,
+    ring_hu_rb_err,
+    hc_hu_rb_ready,
+    hc_hu_rb_rdata,
+    hc_hu_rb_err,
+    sc_hu_rb_ready,
+    sc_hu_rb_rdata,
+    sc_hu_rb_err
 );
 
   `include "dnb_params.vh"
@@ -139,37 +134,6 @@ module dnb_hu_regs (
   output wire apb_pready;
   output wire apb_pslverr;
   output reg irq;
-
-  // AXI4 manager, idle
-  output wire [DNB_AXI_IDW-1:0] axi_awid;
-  output wire [DNB_AXI_AW-1:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
-  output wire axi_awvalid;
-  input wire axi_awready;
-  output wire [DNB_AXI_DW-1:0] axi_wdata;
-  output wire [DNB_AXI_DW/8-1:0] axi_wstrb;
-  output wire axi_wlast;
-  output wire axi_wvalid;
-  input wire axi_wready;
-  input wire [DNB_AXI_IDW-1:0] axi_bid;
-  input wire [1:0] axi_bresp;
-  input wire axi_bvalid;
-  output wire axi_bready;
-  output wire [DNB_AXI_IDW-1:0] axi_arid;
-  output wire [DNB_AXI_AW-1:0] axi_araddr;
-  output wire [7:0] axi_arlen;
-  output wire [2:0] axi_arsize;
-  output wire [1:0] axi_arburst;
-  output wire axi_arvalid;
-  input wire axi_arready;
-  input wire [DNB_AXI_IDW-1:0] axi_rid;
-  input wire [DNB_AXI_DW-1:0] axi_rdata;
-  input wire [1:0] axi_rresp;
-  input wire axi_rlast;
-  input wire axi_rvalid;
-  output wire axi_rready;
 
   // Block status
   input wire ms_init_done;
@@ -254,6 +218,34 @@ module dnb_hu_regs (
   input wire as_evt_code_error;
   input wire as_evt_act_corrected;
   input wire as_evt_act_uncorrectable;
+  input wire ring_evt_cpl;
+  input wire ring_evt_error;
+  input wire sc_evt_uncorrectable;
+  input wire sc_evt_overflow;
+
+  // Pause
+  output wire hu_pause;
+  output wire hu_paused;
+  input wire ue_hu_idle;
+  input wire ring_hu_idle;
+
+  // Register windows of the ring, counter and error queue units
+  output wire hu_rb_ring_valid;
+  output wire hu_rb_cnt_valid;
+  output wire hu_rb_errq_valid;
+  output wire hu_rb_write;
+  output wire [DNB_APB_AW-1:0] hu_rb_addr;
+  output wire [DNB_APB_DW-1:0] hu_rb_wdata;
+  output wire [DNB_APB_DW/8-1:0] hu_rb_strb;
+  input wire ring_hu_rb_ready;
+  input wire [DNB_APB_DW-1:0] ring_hu_rb_rdata;
+  input wire ring_hu_rb_err;
+  input wire hc_hu_rb_ready;
+  input wire [DNB_APB_DW-1:0] hc_hu_rb_rdata;
+  input wire hc_hu_rb_err;
+  input wire sc_hu_rb_ready;
+  input wire [DNB_APB_DW-1:0] sc_hu_rb_rdata;
+  input wire sc_hu_rb_err;
 
   // ===========================================================================
   // Byte strobe merge
@@ -278,8 +270,7 @@ module dnb_hu_regs (
   // Reset release
   // ===========================================================================
 
-  // Low while the synchronized reset is asserted, so PREADY and the AXI
-  // readies stay low in reset.
+  // Low while the synchronized reset is asserted, so PREADY stays low in reset
   reg live;
 
   always @(posedge clk or negedge rst_n) begin
@@ -356,6 +347,28 @@ module dnb_hu_regs (
                   || sel_bank_bind || sel_failsafe || sel_miss0 || sel_miss1
                   || sel_miss2 || sel_int_status || sel_int_enable || (|sel_value)
                   || (|sel_mask) || sel_entry_meta || sel_action_data || sel_code_bounds;
+
+  // Register windows
+  wire [4:0] window = address[DNB_APB_AW-1:7];
+  wire sel_win_ring = (window == DNB_WIN_RING_0) || (window == DNB_WIN_RING_1);
+  wire sel_win_cnt = (window == DNB_WIN_CNT);
+  wire sel_win_errq = (window == DNB_WIN_ERRQ);
+  wire sel_window = sel_win_ring || sel_win_cnt || sel_win_errq;
+
+  assign hu_rb_ring_valid = access && sel_win_ring;
+  assign hu_rb_cnt_valid  = access && sel_win_cnt;
+  assign hu_rb_errq_valid = access && sel_win_errq;
+  assign hu_rb_write      = apb_pwrite;
+  assign hu_rb_addr       = address;
+  assign hu_rb_wdata      = apb_pwdata;
+  assign hu_rb_strb       = apb_pstrb;
+
+  // A window unit answers only while its own access is valid
+  wire window_ready = (hu_rb_ring_valid && ring_hu_rb_ready) || (hu_rb_cnt_valid && hc_hu_rb_ready)
+                    || (hu_rb_errq_valid && sc_hu_rb_ready);
+  wire window_err = (hu_rb_ring_valid && ring_hu_rb_ready && ring_hu_rb_err)
+                  || (hu_rb_cnt_valid && hc_hu_rb_ready && hc_hu_rb_err)
+                  || (hu_rb_errq_valid && sc_hu_rb_ready && sc_hu_rb_err);
 
   // ===========================================================================
   // Register file
@@ -475,15 +488,15 @@ module dnb_hu_regs (
   // APB response
   // ===========================================================================
 
-  wire simple_ready = access && !(apb_pwrite && (sel_command || sel_bank_bind));
+  wire simple_ready = access && !sel_window && !(apb_pwrite && (sel_command || sel_bank_bind));
   wire held_immediate = held_ready && (cmd_refused_q || sel_bank_bind
                                        || (sel_phase_ctrl && !flip_write_q));
 
-  assign apb_pready = simple_ready || held_immediate || cmd_taken;
+  assign apb_pready = simple_ready || held_immediate || cmd_taken || window_ready;
 
   assign apb_pslverr = (simple_ready && (!sel_mapped || (apb_pwrite && sel_read_only)))
                      || (held_immediate && cmd_refused_q)
-                     || (cmd_taken && cmd_flip_failed);
+                     || (cmd_taken && cmd_flip_failed) || window_err;
 
   wire simple_write = simple_ready && apb_pwrite && sel_mapped && !sel_read_only;
 
@@ -530,6 +543,9 @@ module dnb_hu_regs (
       apb_prdata[DNB_CSTAT_VALID]      = cstat_valid;
       apb_prdata[DNB_CSTAT_PARITY_ERR] = cstat_parity_err;
     end
+    if (sel_win_ring) apb_prdata = ring_hu_rb_rdata;
+    if (sel_win_cnt) apb_prdata = hc_hu_rb_rdata;
+    if (sel_win_errq) apb_prdata = sc_hu_rb_rdata;
   end
 
   // ===========================================================================
@@ -548,17 +564,15 @@ module dnb_hu_regs (
       profile_en       <= {PROFILES{1'b0}};
       bank_bind        <= {(DNB_BANKS * BIND_W) {1'b0}};
       failsafe         <= DNB_FAILSAFE_RESET[PROFILES*DNB_VERDICT_W-1:0];
-      int_enable       <= {DNB_INT_W{1'b0}};
       for (profile = 0; profile < PROFILES; profile = profile + 1) begin
         miss_action[profile] <= DNB_MISS_ACTION_RESET;
       end
     end else begin
-      status_paused    <= ctrl_pause;
+      status_paused    <= ctrl_pause && ue_hu_idle && ring_hu_idle;
       status_init_done <= ms_init_done;
       if (byte0_write && sel_ctrl) ctrl_pause <= apb_pwdata[DNB_CTRL_PAUSE];
       if (byte0_write && sel_profile_en) profile_en <= apb_pwdata[PROFILES-1:0];
       if (byte0_write && sel_failsafe) failsafe <= apb_pwdata[PROFILES*DNB_VERDICT_W-1:0];
-      if (byte0_write && sel_int_enable) int_enable <= apb_pwdata[DNB_INT_W-1:0];
       if (simple_write && sel_miss0) begin
         miss_action[0] <= merge_bytes(miss_action[0], apb_pwdata, apb_pstrb);
       end
@@ -572,6 +586,8 @@ module dnb_hu_regs (
     end
   end
 
+  assign hu_pause       = ctrl_pause;
+  assign hu_paused      = status_paused;
   assign hu_profile_en  = profile_en;
   assign hu_bank_bind   = bank_bind;
   assign hu_miss_action = {miss_action[2], miss_action[1], miss_action[0]};
@@ -592,20 +608,33 @@ module dnb_hu_regs (
     int_event[DNB_INT_ACT_UNCORRECTABLE] = as_evt_act_uncorrectable;
     int_event[DNB_INT_CODE_ERROR]        = as_evt_code_error;
     int_event[DNB_INT_SHADOW_ERROR]      = shadow_error;
+    int_event[DNB_INT_CPL]               = ring_evt_cpl;
+    int_event[DNB_INT_RING_ERROR]        = ring_evt_error;
+    int_event[DNB_INT_ERR_UNCORRECTABLE] = sc_evt_uncorrectable;
+    int_event[DNB_INT_ERRQ_OVERFLOW]     = sc_evt_overflow;
   end
 
-  wire [DNB_INT_W-1:0] int_clear = (byte0_write && sel_int_status)
-                                 ? apb_pwdata[DNB_INT_W-1:0] : {DNB_INT_W{1'b0}};
+  // Both registers span two bytes, each written under its own strobe
+  wire [DNB_APB_DW-1:0] int_strobe_bits = {
+    {8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}
+  };
+  wire [DNB_INT_W-1:0] int_write_bits = apb_pwdata[DNB_INT_W-1:0] & int_strobe_bits[DNB_INT_W-1:0];
+
+  wire [DNB_INT_W-1:0] int_clear = (simple_write && sel_int_status)
+                                 ? int_write_bits : {DNB_INT_W{1'b0}};
   wire [DNB_INT_W-1:0] int_status_d = (int_status & ~int_clear) | int_event;
-  wire [DNB_INT_W-1:0] int_enable_d = (byte0_write && sel_int_enable)
-                                    ? apb_pwdata[DNB_INT_W-1:0] : int_enable;
+  wire [DNB_INT_W-1:0] int_enable_d = (simple_write && sel_int_enable)
+                                    ? (int_enable & ~int_strobe_bits[DNB_INT_W-1:0]) | int_write_bits
+                                    : int_enable;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       int_status <= {DNB_INT_W{1'b0}};
+      int_enable <= {DNB_INT_W{1'b0}};
       irq        <= 1'b0;
     end else begin
       int_status <= int_status_d;
+      int_enable <= int_enable_d;
       irq        <= |(int_status_d & int_enable_d);
     end
   end
@@ -809,43 +838,6 @@ module dnb_hu_regs (
       .re_hu_flip_ok  (re_hu_flip_ok)
   );
 
-  // ===========================================================================
-  // AXI4 manager, idle in this release
-  // ===========================================================================
-
-  assign axi_awid    = {DNB_AXI_IDW{1'b0}};
-  assign axi_awaddr  = {DNB_AXI_AW{1'b0}};
-  assign axi_awlen   = 8'd0;
-  assign axi_awsize  = 3'd0;
-  assign axi_awburst = 2'd0;
-  assign axi_awvalid = 1'b0;
-  assign axi_wdata   = {DNB_AXI_DW{1'b0}};
-  assign axi_wstrb   = {(DNB_AXI_DW / 8) {1'b0}};
-  assign axi_wlast   = 1'b0;
-  assign axi_wvalid  = 1'b0;
-  assign axi_bready  = live;
-  assign axi_arid    = {DNB_AXI_IDW{1'b0}};
-  assign axi_araddr  = {DNB_AXI_AW{1'b0}};
-  assign axi_arlen   = 8'd0;
-  assign axi_arsize  = 3'd0;
-  assign axi_arburst = 2'd0;
-  assign axi_arvalid = 1'b0;
-  assign axi_rready  = live;
-
-  wire unused_inputs = ^{
-    apb_paddr[1:0],
-    apb_pprot,
-    axi_awready,
-    axi_wready,
-    axi_bid,
-    axi_bresp,
-    axi_bvalid,
-    axi_arready,
-    axi_rid,
-    axi_rdata,
-    axi_rresp,
-    axi_rlast,
-    axi_rvalid
-  };
+  wire unused_inputs = ^{apb_paddr[1:0], apb_pprot, int_strobe_bits[DNB_APB_DW-1:DNB_INT_W]};
 
 endmodule

@@ -82,6 +82,7 @@ module dnb_acl_top (
 `include "dnb_params.vh"
 `include "dnb_key_defs.vh"
 `include "dnb_entry_defs.vh"
+`include "dnb_cmd_defs.vh"
 
   localparam ENTRY_BITS = DNB_ENTRIES;
 
@@ -202,6 +203,17 @@ module dnb_acl_top (
   wire                              ss_sc_corrected;
   wire                              ss_sc_uncorrectable;
 
+  // Rings
+  wire                              ring_hu_rb_ready;
+  wire [DNB_APB_DW-1:0]             ring_hu_rb_rdata;
+  wire                              ring_hu_rb_err;
+  wire                              ring_hu_idle;
+  wire                              ring_evt_cpl;
+  wire                              ring_evt_error;
+  wire                              hu_ue_cmd_valid;
+  wire [DNB_CMD_W-1:0]              hu_ue_cmd;
+  wire                              hu_ue_cpl_ready;
+
   // Host unit
   wire [2:0]                        hu_profile_en;
   wire [2*DNB_BANKS-1:0]            hu_bank_bind;
@@ -220,6 +232,15 @@ module dnb_acl_top (
   wire [DNB_STATE_W-1:0]            hu_ms_state;
   wire [DNB_BANKS-1:0]              hu_ms_bank_en;
   wire                              hu_ms_pair;
+  wire                              hu_pause;
+  wire                              hu_paused;
+  wire                              hu_rb_ring_valid;
+  wire                              hu_rb_cnt_valid;
+  wire                              hu_rb_errq_valid;
+  wire                              hu_rb_write;
+  wire [DNB_APB_AW-1:0]             hu_rb_addr;
+  wire [DNB_APB_DW-1:0]             hu_rb_wdata;
+  wire [DNB_APB_DW/8-1:0]           hu_rb_strb;
   wire                              hu_ss_req;
   wire                              hu_ss_we;
   wire [DNB_ENTRY_AW-1:0]           hu_ss_addr;
@@ -578,35 +599,6 @@ module dnb_acl_top (
       .apb_pready               (apb_pready),
       .apb_pslverr              (apb_pslverr),
       .irq                      (irq),
-      .axi_awid                 (axi_awid),
-      .axi_awaddr               (axi_awaddr),
-      .axi_awlen                (axi_awlen),
-      .axi_awsize               (axi_awsize),
-      .axi_awburst              (axi_awburst),
-      .axi_awvalid              (axi_awvalid),
-      .axi_awready              (axi_awready),
-      .axi_wdata                (axi_wdata),
-      .axi_wstrb                (axi_wstrb),
-      .axi_wlast                (axi_wlast),
-      .axi_wvalid               (axi_wvalid),
-      .axi_wready               (axi_wready),
-      .axi_bid                  (axi_bid),
-      .axi_bresp                (axi_bresp),
-      .axi_bvalid               (axi_bvalid),
-      .axi_bready               (axi_bready),
-      .axi_arid                 (axi_arid),
-      .axi_araddr               (axi_araddr),
-      .axi_arlen                (axi_arlen),
-      .axi_arsize               (axi_arsize),
-      .axi_arburst              (axi_arburst),
-      .axi_arvalid              (axi_arvalid),
-      .axi_arready              (axi_arready),
-      .axi_rid                  (axi_rid),
-      .axi_rdata                (axi_rdata),
-      .axi_rresp                (axi_rresp),
-      .axi_rlast                (axi_rlast),
-      .axi_rvalid               (axi_rvalid),
-      .axi_rready               (axi_rready),
       .ms_init_done             (ms_init_done),
       .re_phase                 (re_phase),
       .ta_bank_empty            (ta_bank_empty),
@@ -674,7 +666,98 @@ module dnb_acl_top (
       .as_evt_row_error         (as_evt_row_error),
       .as_evt_code_error        (as_evt_code_error),
       .as_evt_act_corrected     (as_evt_act_corrected),
-      .as_evt_act_uncorrectable (as_evt_act_uncorrectable)
+      .as_evt_act_uncorrectable (as_evt_act_uncorrectable),
+      .ring_evt_cpl             (ring_evt_cpl),
+      .ring_evt_error           (ring_evt_error),
+      .sc_evt_uncorrectable     (1'b0),
+      .sc_evt_overflow          (1'b0),
+      .hu_pause                 (hu_pause),
+      .hu_paused                (hu_paused),
+      .ue_hu_idle               (1'b1),
+      .ring_hu_idle             (ring_hu_idle),
+      .hu_rb_ring_valid         (hu_rb_ring_valid),
+      .hu_rb_cnt_valid          (hu_rb_cnt_valid),
+      .hu_rb_errq_valid         (hu_rb_errq_valid),
+      .hu_rb_write              (hu_rb_write),
+      .hu_rb_addr               (hu_rb_addr),
+      .hu_rb_wdata              (hu_rb_wdata),
+      .hu_rb_strb               (hu_rb_strb),
+      .ring_hu_rb_ready         (ring_hu_rb_ready),
+      .ring_hu_rb_rdata         (ring_hu_rb_rdata),
+      .ring_hu_rb_err           (ring_hu_rb_err),
+      .hc_hu_rb_ready           (1'b1),
+      .hc_hu_rb_rdata           ({DNB_APB_DW{1'b0}}),
+      .hc_hu_rb_err             (1'b1),
+      .sc_hu_rb_ready           (1'b1),
+      .sc_hu_rb_rdata           ({DNB_APB_DW{1'b0}}),
+      .sc_hu_rb_err             (1'b1)
   );
+
+  // ===========================================================================
+  // Command and completion rings
+  // ===========================================================================
+  // The update engine is not built yet, so its side of the ring unit is tied
+  // off: no command is taken and no completion is posted.
+  dnb_hu_ring u_ring (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .axi_awid         (axi_awid),
+      .axi_awaddr       (axi_awaddr),
+      .axi_awlen        (axi_awlen),
+      .axi_awsize       (axi_awsize),
+      .axi_awburst      (axi_awburst),
+      .axi_awvalid      (axi_awvalid),
+      .axi_awready      (axi_awready),
+      .axi_wdata        (axi_wdata),
+      .axi_wstrb        (axi_wstrb),
+      .axi_wlast        (axi_wlast),
+      .axi_wvalid       (axi_wvalid),
+      .axi_wready       (axi_wready),
+      .axi_bid          (axi_bid),
+      .axi_bresp        (axi_bresp),
+      .axi_bvalid       (axi_bvalid),
+      .axi_bready       (axi_bready),
+      .axi_arid         (axi_arid),
+      .axi_araddr       (axi_araddr),
+      .axi_arlen        (axi_arlen),
+      .axi_arsize       (axi_arsize),
+      .axi_arburst      (axi_arburst),
+      .axi_arvalid      (axi_arvalid),
+      .axi_arready      (axi_arready),
+      .axi_rid          (axi_rid),
+      .axi_rdata        (axi_rdata),
+      .axi_rresp        (axi_rresp),
+      .axi_rlast        (axi_rlast),
+      .axi_rvalid       (axi_rvalid),
+      .axi_rready       (axi_rready),
+      .hu_rb_ring_valid (hu_rb_ring_valid),
+      .hu_rb_write      (hu_rb_write),
+      .hu_rb_addr       (hu_rb_addr),
+      .hu_rb_wdata      (hu_rb_wdata),
+      .hu_rb_strb       (hu_rb_strb),
+      .ring_hu_rb_ready (ring_hu_rb_ready),
+      .ring_hu_rb_rdata (ring_hu_rb_rdata),
+      .ring_hu_rb_err   (ring_hu_rb_err),
+      .ms_init_done     (ms_init_done),
+      .hu_pause         (hu_pause),
+      .hu_paused        (hu_paused),
+      .ring_hu_idle     (ring_hu_idle),
+      .ring_evt_cpl     (ring_evt_cpl),
+      .ring_evt_error   (ring_evt_error),
+      .hu_ue_cmd_valid  (hu_ue_cmd_valid),
+      .hu_ue_cmd        (hu_ue_cmd),
+      .ue_hu_cmd_ready  (1'b0),
+      .ue_hu_cpl_valid  (1'b0),
+      .ue_hu_cpl_status (4'd0),
+      .ue_hu_cpl_reason (8'd0),
+      .ue_hu_cpl_rule_id({DNB_RID_W{1'b0}}),
+      .ue_hu_cpl_entries({DNB_ENTRY_AW{1'b0}}),
+      .ue_hu_cpl_moves  (16'd0),
+      .hu_ue_cpl_ready  (hu_ue_cpl_ready),
+      .ue_hu_hard_fault (1'b0)
+  );
+
+  wire unused_ring_side = ^{hu_ue_cmd_valid, hu_ue_cmd, hu_ue_cpl_ready, hu_rb_cnt_valid,
+                            hu_rb_errq_valid};
 
 endmodule
