@@ -31,6 +31,34 @@
 #define DNB_REG_CODE_STATUS         0x168u
 #define DNB_REG_PHASE_CTRL          0x16Cu
 
+#define DNB_REG_CMD_BASE_LO         0x200u
+#define DNB_REG_CMD_BASE_HI         0x204u
+#define DNB_REG_CMD_SIZE            0x208u
+#define DNB_REG_CMD_PROD            0x20Cu
+#define DNB_REG_CMD_CONS            0x210u
+#define DNB_REG_CPL_BASE_LO         0x220u
+#define DNB_REG_CPL_BASE_HI         0x224u
+#define DNB_REG_CPL_SIZE            0x228u
+#define DNB_REG_CPL_PROD            0x22Cu
+#define DNB_REG_CPL_CONS            0x230u
+#define DNB_REG_RING_STATUS         0x240u
+#define DNB_REG_RING_CTRL           0x244u
+#define DNB_REG_RING_ERR_INFO       0x248u
+#define DNB_REG_RING_ERR_ADDR_LO    0x24Cu
+#define DNB_REG_RING_ERR_ADDR_HI    0x250u
+
+#define DNB_REG_CNT_CMD             0x300u
+#define DNB_REG_CNT_PKT_LO          0x304u
+#define DNB_REG_CNT_PKT_HI          0x308u
+#define DNB_REG_CNT_BYTE_LO         0x30Cu
+#define DNB_REG_CNT_BYTE_HI         0x310u
+#define DNB_REG_CNT_STATUS          0x314u
+
+#define DNB_REG_ERRQ_STATUS         0x380u
+#define DNB_REG_ERRQ_DATA0          0x384u
+#define DNB_REG_ERRQ_DATA1          0x388u
+#define DNB_REG_ERRQ_POP            0x38Cu
+
 #define DNB_REG_ENTRY_VALUE(i)      (DNB_REG_ENTRY_VALUE0 + 4u * (i))
 #define DNB_REG_ENTRY_MASK(i)       (DNB_REG_ENTRY_MASK0 + 4u * (i))
 #define DNB_REG_MISS_ACTION(p)      (DNB_REG_MISS_ACTION0 + 4u * (p))
@@ -58,7 +86,11 @@
 #define DNB_INT_ACT_UNCORRECTABLE   3u
 #define DNB_INT_CODE_ERROR          4u
 #define DNB_INT_SHADOW_ERROR        5u
-#define DNB_INT_W                   6u
+#define DNB_INT_CPL                 6u
+#define DNB_INT_RING_ERROR          7u
+#define DNB_INT_ERR_UNCORRECTABLE   8u
+#define DNB_INT_ERRQ_OVERFLOW       9u
+#define DNB_INT_W                   10u
 #define DNB_INT_ALL_MASK            ((1u << DNB_INT_W) - 1u)
 
 /* ENTRY_META */
@@ -114,11 +146,66 @@
 /* PHASE_CTRL */
 #define DNB_PHASE_FLIP              0u
 
+/* Ring registers */
+#define DNB_CMD_BASE_LO_MASK        0xFFFFFF80u     /* 128-byte records */
+#define DNB_CPL_BASE_LO_MASK        0xFFFFFFF0u     /* 16-byte records */
+#define DNB_RING_BASE_HI_MASK       0x000000FFu     /* address bits 39:32 */
+#define DNB_RING_SIZE_MASK          0x000007FFu
+#define DNB_RING_SIZE_MAX           1024u
+#define DNB_RING_INDEX_MASK         0x000003FFu
+#define DNB_CPL_PROD_PHASE          16u
+#define DNB_CPL_PROD_PHASE_MASK     (1u << DNB_CPL_PROD_PHASE)
+#define DNB_RSTAT_HALTED            0u
+#define DNB_RSTAT_FETCHING          1u
+#define DNB_RSTAT_CPL_WAIT          2u
+#define DNB_RCTRL_RESTART           0u
+#define DNB_RERR_CHANNEL            0u      /* 0 fetch or hard fault, 1 completion */
+#define DNB_RERR_RESP               2u
+#define DNB_RERR_INDEX              16u
+#define DNB_RERR_RESP_MASK          (0x3u << DNB_RERR_RESP)
+#define DNB_RERR_INDEX_MASK         (0x3FFu << DNB_RERR_INDEX)
+
+/* Counter registers */
+#define DNB_CCNT_RULE_ID            0u
+#define DNB_CCNT_CLEAR              16u
+#define DNB_CCNT_RULE_ID_MASK       (0x3FFu << DNB_CCNT_RULE_ID)
+#define DNB_CNTSTAT_CORRECTED       0u
+#define DNB_CNTSTAT_UNCORRECTABLE   1u
+
+/* Error queue registers and record */
+#define DNB_ERRQ_DEPTH              32u
+#define DNB_EQSTAT_COUNT            0u
+#define DNB_EQSTAT_OVERFLOW         8u
+#define DNB_EQSTAT_DROPPED          16u
+#define DNB_EQSTAT_COUNT_MASK       (0x3Fu << DNB_EQSTAT_COUNT)
+#define DNB_EQSTAT_DROPPED_MASK     (0xFFFFu << DNB_EQSTAT_DROPPED)
+#define DNB_EQPOP_POP               0u
+#define DNB_EQPOP_CLEAR_OVERFLOW    1u
+#define DNB_EQREC_SOURCE            0u
+#define DNB_EQREC_KIND              4u
+#define DNB_EQREC_VALID             7u
+#define DNB_EQREC_LOCATION          16u
+#define DNB_EQREC_SOURCE_MASK       (0xFu << DNB_EQREC_SOURCE)
+#define DNB_EQREC_KIND_MASK         (0x3u << DNB_EQREC_KIND)
+#define DNB_EQREC_LOCATION_MASK     (0xFFFFu << DNB_EQREC_LOCATION)
+#define DNB_ES_ARRAY                0u
+#define DNB_ES_SHADOW               1u
+#define DNB_ES_ACTION               2u
+#define DNB_ES_RULE_TABLE           3u
+#define DNB_ES_COUNTER              4u
+#define DNB_ES_CODE_TABLE           5u
+#define DNB_ES_MIRROR               6u
+#define DNB_EK_CORRECTED            0u
+#define DNB_EK_UNCORRECTABLE        1u
+#define DNB_EK_POISONED             2u
+#define DNB_EK_HARD_FAULT           3u
+
 /* Reset values */
 #define DNB_CTRL_RESET              0x00000001u
 #define DNB_FAILSAFE_RESET          0x00000015u
 #define DNB_MISS_ACTION_RESET       0x00000001u
 #define DNB_STATUS_RESET            0x00000002u
+#define DNB_CPL_PROD_RESET          0x00010000u
 
 /* Row state as stored (ENTRY_STATUS.STATE_CODE) */
 #define DNB_ST_FREE                 0x0u
@@ -146,5 +233,69 @@
 #define DNB_VERDICT_DENY            1u
 #define DNB_VERDICT_PUNT            2u
 #define DNB_FAILSAFE_SHIFT(p)       (2u * (p))
+
+/* Command record, 128 bytes in sixteen little-endian 64-bit words */
+#define DNB_CMD_BYTES               128u
+#define DNB_CMD_WORDS               16u
+#define DNB_CMD_W0_OPCODE           0u      /* 4 bits */
+#define DNB_CMD_W0_PROFILE          8u      /* 2 bits */
+#define DNB_CMD_W0_RULE_ID          16u     /* 10 bits */
+#define DNB_CMD_W0_PRIORITY         32u     /* 16 bits */
+#define DNB_CMD_W0_TAG              48u     /* 16 bits */
+#define DNB_CMD_W0_RSVD_MASK        0x00000000FC00FCF0ull
+#define DNB_CMD_WORD_ACTION         1u      /* action word in bits 31:0 */
+#define DNB_CMD_WORD_SRC_FIELD      2u
+#define DNB_CMD_WORD_DST_FIELD      3u
+#define DNB_CMD_WORD_VALUE          4u      /* five words, 320 bits */
+#define DNB_CMD_WORD_MASK           9u      /* five words, 320 bits */
+
+/* Opcodes */
+#define DNB_CMD_INSERT              1u
+#define DNB_CMD_DELETE              2u
+#define DNB_CMD_MODIFY              3u
+
+/* Port field word (words 2 and 3) */
+#define DNB_PF_LO                   0u      /* 16 bits */
+#define DNB_PF_HI                   16u     /* 16 bits */
+#define DNB_PF_MODE                 32u     /* 2 bits */
+#define DNB_PF_LAYER                36u
+#define DNB_PF_CODE                 40u     /* 7 bits, 1 to 64 */
+#define DNB_PF_RSVD_MASK            0xFFFF80EC00000000ull
+#define DNB_PM_ANY                  0u
+#define DNB_PM_RANGE                1u
+#define DNB_PM_CODED                2u
+
+/* Completion record, 16 bytes in two little-endian 64-bit words */
+#define DNB_CPL_BYTES               16u
+#define DNB_CPL_W0_TAG              0u      /* 16 bits */
+#define DNB_CPL_W0_INDEX            16u     /* 10 bits, command ring index */
+#define DNB_CPL_W0_STATUS           32u     /* 4 bits */
+#define DNB_CPL_W0_REASON           40u     /* 8 bits */
+#define DNB_CPL_W1_RULE_ID          0u      /* 10 bits */
+#define DNB_CPL_W1_ENTRIES          16u     /* 10 bits */
+#define DNB_CPL_W1_MOVES            32u     /* 16 bits */
+#define DNB_CPL_W1_PHASE            63u
+
+/* Completion status */
+#define DNB_CS_OK                   0u
+#define DNB_CS_MALFORMED            1u
+#define DNB_CS_TABLE_FULL           2u
+#define DNB_CS_NO_SLOT              3u
+#define DNB_CS_NOT_FOUND            4u
+#define DNB_CS_EXISTS               5u
+#define DNB_CS_UNCORRECTABLE        6u
+
+/* MALFORMED reasons */
+#define DNB_CR_NONE                 0u
+#define DNB_CR_OPCODE               1u
+#define DNB_CR_RESERVED             2u
+#define DNB_CR_PROFILE              3u
+#define DNB_CR_FIELD_MODE           4u
+#define DNB_CR_RANGE_ORDER          5u
+#define DNB_CR_LAYER                6u
+#define DNB_CR_CODE                 7u
+#define DNB_CR_VALUE_MASK           8u
+#define DNB_CR_CODE_TABLE           9u
+#define DNB_CR_PROFILE_CHANGE       10u
 
 #endif /* DNB_ACL_REGS_H */
