@@ -157,6 +157,13 @@ or EXOKAY is a success, and SLVERR or DECERR is an error (section 8.6). An
 error on any beat of a read burst fails the whole fetch, and the remaining
 beats are still accepted.
 
+A completion write offers its address and its first data beat on the same
+edge. ``rready`` is high from the edge on which ``arvalid`` rises until the
+sixteenth beat is accepted, and ``bready`` from the edge on which ``awvalid``
+rises until the response is accepted. A read burst ends on its sixteenth
+beat, so ``rlast`` is not used. ``rid`` and ``bid`` are not checked, because
+only ID 0 is issued.
+
 3 Classification
 ================
 
@@ -300,11 +307,18 @@ Registers are 32 bits wide at the offsets below. An access to an offset not
 listed completes with PSLVERR, returns zero and changes nothing. A write to a
 read-only register completes with PSLVERR and changes nothing. A read of a
 write-only register returns zero without error. Writes to read/write
-registers honour ``apb_pstrb`` byte by byte, and INT_STATUS is cleared only by
-a write whose ``apb_pstrb[0]`` is set. A write to a command register (ENTRY_CMD,
+registers honour ``apb_pstrb`` byte by byte. INT_STATUS bits 7:0 are cleared
+only by a write whose ``apb_pstrb[0]`` is set, and bits 9:8 only by one whose
+``apb_pstrb[1]`` is set. A write to a command register (ENTRY_CMD,
 ACTION_CMD, CODE_CMD, PHASE_CTRL) must set all four strobes, and is otherwise
-refused with PSLVERR. CNT_CMD is a command register as well. Bits not listed
-read as zero and ignore writes.
+refused with PSLVERR. CNT_CMD is a command register as well. RING_CTRL is not
+a command register, and its RESTART bit acts when ``apb_pstrb[0]`` is set.
+Bits not listed read as zero and ignore writes.
+
+A write of CMD_SIZE, CPL_SIZE, CMD_PROD or CPL_CONS completes in the second
+access cycle, also when it is refused, because its check depends on the data.
+The strobes are applied first, and the merged value of the register's field
+is the one checked (section 8.1).
 
 .. csv-table::
    :header: Offset, Name, Access, Reset, Description
@@ -366,8 +380,10 @@ CTRL.PAUSE holds the update engine. While it is set the block starts no
 command fetch and no command. STATUS.PAUSED is set once CTRL.PAUSE is set, no
 command is being executed, no AXI burst is outstanding and no completion waits
 to be written (a completion held by a halt, section 8.6, does not count). It
-clears in the cycle after CTRL.PAUSE is cleared. A command fetched before the
-pause stays buffered and is executed after it. Direct commands (ENTRY_CMD,
+is set on the edge after these conditions first hold together, and clears in
+the cycle after CTRL.PAUSE is cleared. A command that waits for a completion
+slot (section 8.1) has not started, so it does not hold PAUSED off. A command
+fetched before the pause stays buffered and is executed after it. Direct commands (ENTRY_CMD,
 ACTION_CMD, CODE_CMD, PHASE_CTRL), BANK_BIND writes and writes of the ring
 base and size registers are accepted only while STATUS.PAUSED is set, and are
 refused with PSLVERR otherwise.
@@ -395,6 +411,10 @@ INT_STATUS collects the causes below. A bit is set by its event and cleared by
 writing one to it. When an event and a clearing write meet in one cycle the
 bit stays set. ``irq`` is high while (INT_STATUS AND INT_ENABLE) is not zero,
 and follows a change of either register on the same edge as the register.
+RING_ERROR is set one edge after the edge that accepts the first failing beat
+of a read burst, a failing B response or the OKAY response of a hard-fault
+completion. One halt can therefore set it more than once when bursts in flight
+fail as well. CPL is set one edge after each accepted OKAY response.
 
 .. csv-table::
    :header: Bit, Name, Set when
@@ -406,7 +426,7 @@ and follows a change of either register on the same edge as the register.
    4, CODE_ERROR, "A result was flagged because of a code table parity error"
    5, SHADOW_ERROR, "A direct shadow read found an ECC error, corrected or not"
    6, CPL, "A completion record has been written (B response OKAY)"
-   7, RING_ERROR, "The rings halted on an AXI error or a hard row fault (section 8.6)"
+   7, RING_ERROR, "An AXI error response was received or a hard row fault was reported (section 8.6)"
    8, ERR_UNCORRECTABLE, "The error manager logged an uncorrectable error"
    9, ERRQ_OVERFLOW, "An error record was dropped because the error queue was full"
 
@@ -579,7 +599,9 @@ and the rings are not halted, and it advances CMD_CONS once the last beat has
 arrived without error. It fetches at most one record ahead of the command in
 execution, so a fetch overlaps the execution of the previous command. The
 host must leave one record of the ring unused, because CMD_PROD equal to
-CMD_CONS means that the ring is empty.
+CMD_CONS means that the ring is empty. A fetched record waits in the block
+until it is started, so a fetch begins only when no fetched record is
+waiting. RING_STATUS.FETCHING is set while a fetch burst is outstanding.
 
 The block writes the completion of each command at CPL_PROD and advances
 CPL_PROD once the B response is OKAY. The phase tag in each record is the
@@ -589,8 +611,14 @@ wraps to 0, so the host finds new records by their phase tag or by CPL_PROD.
 The host advances CPL_CONS as it consumes records. The block never writes the
 slot before CPL_CONS, so at most CPL_SIZE - 1 completions are unconsumed. It
 starts a command only when a slot is free for its completion as well as for
-every completion still waiting to be written. RING_STATUS.CPL_WAIT is set
-while a command waits for a slot for that reason.
+every completion still waiting to be written. The free slots are
+(CPL_CONS - CPL_PROD - 1) modulo CPL_SIZE, and none while CPL_SIZE is 0, so a
+command waits while the completion ring is off. A command starts only after
+the completion of the previous one has been posted. A completion is written
+only while a slot is free, so a completion waits as well when the host moves
+CPL_CONS back. RING_STATUS.CPL_WAIT is set, one cycle after the fact, while a
+fetched command or a completion waits for a slot for these reasons and the
+rings are not halted.
 
 A write of CMD_BASE_LO, CMD_BASE_HI or CMD_SIZE sets CMD_PROD and CMD_CONS to
 zero and drops a record fetched but not yet started. A write of CPL_BASE_LO,
@@ -598,7 +626,10 @@ CPL_BASE_HI or CPL_SIZE sets CPL_PROD and CPL_CONS to zero, sets the phase
 tag to 1 and drops a completion held by a halt. These writes are accepted only
 while STATUS.PAUSED is set. A size other than 0 or 2 to 1,024, and an index
 write of a value not below the ring's size, are refused with PSLVERR. Index
-registers may be written at any time.
+registers may be written at any time. The size is taken from bits 10:0 and
+the index from bits 9:0 after the strobes are applied, and higher bits are
+ignored. While a ring's size is 0 every write of its index register is
+refused. A refused write changes nothing.
 
 8.2 Command record
 ------------------
@@ -725,19 +756,29 @@ every other bit is zero.
 
 An error response on a command fetch or a completion write halts both rings.
 RING_STATUS.HALTED and INT_STATUS.RING_ERROR are set, and RING_ERR_INFO and
-RING_ERR_ADDR record the channel, response, ring index and burst address.
+RING_ERR_ADDR record the channel, response, ring index and burst address. A
+fetch halts the rings on its first failing beat, records that beat's response
+and accepts the rest of the burst. When a fetch and a completion write fail on
+the same edge, the completion write is the one recorded.
 A record whose fetch failed is not executed and CMD_CONS stays on it. A
 command whose completion write failed keeps its effect, and CPL_PROD stays on
 its slot. While the rings are halted the block fetches nothing, starts no
 command and writes no completion. A command already in execution runs to its
-end and its completion waits.
+end and its completion waits. A burst already started when the rings halt
+runs to its end. A completion write that then succeeds advances CPL_PROD as
+usual, and one that fails is recorded as a further error. One completion
+posted while halted is held by the block, and a later one waits in the update
+engine.
 
 Software restarts the rings by writing RING_CTRL.RESTART while HALTED is set.
 HALTED clears, a completion that waits is written first, and fetching resumes
-at CMD_CONS. RING_ERR_INFO and RING_ERR_ADDR keep their values until the next
-error. A RESTART while HALTED is clear does nothing.
+at CMD_CONS once its B response has been OKAY. A record fetched before the
+halt is kept and started as usual. RING_ERR_INFO and RING_ERR_ADDR keep their
+values until the next error. A RESTART while HALTED is clear does nothing.
 
 A row whose parity error stays after it has been poisoned (Danube-ACL Rule
 Management Specification, section 2.2) is a hard fault. A command that waits
 for it completes with UNCORRECTABLE and halts the rings in the same way, with
-CHANNEL and RESP zero and the command's index.
+CHANNEL and RESP zero and the command's index. The rings halt on the edge
+that accepts that completion's OKAY response, and RING_ERR_ADDR holds the
+address of the command record (CMD_BASE + 128 x INDEX).

@@ -208,3 +208,56 @@ same register.
 The host unit holds the APB4 completer, the registers of the interface
 specification, the sequencing of direct commands over the ports above, the
 interrupt and the idle AXI4 manager.
+
+3.9 Ring unit
+-------------
+
+The ring unit (``dnb_hu_ring``) holds the ring registers of the interface
+specification, section 8.1, and is the only user of the AXI4 manager port. It
+answers the APB window 0x200 to 0x2FF on the window bus of ``dnb_hu_regs``. Two
+submodules drive the AXI4 channels from flip-flops. ``dnb_hu_ring_fetch`` issues
+the 16-beat read of one command record and loads the beats into a 1,024-bit
+record buffer, which is also the record offered to the update engine.
+``dnb_hu_ring_cpl`` offers the address and both data beats of a completion
+from the same edge and takes the B response.
+
+The unit keeps at most one record buffered, one command in execution and one
+completion to write. The buffer is refilled while the engine works on the
+command handed over before, so a fetch overlaps every command but the first.
+A record is offered only when the completion ring has a free slot for its
+completion and for the one held, which is checked against CPL_PROD and
+CPL_CONS in the same cycle. The completion record is built from the TAG and
+ring index kept at the hand-off and the fields posted by the engine. Its phase
+tag is taken from CPL_PROD when the write starts.
+
+The ports are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "axi_*", , , "AXI4 manager port of the block, every valid and ready from flip-flops"
+   "hu_rb_ring_valid, hu_rb_write, hu_rb_addr, hu_rb_wdata, hu_rb_strb", in, "1, 1, 12, 32, 4", "Window bus, valid in the APB access phase"
+   "ring_hu_rb_ready, ring_hu_rb_rdata, ring_hu_rb_err", out, "1, 32, 1", "Answer in the first access cycle. Size and index writes are answered in the second, with the check registered"
+   ms_init_done, in, 1, "No fetch before the sweep has ended"
+   "hu_pause, hu_paused", in, 1 each, "CTRL.PAUSE stops fetches and hand-offs. Base and size writes need STATUS.PAUSED"
+   ring_hu_idle, out, 1, "No burst open and no completion to write, except one held by a halt"
+   "ring_evt_cpl, ring_evt_error", out, 1 each, "Registered pulses for INT_STATUS.CPL and INT_STATUS.RING_ERROR"
+   "hu_ue_cmd_valid, hu_ue_cmd", out, "1, 1024", "Buffered record, bit n is bit n % 64 of beat n / 64. Valid may drop without a hand-off when the unit pauses or halts"
+   ue_hu_cmd_ready, in, 1, "Record taken on valid and ready"
+   "ue_hu_cpl_valid, ue_hu_cpl_status, ue_hu_cpl_reason", in, "1, 4, 8", "Completion of the command in execution"
+   "ue_hu_cpl_rule_id, ue_hu_cpl_entries, ue_hu_cpl_moves", in, "10, 10, 16", "Completion fields"
+   hu_ue_cpl_ready, out, 1, "High while a command is in execution and no completion is held"
+   ue_hu_hard_fault, in, 1, "Sampled with the completion. The rings halt once that completion is written"
+
+The unit's state that verification reads through the bound checker is listed
+below.
+
+.. csv-table::
+   :header: Signal, Meaning
+
+   "cmd_prod, cmd_cons, cpl_prod, cpl_cons, cpl_phase", "Ring indices and phase tag as in the registers"
+   buffer_valid, "A fetched record waits in the buffer"
+   exec_busy, "A command has been handed over and its completion not yet taken"
+   cpl_pending, "A completion has been taken and not yet written with OKAY"
+   halted, "RING_STATUS.HALTED"
+   resume_cpl, "RESTART found a completion held, so fetches wait until it has been written"
