@@ -1127,6 +1127,37 @@ module tb_ring;
   endtask
 
   // ===========================================================================
+  // Completion ring off, then turned on under a waiting record
+  // ===========================================================================
+  task automatic cpl_off_check();
+    bit [31:0] data;
+    bit err;
+    int bursts_before;
+    int handed_before;
+    configure(4, 0);
+    bursts_before = read_bursts;
+    handed_before = handed;
+    for (int i = 0; i < 2; i++) write_record(i);
+    host_prod = 2;
+    expect_write(CMD_PROD, 2, 4'hF, 0, "CMD_PROD with the completion ring off");
+    hu_pause = 1'b0;
+    wait_cycles(300);
+    check(handed == handed_before, "command started with the completion ring off");
+    check(read_bursts == bursts_before + 1, $sformatf(
+          "%0d fetches with the completion ring off, expected 1", read_bursts - bursts_before));
+    rb_read(RING_STATUS, data, err);
+    check(data == 32'h1 << DNB_RSTAT_CPL_WAIT, $sformatf(
+          "RING_STATUS 0x%08h with the completion ring off", data));
+    hu_pause = 1'b1;
+    wait_paused();
+    expect_write(CPL_SIZE, 3, 4'hF, 0, "CPL_SIZE with a record waiting");
+    cpl_size = 3;
+    hu_pause = 1'b0;
+    drain("completion ring turned on");
+    check(handed == handed_before + 2, "records lost while the completion ring was off");
+  endtask
+
+  // ===========================================================================
   // Reset in mid-burst
   // ===========================================================================
   task automatic reset_check(bit in_write);
@@ -1237,6 +1268,7 @@ module tb_ring;
     bdelay_max = 6;
 
     full_ring_check();
+    cpl_off_check();
 
     // AXI errors and hard faults
     read_error_pct = 15;
