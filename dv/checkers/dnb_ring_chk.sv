@@ -125,19 +125,43 @@ module dnb_ring_chk (
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid && !axi_arready |=>
-      axi_arvalid && $stable(axi_araddr) && $stable(axi_arlen) && $stable(axi_arsize)
-      && $stable(axi_arburst) && $stable(axi_arid))
+      axi_arvalid && $stable(
+      axi_araddr
+  ) && $stable(
+      axi_arlen
+  ) && $stable(
+      axi_arsize
+  ) && $stable(
+      axi_arburst
+  ) && $stable(
+      axi_arid
+  ))
   else $error("AR dropped or changed before its handshake");
 
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid && !axi_awready |=>
-      axi_awvalid && $stable(axi_awaddr) && $stable(axi_awlen) && $stable(axi_awsize)
-      && $stable(axi_awburst) && $stable(axi_awid))
+      axi_awvalid && $stable(
+      axi_awaddr
+  ) && $stable(
+      axi_awlen
+  ) && $stable(
+      axi_awsize
+  ) && $stable(
+      axi_awburst
+  ) && $stable(
+      axi_awid
+  ))
   else $error("AW dropped or changed before its handshake");
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid && !axi_wready |=>
-      axi_wvalid && $stable(axi_wdata) && $stable(axi_wstrb) && $stable(axi_wlast))
+      axi_wvalid && $stable(
+      axi_wdata
+  ) && $stable(
+      axi_wstrb
+  ) && $stable(
+      axi_wlast
+  ))
   else $error("W dropped or changed before its handshake");
 
   a_ar_shape :
@@ -198,8 +222,11 @@ module dnb_ring_chk (
   else $error("ring index outside its ring");
 
   a_fetch_when :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(axi_arvalid) |->
-      $past(cmd_cons != cmd_prod && !hu_pause && ms_init_done && !halted && cmd_size != 0))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      axi_arvalid
+  ) |-> $past(
+      cmd_cons != cmd_prod && !hu_pause && ms_init_done && !halted && cmd_size != 0
+  ))
   else $error("fetch started with an empty ring, paused, halted or before the sweep");
 
   a_fetch_address :
@@ -209,15 +236,23 @@ module dnb_ring_chk (
 
   // CMD_CONS moves one step at a time and never past CMD_PROD
   a_cons_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(cmd_cons) |->
-      ($past(cmd_ring_reset) && cmd_cons == 0) || ($past(cmd_cons != cmd_prod) && cmd_cons == step(
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      cmd_cons
+  ) |-> ($past(
+      cmd_ring_reset
+  ) && cmd_cons == 0) || ($past(
+      cmd_cons != cmd_prod
+  ) && cmd_cons == step(
       $past(cmd_cons), cmd_size
   )))
   else $error("CMD_CONS jumped or passed CMD_PROD");
 
   a_cpl_prod_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(cpl_prod) |->
-      ($past(cpl_ring_reset) && cpl_prod == 0) || cpl_prod == step(
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      cpl_prod
+  ) |-> ($past(
+      cpl_ring_reset
+  ) && cpl_prod == 0) || cpl_prod == step(
       $past(cpl_prod), cpl_size
   ))
   else $error("CPL_PROD jumped");
@@ -227,8 +262,13 @@ module dnb_ring_chk (
   else $error("completion ring reset left the phase tag or CPL_PROD");
 
   a_phase_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(cpl_prod) && cpl_prod == 0 && !$past(cpl_ring_reset) |-> cpl_phase != $past(cpl_phase))
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      cpl_prod
+  ) && cpl_prod == 0 && !$past(
+      cpl_ring_reset
+  ) |-> cpl_phase != $past(
+      cpl_phase
+  ))
   else $error("phase tag did not toggle on the wrap");
 
   // ===========================================================================
@@ -237,8 +277,11 @@ module dnb_ring_chk (
 
   // Never the slot before CPL_CONS
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(axi_awvalid) |->
-      $past(free_slots(cpl_prod, cpl_cons, cpl_size)) >= 1)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      axi_awvalid
+  ) |-> $past(
+      free_slots(cpl_prod, cpl_cons, cpl_size)
+  ) >= 1)
   else $error("completion written into the slot before CPL_CONS");
 
   a_cpl_address :
@@ -248,9 +291,9 @@ module dnb_ring_chk (
 
   // A command starts only with a slot for it and for a completion still held
   a_slot_guaranteed :
-  assert property (@(posedge clk) disable iff (!rst_n) hu_ue_cmd_valid |->
-      free_slots(cpl_prod, cpl_cons, cpl_size) >= 1 + int'(cpl_pending) && !exec_busy
-      && !hu_pause && !halted)
+  assert property (@(posedge clk) disable iff (!rst_n) hu_ue_cmd_valid |-> free_slots(
+      cpl_prod, cpl_cons, cpl_size
+  ) >= 1 + int'(cpl_pending) && !exec_busy && !hu_pause && !halted)
   else $error("command offered without a guaranteed completion slot");
 
   a_engine_one :

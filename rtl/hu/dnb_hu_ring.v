@@ -235,28 +235,40 @@ module dnb_hu_ring (
   // Sizes and indices are checked against the merged write data. The check is
   // registered and the write answered from the second access cycle on, so
   // that no write data reaches the response in the same cycle.
-  wire [DNB_APB_DW-1:0] merged_cmd_size = merge_bytes({{(DNB_APB_DW - SIZE_W) {1'b0}}, cmd_size},
-                                                      hu_rb_wdata, hu_rb_strb);
-  wire [DNB_APB_DW-1:0] merged_cpl_size = merge_bytes({{(DNB_APB_DW - SIZE_W) {1'b0}}, cpl_size},
-                                                      hu_rb_wdata, hu_rb_strb);
-  wire [DNB_APB_DW-1:0] merged_cmd_prod = merge_bytes({{(DNB_APB_DW - IDX_W) {1'b0}}, cmd_prod},
-                                                      hu_rb_wdata, hu_rb_strb);
-  wire [DNB_APB_DW-1:0] merged_cpl_cons = merge_bytes({{(DNB_APB_DW - IDX_W) {1'b0}}, cpl_cons},
-                                                      hu_rb_wdata, hu_rb_strb);
+  wire [DNB_APB_DW-1:0] merged_cmd_size = merge_bytes(
+      {{(DNB_APB_DW - SIZE_W) {1'b0}}, cmd_size}, hu_rb_wdata, hu_rb_strb
+  );
+  wire [DNB_APB_DW-1:0] merged_cpl_size = merge_bytes(
+      {{(DNB_APB_DW - SIZE_W) {1'b0}}, cpl_size}, hu_rb_wdata, hu_rb_strb
+  );
+  wire [DNB_APB_DW-1:0] merged_cmd_prod = merge_bytes(
+      {{(DNB_APB_DW - IDX_W) {1'b0}}, cmd_prod}, hu_rb_wdata, hu_rb_strb
+  );
+  wire [DNB_APB_DW-1:0] merged_cpl_cons = merge_bytes(
+      {{(DNB_APB_DW - IDX_W) {1'b0}}, cpl_cons}, hu_rb_wdata, hu_rb_strb
+  );
 
   wire [DNB_APB_DW-1:0] merged_cmd_base_lo = merge_bytes(
-      {cmd_base_lo, {DNB_CMD_BASE_LO_LSB{1'b0}}}, hu_rb_wdata, hu_rb_strb);
-  wire [DNB_APB_DW-1:0] merged_cmd_base_hi = merge_bytes({{(DNB_APB_DW - HI_W) {1'b0}}, cmd_base_hi},
-                                                         hu_rb_wdata, hu_rb_strb);
+      {cmd_base_lo, {DNB_CMD_BASE_LO_LSB{1'b0}}}, hu_rb_wdata, hu_rb_strb
+  );
+  wire [DNB_APB_DW-1:0] merged_cmd_base_hi = merge_bytes(
+      {{(DNB_APB_DW - HI_W) {1'b0}}, cmd_base_hi}, hu_rb_wdata, hu_rb_strb
+  );
   wire [DNB_APB_DW-1:0] merged_cpl_base_lo = merge_bytes(
-      {cpl_base_lo, {DNB_CPL_BASE_LO_LSB{1'b0}}}, hu_rb_wdata, hu_rb_strb);
-  wire [DNB_APB_DW-1:0] merged_cpl_base_hi = merge_bytes({{(DNB_APB_DW - HI_W) {1'b0}}, cpl_base_hi},
-                                                         hu_rb_wdata, hu_rb_strb);
+      {cpl_base_lo, {DNB_CPL_BASE_LO_LSB{1'b0}}}, hu_rb_wdata, hu_rb_strb
+  );
+  wire [DNB_APB_DW-1:0] merged_cpl_base_hi = merge_bytes(
+      {{(DNB_APB_DW - HI_W) {1'b0}}, cpl_base_hi}, hu_rb_wdata, hu_rb_strb
+  );
 
-  wire checked_refused = (sel_cmd_size && (!hu_paused || !size_legal(merged_cmd_size[SIZE_W-1:0])))
-                       || (sel_cpl_size && (!hu_paused || !size_legal(merged_cpl_size[SIZE_W-1:0])))
-                       || (sel_cmd_prod && ({1'b0, merged_cmd_prod[IDX_W-1:0]} >= cmd_size))
-                       || (sel_cpl_cons && ({1'b0, merged_cpl_cons[IDX_W-1:0]} >= cpl_size));
+  wire cmd_size_legal = size_legal(merged_cmd_size[SIZE_W-1:0]);
+  wire cpl_size_legal = size_legal(merged_cpl_size[SIZE_W-1:0]);
+  wire cmd_prod_legal = ({1'b0, merged_cmd_prod[IDX_W-1:0]} < cmd_size);
+  wire cpl_cons_legal = ({1'b0, merged_cpl_cons[IDX_W-1:0]} < cpl_size);
+
+  wire checked_refused = (sel_cmd_size && !(hu_paused && cmd_size_legal))
+                       || (sel_cpl_size && !(hu_paused && cpl_size_legal))
+                       || (sel_cmd_prod && !cmd_prod_legal) || (sel_cpl_cons && !cpl_cons_legal);
 
   wire checked_write = hu_rb_ring_valid && hu_rb_write && sel_checked;
 
@@ -306,9 +318,9 @@ module dnb_hu_ring (
       ring_hu_rb_rdata[DNB_RSTAT_CPL_WAIT] = cpl_wait;
     end
     if (sel_err_info) begin
-      ring_hu_rb_rdata[DNB_RERR_CHANNEL]         = err_channel;
-      ring_hu_rb_rdata[DNB_RERR_RESP+:2]         = err_resp;
-      ring_hu_rb_rdata[DNB_RERR_INDEX+:IDX_W]    = err_index;
+      ring_hu_rb_rdata[DNB_RERR_CHANNEL]      = err_channel;
+      ring_hu_rb_rdata[DNB_RERR_RESP+:2]      = err_resp;
+      ring_hu_rb_rdata[DNB_RERR_INDEX+:IDX_W] = err_index;
     end
     if (sel_err_addr_lo) ring_hu_rb_rdata = err_addr[31:0];
     if (sel_err_addr_hi) ring_hu_rb_rdata[HI_W-1:0] = err_addr[DNB_AXI_AW-1:32];
@@ -576,7 +588,7 @@ module dnb_hu_ring (
       ring_evt_cpl   <= 1'b0;
       ring_evt_error <= 1'b0;
     end else begin
-      ring_evt_cpl   <= cpl_ok;
+      ring_evt_cpl <= cpl_ok;
       ring_evt_error <= fetch_beat_error || cpl_failed || fault_halt;
       cpl_wait <= !halted && !resume_cpl && ((buffer_valid && !hu_pause && !exec_busy
                                               && !slot_guaranteed)

@@ -209,7 +209,7 @@ module tb_ring;
   // Ring model of the bench
   // ===========================================================================
   typedef struct {
-    int unsigned index;
+    int unsigned   index;
     logic [1023:0] record;
   } command_t;
 
@@ -331,17 +331,23 @@ module tb_ring;
       if (axi_arvalid && axi_arready) begin
         check(!read_open, "AR accepted while a read burst is open");
         check(axi_arlen == 8'd15 && axi_arsize == 3'd3 && axi_arburst == 2'b01 && axi_arid == 0,
-              $sformatf("fetch burst len %0d size %0d burst %0d id %0d", axi_arlen, axi_arsize,
-                        axi_arburst, axi_arid));
-        check(axi_araddr >= cmd_base && ((axi_araddr - cmd_base) % 128) == 0
+              $sformatf(
+              "fetch burst len %0d size %0d burst %0d id %0d",
+              axi_arlen,
+              axi_arsize,
+              axi_arburst,
+              axi_arid
+              ));
+        check(
+            axi_araddr >= cmd_base && ((axi_araddr - cmd_base) % 128) == 0
               && (axi_araddr - cmd_base) / 128 < cmd_size,
-              $sformatf("fetch address 0x%010h outside the command ring", axi_araddr));
+            $sformatf("fetch address 0x%010h outside the command ring", axi_araddr));
         read_bursts++;
-        read_addr       <= axi_araddr;
-        read_beat       <= 0;
+        read_addr <= axi_araddr;
+        read_beat <= 0;
         next_beat = 0;
-        open_now = 1'b1;
-        read_open       <= 1'b1;
+        open_now  = 1'b1;
+        read_open        <= 1'b1;
         read_error_noted <= 1'b0;
         if (chance(read_error_pct)) begin
           read_error_beat <= $urandom_range(15);
@@ -367,16 +373,20 @@ module tb_ring;
         end
         axi_rvalid <= 1'b0;
       end
-      if (read_open && open_now && (!axi_rvalid || beat_taken) && next_beat < 16
-          && chance(rvalid_pct)) begin
+      if (read_open && open_now && (!axi_rvalid || beat_taken) && next_beat < 16 && chance(
+              rvalid_pct
+          )) begin
         automatic bit [39:0] beat_addr = read_addr + 40'(8 * next_beat);
         axi_rvalid <= 1'b1;
 
         // Data of a failed beat is garbage, so a record kept from it shows
-        axi_rdata  <= (next_beat == read_error_beat) ? ~mem_read(beat_addr[39:3])
-                                                     : mem_read(beat_addr[39:3]);
-        axi_rresp  <= (next_beat == read_error_beat) ? read_error_resp : RESP_OKAY;
-        axi_rlast  <= (next_beat == 15);
+        axi_rdata <= (next_beat == read_error_beat) ? ~mem_read(
+            beat_addr[39:3]
+        ) : mem_read(
+            beat_addr[39:3]
+        );
+        axi_rresp <= (next_beat == read_error_beat) ? read_error_resp : RESP_OKAY;
+        axi_rlast <= (next_beat == 15);
       end
 
       // Every started beat is taken in the end
@@ -402,11 +412,13 @@ module tb_ring;
     int unsigned slot;
     slot = (addr - cpl_base) / 16;
     written++;
-    check(slot == model_cpl_prod, $sformatf("completion written at slot %0d, expected %0d", slot,
-                                            model_cpl_prod));
+    check(slot == model_cpl_prod, $sformatf(
+          "completion written at slot %0d, expected %0d", slot, model_cpl_prod));
     check(cpl_free(model_cpl_prod, host_cpl_cons, cpl_size) >= 1, $sformatf(
-          "completion written at slot %0d with CPL_CONS %0d: slot before CPL_CONS", slot,
-          host_cpl_cons));
+          "completion written at slot %0d with CPL_CONS %0d: slot before CPL_CONS",
+          slot,
+          host_cpl_cons
+          ));
     if (expect_cpl.size() == 0) begin
       fail("completion written with none expected");
     end else begin
@@ -418,8 +430,8 @@ module tb_ring;
         expect_halt(1'b0, RESP_OKAY, c.index, cmd_base + 40'(128 * c.index));
       end
     end
-    mem[addr[39:3]]     = data[63:0];
-    mem[addr[39:3] + 1] = data[127:64];
+    mem[addr[39:3]]   = data[63:0];
+    mem[addr[39:3]+1] = data[127:64];
     written_slots.push_back(slot);
     if (model_cpl_prod + 1 == cpl_size) model_phase = !model_phase;
     model_cpl_prod = ring_next(model_cpl_prod, cpl_size);
@@ -441,9 +453,10 @@ module tb_ring;
         check(write_addr_q.size() == 0 && !axi_bvalid, "AW accepted while a write burst is open");
         check(axi_awlen == 8'd1 && axi_awsize == 3'd3 && axi_awburst == 2'b01 && axi_awid == 0,
               "completion burst shape");
-        check(axi_awaddr >= cpl_base && ((axi_awaddr - cpl_base) % 16) == 0
+        check(
+            axi_awaddr >= cpl_base && ((axi_awaddr - cpl_base) % 16) == 0
               && (axi_awaddr - cpl_base) / 16 < cpl_size,
-              $sformatf("completion address 0x%010h outside the completion ring", axi_awaddr));
+            $sformatf("completion address 0x%010h outside the completion ring", axi_awaddr));
         write_addr_q.push_back(axi_awaddr);
         write_bursts++;
       end
@@ -453,7 +466,7 @@ module tb_ring;
         check(axi_wstrb == 8'hFF, "completion beat strobes");
         check(axi_wlast == (write_beat == 1), "WLAST on the wrong beat");
         if (write_beat == 0) begin
-          write_low = axi_wdata;
+          write_low  = axi_wdata;
           write_beat = 1;
         end else begin
           write_data_q.push_back({axi_wdata, write_low});
@@ -479,8 +492,11 @@ module tb_ring;
           bvalid_addr = write_addr_q.pop_front();
           bvalid_data = write_data_q.pop_front();
           axi_bvalid <= 1'b1;
-          axi_bresp  <= chance(write_error_pct) ? (chance(50) ? RESP_SLVERR : RESP_DECERR)
-                                                : RESP_OKAY;
+          axi_bresp <= chance(
+              write_error_pct
+          ) ? (chance(
+              50
+          ) ? RESP_SLVERR : RESP_DECERR) : RESP_OKAY;
         end else begin
           bdelay--;
         end
@@ -519,7 +535,10 @@ module tb_ring;
           automatic command_t want = expect_cmd.pop_front();
           check(hu_ue_cmd === want.record, $sformatf(
                 "record handed over differs from ring index %0d (tag 0x%04h, expected 0x%04h)",
-                want.index, hu_ue_cmd[63:48], want.record[63:48]));
+                want.index,
+                hu_ue_cmd[63:48],
+                want.record[63:48]
+                ));
           exec_index.push_back(want.index);
         end
         exec_tag.push_back(hu_ue_cmd[63:48]);
@@ -582,7 +601,7 @@ module tb_ring;
   logic pause_before = 1'b1;
   logic halted_before = 1'b0;
   logic init_before = 1'b0;
-  bit cpl_first_before = 1'b0;
+  bit   cpl_first_before = 1'b0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -671,16 +690,29 @@ module tb_ring;
     bit err;
     rb_read(addr, data, err);
     check(data == value && err == error, $sformatf(
-          "%s: read 0x%03h gave 0x%08h err %0b, expected 0x%08h err %0b", what, addr, data, err,
-          value, error));
+          "%s: read 0x%03h gave 0x%08h err %0b, expected 0x%08h err %0b",
+          what,
+          addr,
+          data,
+          err,
+          value,
+          error
+          ));
   endtask
 
   task automatic expect_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit error,
                               string what);
     bit err;
     rb_write(addr, data, strb, err);
-    check(err == error, $sformatf("%s: write 0x%03h <= 0x%08h strobe %b gave err %0b, expected %0b",
-                                  what, addr, data, strb, err, error));
+    check(err == error, $sformatf(
+          "%s: write 0x%03h <= 0x%08h strobe %b gave err %0b, expected %0b",
+          what,
+          addr,
+          data,
+          strb,
+          err,
+          error
+          ));
   endtask
 
   task automatic wait_cycles(int n);
@@ -741,8 +773,11 @@ module tb_ring;
       rb_read(CMD_CONS, data, err);
       cons  = data[9:0];
       batch = 0;
-      while (produce_left > 0 && ring_next(host_prod, cmd_size) != cons
-             && batch < $urandom_range(1, 4)) begin
+      while (produce_left > 0 && ring_next(
+          host_prod, cmd_size
+      ) != cons && batch < $urandom_range(
+          1, 4
+      )) begin
         write_record(host_prod);
         host_prod = ring_next(host_prod, cmd_size);
         produce_left--;
@@ -791,8 +826,8 @@ module tb_ring;
       rb_read(RING_STATUS, data, err);
       check(data[DNB_RSTAT_HALTED], "RING_STATUS.HALTED clear after an error pulse");
       if (!data[DNB_RSTAT_HALTED]) continue;
-      expect_read(RING_ERR_INFO, {6'h0, 10'(expect_index), 12'h0, expect_resp, 1'b0, expect_channel},
-                  1'b0, "RING_ERR_INFO");
+      expect_read(RING_ERR_INFO, {6'h0, 10'(expect_index), 12'h0, expect_resp, 1'b0, expect_channel
+                  }, 1'b0, "RING_ERR_INFO");
       expect_read(RING_ERR_ADDR_LO, expect_addr[31:0], 1'b0, "RING_ERR_ADDR_LO");
       expect_read(RING_ERR_ADDR_HI, {24'h0, expect_addr[39:32]}, 1'b0, "RING_ERR_ADDR_HI");
 
@@ -870,8 +905,12 @@ module tb_ring;
       else still = 0;
       last_written = written;
       if (still > STALL_LIMIT) begin
-        fail($sformatf("%s: no progress (%0d to fetch, %0d completions waiting)", what,
-                       expect_cmd.size(), expect_cpl.size()));
+        fail($sformatf(
+             "%s: no progress (%0d to fetch, %0d completions waiting)",
+             what,
+             expect_cmd.size(),
+             expect_cpl.size()
+             ));
         return;
       end
     end
@@ -929,7 +968,8 @@ module tb_ring;
     for (int offset = 12'h200; offset < 12'h300; offset += 4) begin
       if (offset inside {CMD_BASE_LO, CMD_BASE_HI, CMD_SIZE, CMD_PROD, CMD_CONS, CPL_BASE_LO,
                          CPL_BASE_HI, CPL_SIZE, CPL_PROD, CPL_CONS, RING_STATUS, RING_CTRL,
-                         RING_ERR_INFO, RING_ERR_ADDR_LO, RING_ERR_ADDR_HI}) continue;
+                         RING_ERR_INFO, RING_ERR_ADDR_LO, RING_ERR_ADDR_HI})
+        continue;
       expect_read(12'(offset), 0, 1, "unmapped read");
       expect_write(12'(offset), $urandom, 4'hF, 1, "unmapped write");
     end
@@ -1098,7 +1138,7 @@ module tb_ring;
     take_pct = 100;
     exec_max = 4;
     configure(8, 3);
-    consumer_on = 1'b0;
+    consumer_on   = 1'b0;
     handed_before = handed;
     produce_left  = 6;
     producer_done = 1'b0;
@@ -1163,7 +1203,7 @@ module tb_ring;
   task automatic reset_check(bit in_write);
     int waited = 0;
     configure(16, 16);
-    rvalid_pct = 20;
+    rvalid_pct    = 20;
     produce_left  = 12;
     producer_done = 1'b0;
     hu_pause      = 1'b0;
@@ -1256,16 +1296,16 @@ module tb_ring;
 
     // Back-pressure from every channel
     arready_pct = 10;
-    rvalid_pct = 15;
+    rvalid_pct  = 15;
     awready_pct = 10;
-    wready_pct = 10;
-    bdelay_max = 30;
+    wready_pct  = 10;
+    bdelay_max  = 30;
     traffic("slow memory", 4, 4, 30);
     arready_pct = 50;
-    rvalid_pct = 60;
+    rvalid_pct  = 60;
     awready_pct = 50;
-    wready_pct = 50;
-    bdelay_max = 6;
+    wready_pct  = 50;
+    bdelay_max  = 6;
 
     full_ring_check();
     cpl_off_check();
@@ -1273,13 +1313,13 @@ module tb_ring;
     // AXI errors and hard faults
     read_error_pct = 15;
     traffic("fetch errors", 5, 4, 40);
-    read_error_pct = 0;
+    read_error_pct  = 0;
     write_error_pct = 15;
     traffic("completion errors", 3, 5, 40);
     write_error_pct = 0;
-    hard_fault_pct = 15;
+    hard_fault_pct  = 15;
     traffic("hard faults", 4, 3, 40);
-    read_error_pct = 8;
+    read_error_pct  = 8;
     write_error_pct = 8;
     traffic("all errors", 3, 3, 60);
     read_error_pct = 0;
@@ -1326,10 +1366,10 @@ module tb_ring;
 
     // Totals
     wait_cycles(20);
-    check(written == evt_cpl_seen, $sformatf("%0d completions written, %0d CPL pulses", written,
-                                             evt_cpl_seen));
-    check(halts_expected == evt_error_seen, $sformatf("%0d errors, %0d RING_ERROR pulses",
-                                                      halts_expected, evt_error_seen));
+    check(written == evt_cpl_seen, $sformatf(
+          "%0d completions written, %0d CPL pulses", written, evt_cpl_seen));
+    check(halts_expected == evt_error_seen, $sformatf(
+          "%0d errors, %0d RING_ERROR pulses", halts_expected, evt_error_seen));
     check(prefetch_overlap > 0, "no fetch overlapped the execution of a command");
     check(fetch_errors > 0 && write_errors > 0 && hard_faults > 0, "an error kind never occurred");
     check(restarts > 0 && pause_checks > 0, "no restart or no pause in mid traffic");
