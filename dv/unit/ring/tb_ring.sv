@@ -492,11 +492,8 @@ module tb_ring;
           bvalid_addr = write_addr_q.pop_front();
           bvalid_data = write_data_q.pop_front();
           axi_bvalid <= 1'b1;
-          axi_bresp <= chance(
-              write_error_pct
-          ) ? (chance(
-              50
-          ) ? RESP_SLVERR : RESP_DECERR) : RESP_OKAY;
+          if (chance(write_error_pct)) axi_bresp <= chance(50) ? RESP_SLVERR : RESP_DECERR;
+          else axi_bresp <= RESP_OKAY;
         end else begin
           bdelay--;
         end
@@ -814,11 +811,13 @@ module tb_ring;
   endtask
 
   // Reads the error record after each halt and restarts the rings
+  bit handler_on = 1'b1;
+
   task automatic error_handler();
     bit [31:0] data;
     bit err;
     forever begin
-      wait (bench_halted);
+      wait (bench_halted && handler_on);
       wait_cycles($urandom_range(2, 40));
 
       // No error can follow once the bursts in flight have ended
@@ -1198,6 +1197,82 @@ module tb_ring;
   endtask
 
   // ===========================================================================
+  // Base and size writes drop a buffered record and a held completion
+  // ===========================================================================
+  task automatic drop_check();
+    bit [31:0] data;
+    bit err;
+    int bursts_before;
+    int handed_before;
+    int written_before;
+
+    // A record buffered while the completion ring is off
+    configure(4, 0);
+    bursts_before = read_bursts;
+    handed_before = handed;
+    for (int i = 0; i < 2; i++) write_record(i);
+    host_prod = 2;
+    expect_write(CMD_PROD, 2, 4'hF, 0, "CMD_PROD before the drop");
+    hu_pause = 1'b0;
+    wait (read_bursts == bursts_before + 1);
+    wait_cycles(100);
+    hu_pause = 1'b1;
+    wait_paused();
+    expect_write(CMD_SIZE, 4, 4'hF, 0, "CMD_SIZE rewritten over a buffered record");
+    expect_cmd.delete();
+    host_prod = 0;
+    expect_read(CMD_CONS, 0, 0, "CMD_CONS after the drop");
+    expect_read(CMD_PROD, 0, 0, "CMD_PROD after the drop");
+    expect_write(CPL_SIZE, 3, 4'hF, 0, "CPL_SIZE turned on");
+    cpl_size = 3;
+    hu_pause = 1'b0;
+    wait_cycles(300);
+    check(handed == handed_before, "dropped record handed over");
+    check(read_bursts == bursts_before + 1, "fetch after the drop with an empty ring");
+    produce_left  = 3;
+    producer_done = 1'b0;
+    fork
+      producer();
+    join_none
+    drain("after a dropped record");
+    check(handed == handed_before + 3, "records after the drop");
+
+    // A completion held by a halt
+    handler_on = 1'b0;
+    write_error_pct = 100;
+    produce_left = 1;
+    producer_done = 1'b0;
+    fork
+      producer();
+    join_none
+    wait (bench_halted);
+    write_error_pct = 0;
+    while (axi_rready || axi_bready) wait_cycles(1);
+    written_before = written;
+    hu_pause = 1'b1;
+    wait_paused();
+    check(expect_cpl.size() == 1, "no completion held by the halt");
+    expect_write(CPL_BASE_LO, cpl_base[31:0], 4'hF, 0, "CPL_BASE_LO over a held completion");
+    expect_cpl.delete();
+    model_cpl_prod = 0;
+    model_phase = 1'b1;
+    host_cpl_cons = 0;
+    expect_write(RING_CTRL, 32'h1, 4'h1, 0, "RING_CTRL.RESTART after the drop");
+    bench_halted = 1'b0;
+    expect_read(RING_STATUS, 0, 0, "RING_STATUS after the restart");
+    hu_pause = 1'b0;
+    wait_cycles(300);
+    check(written == written_before, "dropped completion written");
+    handler_on = 1'b1;
+    produce_left = 2;
+    producer_done = 1'b0;
+    fork
+      producer();
+    join_none
+    drain("after a dropped completion");
+  endtask
+
+  // ===========================================================================
   // Reset in mid-burst
   // ===========================================================================
   task automatic reset_check(bit in_write);
@@ -1309,6 +1384,7 @@ module tb_ring;
 
     full_ring_check();
     cpl_off_check();
+    drop_check();
 
     // AXI errors and hard faults
     read_error_pct = 15;
