@@ -375,7 +375,8 @@ module dnb_hu_ring (
   reg [IDX_W-1:0] exec_index;
   reg cpl_pending;
 
-  // Slots that may be written before the one ahead of CPL_CONS
+  // Distance from CPL_PROD to CPL_CONS, the whole ring when they are equal.
+  // The slot before CPL_CONS is never written, so a span of n frees n - 1.
   wire [SIZE_W-1:0] cpl_span = (cpl_cons > cpl_prod) ? {1'b0, cpl_cons} - {1'b0, cpl_prod}
                              : cpl_size + {1'b0, cpl_cons} - {1'b0, cpl_prod};
   wire cpl_ring_on = (cpl_size != {SIZE_W{1'b0}});
