@@ -36,7 +36,12 @@ module dnb_as_store (
     as_evt_row_error,
     as_evt_code_error,
     as_evt_act_corrected,
-    as_evt_act_uncorrectable
+    as_evt_act_uncorrectable,
+    sc_scrub_en,
+    as_err_valid,
+    as_err_uncorrectable,
+    as_err_addr,
+    as_err_scrub
 );
 
   `include "dnb_params.vh"
@@ -91,6 +96,13 @@ module dnb_as_store (
   output reg as_evt_act_corrected;
   output reg as_evt_act_uncorrectable;
 
+  // Background scrub and error queue events
+  input wire sc_scrub_en;
+  output reg as_err_valid;
+  output reg as_err_uncorrectable;
+  output reg [DNB_ACT_AW-1:0] as_err_addr;
+  output reg as_err_scrub;
+
   // ===========================================================================
   // Initialization sweep
   // ===========================================================================
@@ -125,6 +137,75 @@ module dnb_as_store (
   assign host_issue  = as_init_done & hu_as_req & ms_slot_vec[HOST_SLOT] & ~host_busy;
   assign lookup_read = as_init_done & pr_hit_s7_d;
 
+  // ===========================================================================
+  // Background scrub, bubble cycles the host leaves free
+  // ===========================================================================
+  wire                     scrub_req;
+  wire                     scrub_we;
+  wire [   DNB_ACT_AW-1:0] scrub_addr;
+  wire [    DNB_ACT_W-1:0] scrub_wdata;
+  wire [      CHECK_W-1:0] scrub_check;
+  wire                     scrub_issue;
+  wire                     other_write;
+  reg                      scrub_read_s7;
+  reg                      scrub_read_s8;
+  reg  [   DNB_ACT_AW-1:0] read_addr_s7;
+  reg  [   DNB_ACT_AW-1:0] read_addr_s8;
+  wire [    DNB_ACT_W-1:0] word_data_s9;
+  wire                     word_single_s9;
+  wire                     word_double_s9;
+
+  // The bubble carries no lookup, so a scrub read in it leaves every result
+  // alone even though it passes the lookup's S8 register and decoder.
+  assign scrub_issue = as_init_done & scrub_req & ms_slot_vec[HOST_SLOT] & ~host_issue;
+  assign other_write = ram_en & ram_we & as_init_done & ~scrub_issue;
+
+  dnb_sc_sram_scrub #(
+      .WORDS (DNB_ACT_WORDS),
+      .AW    (DNB_ACT_AW),
+      .DATA_W(DNB_ACT_W),
+      .GAP   (1)
+  ) u_scrub (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sc_en           (sc_scrub_en & as_init_done),
+      .sc_req          (scrub_req),
+      .sc_we           (scrub_we),
+      .sc_addr         (scrub_addr),
+      .sc_wdata        (scrub_wdata),
+      .sc_gnt          (scrub_issue),
+      .sc_rvalid       (scrub_read_s8),
+      .sc_rdata        (word_data_s9),
+      .sc_corrected    (word_single_s9),
+      .sc_uncorrectable(word_double_s9),
+      .sc_wr_seen      (other_write),
+      .sc_wr_addr      (ram_addr)
+  );
+
+  dnb_secded_enc #(
+      .DATA_W (DNB_ACT_W),
+      .CHECK_W(CHECK_W)
+  ) u_scrub_enc (
+      .data_i (scrub_wdata),
+      .check_o(scrub_check)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_read_s7 <= 1'b0;
+      scrub_read_s8 <= 1'b0;
+      read_addr_s7  <= {DNB_ACT_AW{1'b0}};
+      read_addr_s8  <= {DNB_ACT_AW{1'b0}};
+    end else begin
+      scrub_read_s7 <= scrub_issue & ~scrub_we;
+      scrub_read_s8 <= scrub_read_s7;
+      if (ram_en && !ram_we) begin
+        read_addr_s7 <= ram_addr;
+      end
+      read_addr_s8 <= read_addr_s7;
+    end
+  end
+
   dnb_secded_enc #(
       .DATA_W (DNB_ACT_W),
       .CHECK_W(CHECK_W)
@@ -144,6 +225,11 @@ module dnb_as_store (
       ram_we    = hu_as_we;
       ram_addr  = hu_as_addr;
       ram_wdata = {host_check, hu_as_wdata};
+    end else if (scrub_issue) begin
+      ram_en    = 1'b1;
+      ram_we    = scrub_we;
+      ram_addr  = scrub_addr;
+      ram_wdata = {scrub_check, scrub_wdata};
     end else begin
       ram_en    = lookup_read;
       ram_we    = 1'b0;
@@ -210,7 +296,7 @@ module dnb_as_store (
       row_error_s8   <= 1'b0;
       side_s8        <= {DNB_SIDE_W{1'b0}};
     end else begin
-      if (host_read_s7 || lookup_read_s7) begin
+      if (host_read_s7 || lookup_read_s7 || scrub_read_s7) begin
         as_word_s8 <= ram_rdata;
       end
       host_s8        <= host_s7;
@@ -226,9 +312,6 @@ module dnb_as_store (
   // ===========================================================================
   // S9: correction and result selection
   // ===========================================================================
-  wire [DNB_ACT_W-1:0] word_data_s9;
-  wire word_single_s9;
-  wire word_double_s9;
   wire [DNB_PROF_W-1:0] profile_s9;
   wire [DNB_ACT_W-1:0] miss_action_s9;
   wire [DNB_ACT_W-1:0] failsafe_action_s9;
@@ -341,6 +424,26 @@ module dnb_as_store (
         as_hu_corrected     <= word_single_s9;
         as_hu_uncorrectable <= word_double_s9;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Error queue events
+  // ===========================================================================
+
+  // Every detection of the decoder, lookup, direct or scrub, with its address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      as_err_valid         <= 1'b0;
+      as_err_uncorrectable <= 1'b0;
+      as_err_addr          <= {DNB_ACT_AW{1'b0}};
+      as_err_scrub         <= 1'b0;
+    end else begin
+      as_err_valid         <= (lookup_read_s8 | host_read_s8 | scrub_read_s8) &
+                              (word_single_s9 | word_double_s9);
+      as_err_uncorrectable <= word_double_s9;
+      as_err_addr          <= read_addr_s8;
+      as_err_scrub         <= scrub_read_s8;
     end
   end
 

@@ -34,7 +34,12 @@ module dnb_ss_store #(
     ss_hu_rdata,
     ss_hu_corrected,
     ss_hu_uncorrectable,
-    ss_init_done
+    ss_init_done,
+    sc_scrub_en,
+    ss_err_valid,
+    ss_err_uncorrectable,
+    ss_err_addr,
+    ss_err_lanes
 );
 
   `include "dnb_params.vh"
@@ -86,6 +91,13 @@ module dnb_ss_store #(
 
   output reg ss_init_done;
 
+  // Background scrub and error queue events
+  input wire sc_scrub_en;
+  output reg ss_err_valid;
+  output reg ss_err_uncorrectable;
+  output reg [DNB_ENTRY_AW-1:0] ss_err_addr;
+  output reg [DNB_SHADOW_LANES-1:0] ss_err_lanes;
+
   // ===========================================================================
   // Initialization sweep
   // ===========================================================================
@@ -114,22 +126,32 @@ module dnb_ss_store #(
   assign ss_hu_ack = ss_init_done && hu_ss_req && !ue_ss_req;
   assign ss_sc_ack = ss_init_done && sc_ss_req && !ue_ss_req && !hu_ss_req;
 
-  wire access = !ss_init_done || ss_ue_ack || ss_hu_ack || ss_sc_ack;
+  // Background scrub, last in line
+  wire scrub_req;
+  wire scrub_we;
+  wire [RAM_AW-1:0] scrub_addr;
+  wire [DNB_CONTENT_W-1:0] scrub_wdata;
+  wire scrub_gnt = ss_init_done && scrub_req && !ue_ss_req && !hu_ss_req && !sc_ss_req;
+
+  wire access = !ss_init_done || ss_ue_ack || ss_hu_ack || ss_sc_ack || scrub_gnt;
 
   wire write = !ss_init_done
              || (ss_ue_ack && ue_ss_we)
              || (ss_hu_ack && hu_ss_we)
-             || (ss_sc_ack && sc_ss_we);
+             || (ss_sc_ack && sc_ss_we)
+             || (scrub_gnt && scrub_we);
 
   wire [RAM_AW-1:0] address = !ss_init_done ? sweep_addr
                             : ({RAM_AW{ss_ue_ack}} & ue_ss_addr[RAM_AW-1:0])
                             | ({RAM_AW{ss_hu_ack}} & hu_ss_addr[RAM_AW-1:0])
-                            | ({RAM_AW{ss_sc_ack}} & sc_ss_addr[RAM_AW-1:0]);
+                            | ({RAM_AW{ss_sc_ack}} & sc_ss_addr[RAM_AW-1:0])
+                            | ({RAM_AW{scrub_gnt}} & scrub_addr);
 
   // The sweep writes the all-zero word, which is a valid code word.
   wire [DNB_CONTENT_W-1:0] write_data = ({DNB_CONTENT_W{ss_ue_ack}} & ue_ss_wdata)
                                       | ({DNB_CONTENT_W{ss_hu_ack}} & hu_ss_wdata)
-                                      | ({DNB_CONTENT_W{ss_sc_ack}} & sc_ss_wdata);
+                                      | ({DNB_CONTENT_W{ss_sc_ack}} & sc_ss_wdata)
+                                      | ({DNB_CONTENT_W{scrub_gnt}} & scrub_wdata);
 
   // ===========================================================================
   // Read tracking
@@ -138,6 +160,8 @@ module dnb_ss_store #(
   reg ue_read_s1;
   reg hu_read_s1;
   reg sc_read_s1;
+  reg scrub_read_s1;
+  reg scrub_rvalid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,6 +171,8 @@ module dnb_ss_store #(
       ss_ue_rvalid <= 1'b0;
       ss_hu_rvalid <= 1'b0;
       ss_sc_rvalid <= 1'b0;
+      scrub_read_s1 <= 1'b0;
+      scrub_rvalid  <= 1'b0;
     end else begin
       ue_read_s1   <= ss_ue_ack && !ue_ss_we;
       hu_read_s1   <= ss_hu_ack && !hu_ss_we;
@@ -154,10 +180,12 @@ module dnb_ss_store #(
       ss_ue_rvalid <= ue_read_s1;
       ss_hu_rvalid <= hu_read_s1;
       ss_sc_rvalid <= sc_read_s1;
+      scrub_read_s1 <= scrub_gnt && !scrub_we;
+      scrub_rvalid  <= scrub_read_s1;
     end
   end
 
-  wire read_s1 = ue_read_s1 || hu_read_s1 || sc_read_s1;
+  wire read_s1 = ue_read_s1 || hu_read_s1 || sc_read_s1 || scrub_read_s1;
 
   // ===========================================================================
   // Lanes
@@ -246,5 +274,54 @@ module dnb_ss_store #(
   assign ss_ue_uncorrectable = uncorrectable_s2;
   assign ss_hu_uncorrectable = uncorrectable_s2;
   assign ss_sc_uncorrectable = uncorrectable_s2;
+
+  // ===========================================================================
+  // Scrub sequencer and error queue events
+  // ===========================================================================
+
+  // One read per frame at most, so a pass of 1,024 words takes about 8,200
+  // cycles when the other ports leave the store idle.
+  dnb_sc_sram_scrub #(
+      .WORDS (WORDS),
+      .AW    (RAM_AW),
+      .DATA_W(DNB_CONTENT_W),
+      .GAP   (DNB_FRAME)
+  ) u_scrub (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sc_en           (sc_scrub_en && ss_init_done),
+      .sc_req          (scrub_req),
+      .sc_we           (scrub_we),
+      .sc_addr         (scrub_addr),
+      .sc_wdata        (scrub_wdata),
+      .sc_gnt          (scrub_gnt),
+      .sc_rvalid       (scrub_rvalid),
+      .sc_rdata        (rdata_s2),
+      .sc_corrected    (corrected_s2),
+      .sc_uncorrectable(uncorrectable_s2),
+      .sc_wr_seen      (ss_init_done && write && !scrub_gnt),
+      .sc_wr_addr      (address)
+  );
+
+  reg [DNB_ENTRY_AW-1:0] read_addr_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_addr_s1         <= {DNB_ENTRY_AW{1'b0}};
+      ss_err_valid         <= 1'b0;
+      ss_err_uncorrectable <= 1'b0;
+      ss_err_addr          <= {DNB_ENTRY_AW{1'b0}};
+      ss_err_lanes         <= {LANES{1'b0}};
+    end else begin
+      if (access && !write) begin
+        read_addr_s1             <= {DNB_ENTRY_AW{1'b0}};
+        read_addr_s1[RAM_AW-1:0] <= address;
+      end
+      ss_err_valid         <= read_s1 && ((|lane_single) || (|lane_double) || pad_error);
+      ss_err_uncorrectable <= (|lane_double) || pad_error;
+      ss_err_addr          <= read_addr_s1;
+      ss_err_lanes         <= lane_single | lane_double;
+    end
+  end
 
 endmodule
