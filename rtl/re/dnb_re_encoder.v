@@ -31,7 +31,12 @@ module dnb_re_encoder (
     re_hu_parity_err,
     hu_re_flip_req,
     re_hu_flip_done,
-    re_hu_flip_ok
+    re_hu_flip_ok,
+    sc_scrub_en,
+    re_err_valid,
+    re_err_uncorrectable,
+    re_err_addr,
+    re_err_info
 );
 
   `include "dnb_params.vh"
@@ -98,6 +103,13 @@ module dnb_re_encoder (
   output reg re_hu_flip_done;
   output reg re_hu_flip_ok;
 
+  // Backing copy compare and error queue events
+  input wire sc_scrub_en;
+  output wire re_err_valid;
+  output wire re_err_uncorrectable;
+  output wire [INDEX_W-1:0] re_err_addr;
+  output wire [3:0] re_err_info;
+
   // ===========================================================================
   // Code tables
   // ===========================================================================
@@ -116,9 +128,17 @@ module dnb_re_encoder (
   reg [TABLES-1:0] re_flip_prev_valid;
   reg [TABLES*DNB_PORT_W-1:0] re_flip_prev_hi;
 
+  // Backing copy repair port
+  wire re_bk_init_done;
+  wire re_bk_fix_req;
+  wire re_bk_fix_gnt;
+  wire [INDEX_W-1:0] re_bk_fix_index;
+  wire [ENTRY_W-1:0] re_bk_fix_entry;
+
   // Host accesses wait while the flip check walks the idle bank, so the check
-  // never reads a bank that is changing under it.
-  assign access_go = hu_re_req & ~re_hu_ack & ~re_flip_busy;
+  // never reads a bank that is changing under it. They also wait for the
+  // backing copy's own sweep, which ends long before the block's.
+  assign access_go = hu_re_req & ~re_hu_ack & ~re_flip_busy & re_bk_init_done;
   assign write_en = access_go & hu_re_we;
   assign write_index = {~re_phase, hu_re_field, hu_re_layer, hu_re_slot};
 
@@ -138,6 +158,8 @@ module dnb_re_encoder (
       end
     end else if (write_en) begin
       re_code_table[write_index] <= write_entry;
+    end else if (re_bk_fix_gnt) begin
+      re_code_table[re_bk_fix_index] <= re_bk_fix_entry;
     end
   end
 
@@ -231,9 +253,17 @@ module dnb_re_encoder (
   wire read_bank;
   wire [TABLES*ENTRY_W-1:0] read_entries;
   wire [ENTRY_W-1:0] host_entry;
+  wire re_bk_rd_req;
+  wire re_bk_rd_gnt;
+  wire [INDEX_W-1:0] re_bk_rd_index;
 
-  assign read_slot = re_flip_busy ? re_flip_slot : hu_re_slot;
-  assign read_bank = re_flip_busy ? ~re_phase : (hu_re_active ? re_phase : ~re_phase);
+  // The backing compare reads whenever the host and the flip check do not
+  assign re_bk_rd_gnt = re_bk_rd_req & ~re_flip_busy & ~hu_re_req;
+
+  assign read_slot = re_flip_busy ? re_flip_slot :
+      (hu_re_req ? hu_re_slot : re_bk_rd_index[DNB_SLOT_AW-1:0]);
+  assign read_bank = re_flip_busy ? ~re_phase :
+      (hu_re_req ? (hu_re_active ? re_phase : ~re_phase) : re_bk_rd_index[INDEX_W-1]);
 
   generate
     for (table_id = 0; table_id < TABLES; table_id = table_id + 1) begin : gen_read
@@ -245,6 +275,37 @@ module dnb_re_encoder (
   endgenerate
 
   assign host_entry = read_entries[{hu_re_field, hu_re_layer}*ENTRY_W+:ENTRY_W];
+
+  // ===========================================================================
+  // Backing copy
+  // ===========================================================================
+
+  // Repairs wait for host writes and for the flip check
+  assign re_bk_fix_gnt = re_bk_fix_req & ~write_en & ~re_flip_busy;
+
+  dnb_re_backing #(
+      .GAP(DNB_FRAME)
+  ) u_backing (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sc_scrub_en         (sc_scrub_en),
+      .re_bk_init_done     (re_bk_init_done),
+      .re_bk_wr_en         (write_en),
+      .re_bk_wr_index      (write_index),
+      .re_bk_wr_data       (write_entry[ENTRY_VALID:0]),
+      .re_bk_rd_req        (re_bk_rd_req),
+      .re_bk_rd_index      (re_bk_rd_index),
+      .re_bk_rd_gnt        (re_bk_rd_gnt),
+      .re_bk_rd_entry      (read_entries[re_bk_rd_index[INDEX_W-2:DNB_SLOT_AW]*ENTRY_W+:ENTRY_W]),
+      .re_bk_fix_req       (re_bk_fix_req),
+      .re_bk_fix_index     (re_bk_fix_index),
+      .re_bk_fix_entry     (re_bk_fix_entry),
+      .re_bk_fix_gnt       (re_bk_fix_gnt),
+      .re_err_valid        (re_err_valid),
+      .re_err_uncorrectable(re_err_uncorrectable),
+      .re_err_addr         (re_err_addr),
+      .re_err_info         (re_err_info)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
