@@ -19,6 +19,7 @@ rtl/as/dnb_as_store.v
 rtl/ss/dnb_ss_store.v
 -f rtl/ms/dnb_ms.f
 -f rtl/hu/dnb_hu.f
+-f rtl/sc/dnb_sc_errq.f
 
 // Top level
 -f rtl/top/dnb_top.f

@@ -246,6 +246,30 @@ module dnb_acl_top (
   wire                              re_hu_flip_done;
   wire                              re_hu_flip_ok;
 
+  // Error events and the error queue. Background repair of the SRAMs and the
+  // code tables is held off here, because the top-level upset tests still
+  // expect a forced upset to stay until they restore it.
+  wire                              sc_scrub_en    = 1'b0;
+  wire                              as_err_valid;
+  wire                              as_err_uncorrectable;
+  wire [DNB_ACT_AW-1:0]             as_err_addr;
+  wire                              as_err_scrub;
+  wire                              ss_err_valid;
+  wire                              ss_err_uncorrectable;
+  wire [DNB_ENTRY_AW-1:0]           ss_err_addr;
+  wire [DNB_SHADOW_LANES-1:0]       ss_err_lanes;
+  wire                              re_err_valid;
+  wire                              re_err_uncorrectable;
+  wire [DNB_SLOT_AW+2:0]            re_err_addr;
+  wire [3:0]                        re_err_info;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                              sc_hu_rb_ready;
+  wire [DNB_APB_DW-1:0]             sc_hu_rb_rdata;
+  wire                              sc_hu_rb_err;
+  wire                              sc_evt_uncorrectable;
+  wire                              sc_evt_overflow;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Requesters of later units, idle in this release
   wire                              ue_ms_req      = 1'b0;
   wire                              sc_ms_req      = 1'b0;
@@ -332,7 +356,12 @@ module dnb_acl_top (
       .re_hu_parity_err  (re_hu_parity_err),
       .hu_re_flip_req    (hu_re_flip_req),
       .re_hu_flip_done   (re_hu_flip_done),
-      .re_hu_flip_ok     (re_hu_flip_ok)
+      .re_hu_flip_ok     (re_hu_flip_ok),
+      .sc_scrub_en       (sc_scrub_en),
+      .re_err_valid      (re_err_valid),
+      .re_err_uncorrectable (re_err_uncorrectable),
+      .re_err_addr       (re_err_addr),
+      .re_err_info       (re_err_info)
   );
 
   // ===========================================================================
@@ -447,7 +476,12 @@ module dnb_acl_top (
       .as_evt_row_error         (as_evt_row_error),
       .as_evt_code_error        (as_evt_code_error),
       .as_evt_act_corrected     (as_evt_act_corrected),
-      .as_evt_act_uncorrectable (as_evt_act_uncorrectable)
+      .as_evt_act_uncorrectable (as_evt_act_uncorrectable),
+      .sc_scrub_en              (sc_scrub_en),
+      .as_err_valid             (as_err_valid),
+      .as_err_uncorrectable     (as_err_uncorrectable),
+      .as_err_addr              (as_err_addr),
+      .as_err_scrub             (as_err_scrub)
   );
 
   // ===========================================================================
@@ -483,7 +517,53 @@ module dnb_acl_top (
       .ss_hu_rdata         (ss_hu_rdata),
       .ss_hu_corrected     (ss_hu_corrected),
       .ss_hu_uncorrectable (ss_hu_uncorrectable),
-      .ss_init_done        (ss_init_done)
+      .ss_init_done        (ss_init_done),
+      .sc_scrub_en         (sc_scrub_en),
+      .ss_err_valid        (ss_err_valid),
+      .ss_err_uncorrectable (ss_err_uncorrectable),
+      .ss_err_addr         (ss_err_addr),
+      .ss_err_lanes        (ss_err_lanes)
+  );
+
+  // ===========================================================================
+  // Error queue
+  // ===========================================================================
+  dnb_sc_errq u_errq (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .hu_rb_errq_valid     (1'b0),
+      .hu_rb_write          (1'b0),
+      .hu_rb_addr           ({DNB_APB_AW{1'b0}}),
+      .hu_rb_wdata          ({DNB_APB_DW{1'b0}}),
+      .hu_rb_strb           (4'h0),
+      .sc_hu_rb_ready       (sc_hu_rb_ready),
+      .sc_hu_rb_rdata       (sc_hu_rb_rdata),
+      .sc_hu_rb_err         (sc_hu_rb_err),
+      .sc_err_valid         (1'b0),
+      .sc_err_source        (4'h0),
+      .sc_err_kind          (2'b00),
+      .sc_err_location      (16'h0000),
+      .sc_err_info          (16'h0000),
+      .rt_err_valid         (1'b0),
+      .rt_err_uncorrectable (1'b0),
+      .rt_err_addr          ({DNB_RID_W{1'b0}}),
+      .hc_err_valid         (1'b0),
+      .hc_err_uncorrectable (1'b0),
+      .hc_err_addr          ({DNB_RID_W{1'b0}}),
+      .as_err_valid         (as_err_valid),
+      .as_err_uncorrectable (as_err_uncorrectable),
+      .as_err_addr          (as_err_addr),
+      .as_err_scrub         (as_err_scrub),
+      .ss_err_valid         (ss_err_valid),
+      .ss_err_uncorrectable (ss_err_uncorrectable),
+      .ss_err_addr          (ss_err_addr),
+      .ss_err_lanes         (ss_err_lanes),
+      .re_err_valid         (re_err_valid),
+      .re_err_uncorrectable (re_err_uncorrectable),
+      .re_err_addr          (re_err_addr),
+      .re_err_info          (re_err_info),
+      .sc_evt_uncorrectable (sc_evt_uncorrectable),
+      .sc_evt_overflow      (sc_evt_overflow)
   );
 
   // ===========================================================================
