@@ -26,7 +26,8 @@ module dnb_sc_sram_scrub #(
 
   localparam [31:0] LAST_ADDR = WORDS - 1;
   localparam GAP_W = (GAP > 1) ? $clog2(GAP) : 1;
-  localparam [31:0] GAP_START = GAP - 1;
+  // The gap counts from a read grant, and IDLE and READ take one cycle each
+  localparam [31:0] GAP_START = (GAP > 2) ? GAP - 2 : 0;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_READ = 2'd1;
