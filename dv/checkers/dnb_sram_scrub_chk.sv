@@ -1,0 +1,99 @@
+// =============================================================================
+// dnb_sram_scrub_chk.sv : SRAM scrub request and write-back checks
+// =============================================================================
+
+module dnb_sram_scrub_chk #(
+    parameter AW = 11
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          sc_req,
+    input logic          sc_we,
+    input logic [AW-1:0] sc_addr,
+    input logic          sc_gnt,
+    input logic          sc_rvalid,
+    input logic          sc_corrected,
+    input logic          sc_uncorrectable,
+    input logic          sc_wr_seen,
+    input logic [AW-1:0] sc_wr_addr,
+    input logic          sc_stale
+);
+
+  // Writes of the scrubbed address since its read grant
+  logic written_since_read;
+  logic repair_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_since_read <= 1'b0;
+      repair_due         <= 1'b0;
+    end else begin
+      if (sc_gnt && !sc_we) begin
+        written_since_read <= 1'b0;
+        repair_due         <= 1'b0;
+      end else if (sc_wr_seen && sc_wr_addr == sc_addr) begin
+        written_since_read <= 1'b1;
+      end
+      if (sc_rvalid) repair_due <= sc_corrected && !sc_uncorrectable;
+      if (sc_gnt && sc_we) repair_due <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+
+  a_gnt_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_gnt |-> sc_req)
+  else $error("scrub grant without a request");
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_req && !sc_gnt && !(sc_we && sc_wr_seen && sc_wr_addr == sc_addr) |=>
+      sc_req && $stable(sc_addr) && $stable(sc_we))
+  else $error("scrub request dropped or changed before its grant");
+
+  a_no_grant_on_other_write :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_gnt |-> !sc_wr_seen)
+  else $error("scrub granted in a cycle that another port wrote");
+
+  // ===========================================================================
+  // Write-back
+  // ===========================================================================
+
+  a_write_back_only_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_gnt && sc_we |-> repair_due)
+  else $error("write-back of a word that was not corrected");
+
+  a_write_back_not_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_gnt && sc_we |-> !written_since_read)
+  else $error("write-back over a word written after the scrub read");
+
+  // ===========================================================================
+  // Coverage
+  // ===========================================================================
+
+  c_write_back : cover property (@(posedge clk) disable iff (!rst_n) sc_gnt && sc_we);
+  c_dropped : cover property (@(posedge clk) disable iff (!rst_n) sc_we && sc_stale);
+  c_uncorrectable : cover property (@(posedge clk) disable iff (!rst_n) sc_rvalid && sc_uncorrectable);
+  c_write_in_wait : cover property (@(posedge clk) disable iff (!rst_n)
+      !sc_req && sc_wr_seen && sc_wr_addr == sc_addr);
+
+endmodule
+
+bind dnb_sc_sram_scrub dnb_sram_scrub_chk #(
+    .AW(AW)
+) u_sram_scrub_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sc_req          (sc_req),
+    .sc_we           (sc_we),
+    .sc_addr         (sc_addr),
+    .sc_gnt          (sc_gnt),
+    .sc_rvalid       (sc_rvalid),
+    .sc_corrected    (sc_corrected),
+    .sc_uncorrectable(sc_uncorrectable),
+    .sc_wr_seen      (sc_wr_seen),
+    .sc_wr_addr      (sc_wr_addr),
+    .sc_stale        (sc_stale)
+);
