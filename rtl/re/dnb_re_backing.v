@@ -37,7 +37,8 @@ module dnb_re_backing #(
   localparam CHECK_W = 7;
   localparam WORD_W = DATA_W + CHECK_W;
   localparam GAP_W = (GAP > 1) ? $clog2(GAP) : 1;
-  localparam [31:0] GAP_START = GAP - 1;
+  // The gap counts from a copy read, and IDLE and READ take one cycle each
+  localparam [31:0] GAP_START = (GAP > 2) ? GAP - 2 : 0;
   localparam [INDEX_W-1:0] LAST_INDEX = WORDS - 1;
 
   // Event detail bits
