@@ -387,6 +387,7 @@ module tb_srscrub_action #(
     upset(addr, 1);
     single_upsets--;
     wait (u_as.scrub_issue && !u_as.scrub_we && u_as.scrub_addr == DNB_ACT_AW'(addr));
+    @(posedge clk);
     host_write(DNB_ACT_AW'(addr), data);
     repeat (4 * DNB_FRAME) @(negedge clk);
     checks++;
@@ -802,7 +803,7 @@ module tb_srscrub_shadow #(
     wait (!port_busy[0]);
     traffic_percent = 0;
     wait (u_ss.scrub_gnt && !u_ss.scrub_we && u_ss.scrub_addr == DNB_ENTRY_AW'(a));
-    repeat (delay) @(posedge clk);
+    repeat (delay + 1) @(posedge clk);
     port_access(0, 1'b1, a, data);
     repeat (4 * DNB_FRAME) @(negedge clk);
     checks++;
