@@ -437,6 +437,104 @@ Counts of a rule ID that is deleted and inserted again follow the Danube-ACL
 Rule Management Specification, section 5. DELETE keeps the counts, and an
 INSERT that completes with OK starts from zero.
 
+4.7 Error queue
+---------------
+
+Every memory error that the block detects is logged as a record in the error
+queue, which holds 32 records. The oldest record is read from ERRQ_DATA0 and
+ERRQ_DATA1 and is then removed by a write of one to ERRQ_POP.POP. Both words
+read zero while the queue is empty, so ERRQ_DATA0.VALID tells whether a record
+is present. Reads change nothing, and a record stays at the head until it is
+popped.
+
+Word 0 of a record (ERRQ_DATA0) has the fields below.
+
+.. csv-table::
+   :header: Bits, Field, Description
+
+   3:0, SOURCE, "Store or table in error, listed below"
+   5:4, KIND, "0 CORRECTED, 1 UNCORRECTABLE, 2 POISONED, 3 HARD_FAULT"
+   7, VALID, "1 when the word holds a record"
+   31:16, LOCATION, "Address of the word, row or entry in error"
+
+Word 1 (ERRQ_DATA1) has the fields below.
+
+.. csv-table::
+   :header: Bits, Field, Description
+
+   15:0, INFO, "Detail that depends on the source, listed below"
+   31:16, TIME, "Bits 18:3 of a count of clock cycles since the end of reset, taken in the cycle in which the event arrived"
+
+The sources and what they report are listed below. A field that the table
+does not name reads zero.
+
+.. csv-table::
+   :header: SOURCE, Name, Reported when, LOCATION, INFO
+
+   0, ARRAY, "The array scrubber finds a row in error or repairs it (Danube-ACL Rule Management Specification, section 2.2)", "Row, bank in 9:7", "As given by the array scrubber"
+   1, SHADOW, "Any read of the shadow store (engine, array scrubber, direct access or scrub) finds an ECC error", Row, "Bits 6:0, lanes with an error"
+   2, ACTION, "A lookup, a direct read or the scrub finds an ECC error in an action word", "{version, rule ID}, version in bit 10", "Bit 0, found by the scrub"
+   3, RULE_TABLE, "A read or the scrub of the rule table finds an ECC error", Rule ID, "Zero"
+   4, COUNTER, "A counter access or the scrub finds an ECC error", Rule ID, "Zero"
+   5, CODE_TABLE, "The compare of a code table entry with its backing copy finds an error", "Bank in bit 8, field in bit 7, layer in bit 6, slot in 5:0", "Bit 0 parity error in the table, bit 1 table differs from the copy, bit 2 single-bit error in the copy, bit 3 double-bit error in the copy"
+   6, MIRROR, "The array scrubber finds an illegal row state copy", Row, "As given by the array scrubber"
+
+A SHADOW, ACTION, RULE_TABLE or COUNTER record has KIND CORRECTED for a
+single-bit error and UNCORRECTABLE for a double-bit error. A CODE_TABLE
+record is UNCORRECTABLE when the table entry has a parity error and its copy
+a double-bit error, because neither copy can then be trusted. It is CORRECTED
+otherwise, and the bad copy is rewritten from the good one.
+
+Each source has a holding register for one record. The queue takes at most
+one record per cycle from the holding registers, in round-robin order, so a
+record enters the queue within six cycles of its event while the queue has
+room. Records of one source stay in order. Records of different sources that
+arrive close together may be queued in any order, and TIME orders them.
+
+An event that equals, in SOURCE, KIND and LOCATION, one of the last four
+records that its source logged is a repeat. A repeat is not logged and not
+counted as dropped. This memory of logged records is cleared every 524,288
+cycles (8.2 ms at 64 MHz), so an error that stays, such as a double-bit
+action word that every lookup reads, is logged once and then again at most
+once in each such period. Note that a source with more than four locations
+in error at once can log the same location more often.
+
+An event whose holding register still holds a record, because the queue is
+full, is dropped. ERRQ_STATUS.DROPPED counts dropped events and stops at
+65,535, ERRQ_STATUS.OVERFLOW is set, and INT_STATUS.ERRQ_OVERFLOW is set.
+ERRQ_STATUS.COUNT is the number of records in the queue, from 0 to 32, and
+does not count the holding registers.
+
+A write to ERRQ_POP acts only when ``apb_pstrb[0]`` is set. POP removes the
+oldest record, and a POP of an empty queue does nothing. CLEAR_OVERFLOW
+clears OVERFLOW and DROPPED. Both bits may be written together. A drop in the
+cycle of a CLEAR_OVERFLOW leaves OVERFLOW set and DROPPED equal to the events
+dropped in that cycle. A record that enters the queue in the cycle of a POP
+is kept. INT_STATUS.ERR_UNCORRECTABLE is set when a record whose KIND is not
+CORRECTED is taken into a holding register, and not for a repeat. A reset
+empties the queue and the holding registers, clears the repeat memory,
+OVERFLOW and DROPPED, and restarts the TIME count.
+
+The action store, the shadow store and the code tables are scrubbed in the
+background. A scrub read that finds a single-bit error writes the corrected
+word back, unless the word was written after the scrub read, in which case
+the newer word is kept. A double-bit error is logged and left for software or
+the array scrubber. The scrub passes take the times below, against the
+specification's limit of 2 ms (128,000 cycles), and were measured by
+``make test-one TEST=unit/srscrub`` and ``make test-one TEST=unit/rebacking``.
+
+.. csv-table::
+   :header: Store, Words, Pass, Measured pass
+
+   Action store, "2,048", "One word per frame in the maintenance bubble, so 16,384 cycles at full lookup load, plus one frame per write-back or direct access", "16,384 to 16,736 cycles"
+   Shadow store, "1,024", "One word per frame when the other ports leave a cycle free, 8,192 cycles", "8,192 to 8,635 cycles"
+   Code table copy, 512, "One entry per frame, 4,096 cycles", "4,095 to 4,099 cycles"
+
+A code table entry with a parity error flags the lookups that use its layer,
+as section 3.5 gives, until the compare rewrites it from the copy, which
+happens within one pass. The compare also rewrites an entry whose contents
+differ from the copy with good parity, which a two-bit upset leaves.
+
 5 Direct Access
 ===============
 

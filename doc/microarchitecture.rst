@@ -208,3 +208,129 @@ same register.
 The host unit holds the APB4 completer, the registers of the interface
 specification, the sequencing of direct commands over the ports above, the
 interrupt and the idle AXI4 manager.
+
+4 Error Queue, SRAM Scrub and Code Table Copy
+=============================================
+
+4.1 Error queue
+---------------
+
+``dnb_sc_errq`` serves the register window 0x380 to 0x3FF and logs the events
+of six ports. Each port has a holding register of one record and a repeat
+memory of four entries (parameter FILTER_ENTRIES), replaced in turn and
+cleared when the low EPOCH_W bits of the free-running cycle count are all
+ones (EPOCH_W is 19, so every 524,288 cycles). An event that is not a repeat
+is taken into its holding register if that register is empty or is drained in
+the same cycle, and is dropped otherwise. A round-robin arbiter, which starts
+after the port drained last, pushes one holding register per cycle into a
+``dnb_fifo`` of 32 records of 54 bits ({TIME, INFO, LOCATION, KIND,
+SOURCE}). The window answers in the first access cycle from the FIFO head and
+the status registers, and its response depends on address and direction only.
+
+The ports of ``dnb_sc_errq`` are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "hu_rb_errq_valid, hu_rb_write, hu_rb_addr, hu_rb_wdata, hu_rb_strb", in, "1, 1, 12, 32, 4", "Register window access"
+   "sc_hu_rb_ready, sc_hu_rb_rdata, sc_hu_rb_err", out, "1, 32, 1", "Window response, ready equal to the access"
+   "sc_err_valid, sc_err_source, sc_err_kind, sc_err_location, sc_err_info", in, "1, 4, 2, 16, 16", "Array scrubber event, which names its own source"
+   "rt_err_valid, rt_err_uncorrectable, rt_err_addr", in, "1, 1, 10", "Rule table event"
+   "hc_err_valid, hc_err_uncorrectable, hc_err_addr", in, "1, 1, 10", "Counter event"
+   "as_err_valid, as_err_uncorrectable, as_err_addr, as_err_scrub", in, "1, 1, 11, 1", "Action store event"
+   "ss_err_valid, ss_err_uncorrectable, ss_err_addr, ss_err_lanes", in, "1, 1, 10, 7", "Shadow store event"
+   "re_err_valid, re_err_uncorrectable, re_err_addr, re_err_info", in, "1, 1, 9, 4", "Code table event"
+   "sc_evt_uncorrectable, sc_evt_overflow", out, 1 each, "Pulses for INT_STATUS.ERR_UNCORRECTABLE and ERRQ_OVERFLOW"
+
+Every event input is a one-cycle pulse with its fields valid in that cycle. A
+source may send an event in every cycle.
+
+4.2 SRAM scrub
+--------------
+
+``dnb_sc_sram_scrub`` walks the words of one SRAM. It requests a read, takes
+the corrected word and its flags from the store's own decoder, and requests a
+write-back of the corrected word when the read found a single-bit error. It
+watches every write of the store by other ports from the cycle after its read
+grant, and a write to the scrubbed address drops the write-back. A new read is
+requested no earlier than GAP cycles after the last read grant. The store
+grants the scrub only in a cycle that no other requester takes, and encodes
+the write-back data with its own encoder.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   sc_en, in, 1, "Start new reads"
+   "sc_req, sc_we, sc_addr, sc_wdata", out, "1, 1, AW, DATA_W", "Request, held until granted. A write-back request is withdrawn when the word goes stale"
+   sc_gnt, in, 1, "The store performs the access in this cycle"
+   "sc_rvalid, sc_rdata, sc_corrected, sc_uncorrectable", in, "1, DATA_W, 1, 1", "Read result from the store's decoder"
+   "sc_wr_seen, sc_wr_addr", in, "1, AW", "Another port wrote the store in this cycle"
+
+The action store grants its scrub in the maintenance bubble of stage S7
+(``ms_slot_vec[7]``) when the host does not take it. The scrub read then
+passes the S8 register and the S9 decoder of the lookup path in bubble
+cycles, so no lookup is affected. The shadow store grants its scrub after
+the engine, host and array scrubber ports, with GAP = 8, and feeds it from its
+shared read register. Both stores report every decoder detection to the error
+queue, whichever port read the word.
+
+The ports that the SRAM scrub adds to ``dnb_as_store`` and ``dnb_ss_store``
+are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   sc_scrub_en, in, 1, "Background scrub runs"
+   "as_err_valid, as_err_uncorrectable, as_err_addr, as_err_scrub", out, "1, 1, 11, 1", "Action store event, registered after S9, with the word address and whether the scrub read it"
+   "ss_err_valid, ss_err_uncorrectable, ss_err_addr, ss_err_lanes", out, "1, 1, 10, 7", "Shadow store event, with the cycle of ``ss_xx_rvalid``, lanes with an error"
+
+4.3 Code table backing copy
+---------------------------
+
+``dnb_re_backing`` inside ``dnb_re_encoder`` holds both code table banks in a
+``dnb_ram_1p`` of 512 words of 40 bits ({check 7, valid, hi, lo}, SECDED
+over 33 bits), which maps to one 1P 512x64 macro. It sweeps the all-zero word
+into every address after reset (512 cycles), which equals the reset state of
+the flip-flop tables, and the encoder holds host table accesses until that
+sweep ends. Every table write also writes the copy in the same cycle.
+
+The compare takes one index per frame. It reads the copy, then reads the
+table entry through the encoder's read port in a cycle that the host and the
+flip check leave free, and decodes and compares in the next cycle. A table
+entry with a parity error or other contents than the corrected copy is
+rewritten from the copy, and a copy with a single-bit error is rewritten with
+the corrected word. A copy with a double-bit error is rewritten from a table
+entry of good parity. Both are left when both are bad. A table write to the
+compared index after the copy read drops the repair, because both copies then
+hold the new entry. Repairs of the table wait for host writes and for the
+flip check.
+
+The ports of ``dnb_re_backing`` are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   sc_scrub_en, in, 1, "Compare runs"
+   re_bk_init_done, out, 1, "Sweep finished"
+   "re_bk_wr_en, re_bk_wr_index, re_bk_wr_data", in, "1, 9, 33", "Table write, taken in the same cycle"
+   "re_bk_rd_req, re_bk_rd_index, re_bk_rd_gnt, re_bk_rd_entry", "out, out, in, in", "1, 9, 1, 34", "Table read through the encoder's read port"
+   "re_bk_fix_req, re_bk_fix_index, re_bk_fix_entry, re_bk_fix_gnt", "out, out, out, in", "1, 9, 34, 1", "Table repair write, with parity"
+   "re_err_valid, re_err_uncorrectable, re_err_addr, re_err_info", out, "1, 1, 9, 4", "Code table event"
+
+``dnb_re_encoder`` passes ``sc_scrub_en`` and the four ``re_err_*`` outputs to
+its ports.
+
+4.4 Checks and limits
+---------------------
+
+The bound checkers ``dnb_errq_chk``, ``dnb_sram_scrub_chk`` and
+``dnb_re_backing_chk`` hold the rules above as assertions. The testbenches
+``tb_errq``, ``tb_srscrub`` and ``tb_rebacking`` under ``dv/unit`` test the
+three blocks against bench models (``make test-one TEST=unit/errq``,
+``unit/srscrub`` and ``unit/rebacking``).
+
+In this release the top level holds ``sc_scrub_en`` low and ties the window
+bus and the events of the array scrubber, rule table and counters to zero,
+because the top-level upset tests expect a forced upset to stay until they
+restore it themselves, and because those units are not yet connected. The
+unit testbenches run with the scrub on.
