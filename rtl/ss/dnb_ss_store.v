@@ -318,9 +318,9 @@ module dnb_ss_store #(
         read_addr_s1[RAM_AW-1:0] <= address;
       end
       ss_err_valid         <= read_s1 && ((|lane_single) || (|lane_double) || pad_error);
-      ss_err_uncorrectable <= (|lane_double) || pad_error;
+      ss_err_uncorrectable <= read_s1 && ((|lane_double) || pad_error);
       ss_err_addr          <= read_addr_s1;
-      ss_err_lanes         <= lane_single | lane_double;
+      ss_err_lanes         <= {LANES{read_s1}} & (lane_single | lane_double);
     end
   end
 
