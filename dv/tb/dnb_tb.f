@@ -19,6 +19,9 @@ dv/checkers/dnb_ms_chk.sv
 dv/checkers/dnb_hu_chk.sv
 dv/checkers/dnb_hc_chk.sv
 dv/checkers/dnb_ring_chk.sv
+dv/checkers/dnb_re_backing_chk.sv
+dv/checkers/dnb_sram_scrub_chk.sv
+dv/checkers/dnb_errq_chk.sv
 dv/checkers/dnb_top_chk.sv
 
 // Testbench
