@@ -31,7 +31,14 @@ module dnb_re_encoder (
     re_hu_parity_err,
     hu_re_flip_req,
     re_hu_flip_done,
-    re_hu_flip_ok
+    re_hu_flip_ok,
+    ue_re_field,
+    ue_re_layer,
+    ue_re_slot,
+    re_ue_lo,
+    re_ue_hi,
+    re_ue_valid,
+    re_ue_parity_err
 );
 
   `include "dnb_params.vh"
@@ -97,6 +104,15 @@ module dnb_re_encoder (
   input wire hu_re_flip_req;
   output reg re_hu_flip_done;
   output reg re_hu_flip_ok;
+
+  // Engine read of the active bank
+  input wire ue_re_field;
+  input wire ue_re_layer;
+  input wire [DNB_SLOT_AW-1:0] ue_re_slot;
+  output wire [DNB_PORT_W-1:0] re_ue_lo;
+  output wire [DNB_PORT_W-1:0] re_ue_hi;
+  output wire re_ue_valid;
+  output wire re_ue_parity_err;
 
   // ===========================================================================
   // Code tables
@@ -263,6 +279,20 @@ module dnb_re_encoder (
       end
     end
   end
+
+  // ===========================================================================
+  // Engine read port, combinational from the active bank
+  // ===========================================================================
+
+  wire [TABLE_AW+DNB_SLOT_AW-1:0] engine_index;
+  wire [ENTRY_W-1:0] engine_entry;
+
+  assign engine_index     = {ue_re_field, ue_re_layer, ue_re_slot};
+  assign engine_entry     = re_active_entries[engine_index*ENTRY_W+:ENTRY_W];
+  assign re_ue_lo         = engine_entry[ENTRY_LO+:DNB_PORT_W];
+  assign re_ue_hi         = engine_entry[ENTRY_HI+:DNB_PORT_W];
+  assign re_ue_valid      = engine_entry[ENTRY_VALID];
+  assign re_ue_parity_err = ^engine_entry;
 
   // ===========================================================================
   // Flip check, one slot of all four idle layers per cycle

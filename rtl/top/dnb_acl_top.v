@@ -332,7 +332,17 @@ module dnb_acl_top (
       .re_hu_parity_err  (re_hu_parity_err),
       .hu_re_flip_req    (hu_re_flip_req),
       .re_hu_flip_done   (re_hu_flip_done),
-      .re_hu_flip_ok     (re_hu_flip_ok)
+      .re_hu_flip_ok     (re_hu_flip_ok),
+      .ue_re_field       (1'b0),
+      .ue_re_layer       (1'b0),
+      .ue_re_slot        ({DNB_SLOT_AW{1'b0}}),
+      // The engine's read port has no reader until the engine is placed here
+      // verilator lint_off PINCONNECTEMPTY
+      .re_ue_lo          (),
+      .re_ue_hi          (),
+      .re_ue_valid       (),
+      .re_ue_parity_err  ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // ===========================================================================
