@@ -1,0 +1,427 @@
+// =============================================================================
+// dnb_rules_chk.sv : rule placement, count and commit invariants
+// =============================================================================
+
+// Hierarchy of the units read by reference, from the bound module
+`ifndef DNB_RULES_TA
+`define DNB_RULES_TA u_ta
+`endif
+`ifndef DNB_RULES_RT_MEM
+`define DNB_RULES_RT_MEM u_rt.u_ram.mem
+`endif
+`ifndef DNB_RULES_FREE
+`define DNB_RULES_FREE u_ue.u_free
+`endif
+
+module dnb_rules_chk #(
+    parameter int BANKS        = 8,
+    parameter int ROWS         = 128,
+    parameter int KEY_W        = 160,
+    parameter int FREE_LATENCY = 2,
+    parameter bit FATAL        = 1'b1
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [      2*BANKS-1:0] hu_bank_bind,
+    input logic [   BANKS*ROWS-1:0] ta_row_free,
+    input logic [ BANKS*ROWS*3-1:0] ta_row_state,
+    input logic [BANKS*ROWS*10-1:0] ta_row_rule_id,
+    input logic [   BANKS*ROWS-1:0] ta_row_version,
+    input logic [   BANKS*ROWS-1:0] ta_row_error,
+    input logic [              3:0] ms_ta_op,
+    input logic [              9:0] ms_ta_row,
+    input logic [              9:0] ms_ta_rule_id,
+    input logic                     ms_ta_version,
+    input logic                     ue_hu_idle
+);
+
+  `include "dnb_params.vh"
+  `include "dnb_entry_defs.vh"
+  `include "dnb_cmd_defs.vh"
+
+  localparam int ENTRIES = BANKS * ROWS;
+  localparam int ROW_AW = $clog2(ROWS);
+  localparam int RULES = 1 << DNB_RID_W;
+
+  localparam logic [1:0] BIND_NONE = 2'd0;
+  localparam logic [1:0] BIND_IPV6 = 2'd2;
+
+  // ===========================================================================
+  // Failure counts and reporting
+  // ===========================================================================
+  localparam int K_ORDER = 0;
+  localparam int K_COUNT = 1;
+  localparam int K_FREE = 2;
+  localparam int K_HALF = 3;
+  localparam int KINDS = 4;
+
+  int fails[KINDS];
+  int checks[KINDS];
+
+  initial begin
+    foreach (fails[kind]) begin
+      fails[kind]  = 0;
+      checks[kind] = 0;
+    end
+  end
+
+  // A bench that plants violations on purpose clears FATAL and reads the counts.
+  function automatic void report(input int kind, input string what);
+    fails[kind]++;
+    if (FATAL) $error("rules check: %s", what);
+    else $display("%t rules check (planted): %s", $time, what);
+  endfunction
+
+  // ===========================================================================
+  // Row contents, copied after every operation that writes them
+  // ===========================================================================
+  logic [KEY_W-1:0] row_value   [ENTRIES];
+  logic [KEY_W-1:0] row_mask    [ENTRIES];
+  logic [     15:0] row_priority[ENTRIES];
+  logic             content_op_q;
+  logic [ROW_AW-1:0] content_row_q;
+  logic             copy_all;
+
+  initial copy_all = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      content_op_q  <= 1'b0;
+      content_row_q <= '0;
+    end else begin
+      content_op_q  <= (ms_ta_op == DNB_OP_WRITE) || (ms_ta_op == DNB_OP_MOVE);
+      content_row_q <= ms_ta_row[ROW_AW-1:0];
+    end
+  end
+
+  // A write or move reaches the same row of every bank it touches, so the
+  // row of that number is copied from each bank.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_copy
+    always @(negedge clk) begin
+      if (copy_all) begin
+        for (int row = 0; row < ROWS; row++) begin
+          row_value[bank*ROWS+row]    = `DNB_RULES_TA.g_bank[bank].u_bank.ta_value_q[row];
+          row_mask[bank*ROWS+row]     = `DNB_RULES_TA.g_bank[bank].u_bank.ta_mask_q[row];
+          row_priority[bank*ROWS+row] = `DNB_RULES_TA.g_bank[bank].u_bank.ta_priority_q[row];
+        end
+      end else if (content_op_q) begin
+        row_value[bank*ROWS+content_row_q] =
+            `DNB_RULES_TA.g_bank[bank].u_bank.ta_value_q[content_row_q];
+        row_mask[bank*ROWS+content_row_q] =
+            `DNB_RULES_TA.g_bank[bank].u_bank.ta_mask_q[content_row_q];
+        row_priority[bank*ROWS+content_row_q] =
+            `DNB_RULES_TA.g_bank[bank].u_bank.ta_priority_q[content_row_q];
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (copy_all) begin
+      @(posedge clk);
+      copy_all = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Entry helpers
+  // ===========================================================================
+  function automatic logic [2:0] state_of(input int entry);
+    return ta_row_state[entry*3+:3];
+  endfunction
+
+  function automatic logic [9:0] rule_of(input int entry);
+    return ta_row_rule_id[entry*10+:10];
+  endfunction
+
+  function automatic logic [1:0] bind_of(input int entry);
+    return hu_bank_bind[2*(entry/ROWS)+:2];
+  endfunction
+
+  // An entry is a row of a bound bank, or the even row of an IPv6 pair
+  function automatic bit is_entry(input int entry);
+    int bank;
+    bank = entry / ROWS;
+    if (bind_of(entry) == BIND_NONE) return 1'b0;
+    if (bind_of(entry) == BIND_IPV6) begin
+      return (bank % 2 == 0) && (bank + 1 < BANKS) && (hu_bank_bind[2*(bank+1)+:2] == BIND_IPV6);
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit is_pair(input int entry);
+    return bind_of(entry) == BIND_IPV6;
+  endfunction
+
+  function automatic bit has_error(input int entry);
+    return ta_row_error[entry] || (is_pair(entry) && ta_row_error[entry+ROWS]);
+  endfunction
+
+  function automatic bit halves_overlap(input int first, input int second);
+    return ((row_value[first] ^ row_value[second]) & ~row_mask[first] & ~row_mask[second]) == '0;
+  endfunction
+
+  function automatic bit overlaps(input int first, input int second);
+    if (!halves_overlap(first, second)) return 1'b0;
+    if (is_pair(first)) return halves_overlap(first + ROWS, second + ROWS);
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Overlapping VALID entries sit in precedence order
+  // ===========================================================================
+  // Checked for every entry that became VALID by COMMIT, SWAP or MOVE, against
+  // every other VALID entry of its profile. Direct row writes are software's
+  // placement and are not checked.
+  logic [          3:0] op_q;
+  logic [ENTRIES*3-1:0] state_q;
+  logic [          9:0] tag_rule_q;
+  logic                 tag_version_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q          <= DNB_OP_NOP;
+      state_q       <= '0;
+      tag_rule_q    <= '0;
+      tag_version_q <= 1'b0;
+    end else begin
+      op_q          <= ms_ta_op;
+      state_q       <= ta_row_state;
+      tag_rule_q    <= ms_ta_rule_id;
+      tag_version_q <= ms_ta_version;
+    end
+  end
+
+  task automatic check_order(input int entry);
+    logic [25:0] key;
+    key = {row_priority[entry], rule_of(entry)};
+    for (int other = 0; other < ENTRIES; other++) begin
+      logic [25:0] other_key;
+      if (other == entry || !is_entry(other) || state_of(other) != DNB_ST_VALID) continue;
+      if (bind_of(other) != bind_of(entry) || has_error(other)) continue;
+      if (rule_of(other) == rule_of(entry)) continue;
+      if (!overlaps(entry, other)) continue;
+      checks[K_ORDER]++;
+      other_key = {row_priority[other], rule_of(other)};
+      if ((other < entry) != (other_key < key)) begin
+        report(K_ORDER, $sformatf(
+               "row %0d (priority %0d, rule %0d) and row %0d (priority %0d, rule %0d) overlap out of precedence order",
+               entry, row_priority[entry], rule_of(entry), other, row_priority[other],
+               rule_of(other)));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && (op_q == DNB_OP_COMMIT || op_q == DNB_OP_SWAP || op_q == DNB_OP_MOVE)) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (state_of(entry) == DNB_ST_VALID && state_q[entry*3+:3] != DNB_ST_VALID &&
+            is_entry(entry) && !has_error(entry)) begin
+          check_order(entry);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // No rule half committed
+  // ===========================================================================
+  logic commit_q;
+  logic pending_left;
+
+  assign commit_q = (op_q == DNB_OP_COMMIT) || (op_q == DNB_OP_SWAP);
+
+  always_comb begin
+    pending_left = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (state_of(entry) == DNB_ST_PENDING && rule_of(entry) == tag_rule_q &&
+          ta_row_version[entry] == tag_version_q && !ta_row_error[entry]) begin
+        pending_left = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && commit_q) checks[K_HALF]++;
+  end
+
+  a_no_half_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_q |-> !pending_left)
+  else
+    report(K_HALF, $sformatf("rule %0d version %0d still has PENDING rows after its commit",
+                             $sampled(tag_rule_q), $sampled(tag_version_q)));
+
+`ifndef DNB_RULES_NO_ENGINE
+
+  // ===========================================================================
+  // Free counts equal the FREE rows of each profile
+  // ===========================================================================
+  // Counts of the FREE rows seen at each edge, aged to the unit's latency
+  localparam int LAST = FREE_LATENCY - 1;
+
+  logic [10:0] want_ipv4[FREE_LATENCY];
+  logic [10:0] want_ipv6[FREE_LATENCY];
+  logic [10:0] want_egress[FREE_LATENCY];
+  int          warm;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm <= 0;
+    end else begin
+      int ipv4;
+      int ipv6;
+      int egress;
+      ipv4   = 0;
+      ipv6   = 0;
+      egress = 0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        case (bind_of(entry))
+          2'd1: ipv4 += ta_row_free[entry];
+          2'd3: egress += ta_row_free[entry];
+          2'd2: if (is_entry(entry)) ipv6 += ta_row_free[entry] & ta_row_free[entry+ROWS];
+          default: ;
+        endcase
+      end
+      for (int stage = LAST; stage > 0; stage--) begin
+        want_ipv4[stage]   <= want_ipv4[stage-1];
+        want_ipv6[stage]   <= want_ipv6[stage-1];
+        want_egress[stage] <= want_egress[stage-1];
+      end
+      want_ipv4[0]   <= 11'(ipv4);
+      want_ipv6[0]   <= 11'(ipv6);
+      want_egress[0] <= 11'(egress);
+      if (warm < FREE_LATENCY) warm <= warm + 1;
+    end
+  end
+
+  a_free_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm == FREE_LATENCY |-> `DNB_RULES_FREE.free_ipv4 == want_ipv4[LAST] &&
+                               `DNB_RULES_FREE.free_ipv6 == want_ipv6[LAST] &&
+                               `DNB_RULES_FREE.free_egress == want_egress[LAST])
+    checks[K_FREE]++;
+  else
+    report(K_FREE, $sformatf("free counts %0d %0d %0d, FREE rows %0d %0d %0d",
+                             $sampled(`DNB_RULES_FREE.free_ipv4),
+                             $sampled(`DNB_RULES_FREE.free_ipv6),
+                             $sampled(`DNB_RULES_FREE.free_egress), $sampled(want_ipv4[LAST]),
+                             $sampled(want_ipv6[LAST]), $sampled(want_egress[LAST])));
+
+  // ===========================================================================
+  // Each rule holds exactly its expansion count when the engine is idle
+  // ===========================================================================
+  // The rule table word is decoded here from the RAM contents. Hamming
+  // positions skip the powers of two, and the top check bit is overall parity.
+  function automatic int data_position(input int index);
+    int position;
+    int count;
+    position = 2;
+    count    = -1;
+    while (count < index) begin
+      position++;
+      if ((position & (position - 1)) != 0) count++;
+    end
+    return position;
+  endfunction
+
+  function automatic bit decode_rule(input logic [DNB_RT_WORD_W-1:0] word,
+                                     output logic [DNB_RT_DATA_W-1:0] data);
+    logic [DNB_RT_CHECK_W-2:0] syndrome;
+    logic                      parity;
+    data     = word[DNB_RT_DATA_W-1:0];
+    syndrome = word[DNB_RT_WORD_W-2:DNB_RT_DATA_W];
+    parity   = ^word;
+    for (int index = 0; index < DNB_RT_DATA_W; index++) begin
+      if (data[index]) syndrome ^= data_position(index);
+    end
+    if (syndrome == 0) return 1'b1;
+    if (!parity) return 1'b0;
+    for (int index = 0; index < DNB_RT_DATA_W; index++) begin
+      if (data_position(index) == syndrome) data[index] = ~data[index];
+    end
+    return 1'b1;
+  endfunction
+
+  int rows_live[RULES];
+  int rows_other[RULES];
+  int error_rows;
+  logic idle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_q <= 1'b1;
+    else idle_q <= ue_hu_idle;
+  end
+
+  task automatic check_counts();
+    logic [DNB_RT_DATA_W-1:0] word;
+    logic [DNB_RT_DATA_W-1:0] words[RULES];
+    bit                       good[RULES];
+    foreach (rows_live[rule]) begin
+      rows_live[rule]  = 0;
+      rows_other[rule] = 0;
+      good[rule]       = decode_rule(`DNB_RULES_RT_MEM[rule], words[rule]);
+    end
+    error_rows = 0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (!is_entry(entry) || state_of(entry) == DNB_ST_FREE) continue;
+      if (has_error(entry)) begin
+        error_rows++;
+        continue;
+      end
+      word = words[rule_of(entry)];
+      if (!word[DNB_RT_IN_USE]) continue;
+      if (state_of(entry) == DNB_ST_VALID && ta_row_version[entry] == word[DNB_RT_VERSION]) begin
+        rows_live[rule_of(entry)]++;
+      end else begin
+        rows_other[rule_of(entry)]++;
+      end
+    end
+    for (int rule = 0; rule < RULES; rule++) begin
+      int want;
+      word = words[rule];
+      if (!good[rule] || !word[DNB_RT_IN_USE]) continue;
+      want = int'(word[DNB_RT_ENTRIES+:10]);
+      checks[K_COUNT]++;
+      if (rows_live[rule] > want || rows_live[rule] + error_rows < want) begin
+        report(K_COUNT, $sformatf("rule %0d holds %0d VALID entries of version %0d, expansion count %0d",
+                                  rule, rows_live[rule], word[DNB_RT_VERSION], want));
+      end
+      if (rows_other[rule] != 0) begin
+        report(K_COUNT, $sformatf("rule %0d holds %0d entries outside its live version while idle",
+                                  rule, rows_other[rule]));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && ue_hu_idle && !idle_q) check_counts();
+  end
+
+`endif
+
+endmodule
+
+`ifndef DNB_RULES_CHK_UNIT
+bind dnb_acl_top dnb_rules_chk #(
+    .BANKS(DNB_BANKS),
+    .ROWS (DNB_ROWS),
+    .KEY_W(DNB_KEY_W)
+) u_rules_chk (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .hu_bank_bind  (hu_bank_bind),
+    .ta_row_free   (ta_row_free),
+    .ta_row_state  (ta_row_state),
+    .ta_row_rule_id(ta_row_rule_id),
+    .ta_row_version(ta_row_version),
+    .ta_row_error  (ta_row_error),
+    .ms_ta_op      (ms_ta_op),
+    .ms_ta_row     (ms_ta_row),
+    .ms_ta_rule_id (ms_ta_rule_id),
+    .ms_ta_version (ms_ta_version),
+`ifdef DNB_RULES_NO_ENGINE
+    .ue_hu_idle    (1'b1)
+`else
+    .ue_hu_idle    (ue_hu_idle)
+`endif
+);
+`endif
