@@ -24,7 +24,20 @@ module dnb_re_chk #(
     input logic                re_hu_flip_done,
     input logic                re_hu_flip_ok,
     input logic                re_flip_busy,
-    input logic [ACTIVE_W-1:0] re_active_entries
+    input logic [ACTIVE_W-1:0] re_active_entries,
+    input logic                hu_re_field,
+    input logic                hu_re_layer,
+    input logic [         5:0] hu_re_slot,
+    input logic [        15:0] re_hu_lo,
+    input logic [        15:0] re_hu_hi,
+    input logic                re_hu_valid,
+    input logic                ue_re_field,
+    input logic                ue_re_layer,
+    input logic [         5:0] ue_re_slot,
+    input logic [        15:0] re_ue_lo,
+    input logic [        15:0] re_ue_hi,
+    input logic                re_ue_valid,
+    input logic                re_ue_parity_err
 );
 
   // A flip walks 64 slots after its start cycle. An access may wait behind a
@@ -127,6 +140,20 @@ module dnb_re_chk #(
   else $error("codes on a cycle without a key");
 
   // ===========================================================================
+  // Engine read port
+  // ===========================================================================
+
+  // A host read of the active bank at the engine's address returns what the
+  // engine port showed in the access cycle.
+  a_engine_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live && re_hu_ack && !hu_re_we && hu_re_active && $stable(re_phase) &&
+      $past({ue_re_field, ue_re_layer, ue_re_slot}) == $past({hu_re_field, hu_re_layer, hu_re_slot})
+      |-> {re_hu_lo, re_hu_hi, re_hu_valid, re_hu_parity_err} ==
+          $past({re_ue_lo, re_ue_hi, re_ue_valid, re_ue_parity_err}))
+  else $error("engine read port disagrees with the host read of the active bank");
+
+  // ===========================================================================
   // Coverage
   // ===========================================================================
 
@@ -154,6 +181,11 @@ module dnb_re_chk #(
   c_last_slot :
   cover property (@(posedge clk) disable iff (!rst_n)
       re_src_code0_s2_d == MAX_CODE || re_dst_code1_s2_d == MAX_CODE);
+
+  c_engine_read_checked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      re_hu_ack && !hu_re_we && hu_re_active &&
+      $past({ue_re_field, ue_re_layer, ue_re_slot}) == $past({hu_re_field, hu_re_layer, hu_re_slot}));
 
   c_key_at_flip :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -183,5 +215,18 @@ bind dnb_re_encoder dnb_re_chk #(
     .re_hu_flip_done  (re_hu_flip_done),
     .re_hu_flip_ok    (re_hu_flip_ok),
     .re_flip_busy     (re_flip_busy),
-    .re_active_entries(re_active_entries)
+    .re_active_entries(re_active_entries),
+    .hu_re_field      (hu_re_field),
+    .hu_re_layer      (hu_re_layer),
+    .hu_re_slot       (hu_re_slot),
+    .re_hu_lo         (re_hu_lo),
+    .re_hu_hi         (re_hu_hi),
+    .re_hu_valid      (re_hu_valid),
+    .ue_re_field      (ue_re_field),
+    .ue_re_layer      (ue_re_layer),
+    .ue_re_slot       (ue_re_slot),
+    .re_ue_lo         (re_ue_lo),
+    .re_ue_hi         (re_ue_hi),
+    .re_ue_valid      (re_ue_valid),
+    .re_ue_parity_err (re_ue_parity_err)
 );
