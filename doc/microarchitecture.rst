@@ -208,3 +208,152 @@ same register.
 The host unit holds the APB4 completer, the registers of the interface
 specification, the sequencing of direct commands over the ports above, the
 interrupt and the idle AXI4 manager.
+
+4 Engine Building Blocks
+========================
+
+The update engine is built around three blocks of its own, the range
+expansion, the free row counts and the rule table, and it reads the active
+code tables through a port of the range encoder. Every block has ``clk`` and
+``rst_n`` (the synchronized reset).
+
+4.1 Range expansion
+-------------------
+
+``dnb_ue_expand`` turns the two port ranges of a rule into the minimal set of
+prefix pairs. Parameter PORT_W is the port width (16, and 8 for the small
+builds). A start pulse latches both fields. A field that is not a range is
+taken as the whole port space, which gives exactly one prefix of value zero
+and an all-ones mask.
+
+Each step takes the largest aligned block that starts at the current low
+bound and does not pass the high bound. Its size is limited by the trailing
+zeros of the low bound and by the largest power of two not above the remaining
+length. The next low bound is the block's end plus one. [1, 6] gives 001, 01*,
+10* and 110, and [1, 65534] gives 30 prefixes, the most for 16 bits. A range
+needs at most 2 x PORT_W - 2 prefixes, so the counts fit in 5 bits and their
+product in 10 bits (900 at most).
+
+The count phase steps both fields together, one prefix per cycle, and then
+forms the product in one more cycle. ``count_valid`` rises 2 + max(source
+count, destination count) cycles after the start edge, which is at most 32
+cycles at 16 bits. The pairs follow at once, source prefixes outer and
+destination prefixes inner, each in ascending address order. A pair is held
+until ``next`` and the following pair is presented in the next cycle. The
+low bound of a range field must not exceed its high bound, because such a
+range has no cover and its counts are not meaningful. A new start abandons
+the expansion in progress.
+
+One step is a 17-bit subtraction, an OR prefix over 17 bits, an AND and a
+16-bit increment in series, which fits the 15.6 ns cycle with a wide margin.
+
+The ports of the range expansion are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   start, in, 1, "Pulse, latch the fields and begin"
+   "src_lo, src_hi, dst_lo, dst_hi", in, PORT_W each, "Range bounds"
+   "src_range, dst_range", in, 1 each, "1 expand the range, 0 one don't-care prefix"
+   count_valid, out, 1, "Counts are known, held until the next start"
+   "src_count, dst_count", out, 5 each, "Prefixes of each field"
+   count, out, 10, "src_count x dst_count"
+   pfx_valid, out, 1, "A pair is presented, from count_valid until the last pair is taken"
+   "src_value, src_mask, dst_value, dst_mask", out, PORT_W each, "The pair, mask bit one is don't-care"
+   pfx_last, out, 1, "The pair presented is the last"
+   next, in, 1, "Pulse, take the presented pair"
+
+4.2 Free row counts
+-------------------
+
+``dnb_ue_free`` counts the FREE rows of each profile from ``ta_row_free`` and
+the bank binding (0 none, 1 IPv4, 2 IPv6, 3 egress). Parameters BANKS and
+ROWS give the array size. The first stage registers a popcount of every bank
+and, for every bank pair, a popcount of the rows that are FREE in both banks.
+The second stage adds the counts of the banks bound to each profile. A pair
+counts for IPv6 only when both of its banks are bound to IPv6, and it counts
+row pairs. The outputs of cycle n + 2 give the inputs of cycle n, so the
+latency is two cycles.
+
+The ports of the free row counts are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   ta_row_free, in, BANKS*ROWS, "Row state is FREE"
+   hu_bank_bind, in, 2*BANKS, "Bank binding codes"
+   "free_ipv4, free_egress", out, 11 each, "FREE rows of the banks bound to the profile"
+   free_ipv6, out, 11, "Row pairs FREE in both banks of an IPv6 pair"
+
+4.3 Rule table
+--------------
+
+``dnb_ue_rtab`` holds one word per rule ID, 120 data bits in the layout of
+``dnb_cmd_defs.vh`` and 8 SECDED check bits, in a one-port 1,024 x 128 RAM
+(two 1,024 x 64 macros). The engine port reads and writes, the scrubber port
+only reads, and the table scrubs itself in the cycles that neither uses.
+
+After reset the table writes every word to zero with good check bits, one
+word per cycle. ``rt_init_done`` rises 1,024 cycles after reset, and no port
+is acknowledged before it. A request waiting at that moment is acknowledged
+in the first cycle after the sweep.
+
+A request is held until its ack, which is given in the access cycle, as on
+the shadow store. Read data, corrected, follows two cycles after the ack.
+The engine port goes first, then the scrubber port, then the background
+scrub. To bound the scrub pass, the background scrub takes one cycle in
+every 16 whenever it has work, and the port waiting in that cycle is
+acknowledged one cycle later.
+
+The background scrub reads one word at a time. A single-bit error found by
+any read, background or port, is repaired by writing the corrected word back
+in a later free cycle. The write-back is dropped when the word is written in
+the decode cycle of the read or while the write-back waits, so a newer word
+from the engine is never overwritten. A background read whose repair finds
+another write-back waiting is read again later.
+
+With both ports idle a word takes two cycles and a pass 2,048 cycles (32 us).
+With both ports requesting in every cycle a word takes at most 16 cycles, or
+32 when it is repaired, and a pass at most 32,768 cycles (0.51 ms). In the
+unit test (``make test-one TEST=unit/rtab``, seed 1) the slowest correction
+of an upset took 16,337 cycles with both ports busy and 1,897 cycles with
+both idle.
+
+Every detection of any read gives one ``rt_err_valid`` pulse, in the cycle of
+the read data. A double-bit error at an address already reported as
+uncorrectable is not reported again until the address is written. A read
+whose address is written in its decode cycle does not mark the address as
+reported.
+
+The ports of the rule table are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "ue_rt_req, ue_rt_we, ue_rt_addr, ue_rt_wdata", in, "1, 1, 10, 120", "Engine access, held until ack"
+   rt_ue_ack, out, 1, "Access taken in this cycle"
+   "rt_ue_rvalid, rt_ue_rdata", out, "1, 120", "Read data, two cycles after ack"
+   "rt_ue_corrected, rt_ue_uncorrectable", out, 1 each, "Single-bit error corrected, double-bit error found"
+   "sc_rt_req, sc_rt_addr", in, "1, 10", "Scrubber read, held until ack"
+   rt_sc_ack, out, 1, "Read taken in this cycle"
+   "rt_sc_rvalid, rt_sc_rdata, rt_sc_uncorrectable", out, "1, 120, 1", "Read data, two cycles after ack"
+   rt_init_done, out, 1, "Sweep finished"
+   "rt_err_valid, rt_err_uncorrectable, rt_err_addr", out, "1, 1, 10", "Detection pulse, its kind and address"
+
+4.4 Code table read
+-------------------
+
+The engine reads the active bank of the range encoder through a port of its
+own, without a handshake. The entry is selected from the table flip-flops
+combinationally, and the parity error is the parity of the whole stored
+entry. Host writes reach only the idle bank, so the value read changes only
+at a phase flip.
+
+The engine read port of the range encoder is listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "ue_re_field, ue_re_layer, ue_re_slot", in, "1, 1, 6", "Entry of the active bank"
+   "re_ue_lo, re_ue_hi, re_ue_valid", out, "16, 16, 1", "Entry contents"
+   re_ue_parity_err, out, 1, "Stored parity does not match"
