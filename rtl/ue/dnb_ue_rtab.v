@@ -203,7 +203,10 @@ module dnb_ue_rtab (
   wire              read_double;
   wire              detect;
   wire              stale;
+  wire              known_bad;
   reg  [ WORDS-1:0] reported;
+  reg               mark_valid;
+  reg  [    AW-1:0] mark_addr;
 
   dnb_secded_dec #(
       .DATA_W (DATA_W),
@@ -219,7 +222,7 @@ module dnb_ue_rtab (
   // A write to the address in the decode cycle makes the read stale, so its
   // repair is dropped and its uncorrectable word is not marked as reported.
   assign stale  = write & (address == addr_s1);
-  assign detect = read_s1 & (read_single | (read_double & ~reported[addr_s1]));
+  assign detect = read_s1 & (read_single | (read_double & ~known_bad));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +249,7 @@ module dnb_ue_rtab (
         rt_sc_uncorrectable <= read_double;
       end
       rt_err_valid <= detect;
-      if (detect) begin
+      if (read_s1) begin
         rt_err_uncorrectable <= read_double;
         rt_err_addr          <= addr_s1;
       end
@@ -256,12 +259,21 @@ module dnb_ue_rtab (
   // ===========================================================================
   // Reported uncorrectable words
   // ===========================================================================
+  // The mark is set one cycle after the decode, to keep the 1,024 flag enables
+  // off the path from the SRAM output. A decode in that cycle sees the mark
+  // through the address compare.
+  assign known_bad = reported[addr_s1] | (mark_valid & (mark_addr == addr_s1));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reported <= {WORDS{1'b0}};
+      mark_valid <= 1'b0;
+      mark_addr  <= {AW{1'b0}};
+      reported   <= {WORDS{1'b0}};
     end else begin
-      if (read_s1 && read_double && !stale) begin
-        reported[addr_s1] <= 1'b1;
+      mark_valid <= read_s1 & read_double & ~stale;
+      mark_addr  <= addr_s1;
+      if (mark_valid) begin
+        reported[mark_addr] <= 1'b1;
       end
       if (write) begin
         reported[address] <= 1'b0;
