@@ -386,7 +386,7 @@ module dnb_rules_chk #(
                                   rule, rows_live[rule], word[DNB_RT_VERSION], want));
       end
       if (rows_other[rule] != 0) begin
-        report(K_COUNT, $sformatf("rule %0d holds %0d entries outside its live version while idle",
+        report(K_COUNT, $sformatf("rule %0d holds %0d entries that are not VALID in its live version while idle",
                                   rule, rows_other[rule]));
       end
     end
