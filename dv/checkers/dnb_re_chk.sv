@@ -145,12 +145,23 @@ module dnb_re_chk #(
 
   // A host read of the active bank at the engine's address returns what the
   // engine port showed in the access cycle.
+  logic        same_entry;
+  logic [33:0] engine_entry;
+  logic [33:0] host_entry;
+
+  assign same_entry   = {ue_re_field, ue_re_layer, ue_re_slot} == {hu_re_field, hu_re_layer, hu_re_slot};
+  assign engine_entry = {re_ue_lo, re_ue_hi, re_ue_valid, re_ue_parity_err};
+  assign host_entry = {re_hu_lo, re_hu_hi, re_hu_valid, re_hu_parity_err};
+
   a_engine_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live && re_hu_ack && !hu_re_we && hu_re_active && $stable(re_phase) &&
-      $past({ue_re_field, ue_re_layer, ue_re_slot}) == $past({hu_re_field, hu_re_layer, hu_re_slot})
-      |-> {re_hu_lo, re_hu_hi, re_hu_valid, re_hu_parity_err} ==
-          $past({re_ue_lo, re_ue_hi, re_ue_valid, re_ue_parity_err}))
+      live && re_hu_ack && !hu_re_we && hu_re_active && $stable(
+      re_phase
+  ) && $past(
+      same_entry
+  ) |-> host_entry == $past(
+      engine_entry
+  ))
   else $error("engine read port disagrees with the host read of the active bank");
 
   // ===========================================================================
@@ -184,8 +195,9 @@ module dnb_re_chk #(
 
   c_engine_read_checked :
   cover property (@(posedge clk) disable iff (!rst_n)
-      re_hu_ack && !hu_re_we && hu_re_active &&
-      $past({ue_re_field, ue_re_layer, ue_re_slot}) == $past({hu_re_field, hu_re_layer, hu_re_slot}));
+      re_hu_ack && !hu_re_we && hu_re_active && $past(
+      same_entry
+  ));
 
   c_key_at_flip :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -28,13 +28,16 @@ module dnb_rtab_chk #(
   // Requests held until ack
   a_ue_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ue_rt_req && !rt_ue_ack |=> ue_rt_req && $stable(ue_rt_we) && $stable(ue_rt_addr) &&
-                                  $stable(ue_rt_wdata))
+      ue_rt_req && !rt_ue_ack |=> ue_rt_req && $stable(
+      {ue_rt_we, ue_rt_addr, ue_rt_wdata}
+  ))
   else $error("engine request dropped or changed before ack");
 
   a_sc_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sc_rt_req && !rt_sc_ack |=> sc_rt_req && $stable(sc_rt_addr))
+      sc_rt_req && !rt_sc_ack |=> sc_rt_req && $stable(
+      sc_rt_addr
+  ))
   else $error("scrubber request dropped or changed before ack");
 
   // Acks only for a request, never during the sweep
@@ -48,9 +51,9 @@ module dnb_rtab_chk #(
 
   // One access per cycle
   a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({rt_ue_ack, rt_sc_ack, bg_go}) && (rt_ue_ack || rt_sc_ack || bg_go ||
-                                                  !rt_init_done) == access)
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {rt_ue_ack, rt_sc_ack, bg_go}
+  ) && (rt_ue_ack || rt_sc_ack || bg_go || !rt_init_done) == access)
   else $error("more than one RAM access in a cycle, or an access with no owner");
 
   a_sweep_writes :
@@ -63,8 +66,9 @@ module dnb_rtab_chk #(
 
   // Read data two cycles after the ack of a read
   a_ue_rvalid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rt_ue_rvalid == $past(rt_ue_ack && !ue_rt_we, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) rt_ue_rvalid == $past(
+      rt_ue_ack && !ue_rt_we, 2
+  ))
   else $error("engine read data not two cycles after its ack");
 
   a_sc_rvalid :

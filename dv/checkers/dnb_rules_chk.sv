@@ -55,7 +55,7 @@ module dnb_rules_chk #(
   localparam int K_HALF = 3;
   localparam int KINDS = 4;
 
-  int fails[KINDS];
+  int fails [KINDS];
   int checks[KINDS];
 
   initial begin
@@ -75,12 +75,12 @@ module dnb_rules_chk #(
   // ===========================================================================
   // Row contents, copied after every operation that writes them
   // ===========================================================================
-  logic [KEY_W-1:0] row_value   [ENTRIES];
-  logic [KEY_W-1:0] row_mask    [ENTRIES];
-  logic [     15:0] row_priority[ENTRIES];
-  logic             content_op_q;
+  logic [ KEY_W-1:0] row_value     [ENTRIES];
+  logic [ KEY_W-1:0] row_mask      [ENTRIES];
+  logic [      15:0] row_priority  [ENTRIES];
+  logic              content_op_q;
   logic [ROW_AW-1:0] content_row_q;
-  logic             copy_all;
+  logic              copy_all;
 
   initial copy_all = 1'b1;
 
@@ -203,10 +203,7 @@ module dnb_rules_chk #(
       checks[K_ORDER]++;
       other_key = {row_priority[other], rule_of(other)};
       if ((other < entry) != (other_key < key)) begin
-        report(K_ORDER, $sformatf(
-               "row %0d (priority %0d, rule %0d) and row %0d (priority %0d, rule %0d) overlap out of precedence order",
-               entry, row_priority[entry], rule_of(entry), other, row_priority[other],
-               rule_of(other)));
+        report(K_ORDER, $sformatf("rows %0d and %0d overlap out of order", entry, other));
       end
     end
   endtask
@@ -214,10 +211,11 @@ module dnb_rules_chk #(
   always @(posedge clk) begin
     if (rst_n && (op_q == DNB_OP_COMMIT || op_q == DNB_OP_SWAP || op_q == DNB_OP_MOVE)) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (state_of(entry) == DNB_ST_VALID && state_q[entry*3+:3] != DNB_ST_VALID &&
-            is_entry(entry) && !has_error(entry)) begin
-          check_order(entry);
-        end
+        bit now_valid;
+        bit was_valid;
+        now_valid = state_of(entry) == DNB_ST_VALID;
+        was_valid = state_q[entry*3+:3] == DNB_ST_VALID;
+        if (now_valid && !was_valid && is_entry(entry) && !has_error(entry)) check_order(entry);
       end
     end
   end
@@ -233,8 +231,9 @@ module dnb_rules_chk #(
   always_comb begin
     pending_left = 1'b0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (state_of(entry) == DNB_ST_PENDING && rule_of(entry) == tag_rule_q &&
-          ta_row_version[entry] == tag_version_q && !ta_row_error[entry]) begin
+      bit same_tag;
+      same_tag = rule_of(entry) == tag_rule_q && ta_row_version[entry] == tag_version_q;
+      if (same_tag && state_of(entry) == DNB_ST_PENDING && !ta_row_error[entry]) begin
         pending_left = 1'b1;
       end
     end
@@ -244,11 +243,17 @@ module dnb_rules_chk #(
     if (rst_n && commit_q) checks[K_HALF]++;
   end
 
+  task automatic report_half();
+    logic [9:0] rule;
+    logic       version;
+    rule    = $sampled(tag_rule_q);
+    version = $sampled(tag_version_q);
+    report(K_HALF, $sformatf("rule %0d version %0d PENDING after its commit", rule, version));
+  endtask
+
   a_no_half_commit :
   assert property (@(posedge clk) disable iff (!rst_n) commit_q |-> !pending_left)
-  else
-    report(K_HALF, $sformatf("rule %0d version %0d still has PENDING rows after its commit",
-                             $sampled(tag_rule_q), $sampled(tag_version_q)));
+  else report_half();
 
 `ifndef DNB_RULES_NO_ENGINE
 
@@ -258,8 +263,8 @@ module dnb_rules_chk #(
   // Counts of the FREE rows seen at each edge, aged to the unit's latency
   localparam int LAST = FREE_LATENCY - 1;
 
-  logic [10:0] want_ipv4[FREE_LATENCY];
-  logic [10:0] want_ipv6[FREE_LATENCY];
+  logic [10:0] want_ipv4  [FREE_LATENCY];
+  logic [10:0] want_ipv6  [FREE_LATENCY];
   logic [10:0] want_egress[FREE_LATENCY];
   int          warm;
 
@@ -274,7 +279,9 @@ module dnb_rules_chk #(
       ipv6   = 0;
       egress = 0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        case (bind_of(entry))
+        logic [1:0] binding;
+        binding = bind_of(entry);
+        case (binding)
           2'd1: ipv4 += ta_row_free[entry];
           2'd3: egress += ta_row_free[entry];
           2'd2: if (is_entry(entry)) ipv6 += ta_row_free[entry] & ta_row_free[entry+ROWS];
@@ -293,18 +300,27 @@ module dnb_rules_chk #(
     end
   end
 
+  task automatic report_free();
+    logic [10:0] have[3];
+    logic [10:0] want[3];
+    string message;
+    have[0] = $sampled(`DNB_RULES_FREE.free_ipv4);
+    have[1] = $sampled(`DNB_RULES_FREE.free_ipv6);
+    have[2] = $sampled(`DNB_RULES_FREE.free_egress);
+    want[0] = $sampled(want_ipv4[LAST]);
+    want[1] = $sampled(want_ipv6[LAST]);
+    want[2] = $sampled(want_egress[LAST]);
+    message = $sformatf("free counts %p, FREE rows %p", have, want);
+    report(K_FREE, message);
+  endtask
+
   a_free_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
       warm == FREE_LATENCY |-> `DNB_RULES_FREE.free_ipv4 == want_ipv4[LAST] &&
                                `DNB_RULES_FREE.free_ipv6 == want_ipv6[LAST] &&
                                `DNB_RULES_FREE.free_egress == want_egress[LAST])
     checks[K_FREE]++;
-  else
-    report(K_FREE, $sformatf("free counts %0d %0d %0d, FREE rows %0d %0d %0d",
-                             $sampled(`DNB_RULES_FREE.free_ipv4),
-                             $sampled(`DNB_RULES_FREE.free_ipv6),
-                             $sampled(`DNB_RULES_FREE.free_egress), $sampled(want_ipv4[LAST]),
-                             $sampled(want_ipv6[LAST]), $sampled(want_egress[LAST])));
+  else report_free();
 
   // ===========================================================================
   // Each rule holds exactly its expansion count when the engine is idle
@@ -341,9 +357,9 @@ module dnb_rules_chk #(
     return 1'b1;
   endfunction
 
-  int rows_live[RULES];
-  int rows_other[RULES];
-  int error_rows;
+  int   rows_live  [RULES];
+  int   rows_other [RULES];
+  int   error_rows;
   logic idle_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -352,9 +368,10 @@ module dnb_rules_chk #(
   end
 
   task automatic check_counts();
-    logic [DNB_RT_DATA_W-1:0] word;
-    logic [DNB_RT_DATA_W-1:0] words[RULES];
-    bit                       good[RULES];
+    logic  [DNB_RT_DATA_W-1:0] word;
+    logic  [DNB_RT_DATA_W-1:0] words   [RULES];
+    bit                        good    [RULES];
+    string                     message;
     foreach (rows_live[rule]) begin
       rows_live[rule]  = 0;
       rows_other[rule] = 0;
@@ -382,12 +399,14 @@ module dnb_rules_chk #(
       want = int'(word[DNB_RT_ENTRIES+:10]);
       checks[K_COUNT]++;
       if (rows_live[rule] > want || rows_live[rule] + error_rows < want) begin
-        report(K_COUNT, $sformatf("rule %0d holds %0d VALID entries of version %0d, expansion count %0d",
-                                  rule, rows_live[rule], word[DNB_RT_VERSION], want));
+        message = $sformatf("rule %0d holds %0d VALID entries, expansion count %0d", rule,
+                            rows_live[rule], want);
+        report(K_COUNT, message);
       end
       if (rows_other[rule] != 0) begin
-        report(K_COUNT, $sformatf("rule %0d holds %0d entries that are not VALID in its live version while idle",
-                                  rule, rows_other[rule]));
+        message = $sformatf("rule %0d holds %0d entries not VALID in its live version", rule,
+                            rows_other[rule]);
+        report(K_COUNT, message);
       end
     end
   endtask

@@ -112,13 +112,13 @@ module dnb_ue_expand #(
   assign src_step_mask  = block_mask(prime ? src_value : src_step_value, src_bound);
   assign dst_step_mask  = block_mask(prime ? dst_value : dst_step_value, dst_bound);
 
-  assign pfx_last = pfx_valid & src_last & dst_last;
+  assign pfx_last       = pfx_valid & src_last & dst_last;
 
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-  reg src_done;
-  reg dst_done;
+  reg  src_done;
+  reg  dst_done;
   wire src_ends;
   wire dst_ends;
 

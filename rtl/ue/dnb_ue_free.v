@@ -49,12 +49,12 @@ module dnb_ue_free #(
   // ===========================================================================
   // Stage 1, per-bank and per-pair popcounts
   // ===========================================================================
-  reg [BANKS*ROW_CNT_W-1:0] bank_free_q;
-  reg [PAIRS*ROW_CNT_W-1:0] pair_free_q;
-  reg [        2*BANKS-1:0] bind_q;
+  reg     [BANKS*ROW_CNT_W-1:0] bank_free_q;
+  reg     [PAIRS*ROW_CNT_W-1:0] pair_free_q;
+  reg     [        2*BANKS-1:0] bind_q;
 
-  integer bank;
-  integer pair;
+  integer                       bank;
+  integer                       pair;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

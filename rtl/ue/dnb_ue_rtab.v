@@ -109,14 +109,14 @@ module dnb_ue_rtab (
   // ===========================================================================
   // Port arbitration
   // ===========================================================================
-  wire              bg_first;
-  wire              bg_go;
-  wire              bg_write;
-  wire              access;
-  wire              write;
-  reg  [    AW-1:0] address;
-  reg  [DATA_W-1:0] write_data;
-  wire [ CHECK_W-1:0] write_check;
+  wire               bg_first;
+  wire               bg_go;
+  wire               bg_write;
+  wire               access;
+  wire               write;
+  reg  [     AW-1:0] address;
+  reg  [ DATA_W-1:0] write_data;
+  wire [CHECK_W-1:0] write_check;
 
   assign bg_first  = rt_init_done & bg_turn & bg_want;
   assign rt_ue_ack = rt_init_done & ~bg_first & ue_rt_req;
@@ -305,8 +305,8 @@ module dnb_ue_rtab (
 
   assign bg_done  = read_s1 & (source_s1 == SRC_BACKGROUND);
   assign bg_retry = read_single & ~stale & wb_pending;
-  assign repair  = read_s1 & read_single & ~stale & ~wb_pending;
-  assign cancel  = wb_pending & write & ~bg_write & (address == wb_addr);
+  assign repair   = read_s1 & read_single & ~stale & ~wb_pending;
+  assign cancel   = wb_pending & write & ~bg_write & (address == wb_addr);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

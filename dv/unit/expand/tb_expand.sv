@@ -17,6 +17,8 @@ module tb_expand_case #(
   localparam int CNT_W = 5;
   localparam int COUNT_LIMIT = 2 * PORT_W + 2;
   localparam longint TOP = (64'd1 << PORT_W) - 1;
+  localparam longint ONE_SIX_VALUE[4] = '{1, 2, 4, 6};
+  localparam longint ONE_SIX_MASK[4] = '{0, 1, 1, 0};
 
   logic              start;
   logic [PORT_W-1:0] src_lo;
@@ -69,11 +71,16 @@ module tb_expand_case #(
   // node_lo with 2**node_bits addresses until each part lies inside or outside
   function automatic int ref_count(longint lo, longint hi, longint node_lo, int node_bits);
     longint node_hi;
+    longint half;
+    int     low_part;
+    int     high_part;
     node_hi = node_lo + (64'd1 << node_bits) - 1;
     if (node_hi < lo || node_lo > hi) return 0;
     if (node_lo >= lo && node_hi <= hi) return 1;
-    return ref_count(lo, hi, node_lo, node_bits - 1) +
-        ref_count(lo, hi, node_lo + (64'd1 << (node_bits - 1)), node_bits - 1);
+    half      = 64'd1 << (node_bits - 1);
+    low_part  = ref_count(lo, hi, node_lo, node_bits - 1);
+    high_part = ref_count(lo, hi, node_lo + half, node_bits - 1);
+    return low_part + high_part;
   endfunction
 
   typedef struct {
@@ -97,27 +104,30 @@ module tb_expand_case #(
                              input longint hi, input int want);
     longint expect_value;
     if (list.size() != want) begin
-      fail($sformatf("%s [%0d, %0d]: %0d prefixes, minimal cover has %0d", name, lo, hi,
-                     list.size(), want));
+      errors++;
+      $error("%s [%0d, %0d]: %0d prefixes, minimal cover has %0d", name, lo, hi, list.size(), want);
       return;
     end
     expect_value = lo;
     foreach (list[index]) begin
       if (list[index].value != expect_value) begin
-        fail($sformatf("%s [%0d, %0d]: prefix %0d starts at %0d, expected %0d", name, lo, hi,
-                       index, list[index].value, expect_value));
+        errors++;
+        $error("%s [%0d, %0d]: prefix %0d starts at %0d, expected %0d", name, lo, hi, index,
+               list[index].value, expect_value);
         return;
       end
       if ((list[index].mask & (list[index].mask + 1)) != 0 ||
           (list[index].value & list[index].mask) != 0) begin
-        fail($sformatf("%s [%0d, %0d]: prefix %0d value %h mask %h is not a prefix", name, lo,
-                       hi, index, list[index].value, list[index].mask));
+        errors++;
+        $error("%s [%0d, %0d]: prefix %0d value %h mask %h is not a prefix", name, lo, hi, index,
+               list[index].value, list[index].mask);
         return;
       end
       expect_value = list[index].value + list[index].mask + 1;
     end
     if (expect_value != hi + 1) begin
-      fail($sformatf("%s [%0d, %0d]: cover ends at %0d", name, lo, hi, expect_value - 1));
+      errors++;
+      $error("%s [%0d, %0d]: cover ends at %0d", name, lo, hi, expect_value - 1);
     end
   endtask
 
@@ -139,12 +149,12 @@ module tb_expand_case #(
     prefix_t held_dst;
     bit take;
 
-    ref_lo[0] = src_is_range ? s_lo : 0;
-    ref_hi[0] = src_is_range ? s_hi : TOP;
-    ref_lo[1] = dst_is_range ? d_lo : 0;
-    ref_hi[1] = dst_is_range ? d_hi : TOP;
-    want_src = ref_count(ref_lo[0], ref_hi[0], 0, PORT_W);
-    want_dst = ref_count(ref_lo[1], ref_hi[1], 0, PORT_W);
+    ref_lo[0]  = src_is_range ? s_lo : 0;
+    ref_hi[0]  = src_is_range ? s_hi : TOP;
+    ref_lo[1]  = dst_is_range ? d_lo : 0;
+    ref_hi[1]  = dst_is_range ? d_hi : TOP;
+    want_src   = ref_count(ref_lo[0], ref_hi[0], 0, PORT_W);
+    want_dst   = ref_count(ref_lo[1], ref_hi[1], 0, PORT_W);
     want_total = want_src * want_dst;
     src_list.delete();
     dst_list.delete();
@@ -169,31 +179,35 @@ module tb_expand_case #(
     dst_range = $urandom_range(1);
 
     // Count phase
-    cycles = 1;
+    cycles    = 1;
     while (!count_valid) begin
       if (pfx_valid) fail("pfx_valid before count_valid");
       if (cycles > COUNT_LIMIT) begin
-        fail($sformatf("no count after %0d cycles", cycles));
+        errors++;
+        $error("no count after %0d cycles", cycles);
         return;
       end
       @(negedge clk);
       cycles++;
     end
     if (src_count != want_src || dst_count != want_dst || count != want_total) begin
-      fail($sformatf("counts %0d x %0d = %0d, expected %0d x %0d = %0d", src_count, dst_count,
-                     count, want_src, want_dst, want_total));
+      errors++;
+      $error("counts %0d x %0d = %0d, expected %0d x %0d = %0d", src_count, dst_count, count,
+             want_src, want_dst, want_total);
     end
 
     // Pair phase
     taken = 0;
     while (1) begin
       if (!pfx_valid) begin
-        fail($sformatf("pfx_valid low after %0d of %0d pairs", taken, want_total));
+        errors++;
+        $error("pfx_valid low after %0d of %0d pairs", taken, want_total);
         break;
       end
       if (!count_valid || count != want_total) fail("counts changed during the pairs");
       if (pfx_last !== (taken == want_total - 1)) begin
-        fail($sformatf("pfx_last %b at pair %0d of %0d", pfx_last, taken, want_total));
+        errors++;
+        $error("pfx_last %b at pair %0d of %0d", pfx_last, taken, want_total);
       end
       held_src = '{src_value, src_mask};
       held_dst = '{dst_value, dst_mask};
@@ -214,7 +228,8 @@ module tb_expand_case #(
       if (taken < want_dst) dst_list.push_back(held_dst);
       if (taken / want_dst < src_list.size() && taken % want_dst < dst_list.size()) begin
         if (src_list[taken/want_dst] != held_src || dst_list[taken%want_dst] != held_dst) begin
-          fail($sformatf("pair %0d breaks source-outer, destination-inner order", taken));
+          errors++;
+          $error("pair %0d breaks source-outer, destination-inner order", taken);
         end
       end
       taken++;
@@ -231,7 +246,9 @@ module tb_expand_case #(
   endtask
 
   function automatic longint random_bound();
-    case ($urandom_range(3))
+    int kind;
+    kind = $urandom_range(3);
+    case (kind)
       0: return longint'($urandom) & TOP;
       1: return longint'($urandom_range(15));
       2: return TOP - longint'($urandom_range(15));
@@ -275,18 +292,23 @@ module tb_expand_case #(
     // Named cases
     if (PORT_W == 16) begin
       expand(1, 1, 6, 0, 0, 0, 0, src_got, dst_got);
-      if (src_got.size() != 4 || src_got[0] != prefix_t'{64'h1, 64'h0} ||
-          src_got[1] != prefix_t'{64'h2, 64'h1} || src_got[2] != prefix_t'{64'h4, 64'h1} ||
-          src_got[3] != prefix_t'{64'h6, 64'h0}) begin
-        fail("[1, 6] is not {001, 01*, 10*, 110}");
+      if (src_got.size() != 4) begin
+        fail("[1, 6] does not give four prefixes");
+      end else begin
+        foreach (src_got[index]) begin
+          if (src_got[index].value != ONE_SIX_VALUE[index] ||
+              src_got[index].mask != ONE_SIX_MASK[index]) begin
+            fail("[1, 6] is not {001, 01*, 10*, 110}");
+          end
+        end
       end
-      if (dst_got.size() != 1 || dst_got[0] != prefix_t'{64'h0, 64'hFFFF}) begin
+      if (dst_got.size() != 1 || dst_got[0].value != 0 || dst_got[0].mask != 16'hFFFF) begin
         fail("a field that is not a range is not one all-ones mask");
       end
       expand(0, 0, 0, 1, 1, 65534, 0, src_got, dst_got);
       if (dst_got.size() != 30) fail("[1, 65534] does not give 30 prefixes");
       expand(1, 0, 65535, 0, 0, 0, 0, src_got, dst_got);
-      if (src_got.size() != 1 || src_got[0] != prefix_t'{64'h0, 64'hFFFF}) begin
+      if (src_got.size() != 1 || src_got[0].value != 0 || src_got[0].mask != 16'hFFFF) begin
         fail("[0, 65535] is not one prefix with the full mask");
       end
       expand(1, 1, 65534, 1, 1, 65534, 0, src_got, dst_got);
@@ -309,15 +331,22 @@ module tb_expand_case #(
 
     // Random pairs with a slow consumer
     repeat (RANDOM) begin
+      bit src_is_range;
+      bit dst_is_range;
+      int gap;
       random_range(lo_a, hi_a);
       random_range(lo_b, hi_b);
-      expand($urandom_range(3) != 0, lo_a, hi_a, $urandom_range(3) != 0, lo_b, hi_b,
-             $urandom_range(2), src_got, dst_got);
+      src_is_range = $urandom_range(3) != 0;
+      dst_is_range = $urandom_range(3) != 0;
+      gap          = $urandom_range(2);
+      expand(src_is_range, lo_a, hi_a, dst_is_range, lo_b, hi_b, gap, src_got, dst_got);
     end
 
     // A new start in the middle of the pairs restarts cleanly
     repeat (20) begin
+      int abandon;
       random_range(lo_a, hi_a);
+      abandon = $urandom_range(COUNT_LIMIT + 10);
       @(negedge clk);
       src_lo    = PORT_W'(lo_a);
       src_hi    = PORT_W'(hi_a);
@@ -326,7 +355,7 @@ module tb_expand_case #(
       start     = 1'b1;
       @(negedge clk);
       start = 1'b0;
-      repeat ($urandom_range(COUNT_LIMIT + 10)) begin
+      repeat (abandon) begin
         @(negedge clk);
         next = $urandom_range(1);
       end
@@ -345,8 +374,8 @@ endmodule
 // Free counts
 // =============================================================================
 module tb_free_case #(
-    parameter int BANKS = 8,
-    parameter int ROWS  = 128,
+    parameter int BANKS  = 8,
+    parameter int ROWS   = 128,
     parameter int ROUNDS = 2000
 ) (
     input  logic clk,
@@ -379,8 +408,8 @@ module tb_free_case #(
   );
 
   // Expected counts of the inputs applied LATENCY cycles earlier
-  int want_ipv4[$];
-  int want_ipv6[$];
+  int want_ipv4  [$];
+  int want_ipv6  [$];
   int want_egress[$];
 
   function automatic void expected(output int ipv4, output int ipv6, output int egress);

@@ -96,7 +96,7 @@ module tb_rtab;
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
-  logic [DATA_W-1:0] model[WORDS];
+  logic [DATA_W-1:0] model   [WORDS];
   bit                reported[WORDS];
 
   function automatic int distance(input int addr);
@@ -141,7 +141,7 @@ module tb_rtab;
   task automatic upset(input int addr, input int bits);
     int first;
     int second;
-    first  = $urandom_range(WORD_W - 1);
+    first = $urandom_range(WORD_W - 1);
     second = (first + 1 + $urandom_range(WORD_W - 2)) % WORD_W;
     u_dut.u_ram.mem[addr][first] = ~u_dut.u_ram.mem[addr][first];
     if (bits == 2) u_dut.u_ram.mem[addr][second] = ~u_dut.u_ram.mem[addr][second];
@@ -188,12 +188,12 @@ module tb_rtab;
     bit uncorrectable;
   } event_t;
 
-  probe_t probes[$];
-  event_t events[$];
+  probe_t probes      [$];
+  event_t events      [$];
   int     event_count;
 
-  bit ue_taken;
-  bit sc_taken;
+  bit     ue_taken;
+  bit     sc_taken;
 
   task automatic drive_ports();
     if (!drivers_on) return;
@@ -224,8 +224,9 @@ module tb_rtab;
       else if (read.flips >= 2 && !rt_ue_uncorrectable) fail("engine double error not flagged");
       else if (read.flips < 2 && (rt_ue_rdata !== read.data || rt_ue_uncorrectable ||
                                  rt_ue_corrected !== (read.flips == 1))) begin
-        fail($sformatf("engine read %0d: data %h corrected %b, expected %h after %0d upsets",
-                       read.addr, rt_ue_rdata, rt_ue_corrected, read.data, read.flips));
+        errors++;
+        $error("engine read %0d: data %h corrected %b, expected %h after %0d upsets", read.addr,
+               rt_ue_rdata, rt_ue_corrected, read.data, read.flips);
       end
     end else if (rt_ue_rvalid) begin
       fail("engine read data without a read");
@@ -237,8 +238,8 @@ module tb_rtab;
       if (!rt_sc_rvalid) fail("scrubber read data missing");
       else if (read.flips >= 2 && !rt_sc_uncorrectable) fail("scrubber double error not flagged");
       else if (read.flips < 2 && (rt_sc_rdata !== read.data || rt_sc_uncorrectable)) begin
-        fail($sformatf("scrubber read %0d: data %h, expected %h", read.addr, rt_sc_rdata,
-                       read.data));
+        errors++;
+        $error("scrubber read %0d: data %h, expected %h", read.addr, rt_sc_rdata, read.data);
       end
     end else if (rt_sc_rvalid) begin
       fail("scrubber read data without a read");
@@ -250,12 +251,13 @@ module tb_rtab;
       checks++;
       if (!rt_err_valid || rt_err_addr != expect_event.addr ||
           rt_err_uncorrectable != expect_event.uncorrectable) begin
-        fail($sformatf("error event %b addr %0d unc %b, expected addr %0d unc %b", rt_err_valid,
-                       rt_err_addr, rt_err_uncorrectable, expect_event.addr,
-                       expect_event.uncorrectable));
+        errors++;
+        $error("error event %b addr %0d unc %b, expected addr %0d unc %b", rt_err_valid,
+               rt_err_addr, rt_err_uncorrectable, expect_event.addr, expect_event.uncorrectable);
       end
     end else if (rt_err_valid) begin
-      fail($sformatf("error event at %0d without a detection", rt_err_addr));
+      errors++;
+      $error("error event at %0d without a detection", rt_err_addr);
     end
 
     // This cycle's RAM write, which clears a report after this cycle's decode
@@ -311,16 +313,15 @@ module tb_rtab;
         end
         single_upsets.delete(index);
       end else if (cycle - single_upsets[index].cycle > upset_limit) begin
-        fail($sformatf("single upset of word %0d not corrected in %0d cycles", addr,
-                       upset_limit));
+        errors++;
+        $error("single upset of word %0d not corrected in %0d cycles", addr, upset_limit);
         single_upsets.delete(index);
       end
     end
   endtask
 
   // An engine write given here is driven in this cycle
-  task automatic step_write(input bit engine_write, input int addr,
-                            input logic [DATA_W-1:0] data);
+  task automatic step_write(input bit engine_write, input int addr, input logic [DATA_W-1:0] data);
     @(negedge clk);
     cycle++;
     if (ue_taken) ue_rt_req = 1'b0;
@@ -380,11 +381,11 @@ module tb_rtab;
       reported[addr] = 1'b0;
     end
     if (hold_requests) begin
-      ue_rt_req   = 1'b1;
-      ue_rt_we    = 1'b0;
-      ue_rt_addr  = AW'($urandom);
-      sc_rt_req   = 1'b1;
-      sc_rt_addr  = AW'($urandom);
+      ue_rt_req  = 1'b1;
+      ue_rt_we   = 1'b0;
+      ue_rt_addr = AW'($urandom);
+      sc_rt_req  = 1'b1;
+      sc_rt_addr = AW'($urandom);
     end
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
@@ -406,11 +407,13 @@ module tb_rtab;
     end
     checks++;
     if (sweep_cycles != WORDS) begin
-      fail($sformatf("sweep took %0d cycles, expected %0d", sweep_cycles, WORDS));
+      errors++;
+      $error("sweep took %0d cycles, expected %0d", sweep_cycles, WORDS);
     end
     for (int addr = 0; addr < WORDS; addr++) begin
       if (u_dut.u_ram.mem[addr] !== code_word('0)) begin
-        fail($sformatf("word %0d is %h after the sweep", addr, u_dut.u_ram.mem[addr]));
+        errors++;
+        $error("word %0d is %h after the sweep", addr, u_dut.u_ram.mem[addr]);
       end
     end
   endtask
@@ -444,7 +447,8 @@ module tb_rtab;
     run(40);
     checks++;
     if (u_dut.u_ram.mem[addr] !== code_word(data)) begin
-      fail($sformatf("word %0d lost the engine write to a scrub write-back", addr));
+      errors++;
+      $error("word %0d lost the engine write to a scrub write-back", addr);
     end
     single_upsets.delete();
   endtask
@@ -543,8 +547,9 @@ module tb_rtab;
     repeat (10) race(1'b0);
     checks++;
     if (race_decode < 5 || race_pending < 5) begin
-      fail($sformatf("race cases hit %0d in the decode cycle and %0d while pending",
-                     race_decode, race_pending));
+      errors++;
+      $error("race cases hit %0d in the decode cycle and %0d while pending", race_decode,
+             race_pending);
     end
 
     // Reset in mid traffic, requests held through it and waiting at its end
@@ -560,7 +565,8 @@ module tb_rtab;
     check_sweep();
     #1;
     checks++;
-    if (!rt_ue_ack || rt_sc_ack) fail("held requests not served in the first cycle after the sweep");
+    if (!rt_ue_ack || rt_sc_ack)
+      fail("held requests not served in the first cycle after the sweep");
     observe();
     drivers_on = 1'b1;
     run(3000);
@@ -570,15 +576,14 @@ module tb_rtab;
     for (addr = 0; addr < WORDS; addr++) begin
       checks++;
       if (u_dut.u_ram.mem[addr] !== code_word(model[addr])) begin
-        fail($sformatf("word %0d is %h, expected %h", addr, u_dut.u_ram.mem[addr],
-                       code_word(model[addr])));
+        errors++;
+        $error("word %0d is %h, expected %h", addr, u_dut.u_ram.mem[addr], code_word(model[addr]));
       end
     end
 
     $display("rtab: %0d engine reads, %0d engine writes, %0d scrubber reads, %0d error events",
              engine_reads, engine_writes, scrubber_reads, event_count);
-    $display("rtab: races %0d in the decode cycle, %0d while pending", race_decode,
-             race_pending);
+    $display("rtab: races %0d in the decode cycle, %0d while pending", race_decode, race_pending);
     $display("rtab: %0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks < 1000 || event_count == 0) begin
       $error("rtab test FAILED");

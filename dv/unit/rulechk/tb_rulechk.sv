@@ -59,45 +59,45 @@ module tb_rulechk_dut (
   localparam int KEY_W = 160;
   localparam int ENTRIES = BANKS * ROWS;
 
-  logic [            3:0] ms_ta_op;
-  logic [            9:0] ms_ta_row;
-  logic [            9:0] ms_ta_src_row;
-  logic [      2*KEY_W-1:0] ms_ta_value;
-  logic [      2*KEY_W-1:0] ms_ta_mask;
-  logic [           15:0] ms_ta_priority;
-  logic [            9:0] ms_ta_rule_id;
-  logic                   ms_ta_version;
-  logic                   ms_ta_poison;
-  logic [            2:0] ms_ta_state;
-  logic [      BANKS-1:0] ms_ta_bank_en;
-  logic                   ms_ta_pair;
-  logic [            9:0] ms_slot_vec;
-  logic [    ENTRIES-1:0] ta_hit_s3;
-  logic                   ta_pair_s3;
-  logic [ ENTRIES*10-1:0] ta_row_rule_id;
-  logic [    ENTRIES-1:0] ta_row_version;
-  logic [    ENTRIES-1:0] ta_row_error;
-  logic [    ENTRIES-1:0] ta_row_fault;
-  logic [    ENTRIES-1:0] ta_row_free;
-  logic [  ENTRIES*3-1:0] ta_row_state;
-  logic [      BANKS-1:0] ta_bank_empty;
-  logic                   ta_err_any;
-  logic                   ta_rsp_valid;
-  logic [      KEY_W-1:0] ta_rd_value;
-  logic [      KEY_W-1:0] ta_rd_mask;
-  logic [           15:0] ta_rd_priority;
-  logic [            9:0] ta_rd_rule_id;
-  logic                   ta_rd_version;
-  logic                   ta_rd_poison;
-  logic [            2:0] ta_rd_state;
-  logic                   ta_rd_parity_err;
-  logic [    ENTRIES-1:0] ta_ovl_hit;
-  logic [    ENTRIES-1:0] ta_ovl_prec;
-  logic                   ta_ovl_err;
-  logic                   rt_init_done;
-  logic [           10:0] free_ipv4;
-  logic [           10:0] free_ipv6;
-  logic [           10:0] free_egress;
+  logic [           3:0] ms_ta_op;
+  logic [           9:0] ms_ta_row;
+  logic [           9:0] ms_ta_src_row;
+  logic [   2*KEY_W-1:0] ms_ta_value;
+  logic [   2*KEY_W-1:0] ms_ta_mask;
+  logic [          15:0] ms_ta_priority;
+  logic [           9:0] ms_ta_rule_id;
+  logic                  ms_ta_version;
+  logic                  ms_ta_poison;
+  logic [           2:0] ms_ta_state;
+  logic [     BANKS-1:0] ms_ta_bank_en;
+  logic                  ms_ta_pair;
+  logic [           9:0] ms_slot_vec;
+  logic [   ENTRIES-1:0] ta_hit_s3;
+  logic                  ta_pair_s3;
+  logic [ENTRIES*10-1:0] ta_row_rule_id;
+  logic [   ENTRIES-1:0] ta_row_version;
+  logic [   ENTRIES-1:0] ta_row_error;
+  logic [   ENTRIES-1:0] ta_row_fault;
+  logic [   ENTRIES-1:0] ta_row_free;
+  logic [ ENTRIES*3-1:0] ta_row_state;
+  logic [     BANKS-1:0] ta_bank_empty;
+  logic                  ta_err_any;
+  logic                  ta_rsp_valid;
+  logic [     KEY_W-1:0] ta_rd_value;
+  logic [     KEY_W-1:0] ta_rd_mask;
+  logic [          15:0] ta_rd_priority;
+  logic [           9:0] ta_rd_rule_id;
+  logic                  ta_rd_version;
+  logic                  ta_rd_poison;
+  logic [           2:0] ta_rd_state;
+  logic                  ta_rd_parity_err;
+  logic [   ENTRIES-1:0] ta_ovl_hit;
+  logic [   ENTRIES-1:0] ta_ovl_prec;
+  logic                  ta_ovl_err;
+  logic                  rt_init_done;
+  logic [          10:0] free_ipv4;
+  logic [          10:0] free_ipv6;
+  logic [          10:0] free_egress;
 
   dnb_ms_sched #(
       .BANKS(BANKS),
@@ -320,24 +320,24 @@ module tb_rulechk;
   // don't-care. The high half of a pair uses the same rule in bits 160 up.
   function automatic logic [319:0] value_of(input logic [15:0] low, input logic [15:0] high);
     logic [319:0] value;
-    value        = '0;
-    value[15:0]  = low;
+    value          = '0;
+    value[15:0]    = low;
     value[175:160] = high;
     return value;
   endfunction
 
   function automatic logic [319:0] mask_of(input logic [15:0] low, input logic [15:0] high);
     logic [319:0] mask;
-    mask           = '1;
-    mask[15:0]     = ~low;
-    mask[175:160]  = ~high;
+    mask          = '1;
+    mask[15:0]    = ~low;
+    mask[175:160] = ~high;
     return mask;
   endfunction
 
   task automatic host_op(input logic [3:0] op, input int row, input int src_row,
-                         input logic [319:0] value, input logic [319:0] mask,
-                         input int rank, input int rule, input bit version,
-                         input logic [2:0] state, input bit poison, input bit pair);
+                         input logic [319:0] value, input logic [319:0] mask, input int rank,
+                         input int rule, input bit version, input logic [2:0] state,
+                         input bit poison, input bit pair);
     @(negedge clk);
     hu_ms_req      = 1'b1;
     hu_ms_op       = op;
@@ -362,8 +362,8 @@ module tb_rulechk;
                              input int rank, input int rule, input logic [2:0] state,
                              input bit poison = 1'b0, input bit pair = 1'b0,
                              input logic [15:0] high = '0, input logic [15:0] high_care = '0);
-    host_op(DNB_OP_WRITE, row, 0, value_of(low, high), mask_of(care, high_care), rank, rule,
-            1'b0, state, poison, pair);
+    host_op(DNB_OP_WRITE, row, 0, value_of(low, high), mask_of(care, high_care), rank, rule, 1'b0,
+            state, poison, pair);
   endtask
 
   task automatic commit(input int rule, input bit version = 1'b0);
@@ -379,10 +379,10 @@ module tb_rulechk;
   // Rule table word through the rule table's engine port
   task automatic table_word(input int rule, input bit version, input int entries);
     logic [119:0] word;
-    word                      = '0;
-    word[DNB_RT_IN_USE]       = 1'b1;
-    word[DNB_RT_VERSION]      = version;
-    word[DNB_RT_ENTRIES+:10]  = 10'(entries);
+    word                     = '0;
+    word[DNB_RT_IN_USE]      = 1'b1;
+    word[DNB_RT_VERSION]     = version;
+    word[DNB_RT_ENTRIES+:10] = 10'(entries);
     @(negedge clk);
     ue_rt_req   = 1'b1;
     ue_rt_addr  = 10'(rule);
@@ -404,7 +404,7 @@ module tb_rulechk;
   // Expected firings per case
   // ===========================================================================
   int errors;
-  int last_fails[KINDS];
+  int last_fails [KINDS];
   int last_checks[KINDS];
 
   task automatic expect_case(input string name, input int kind = -1, input int count = 0,
@@ -428,7 +428,7 @@ module tb_rulechk;
       last_checks[index] = u_dut.u_rules_chk.checks[index];
     end
     $display("%s: %s", name, (kind < 0) ? "quiet" : $sformatf("%s check fired %0d times",
-                                                               KIND_NAME[kind], count));
+                                                              KIND_NAME[kind], count));
   endtask
 
   // ===========================================================================
