@@ -22,7 +22,14 @@ module dnb_rtab_chk #(
     input logic              rt_err_valid,
     input logic              bg_go,
     input logic              access,
-    input logic              write
+    input logic              write,
+    input logic              bg_first,
+    input logic              bg_done,
+    input logic              bg_retry,
+    input logic              repair,
+    input logic              cancel,
+    input logic              stale,
+    input logic              read_s1
 );
 
   // Requests held until ack
@@ -84,6 +91,22 @@ module dnb_rtab_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rt_init_done |=> rt_init_done)
   else $error("rt_init_done fell without a reset");
 
+  // Coverage
+  c_repair :
+  cover property (@(posedge clk) disable iff (!rst_n) repair);
+
+  c_repair_cancelled :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel);
+
+  c_write_in_decode :
+  cover property (@(posedge clk) disable iff (!rst_n) read_s1 && stale);
+
+  c_turn_over_port :
+  cover property (@(posedge clk) disable iff (!rst_n) bg_first && (ue_rt_req || sc_rt_req));
+
+  c_background_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) bg_done && bg_retry);
+
 endmodule
 
 bind dnb_ue_rtab dnb_rtab_chk #(
@@ -106,5 +129,12 @@ bind dnb_ue_rtab dnb_rtab_chk #(
     .rt_err_valid(rt_err_valid),
     .bg_go       (bg_go),
     .access      (access),
-    .write       (write)
+    .write       (write),
+    .bg_first    (bg_first),
+    .bg_done     (bg_done),
+    .bg_retry    (bg_retry),
+    .repair      (repair),
+    .cancel      (cancel),
+    .stale       (stale),
+    .read_s1     (read_s1)
 );
