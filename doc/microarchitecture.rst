@@ -295,8 +295,8 @@ only reads, and the table scrubs itself in the cycles that neither uses.
 
 After reset the table writes every word to zero with good check bits, one
 word per cycle. ``rt_init_done`` rises 1,024 cycles after reset, and no port
-is acknowledged before it. A request waiting at that moment is acknowledged
-in the first cycle after the sweep.
+is acknowledged before it. An engine request waiting at that moment is
+acknowledged in the first cycle after the sweep.
 
 A request is held until its ack, which is given in the access cycle, as on
 the shadow store. Read data, corrected, follows two cycles after the ack.
