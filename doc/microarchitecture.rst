@@ -312,7 +312,8 @@ the decode cycle of the read or while the write-back waits, so a newer word
 from the engine is never overwritten. A background read whose repair finds
 another write-back waiting is read again later.
 
-With both ports idle a word takes two cycles and a pass 2,048 cycles (32 us).
+With both ports idle a word takes two cycles, or three when it is repaired,
+and a pass 2,048 cycles (32 us) and one more for each repair.
 With both ports requesting in every cycle a word takes at most 16 cycles, or
 32 when it is repaired, and a pass at most 32,768 cycles (0.51 ms). In the
 unit test (``make test-one TEST=unit/rtab``, seed 1) the slowest correction

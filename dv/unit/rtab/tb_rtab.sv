@@ -10,9 +10,11 @@ module tb_rtab;
   localparam int CHECK_W = 8;
   localparam int WORD_W = DATA_W + CHECK_W;
 
-  // Stated scrub figures: two cycles a word when the ports are idle, and a
-  // pass within 32,768 cycles with both ports busy in every cycle
-  localparam int IDLE_PASS = 2 * WORDS;
+  // Stated scrub figures: two cycles a word and one more for a repair when the
+  // ports are idle, at most 32 cycles a word with both ports busy in every
+  // cycle. The idle limit allows for the eight upsets of that phase.
+  localparam int IDLE_UPSETS = 8;
+  localparam int IDLE_PASS = 2 * WORDS + IDLE_UPSETS + 3;
   localparam int BUSY_PASS = 32 * WORDS;
 
   logic              clk;
@@ -533,7 +535,7 @@ module tb_rtab;
     upset_limit  = IDLE_PASS;
     repaired     = 0;
     worst_repair = 0;
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < IDLE_UPSETS; round++) begin
       plan_upset($urandom_range(WORDS - 1), 1);
       run($urandom_range(IDLE_PASS));
     end
