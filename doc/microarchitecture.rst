@@ -317,7 +317,7 @@ and a pass 2,048 cycles (32 us) and one more for each repair.
 With both ports requesting in every cycle a word takes at most 16 cycles, or
 32 when it is repaired, and a pass at most 32,768 cycles (0.51 ms). In the
 unit test (``make test-one TEST=unit/rtab``, seed 1) the slowest correction
-of an upset took 16,337 cycles with both ports busy and 1,897 cycles with
+of an upset took 16,337 cycles with both ports busy and 1,888 cycles with
 both idle.
 
 Every detection of any read gives one ``rt_err_valid`` pulse, in the cycle of
