@@ -146,12 +146,16 @@ module dnb_re_chk #(
   // A host read of the active bank at the engine's address returns what the
   // engine port showed in the access cycle.
   logic        same_entry;
+  logic [ 7:0] engine_address;
+  logic [ 7:0] host_address;
   logic [33:0] engine_entry;
   logic [33:0] host_entry;
 
-  assign same_entry   = {ue_re_field, ue_re_layer, ue_re_slot} == {hu_re_field, hu_re_layer, hu_re_slot};
-  assign engine_entry = {re_ue_lo, re_ue_hi, re_ue_valid, re_ue_parity_err};
-  assign host_entry = {re_hu_lo, re_hu_hi, re_hu_valid, re_hu_parity_err};
+  assign engine_address = {ue_re_field, ue_re_layer, ue_re_slot};
+  assign host_address   = {hu_re_field, hu_re_layer, hu_re_slot};
+  assign same_entry     = engine_address == host_address;
+  assign engine_entry   = {re_ue_lo, re_ue_hi, re_ue_valid, re_ue_parity_err};
+  assign host_entry     = {re_hu_lo, re_hu_hi, re_hu_valid, re_hu_parity_err};
 
   a_engine_read :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -46,6 +46,13 @@ module dnb_ue_free #(
     end
   endfunction
 
+  function [FREE_W-1:0] widen;
+    input [ROW_CNT_W-1:0] rows;
+    begin
+      widen = {{(FREE_W - ROW_CNT_W) {1'b0}}, rows};
+    end
+  endfunction
+
   // ===========================================================================
   // Stage 1, per-bank and per-pair popcounts
   // ===========================================================================
@@ -87,16 +94,15 @@ module dnb_ue_free #(
     egress_sum = {FREE_W{1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (bind_q[2*bank+:2] == BIND_IPV4) begin
-        ipv4_sum = ipv4_sum + {{(FREE_W - ROW_CNT_W) {1'b0}}, bank_free_q[bank*ROW_CNT_W+:ROW_CNT_W]};
+        ipv4_sum = ipv4_sum + widen(bank_free_q[bank*ROW_CNT_W+:ROW_CNT_W]);
       end
       if (bind_q[2*bank+:2] == BIND_EGRESS) begin
-        egress_sum = egress_sum +
-            {{(FREE_W - ROW_CNT_W) {1'b0}}, bank_free_q[bank*ROW_CNT_W+:ROW_CNT_W]};
+        egress_sum = egress_sum + widen(bank_free_q[bank*ROW_CNT_W+:ROW_CNT_W]);
       end
     end
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin
       if (bind_q[4*pair+:2] == BIND_IPV6 && bind_q[4*pair+2+:2] == BIND_IPV6) begin
-        ipv6_sum = ipv6_sum + {{(FREE_W - ROW_CNT_W) {1'b0}}, pair_free_q[pair*ROW_CNT_W+:ROW_CNT_W]};
+        ipv6_sum = ipv6_sum + widen(pair_free_q[pair*ROW_CNT_W+:ROW_CNT_W]);
       end
     end
   end

@@ -432,6 +432,78 @@ module tb_rulechk;
   endtask
 
   // ===========================================================================
+  // Random placement in precedence order
+  // ===========================================================================
+  // Rules of random priority and random overlap on four key bits are placed in
+  // banks 2 and 3 in precedence order and committed in random order.
+  localparam int RANDOM_RULES = 40;
+  localparam int RANDOM_FIRST_ID = 100;
+  localparam int RANDOM_FIRST_ROW = 2 * ROWS;
+
+  int          random_rank [RANDOM_RULES];
+  logic [15:0] random_value[RANDOM_RULES];
+  logic [15:0] random_care [RANDOM_RULES];
+  int          random_row  [RANDOM_RULES];
+
+  function automatic bit random_overlap(input int first, input int second);
+    logic [15:0] both;
+    both = random_care[first] & random_care[second];
+    return ((random_value[first] ^ random_value[second]) & both) == '0;
+  endfunction
+
+  function automatic bit random_before(input int first, input int second);
+    int first_id;
+    int second_id;
+    first_id  = RANDOM_FIRST_ID + first;
+    second_id = RANDOM_FIRST_ID + second;
+    if (random_rank[first] != random_rank[second]) return random_rank[first] < random_rank[second];
+    return first_id < second_id;
+  endfunction
+
+  task automatic place_random_rules();
+    int order[$];
+    for (int rule = 0; rule < RANDOM_RULES; rule++) begin
+      logic [3:0] low_value;
+      logic [3:0] low_care;
+      low_value          = 4'($urandom);
+      low_care           = 4'($urandom);
+      random_rank[rule]  = $urandom_range(7);
+      random_value[rule] = 16'h9000 | 16'(low_value & low_care);
+      random_care[rule]  = 16'hFF00 | 16'(low_care);
+      order.push_back(rule);
+    end
+
+    // Rows in precedence order, by insertion into a sorted list
+    for (int index = 1; index < RANDOM_RULES; index++) begin
+      for (int back = index; back > 0 && random_before(order[back], order[back-1]); back--) begin
+        int held;
+        held          = order[back];
+        order[back]   = order[back-1];
+        order[back-1] = held;
+      end
+    end
+    foreach (order[index]) random_row[order[index]] = RANDOM_FIRST_ROW + 3 * index;
+
+    for (int rule = 0; rule < RANDOM_RULES; rule++) begin
+      write_entry(random_row[rule], random_value[rule], random_care[rule], random_rank[rule],
+                  RANDOM_FIRST_ID + rule, DNB_ST_PENDING);
+    end
+    order.shuffle();
+    foreach (order[index]) commit(RANDOM_FIRST_ID + order[index]);
+  endtask
+
+  // Violations that a move of one rule to a new row makes, counted here
+  function automatic int moved_violations(input int moved, input int row);
+    int count;
+    count = 0;
+    for (int other = 0; other < RANDOM_RULES; other++) begin
+      if (other == moved || !random_overlap(moved, other)) continue;
+      if ((random_row[other] < row) != random_before(other, moved)) count++;
+    end
+    return count;
+  endfunction
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   localparam int ORDER = 0;
@@ -526,6 +598,25 @@ module tb_rulechk;
                 16'h00FF);
     commit(71);
     expect_case("planted: IPv6 pair out of order", ORDER, 1);
+
+    place_random_rules();
+    expect_case("random rules placed in precedence order", -1, 0, ORDER);
+
+    // Moves of random rules, in front of the first row or behind the last
+    for (int round = 0; round < 8; round++) begin
+      int moved;
+      int row;
+      int want;
+      moved = $urandom_range(RANDOM_RULES - 1);
+      if (round % 2 == 0) row = RANDOM_FIRST_ROW - 1 - round;
+      else row = RANDOM_FIRST_ROW + 3 * RANDOM_RULES + round;
+      want = moved_violations(moved, row);
+      move(row, random_row[moved], random_value[moved], random_care[moved], random_rank[moved],
+           RANDOM_FIRST_ID + moved);
+      random_row[moved] = row;
+      expect_case($sformatf("random move of rule %0d to row %0d", RANDOM_FIRST_ID + moved, row),
+                  (want == 0) ? -1 : ORDER, want);
+    end
 
     // Commit of every row of a rule
     write_entry(110, 16'h0800, 16'hFFFF, 3, 80, DNB_ST_PENDING);
