@@ -395,7 +395,17 @@ module dnb_acl_top (
       .re_err_valid      (re_err_valid),
       .re_err_uncorrectable (re_err_uncorrectable),
       .re_err_addr       (re_err_addr),
-      .re_err_info       (re_err_info)
+      .re_err_info       (re_err_info),
+      .ue_re_field       (1'b0),
+      .ue_re_layer       (1'b0),
+      .ue_re_slot        ({DNB_SLOT_AW{1'b0}}),
+      // The engine's read port has no reader until the engine is placed here
+      // verilator lint_off PINCONNECTEMPTY
+      .re_ue_lo          (),
+      .re_ue_hi          (),
+      .re_ue_valid       (),
+      .re_ue_parity_err  ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // ===========================================================================
