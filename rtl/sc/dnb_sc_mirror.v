@@ -53,10 +53,10 @@ module dnb_sc_mirror #(
   // ===========================================================================
   // The poison bit is held twice, so that a single upset of the copy is seen
   // as illegal and repaired instead of poisoning or clearing a row.
-  reg  [ENTRIES*DNB_STATE_W-1:0] mr_state_q;
-  reg  [            ENTRIES*2-1:0] mr_poison_q;
+  reg [ENTRIES*DNB_STATE_W-1:0] mr_state_q;
+  reg [ENTRIES*2-1:0] mr_poison_q;
   wire [ENTRIES*DNB_STATE_W-1:0] state_d;
-  wire [            ENTRIES*2-1:0] poison_d;
+  wire [ENTRIES*2-1:0] poison_d;
 
   // ===========================================================================
   // Operation decode

@@ -75,15 +75,15 @@ module dnb_sc_scrub #(
     input wire [$clog2(BANKS*ROWS)-1:0] hu_ss_addr,
 
     // Rule table read port
-    output wire       sc_rt_req,
-    output wire [9:0] sc_rt_addr,
-    input  wire       rt_sc_ack,
-    input  wire       rt_sc_rvalid,
+    output wire         sc_rt_req,
+    output wire [  9:0] sc_rt_addr,
+    input  wire         rt_sc_ack,
+    input  wire         rt_sc_rvalid,
     // Only the in-use flag and the live version are read from the word
     // verilator lint_off UNUSEDSIGNAL
     input  wire [119:0] rt_sc_rdata,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire       rt_sc_uncorrectable,
+    input  wire         rt_sc_uncorrectable,
 
     // Update engine
     input  wire       ue_sc_cmd_active,
@@ -209,6 +209,23 @@ module dnb_sc_scrub #(
                                     | ({ENTRIES{ms_ta_pair}} & (ONE_HOT << (ms_ta_row ^ PAIR_BIT))));
 
   // ===========================================================================
+  // Start after the sweep
+  // ===========================================================================
+  // The finders are two stages behind the rows, so the sequencer starts when
+  // they have seen every swept row and no stale index can reach it.
+  reg [2:0] start_delay;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_delay <= 3'b000;
+    end else begin
+      start_delay <= {start_delay[1:0], ms_init_done};
+    end
+  end
+
+  wire scrub_enable = start_delay[2];
+
+  // ===========================================================================
   // Sequencer registers
   // ===========================================================================
   reg [2:0] seq_state;
@@ -318,9 +335,7 @@ module dnb_sc_scrub #(
   wire [DNB_KEY_W-1:0] shadow_mask = shadow_word[DNB_CT_MASK+:DNB_KEY_W];
   wire [DNB_PRI_W-1:0] shadow_priority = shadow_word[DNB_CT_PRIORITY+:DNB_PRI_W];
   wire shadow_version = shadow_word[DNB_CT_VERSION];
-  wire [DNB_CONTENT_W-1:0] row_word = {
-    row_version, row_rule_id, row_priority, row_mask, row_value
-  };
+  wire [DNB_CONTENT_W-1:0] row_word = {row_version, row_rule_id, row_priority, row_mask, row_value};
 
   // State and poison to restore, from the mirror unless its entry is illegal
   wire mirror_legal = legal_state(item_mirror_state);
@@ -363,27 +378,27 @@ module dnb_sc_scrub #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_state            <= SEQ_IDLE;
-      item_row             <= {AW{1'b0}};
-      item_repair          <= 1'b0;
-      pass_row             <= {AW{1'b0}};
-      dirty                <= 1'b0;
-      ms_req_q             <= 1'b0;
-      ms_op_q              <= DNB_OP_READ;
-      ms_wait              <= 1'b0;
-      ss_req_q             <= 1'b0;
-      ss_we_q              <= 1'b0;
-      ss_read_track        <= 2'b00;
-      rt_req_q             <= 1'b0;
-      rt_wait              <= 1'b0;
-      row_done             <= 1'b0;
-      fix_from_row         <= 1'b0;
-      fix_poison           <= 1'b0;
-      fix_poisons          <= 1'b0;
-      fix_state            <= DNB_ST_FREE;
-      fix_op               <= DNB_OP_WRITE;
-      fix_rule             <= 1'b0;
-      fix_row              <= 1'b0;
+      seq_state     <= SEQ_IDLE;
+      item_row      <= {AW{1'b0}};
+      item_repair   <= 1'b0;
+      pass_row      <= {AW{1'b0}};
+      dirty         <= 1'b0;
+      ms_req_q      <= 1'b0;
+      ms_op_q       <= DNB_OP_READ;
+      ms_wait       <= 1'b0;
+      ss_req_q      <= 1'b0;
+      ss_we_q       <= 1'b0;
+      ss_read_track <= 2'b00;
+      rt_req_q      <= 1'b0;
+      rt_wait       <= 1'b0;
+      row_done      <= 1'b0;
+      fix_from_row  <= 1'b0;
+      fix_poison    <= 1'b0;
+      fix_poisons   <= 1'b0;
+      fix_state     <= DNB_ST_FREE;
+      fix_op        <= DNB_OP_WRITE;
+      fix_rule      <= 1'b0;
+      fix_row       <= 1'b0;
     end else begin
       ss_read_track <= {ss_read_track[0], ss_accept & ~ss_we_q & (seq_state == SEQ_READ)};
       if (interfere) begin
@@ -394,7 +409,7 @@ module dnb_sc_scrub #(
 
         // Next item, a faulty row ahead of the pass
         SEQ_IDLE: begin
-          if (ms_init_done) begin
+          if (scrub_enable) begin
             item_row    <= fault_found ? fault_row : pass_row;
             item_repair <= fault_found;
             seq_state   <= SEQ_SETTLE;
@@ -403,13 +418,13 @@ module dnb_sc_scrub #(
 
         // Row entries of the new item reach their registers
         SEQ_SETTLE: begin
-          ms_req_q    <= 1'b1;
-          ms_op_q     <= DNB_OP_READ;
-          ss_req_q    <= 1'b1;
-          ss_we_q     <= 1'b0;
-          row_done    <= 1'b0;
-          dirty       <= 1'b0;
-          seq_state   <= SEQ_READ;
+          ms_req_q  <= 1'b1;
+          ms_op_q   <= DNB_OP_READ;
+          ss_req_q  <= 1'b1;
+          ss_we_q   <= 1'b0;
+          row_done  <= 1'b0;
+          dirty     <= 1'b0;
+          seq_state <= SEQ_READ;
         end
 
         // Row and shadow word
@@ -419,7 +434,7 @@ module dnb_sc_scrub #(
             ms_wait  <= 1'b1;
           end
           if (ms_wait && ms_sc_rsp_valid) begin
-            ms_wait <= 1'b0;
+            ms_wait  <= 1'b0;
             row_done <= 1'b1;
           end
           if (ss_accept) begin
@@ -627,7 +642,7 @@ module dnb_sc_scrub #(
   // same cycle, and it yields the event register to the sequencer.
   wire sequencer_event = shadow_written | row_granted | hard_found;
 
-  assign mr_repair = ms_init_done & mirror_found & op_idle & ~sequencer_event
+  assign mr_repair = scrub_enable & mirror_found & op_idle & ~sequencer_event
                    & mr_illegal[mirror_row] & ~ta_row_fault[mirror_row];
   assign mr_repair_row = mirror_row;
   assign mr_repair_state = ta_row_state[mirror_row*DNB_STATE_W+:DNB_STATE_W];
@@ -646,7 +661,7 @@ module dnb_sc_scrub #(
       sc_err_valid <= sequencer_event | mr_repair;
       if (shadow_written) begin
         sc_err_source   <= DNB_ES_SHADOW;
-        sc_err_kind     <= DNB_EK_CORRECTED;
+        sc_err_kind     <= fix_poisons ? DNB_EK_UNCORRECTABLE : DNB_EK_CORRECTED;
         sc_err_location <= {{LOCATION_PAD{1'b0}}, item_row};
       end else if (row_granted) begin
         sc_err_source   <= DNB_ES_ARRAY;

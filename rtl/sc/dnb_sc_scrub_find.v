@@ -22,9 +22,9 @@ module dnb_sc_scrub_find #(
   // ===========================================================================
   // Stage 1, first flag of every group
   // ===========================================================================
-  reg [       GROUPS-1:0] group_any_d;
+  reg [      GROUPS-1:0] group_any_d;
   reg [GROUPS*LOW_W-1:0] group_index_d;
-  reg [       GROUPS-1:0] group_any_q;
+  reg [      GROUPS-1:0] group_any_q;
   reg [GROUPS*LOW_W-1:0] group_index_q;
 
   always @* begin : p_group
@@ -58,7 +58,7 @@ module dnb_sc_scrub_find #(
   // ===========================================================================
   // Stage 2, first group
   // ===========================================================================
-  reg [IDX_W-1:0] index_d;
+  reg  [ IDX_W-1:0] index_d;
   wire [GROUPS-1:0] group_first = group_any_q & (~group_any_q + 1'b1);
 
   always @* begin : p_select
