@@ -1,0 +1,220 @@
+// =============================================================================
+// dnb_sc_chk.sv : array scrubber request, mirror and cancel checks
+// =============================================================================
+
+module dnb_sc_chk #(
+    parameter BANKS = 8,
+    parameter ROWS  = 128
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ms_init_done,
+    input logic                          sc_ms_req,
+    input logic [                   3:0] sc_ms_op,
+    input logic [$clog2(BANKS*ROWS)-1:0] sc_ms_row,
+    input logic [                   2:0] sc_ms_state,
+    input logic                          ms_sc_gnt,
+    input logic                          ms_sc_rsp_valid,
+    input logic                          sc_ss_req,
+    input logic [$clog2(BANKS*ROWS)-1:0] sc_ss_addr,
+    input logic                          ss_sc_ack,
+    input logic                          sc_rt_req,
+    input logic [                   9:0] sc_rt_addr,
+    input logic                          rt_sc_ack,
+    input logic [                   3:0] ms_ta_op,
+    input logic [$clog2(BANKS*ROWS)-1:0] ms_ta_row,
+    input logic [$clog2(BANKS*ROWS)-1:0] ms_ta_src_row,
+    input logic [                   9:0] ms_ta_rule_id,
+    input logic                          ms_ta_pair,
+    input logic [                   9:0] ta_rd_rule_id,
+    input logic [      BANKS*ROWS*3-1:0] ta_row_state,
+    input logic [        BANKS*ROWS-1:0] ta_row_fault,
+    input logic [      BANKS*ROWS*3-1:0] mr_state,
+    input logic                          sc_ue_hard_fault,
+    input logic                          sc_err_valid,
+    input logic [                   3:0] sc_err_source,
+    input logic [                  15:0] sc_err_location
+);
+
+  localparam int ENTRIES = BANKS * ROWS;
+  localparam int AW = $clog2(ENTRIES);
+  localparam logic [AW-1:0] PAIR_BIT = AW'(ROWS);
+  localparam logic [3:0] OP_WRITE = 4'd1;
+  localparam logic [3:0] OP_READ = 4'd2;
+  localparam logic [3:0] OP_COMMIT = 4'd4;
+  localparam logic [3:0] OP_RETIRE = 4'd5;
+  localparam logic [3:0] OP_SWAP = 4'd6;
+  localparam logic [3:0] OP_MOVE = 4'd7;
+  localparam logic [3:0] OP_STATE = 4'd8;
+  localparam logic [3:0] ES_ARRAY = 4'd0;
+  localparam logic [3:0] ES_SHADOW = 4'd1;
+  localparam logic [3:0] ES_MIRROR = 4'd6;
+
+  function automatic logic legal(logic [2:0] code);
+    return code == 3'b000 || code == 3'b011 || code == 3'b101;
+  endfunction
+
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+  a_ms_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_ms_req && !ms_sc_gnt |=> sc_ms_req && $stable(
+      sc_ms_row
+  ))
+  else $error("slot request dropped or moved before its grant");
+
+  a_ss_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_ss_req && !ss_sc_ack |=> sc_ss_req && $stable(
+      sc_ss_addr
+  ))
+  else $error("shadow request dropped or moved before its acknowledge");
+
+  a_rt_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_rt_req && !rt_sc_ack |=> sc_rt_req && $stable(
+      sc_rt_addr
+  ))
+  else $error("rule table request dropped or moved before its acknowledge");
+
+  a_quiet_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ms_init_done |-> !sc_ms_req && !sc_ss_req && !sc_rt_req)
+  else $error("scrubber request before the initialization sweep ended");
+
+  a_write_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_ms_req && (sc_ms_op == OP_WRITE || sc_ms_op == OP_STATE) |-> legal(
+      sc_ms_state
+  ))
+  else $error("scrubber writes an illegal state code");
+
+  // ===========================================================================
+  // Mirror against the array
+  // ===========================================================================
+  // Every row whose two copies both hold a legal code must agree. An upset
+  // gives an illegal code in one copy, which leaves the row out.
+  logic [ENTRIES-1:0] mirror_differs;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      mirror_differs[e] = legal(mr_state[e*3+:3]) && legal(ta_row_state[e*3+:3]) &&
+          mr_state[e*3+:3] != ta_row_state[e*3+:3];
+    end
+  end
+
+  a_mirror_equal :
+  assert property (@(posedge clk) disable iff (!rst_n) mirror_differs == '0)
+  else $error("mirror differs from the array state");
+
+  // ===========================================================================
+  // Cancelled corrections
+  // ===========================================================================
+  // From the response of a scrubber READ, a write, state write or MOVE of the
+  // row by another requester, or a broadcast on the rule ID read, cancels the
+  // correction. The scrubber must not write that row again before it has
+  // read it again.
+  logic own_slot;
+  logic [3:0] granted_op;
+  logic read_armed;
+  logic [AW-1:0] read_row;
+  logic [9:0] read_rule_id;
+  logic read_cancelled;
+
+  wire hit_dst = ms_ta_row == read_row || (ms_ta_pair && (ms_ta_row ^ PAIR_BIT) == read_row);
+  wire hit_src = ms_ta_src_row == read_row
+              || (ms_ta_pair && (ms_ta_src_row ^ PAIR_BIT) == read_row);
+  wire other_touch = !own_slot && read_armed
+                  && (((ms_ta_op == OP_WRITE || ms_ta_op == OP_STATE || ms_ta_op == OP_MOVE) && hit_dst)
+                  || (ms_ta_op == OP_MOVE && hit_src)
+                  || ((ms_ta_op == OP_COMMIT || ms_ta_op == OP_RETIRE || ms_ta_op == OP_SWAP)
+                  && ms_ta_rule_id == read_rule_id));
+  wire own_write = ms_sc_gnt && (sc_ms_op == OP_WRITE || sc_ms_op == OP_STATE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_slot       <= 1'b0;
+      granted_op     <= '0;
+      read_armed     <= 1'b0;
+      read_row       <= '0;
+      read_rule_id   <= '0;
+      read_cancelled <= 1'b0;
+    end else begin
+      own_slot <= ms_sc_gnt;
+      if (ms_sc_gnt) granted_op <= sc_ms_op;
+      if (ms_sc_rsp_valid && granted_op == OP_READ) begin
+        read_armed     <= 1'b1;
+        read_row       <= sc_ms_row;
+        read_rule_id   <= ta_rd_rule_id;
+        read_cancelled <= 1'b0;
+      end else if (other_touch) begin
+        read_cancelled <= 1'b1;
+      end
+    end
+  end
+
+  a_no_cancelled_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_write |-> read_armed && sc_ms_row == read_row && !read_cancelled)
+  else
+    $error(
+        "scrubber wrote row %0d after its correction was cancelled or without a read", sc_ms_row
+    );
+
+  // ===========================================================================
+  // Flags and events
+  // ===========================================================================
+  a_hard_needs_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_ue_hard_fault |-> $past(|ta_row_fault))
+  else $error("hard fault flag without a row in error");
+
+  a_event_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_err_valid |-> (sc_err_source == ES_ARRAY || sc_err_source == ES_SHADOW
+                        || sc_err_source == ES_MIRROR) && sc_err_location < 16'(ENTRIES))
+  else $error("error event with a foreign source or a location outside the array");
+
+  // Coverage
+  c_cancelled :
+  cover property (@(posedge clk) disable iff (!rst_n) other_touch && !read_cancelled);
+  c_own_write :
+  cover property (@(posedge clk) disable iff (!rst_n) own_write);
+  c_hard_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(sc_ue_hard_fault));
+
+endmodule
+
+bind dnb_sc_scrub dnb_sc_chk #(
+    .BANKS(BANKS),
+    .ROWS (ROWS)
+) u_sc_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ms_init_done    (ms_init_done),
+    .sc_ms_req       (sc_ms_req),
+    .sc_ms_op        (sc_ms_op),
+    .sc_ms_row       (sc_ms_row),
+    .sc_ms_state     (sc_ms_state),
+    .ms_sc_gnt       (ms_sc_gnt),
+    .ms_sc_rsp_valid (ms_sc_rsp_valid),
+    .sc_ss_req       (sc_ss_req),
+    .sc_ss_addr      (sc_ss_addr),
+    .ss_sc_ack       (ss_sc_ack),
+    .sc_rt_req       (sc_rt_req),
+    .sc_rt_addr      (sc_rt_addr),
+    .rt_sc_ack       (rt_sc_ack),
+    .ms_ta_op        (ms_ta_op),
+    .ms_ta_row       (ms_ta_row),
+    .ms_ta_src_row   (ms_ta_src_row),
+    .ms_ta_rule_id   (ms_ta_rule_id),
+    .ms_ta_pair      (ms_ta_pair),
+    .ta_rd_rule_id   (ta_rd_rule_id),
+    .ta_row_state    (ta_row_state),
+    .ta_row_fault    (ta_row_fault),
+    .mr_state        (mr_state),
+    .sc_ue_hard_fault(sc_ue_hard_fault),
+    .sc_err_valid    (sc_err_valid),
+    .sc_err_source   (sc_err_source),
+    .sc_err_location (sc_err_location)
+);
