@@ -437,6 +437,64 @@ Counts of a rule ID that is deleted and inserted again follow the Danube-ACL
 Rule Management Specification, section 5. DELETE keeps the counts, and an
 INSERT that completes with OK starts from zero.
 
+4.6 Error detection and repair
+------------------------------
+
+Every array row is checked against its shadow word and against a second
+copy of its state, which the block keeps in flip-flops and updates with the
+same operations as the row. Rows are checked in a pass in ascending row
+order, one row in each maintenance slot granted to the scrubber. The
+scrubber is granted one slot in twelve while it requests and every slot that
+the rule commands and direct access leave idle. A full pass of 1,024 rows
+therefore takes at most 98,304 cycles (1.54 ms) while rule commands use
+every other slot, and 8,192 cycles while they are idle. Each correction
+written takes one further slot. The pass starts at row 0 when the
+initialization sweep ends, and no row is checked before.
+
+A row with a parity error or an illegal state code does not wait for the
+pass. It is repaired in the next scrubber slot once the row in progress is
+done, the lowest such row first. Rows waiting for a broadcast of a rule
+command are repaired in the same way (Danube-ACL Rule Management
+Specification, section 2.2). A row in error is repaired and logged once.
+
+Each repair is given below with the error queue record that it writes. The
+record carries source, kind and the row number as location. A shadow
+record names the row whose shadow word it concerns.
+
+.. csv-table::
+   :header: Error found, Repair, "Record (source, kind)"
+
+   "Parity error or illegal state of a row", "Contents from the shadow word, state from the state copy, poison as last written", "ARRAY, CORRECTED"
+   "Row differs from its shadow word with good parity (upset of an even number of bits)", "As above, found by the pass. FREE rows are compared on parity and state only", "ARRAY, CORRECTED"
+   "Row state differs from the state copy", "State written from the copy", "ARRAY, CORRECTED"
+   "Rule ID or version of a PENDING or VALID row differs from its shadow word, and the rule table does not show that rule and version in use", "Written FREE with the shadow contents", "ARRAY, CORRECTED"
+   "As above, and the rule table word is uncorrectable", "Poisoned, contents from the shadow word", "ARRAY, POISONED"
+   "Shadow word with a single-bit error", "Corrected word written back", "SHADOW, CORRECTED"
+   "Shadow word uncorrectable, row parity good", "Shadow word rebuilt from the row", "SHADOW, CORRECTED"
+   "Shadow word uncorrectable and a PENDING or VALID row with a parity error", "Row poisoned with its present contents, shadow word rebuilt from them", "SHADOW, UNCORRECTABLE and ARRAY, POISONED"
+   "Row still in error after it was rewritten", "Row poisoned", "ARRAY, POISONED"
+   "Row still in error after it was poisoned", "None, the row is a hard fault", "ARRAY, HARD_FAULT"
+   "Illegal code in the state copy, row without error", "Copy written from the row", "MIRROR, CORRECTED"
+
+A poisoned row keeps its state and has good parity. It flags every lookup
+that it wins as in section 3.5, no broadcast changes it, and it stays until
+the host rewrites it by direct access while the engine is paused. A rule
+command that needs a broadcast while only hard faults are in error completes
+with UNCORRECTABLE and halts the rings (section 8.6). The record of hard
+faults forgets a row when its contents are rewritten. If the row is still in
+error then, it is repaired, poisoned and recorded again.
+
+Requests on one row meet the scrubber as listed below. The scrubber never
+changes a row after one of these without reading it again.
+
+.. csv-table::
+   :header: Meeting, Outcome
+
+   "Row write, state write or MOVE of the row between the scrubber's read and its correction", "The command's row stands. The scrubber reads the row again and checks it anew"
+   "COMMIT, RETIRE or SWAP on the rule ID that the row or its shadow word holds, in the same interval", "The broadcast's result stands, so a DELETE that lands on a row under correction leaves it FREE and a COMMIT leaves it VALID. The row is checked anew"
+   "Shadow word written by a command or direct access after the scrubber read it", "The scrubber's write-back is dropped and the row is checked anew"
+   "Direct READ_ROW or READ_SHADOW of a row under repair", "Either the old or the repaired contents, order free"
+
 5 Direct Access
 ===============
 

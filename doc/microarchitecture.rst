@@ -208,3 +208,64 @@ same register.
 The host unit holds the APB4 completer, the registers of the interface
 specification, the sequencing of direct commands over the ports above, the
 interrupt and the idle AXI4 manager.
+
+3.9 Array scrubber
+------------------
+
+Parameters BANKS and ROWS (powers of two). ``dnb_sc_scrub`` holds the state
+mirror (``dnb_sc_mirror``), two first-one finders (``dnb_sc_scrub_find``) and
+the sequencer that checks and repairs one row at a time. The error queue,
+the SRAM scrubs and the code table scrub are separate units, which take the
+events below.
+
+The mirror holds the 3-bit state code and two copies of the poison bit of
+every row in flip-flops. It decodes ``ms_ta_*`` in the slot cycle and
+applies WRITE, STATE, MOVE and the broadcasts with the array's own rules, so
+a broadcast skips a row whose ``ta_row_error`` is set. An entry with an
+illegal code is rewritten from ``ta_row_state`` and ``ta_row_error`` in a
+cycle without an array operation, provided the row itself has no fault.
+
+The finders take ``ta_row_fault`` less the recorded hard faults, and the
+illegal mirror entries. Each is two register stages deep (groups of 32 rows,
+then the first group). The sequencer starts three cycles after
+``ms_init_done``, so that neither finder can give a row of the sweep.
+
+One item is a row of the repair order or, when no row is in error, the
+next row of the pass. The sequencer reads the row in a slot and its shadow
+word in parallel, decides in one cycle, writes the shadow word back or
+reads the rule table word when needed, and then requests the correcting
+row write. One cycle after the write's response it checks the row's fault
+flag. A row still in error is poisoned, and after a poison write it is
+recorded as a hard fault. Any write, state write or MOVE of the item row by
+another requester, any broadcast on the rule ID held in the row or its
+shadow word, any other shadow write of the word and a mirror repair of the
+entry mark the item as touched. A touched item starts again from its reads.
+A touched row write that is still waiting for its grant becomes a READ of
+the same row, so the request stays up until it is granted.
+
+The ports are listed below. Rows are ``$clog2(BANKS*ROWS)`` bits wide.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   ms_init_done, in, 1, "Sweep finished, no request before it"
+   "sc_ms_req, sc_ms_op, sc_ms_row, sc_ms_src_row", out, "1, 4, row, row", "Slot request, held until ms_sc_gnt. READ, WRITE or STATE"
+   "sc_ms_value, sc_ms_mask", out, "320 each", "Contents of a WRITE in the low half, high half zero"
+   "sc_ms_priority, sc_ms_rule_id, sc_ms_version, sc_ms_poison, sc_ms_state", out, "16, 10, 1, 1, 3", "Row fields of a WRITE, state of WRITE and STATE"
+   "sc_ms_bank_en, sc_ms_pair", out, "BANKS, 1", "Zero, the scrubber works on single rows"
+   "ms_sc_gnt, ms_sc_rsp_valid", in, "1 each", "Grant, response two cycles later"
+   "ms_ta_op, ms_ta_row, ms_ta_src_row, ms_ta_rule_id, ms_ta_version, ms_ta_poison, ms_ta_state, ms_ta_pair", in, "4, row, row, 10, 1, 1, 3, 1", "Array operation stream, for the mirror and for cancelling"
+   "ta_rd_value .. ta_rd_parity_err", in, "160, 160, 16, 10, 1, 1, 3, 1", "Row read, taken with ms_sc_rsp_valid"
+   "ta_row_rule_id, ta_row_version, ta_row_error, ta_row_fault, ta_row_state", in, "per row 10, 1, 1, 1, 3", "Per-row array outputs"
+   "sc_ss_req, sc_ss_we, sc_ss_addr, sc_ss_wdata", out, "1, 1, row, 347", "Shadow store port, held until ss_sc_ack. A write turns into a read if the word was written since it was read"
+   "ss_sc_ack, ss_sc_rvalid, ss_sc_rdata, ss_sc_corrected, ss_sc_uncorrectable", in, "1, 1, 347, 1, 1", "Shadow read result"
+   "ss_ue_ack, ue_ss_we, ue_ss_addr, ss_hu_ack, hu_ss_we, hu_ss_addr", in, "1, 1, row each", "Shadow writes of the engine and host ports"
+   "sc_rt_req, sc_rt_addr", out, "1, 10", "Rule table read, held until rt_sc_ack"
+   "rt_sc_ack, rt_sc_rvalid, rt_sc_rdata, rt_sc_uncorrectable", in, "1, 1, 120, 1", "Rule table word, IN_USE and VERSION are used"
+   "ue_sc_cmd_active, ue_sc_cmd_rule_id, ue_sc_cmd_version", in, "1, 10, 1", "Rule and version that the command in progress writes"
+   sc_ue_hard_fault, out, 1, "Registered, high while some row has a fault and every such row is a recorded hard fault"
+   "sc_err_valid, sc_err_source, sc_err_kind, sc_err_location", out, "1, 4, 2, 16", "Event pulse with DNB_ES_* source, DNB_EK_* kind and the row number"
+
+The storage added by the scrubber is 5 flip-flops per row for the mirror,
+one per row for the hard fault record, and about 760 for the row and shadow
+word of the item.

@@ -48,39 +48,59 @@ error queue as a corrected row error.
 ----------------
 
 The engine and the sequencer follow these rules for every COMMIT, RETIRE and
-SWAP, including the RETIRE of a rollback.
+SWAP, including the RETIRE of a rollback. The scrubber follows the rules on
+repair, which it applies whether a broadcast waits or not.
 
 1. A broadcast is issued only in a slot in which ``ta_err_any`` is low.
-2. While a broadcast waits, the error manager repairs every row that shows a
-   parity error or an illegal state. It rewrites the contents from the
-   shadow store and the state from the mirror, and it is granted every slot
-   that the engine leaves idle. The wait is therefore about one frame per
-   row in error plus the shadow read.
+2. Every row whose ``ta_row_fault`` is set, and which is not a recorded hard
+   fault, is repaired ahead of the scrub pass, the lowest row first. The
+   contents come from the shadow word, the state from the mirror and the
+   poison bit from the mirror's two copies. The scrubber is granted every
+   slot that the engine leaves idle, so a waiting broadcast is delayed by
+   about two slots per row in error.
 3. If ``ta_err_any`` is high in the cycle after the broadcast slot, the rows
    in error are repaired and the same broadcast is issued again. This closes
    the case of an upset that lands in the broadcast slot itself. Repeating is
    safe because COMMIT, RETIRE and SWAP leave a row that they have already
    changed as it is.
-4. The array applies no broadcast to a row whose ``ta_row_error`` is set.
-   Together with rule 1 this affects only poisoned rows (rule 5) and the
-   upset of rule 3.
-5. A row that cannot be repaired, because its shadow word is uncorrectable
-   as well, is poisoned. It is rewritten with its present contents, poison
-   set, good parity and its mirror state, which clears it from
-   ``ta_err_any``. It flags every lookup that it wins, no broadcast changes
-   it, and the error queue records it as uncorrectable with its row number.
-   It stays until the host rewrites the row by direct access while the
-   engine is paused.
-6. A row whose parity is still bad after it has been poisoned has a hard
-   fault. The engine then completes the waiting command with UNCORRECTABLE,
-   without its broadcast, and halts the rings with the interrupt raised.
-   The engine therefore never waits without bound.
-7. When a scrub compare finds a PENDING or VALID row whose rule ID or
-   version differs from its shadow word, the correction keeps that state
-   only if the rule table shows the shadow's rule and version in use (live,
-   being written by the command in progress, or pending in a re-encode).
-   Otherwise it writes the row FREE. A tag upset of two bits, which parity
-   cannot see, then cannot bring back a deleted rule.
+4. The array applies no broadcast to a row whose ``ta_row_error`` is set,
+   and the mirror follows the same rule. Together with rule 1 this affects
+   only poisoned rows (rule 5) and the upset of rule 3.
+5. A PENDING or VALID row with a parity error whose shadow word is
+   uncorrectable is poisoned. It is rewritten with its present contents,
+   poison set, good parity and its mirror state, and the shadow word is
+   rebuilt from the same contents. It flags every lookup that it wins, no
+   broadcast changes it, and the error queue records it as poisoned with its
+   row number. It stays until the host rewrites the row by direct access
+   while the engine is paused. A FREE row in the same case is rewritten
+   with its present contents and good parity, without poison.
+6. A row that is still in error one cycle after its correction has been
+   written is poisoned. If it is still in error after the poison write, it
+   is recorded as a hard fault, logged once and left out of the repair
+   order until its contents are written again. ``sc_ue_hard_fault`` is high
+   while some row has a fault and every such row is a recorded hard fault.
+   The engine then completes the waiting command with UNCORRECTABLE, without
+   its broadcast, and halts the rings with the interrupt raised. The engine
+   therefore never waits without bound.
+7. When the scrubber finds a PENDING or VALID row with good parity whose
+   rule ID or version differs from its shadow word, it reads the rule table
+   word of the shadow's rule ID. The correction keeps the row's state only
+   if that word has IN_USE set and the shadow's version as its live
+   version, or if ``ue_sc_cmd_active`` names the shadow's rule ID and
+   version. Otherwise it writes the row FREE with the shadow contents. An
+   uncorrectable rule table word poisons the row instead. A tag upset of two
+   bits, which parity cannot see, then cannot bring back a deleted rule.
+   The engine must clear IN_USE no later than the slot of a delete's RETIRE,
+   and the sequencer must drive ``ue_sc_cmd_*`` for every rule that it writes
+   under its pending version.
+8. A correction is made only from reads taken after the last change of its
+   row. Any write, state write or MOVE of the row by another requester, any
+   broadcast on the rule ID in the row or in its shadow word, and any other
+   write of its shadow word make the scrubber read the row and the word
+   again. A shadow write-back of the scrubber is dropped in the same way.
+9. An illegal entry of the mirror is rewritten from the array in a cycle
+   without an array operation, when the row has no fault. When both copies
+   of a state are illegal, the row is poisoned with state VALID.
 
 A two-bit upset that turns a row's tag into the tag of another rule can still
 let a broadcast for that other rule act on the row before the scrub pass
