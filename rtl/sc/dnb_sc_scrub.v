@@ -638,15 +638,35 @@ module dnb_sc_scrub #(
   // ===========================================================================
   // Mirror repair from a legal array state
   // ===========================================================================
-  // The repair runs outside the slot, so no operation changes the row in the
-  // same cycle, and it yields the event register to the sequencer.
+  // The row is looked up in a cycle without an array operation and written
+  // in the next such cycle, so neither copy can change in between. The
+  // repair yields the event register to the sequencer.
   wire sequencer_event = shadow_written | row_granted | hard_found;
 
-  assign mr_repair = scrub_enable & mirror_found & op_idle & ~sequencer_event
-                   & mr_illegal[mirror_row] & ~ta_row_fault[mirror_row];
-  assign mr_repair_row = mirror_row;
-  assign mr_repair_state = ta_row_state[mirror_row*DNB_STATE_W+:DNB_STATE_W];
-  assign mr_repair_poison = ta_row_error[mirror_row];
+  reg repair_ready;
+  reg [AW-1:0] repair_row;
+  reg [DNB_STATE_W-1:0] repair_state;
+  reg repair_poison;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_ready  <= 1'b0;
+      repair_row    <= {AW{1'b0}};
+      repair_state  <= DNB_ST_FREE;
+      repair_poison <= 1'b0;
+    end else begin
+      repair_ready  <= scrub_enable & mirror_found & op_idle & ~mr_repair
+                     & mr_illegal[mirror_row] & ~ta_row_fault[mirror_row];
+      repair_row <= mirror_row;
+      repair_state <= ta_row_state[mirror_row*DNB_STATE_W+:DNB_STATE_W];
+      repair_poison <= ta_row_error[mirror_row];
+    end
+  end
+
+  assign mr_repair = repair_ready & op_idle & ~sequencer_event;
+  assign mr_repair_row = repair_row;
+  assign mr_repair_state = repair_state;
+  assign mr_repair_poison = repair_poison;
 
   // ===========================================================================
   // Error events
@@ -674,7 +694,7 @@ module dnb_sc_scrub #(
       end else if (mr_repair) begin
         sc_err_source   <= DNB_ES_MIRROR;
         sc_err_kind     <= DNB_EK_CORRECTED;
-        sc_err_location <= {{LOCATION_PAD{1'b0}}, mirror_row};
+        sc_err_location <= {{LOCATION_PAD{1'b0}}, repair_row};
       end
     end
   end
