@@ -1090,6 +1090,28 @@ module tb_sc_bench #(
     end
   endtask
 
+  // Both copies of a state upset at once: the row is poisoned VALID
+  task automatic test_both_states_upset();
+    int e = pick_row(DNB_ST_PENDING);
+    int start;
+    int latency;
+    if (e < 0) return;
+    start = cycle;
+    @(negedge clk);
+    u_sc.u_mirror.mr_state_q[e*3] = ~u_sc.u_mirror.mr_state_q[e*3];
+    flip(e, F_STATE, 1);
+    m_state[e]  = DNB_ST_VALID;
+    m_poison[e] = 1'b1;
+    wait_restored("both state copies upset", e, start, latency);
+    wait_cycles(200);
+    expect_events("both state copies upset", e, DNB_ES_ARRAY, DNB_EK_POISONED, start, 1);
+    checks++;
+    if (count_events(e, DNB_ES_MIRROR, DNB_EK_CORRECTED, start) != 0)
+      fail("mirror repaired from a row in error");
+    host_write(e, m_value[e], m_mask[e], m_priority[e], m_rule_id[e], m_version[e], 1'b0,
+               DNB_ST_PENDING);
+  endtask
+
   // Waits until the scrubber holds a correction for row e in its write step
   task automatic wait_correction_queued(int e, output bit seen);
     int waited = 0;
@@ -1401,6 +1423,7 @@ module tb_sc_bench #(
       test_mask_all_dont_care();
       test_shadow_upsets();
       test_mirror_upsets();
+      test_both_states_upset();
       test_poison();
       test_hard_fault();
       test_commit_during_correction();
