@@ -222,8 +222,10 @@ The mirror holds the 3-bit state code and two copies of the poison bit of
 every row in flip-flops. It decodes ``ms_ta_*`` in the slot cycle and
 applies WRITE, STATE, MOVE and the broadcasts with the array's own rules, so
 a broadcast skips a row whose ``ta_row_error`` is set. An entry with an
-illegal code is rewritten from ``ta_row_state`` and ``ta_row_error`` in a
-cycle without an array operation, provided the row itself has no fault.
+illegal code is looked up in ``ta_row_state`` and ``ta_row_error`` in a
+cycle without an array operation and rewritten in the next such cycle,
+provided the row itself has no fault. The lookup is registered because the
+row select comes from the finder and the row's fault flag is a parity tree.
 
 The finders take ``ta_row_fault`` less the recorded hard faults, and the
 illegal mirror entries. Each is two register stages deep (groups of 32 rows,

@@ -93,8 +93,9 @@ repair, which it applies whether a broadcast waits or not.
    The engine must clear IN_USE no later than the slot of a delete's RETIRE,
    and the sequencer must drive ``ue_sc_cmd_*`` for every rule that it writes
    under its pending version.
-8. A correction is made only from reads taken after the last change of its
-   row. Any write, state write or MOVE of the row by another requester, any
+8. The engine and direct access have a row's shadow word written no later
+   than the grant of the row write or MOVE that fills the row. A correction
+   is made only from reads taken after the last change of its row. Any write, state write or MOVE of the row by another requester, any
    broadcast on the rule ID in the row or in its shadow word, and any other
    write of its shadow word make the scrubber read the row and the word
    again. A shadow write-back of the scrubber is dropped in the same way.
