@@ -49,6 +49,8 @@ module tb_sc_bench #(
   logic ue_ms_req = 1'b0;
   logic [3:0] ue_ms_op = DNB_OP_NOP;
   logic [9:0] ue_ms_row = '0;
+  logic [9:0] ue_ms_src_row = '0;
+  logic ue_ms_pair = 1'b0;
   logic [319:0] ue_ms_value = '0;
   logic [319:0] ue_ms_mask = '0;
   logic [15:0] ue_ms_priority = '0;
@@ -185,7 +187,7 @@ module tb_sc_bench #(
       .ue_ms_req      (ue_ms_req),
       .ue_ms_op       (ue_ms_op),
       .ue_ms_row      (ue_ms_row),
-      .ue_ms_src_row  (ue_ms_row),
+      .ue_ms_src_row  (ue_ms_src_row),
       .ue_ms_value    (ue_ms_value),
       .ue_ms_mask     (ue_ms_mask),
       .ue_ms_priority (ue_ms_priority),
@@ -194,7 +196,7 @@ module tb_sc_bench #(
       .ue_ms_poison   (ue_ms_poison),
       .ue_ms_state    (ue_ms_state),
       .ue_ms_bank_en  ({BANKS{1'b0}}),
-      .ue_ms_pair     (1'b0),
+      .ue_ms_pair     (ue_ms_pair),
       .ms_ue_gnt      (ms_ue_gnt),
       .ms_ue_rsp_valid(ms_ue_rsp_valid),
       .sc_ms_req      (sc_ms_req),
@@ -679,6 +681,11 @@ module tb_sc_bench #(
   typedef struct {
     logic [3:0] op;
     int row;
+    int src_row;
+    bit pair;
+    logic [319:0] value;
+    logic [319:0] mask;
+    logic [15:0] row_priority;
     logic [9:0] rule_id;
     logic version;
     logic [2:0] state;
@@ -687,6 +694,37 @@ module tb_sc_bench #(
   bit engine_busy = 1'b0;
   int engine_done = 0;
   int engine_commit_cycle = 0;
+
+  // Rows of an operation: the row itself, or both rows of its pair
+  function automatic int pair_row(int e, int half);
+    return ((e / ROWS) & ~1) * ROWS + half * ROWS + e % ROWS;
+  endfunction
+
+  task automatic model_apply(engine_op_t item);
+    int halves = item.pair ? 2 : 1;
+    if (item.op inside {DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP}) begin
+      model_broadcast(item.op, item.rule_id, item.version);
+      return;
+    end
+    for (int half = 0; half < halves; half++) begin
+      int dst = item.pair ? pair_row(item.row, half) : item.row;
+      if (item.op == DNB_OP_MOVE) begin
+        int src = item.pair ? pair_row(item.src_row, half) : item.src_row;
+        m_state[src] = DNB_ST_FREE;
+      end
+      if (item.op inside {DNB_OP_WRITE, DNB_OP_MOVE}) begin
+        m_value[dst]    = item.value[half*KEY_W+:KEY_W];
+        m_mask[dst]     = item.mask[half*KEY_W+:KEY_W];
+        m_priority[dst] = item.row_priority;
+        m_rule_id[dst]  = item.rule_id;
+        m_version[dst]  = item.version;
+        m_poison[dst]   = 1'b0;
+        m_stale_ok[dst] = 1'b0;
+      end
+      if (item.op inside {DNB_OP_WRITE, DNB_OP_STATE}) m_state[dst] = item.state;
+      else if (item.op == DNB_OP_MOVE) m_state[dst] = DNB_ST_VALID;
+    end
+  endtask
 
   initial begin
     forever begin
@@ -698,25 +736,30 @@ module tb_sc_bench #(
         engine_op_t item;
         real_op = engine_queue.size() != 0;
         if (real_op) item = engine_queue.pop_front();
-        else item = '{DNB_OP_OVERLAP, 0, 10'd0, 1'b0, DNB_ST_FREE};
+        else item = '{DNB_OP_OVERLAP, 0, 0, 1'b0, '0, '0, '0, 10'd0, 1'b0, DNB_ST_FREE};
         // Broadcasts wait for rows in error to be repaired
         if (item.op inside {DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP}) begin
           while (ta_err_any) @(negedge clk);
         end
-        ue_ms_op      = item.op;
-        ue_ms_row     = 10'(item.row);
-        ue_ms_rule_id = item.rule_id;
-        ue_ms_version = item.version;
-        ue_ms_state   = item.state;
-        ue_ms_req     = 1'b1;
+        ue_ms_op       = item.op;
+        ue_ms_row      = 10'(item.row);
+        ue_ms_src_row  = 10'(item.src_row);
+        ue_ms_pair     = item.pair;
+        ue_ms_value    = item.value;
+        ue_ms_mask     = item.mask;
+        ue_ms_priority = item.row_priority;
+        ue_ms_rule_id  = item.rule_id;
+        ue_ms_version  = item.version;
+        ue_ms_state    = item.state;
+        ue_ms_req      = 1'b1;
         while (!(ms_ue_gnt && rst_n)) @(negedge clk);
         @(negedge clk);
         ue_ms_req = 1'b0;
         if (real_op) begin
           if (item.op inside {DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP}) begin
             engine_commit_cycle = cycle;
-            model_broadcast(item.op, item.rule_id, item.version);
           end
+          model_apply(item);
           engine_done++;
         end
       end else begin
@@ -725,10 +768,27 @@ module tb_sc_bench #(
     end
   end
 
-  task automatic engine_issue(logic [3:0] op, logic [9:0] rule_id, logic version);
+  task automatic engine_run(engine_op_t item);
     int target = engine_done + 1;
-    engine_queue.push_back('{op, 0, rule_id, version, DNB_ST_FREE});
+    engine_queue.push_back(item);
     wait (engine_done >= target);
+  endtask
+
+  task automatic engine_issue(logic [3:0] op, logic [9:0] rule_id, logic version);
+    engine_run('{op, 0, 0, 1'b0, '0, '0, '0, rule_id, version, DNB_ST_FREE});
+  endtask
+
+  // Engine shadow write, made before the row write that it belongs to
+  task automatic engine_shadow(int e, logic [346:0] word);
+    @(negedge clk);
+    ue_ss_addr  = 10'(e);
+    ue_ss_wdata = word;
+    ue_ss_we    = 1'b1;
+    ue_ss_req   = 1'b1;
+    while (!ss_ue_ack) @(negedge clk);
+    @(negedge clk);
+    ue_ss_req = 1'b0;
+    ue_ss_we  = 1'b0;
   endtask
 
   // ===========================================================================
@@ -985,6 +1045,16 @@ module tb_sc_bench #(
     checks++;
     if (ta_err_any) fail("poisoned row still counts as an error");
 
+    // A RETIRE of its rule leaves the poisoned row as it is
+    m_value[e] = m_value[e] ^ (KEY_W'(1) << 20);
+    m_poison[e] = 1'b1;
+    rt_in_use[m_rule_id[e]] = 1'b0;
+    engine_issue(DNB_OP_RETIRE, m_rule_id[e], m_version[e]);
+    wait_cycles(PASS_BOUND + 500);
+    checks++;
+    if (!row_restored(e) || a_state[e] === DNB_ST_FREE) fail("RETIRE changed a poisoned row");
+    m_value[e] = m_value[e] ^ (KEY_W'(1) << 20);
+
     // The host rewrites the row
     host_write(e, m_value[e], m_mask[e], m_priority[e], m_rule_id[e], m_version[e], 1'b0,
                m_state[e]);
@@ -1170,6 +1240,117 @@ module tb_sc_bench #(
       if (!row_restored(rows[i]) || a_state[rows[i]] !== DNB_ST_VALID)
         fail($sformatf("R1: row %0d of the committed rule is not VALID", rows[i]));
     end
+  endtask
+
+  // Engine MOVEs, one of them from a row under correction
+  task automatic test_moves();
+    for (int i = 0; i < 4; i++) begin
+      int src = pick_row(DNB_ST_VALID);
+      int dst = pick_row(DNB_ST_FREE);
+      engine_op_t item;
+      bit seen = 1'b1;
+      if (src < 0 || dst < 0) continue;
+      if (i == 3) begin
+        flip(src, F_VALUE, 70);
+        flip(src, F_MASK, 71);
+        wait_correction_queued(src, seen);
+        m_stale_ok[src] = 1'b1;
+      end
+      checks++;
+      if (!seen) fail("move: correction of the source never queued");
+      engine_shadow(dst, model_word(src));
+      item = '{
+          DNB_OP_MOVE,
+          dst,
+          src,
+          1'b0,
+          {{KEY_W{1'b0}}, m_value[src]},
+          {{KEY_W{1'b0}}, m_mask[src]},
+          m_priority[src],
+          m_rule_id[src],
+          m_version[src],
+          DNB_ST_VALID
+      };
+      engine_run(item);
+      wait_cycles(PASS_BOUND + 200);
+      checks++;
+      if (!row_restored(dst) || a_state[src] !== DNB_ST_FREE)
+        fail($sformatf("move %0d to %0d: destination not as written or source not FREE", src, dst));
+    end
+  endtask
+
+  // Double-width entries: pair write, commit, repair of the odd row, pair MOVE
+  task automatic test_pairs();
+    logic [9:0] rule_id = 10'd920;
+    int row = -1;
+    int target = -1;
+    logic [319:0] value;
+    logic [319:0] mask;
+    int start;
+    int latency;
+    for (int r = 0; r < ROWS && target < 0; r++) begin
+      if (m_state[2*ROWS+r] == DNB_ST_FREE && m_state[3*ROWS+r] == DNB_ST_FREE) begin
+        if (row < 0) row = 2 * ROWS + r;
+        else target = 3 * ROWS + r;
+      end
+    end
+    checks++;
+    if (row < 0 || target < 0) begin
+      fail("pairs: no two free row pairs in banks 2 and 3");
+      return;
+    end
+    for (int w = 0; w < 320; w += 32) begin
+      value[w+:32] = $urandom;
+      mask[w+:32]  = $urandom;
+    end
+    value = value & ~mask;
+    engine_shadow(pair_row(row, 0), {1'b0, rule_id, 16'd7, mask[159:0], value[159:0]});
+    engine_shadow(pair_row(row, 1), {1'b0, rule_id, 16'd7, mask[319:160], value[319:160]});
+    engine_run('{DNB_OP_WRITE, row, 0, 1'b1, value, mask, 16'd7, rule_id, 1'b0, DNB_ST_PENDING});
+    rt_in_use[rule_id]  = 1'b1;
+    rt_version[rule_id] = 1'b0;
+    engine_issue(DNB_OP_COMMIT, rule_id, 1'b0);
+    start = cycle;
+    flip(pair_row(row, 1), F_PRIORITY, 4);
+    wait_restored("pair odd row", pair_row(row, 1), start, latency);
+
+    // Move the pair, odd bank named
+    engine_shadow(pair_row(target, 0), model_word(pair_row(row, 0)));
+    engine_shadow(pair_row(target, 1), model_word(pair_row(row, 1)));
+    engine_run('{DNB_OP_MOVE, pair_row(target, 1), pair_row(row, 1), 1'b1, value, mask, 16'd7,
+               rule_id, 1'b0, DNB_ST_VALID});
+    wait_cycles(200);
+    for (int half = 0; half < 2; half++) begin
+      checks++;
+      if (!row_restored(
+              pair_row(target, half)
+          ) || !row_restored(
+              pair_row(row, half)
+          ) || a_state[pair_row(
+              target, half
+          )] !== DNB_ST_VALID)
+        fail($sformatf("pair move: half %0d not as written", half));
+    end
+    rt_in_use[rule_id] = 1'b0;
+    engine_issue(DNB_OP_RETIRE, rule_id, 1'b0);
+  endtask
+
+  // A host row write that lands on a row under correction wins
+  task automatic test_write_during_correction();
+    int e = pick_row(DNB_ST_VALID);
+    bit seen;
+    if (e < 0) return;
+    flip(e, F_PRIORITY, 1);
+    flip(e, F_PRIORITY, 2);
+    wait_correction_queued(e, seen);
+    checks++;
+    if (!seen) fail("host write: correction never queued");
+    host_write_random(e, 10'd930, 1'b0, DNB_ST_PENDING);
+    rt_in_use[930]  = 1'b1;
+    rt_version[930] = 1'b0;
+    wait_cycles(PASS_BOUND + 200);
+    checks++;
+    if (!row_restored(e)) fail("host write under correction: row not as the host wrote it");
   endtask
 
   // A broadcast that waits for a row in error, second review case 1
@@ -1418,6 +1599,7 @@ module tb_sc_bench #(
     if (FULL) begin
       measure_pass(1'b0, idle_pass_cycles);
       measure_pass(1'b1, pass_cycles);
+      test_pairs();
       test_single_upsets();
       test_double_upsets();
       test_mask_all_dont_care();
@@ -1427,6 +1609,8 @@ module tb_sc_bench #(
       test_poison();
       test_hard_fault();
       test_commit_during_correction();
+      test_write_during_correction();
+      test_moves();
       test_broadcast_waits();
       test_delete_during_correction();
       test_rule_check();
