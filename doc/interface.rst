@@ -455,7 +455,8 @@ A row with a parity error or an illegal state code does not wait for the
 pass. It is repaired in the next scrubber slot once the row in progress is
 done, the lowest such row first. Rows waiting for a broadcast of a rule
 command are repaired in the same way (Danube-ACL Rule Management
-Specification, section 2.2). A row in error is repaired and logged once.
+Specification, section 2.2). Every correction written is logged once, so a
+row in error gives one record, or three when it turns out to be a hard fault.
 
 Each repair is given below with the error queue record that it writes. The
 record carries source, kind and the row number as location. A shadow
