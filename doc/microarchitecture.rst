@@ -239,7 +239,7 @@ reads the rule table word when needed, and then requests the correcting
 row write. One cycle after the write's response it checks the row's fault
 flag. A row still in error is poisoned, and after a poison write it is
 recorded as a hard fault. Any write, state write or MOVE of the item row by
-another requester, any broadcast on the rule ID held in the row or its
+another requester, any broadcast on the rule ID read from the row or its
 shadow word, any other shadow write of the word and a mirror repair of the
 entry mark the item as touched. A touched item starts again from its reads.
 A touched row write that is still waiting for its grant becomes a READ of

@@ -274,7 +274,6 @@ module dnb_sc_scrub #(
   reg [DNB_STATE_W-1:0] item_mirror_state;
   reg item_mirror_poison;
   reg item_mirror_poison_ok;
-  reg [DNB_RID_W-1:0] item_rule_id;
   reg item_fault;
   reg item_hard;
 
@@ -283,7 +282,6 @@ module dnb_sc_scrub #(
       item_mirror_state     <= DNB_ST_FREE;
       item_mirror_poison    <= 1'b0;
       item_mirror_poison_ok <= 1'b1;
-      item_rule_id          <= {DNB_RID_W{1'b0}};
       item_fault            <= 1'b0;
       item_hard             <= 1'b0;
       own_slot              <= 1'b0;
@@ -291,7 +289,6 @@ module dnb_sc_scrub #(
       item_mirror_state     <= mr_state[item_row*DNB_STATE_W+:DNB_STATE_W];
       item_mirror_poison    <= mr_poison[item_row];
       item_mirror_poison_ok <= mr_poison_ok[item_row];
-      item_rule_id          <= ta_row_rule_id[item_row*DNB_RID_W+:DNB_RID_W];
       item_fault            <= ta_row_fault[item_row];
       item_hard             <= hard_q[item_row];
       own_slot              <= ms_sc_gnt;
@@ -309,14 +306,16 @@ module dnb_sc_scrub #(
   // Interference with the item row
   // ===========================================================================
   // Any write, state write or MOVE of the row, any broadcast on the rule ID
-  // that the row or its shadow word carries, and any other shadow write of
-  // the word cancel the check. It is then started again from the reads.
+  // read from the row or its shadow word, and any other shadow write of the
+  // word cancel the check. It is then started again from the reads. A
+  // broadcast before the row read needs no cancel, because the read and the
+  // mirror already show its result.
   wire [DNB_RID_W-1:0] shadow_rule_id = shadow_word[DNB_CT_RULE_ID+:DNB_RID_W];
 
   wire hit_dst = (ms_ta_row == item_row) | (ms_ta_pair & ((ms_ta_row ^ PAIR_BIT) == item_row));
   wire hit_src = (ms_ta_src_row == item_row)
                | (ms_ta_pair & ((ms_ta_src_row ^ PAIR_BIT) == item_row));
-  wire hit_tag = (ms_ta_rule_id == item_rule_id)
+  wire hit_tag = (row_done & (ms_ta_rule_id == row_rule_id))
                | (shadow_done & (ms_ta_rule_id == shadow_rule_id));
 
   wire interfere_array = ~own_slot
