@@ -271,3 +271,16 @@ The ports are listed below. Rows are ``$clog2(BANKS*ROWS)`` bits wide.
 The storage added by the scrubber is 5 flip-flops per row for the mirror,
 one per row for the hard fault record, and about 760 for the row and shadow
 word of the item.
+
+The unit testbench measures the figures below on the full 1,024-row array
+with the scheduler, the array and the shadow store (``make test-one
+TEST=unit/sc``, seed 1). The engine model asks for every slot, so the
+scrubber gets one slot in twelve, except in the second line.
+
+.. csv-table::
+   :header: Figure, Measured, Limit
+
+   "Pass of 1,024 rows, one slot in twelve, no correction", "98,304 cycles", "98,304 cycles"
+   "Pass of 1,024 rows, every slot", "8,192 cycles", ""
+   "Upset of an even number of bits just behind the pass, to its correction", "98,205 cycles", "128,000 cycles (2 ms)"
+   "Row in error, from the upset to its repair", "285 cycles at most", ""
