@@ -886,6 +886,14 @@ module tb_sc_bench #(
     return -1;
   endfunction
 
+  // A case that finds no row fails rather than passing unrun
+  function automatic bit found(int e, string what);
+    if (e >= 0) return 1'b1;
+    errors++;
+    $error("%m: %s", what);
+    return 1'b0;
+  endfunction
+
   function automatic int field_width(int field);
     case (field)
       F_VALUE, F_MASK: return KEY_W;
@@ -907,7 +915,7 @@ module tb_sc_bench #(
         int e = pick_row(round == 2 ? DNB_ST_FREE : (round == 1 ? DNB_ST_PENDING : DNB_ST_VALID));
         int start;
         int latency;
-        if (e < 0) continue;
+        if (!found(e, "no row of the wanted state")) continue;
         start = cycle;
         flip(e, field, $urandom_range(field_width(field) - 1));
         wait_restored($sformatf("single upset field %0d", field), e, start, latency);
@@ -927,7 +935,7 @@ module tb_sc_bench #(
       int start;
       int latency;
       int first;
-      if (e < 0) continue;
+      if (!found(e, "no row of the wanted state")) continue;
       start = cycle;
       case (kind)
         0: begin
@@ -966,7 +974,7 @@ module tb_sc_bench #(
     int start;
     int latency;
     int ones;
-    if (e < 0) return;
+    if (!found(e, "no row of the wanted state")) return;
     start = cycle;
     @(negedge clk);
     ones = $countones(~a_mask[e]);
@@ -992,7 +1000,7 @@ module tb_sc_bench #(
         logic [LANE_W-1:0] original;
         int start;
         int latency = -1;
-        if (e < 0) continue;
+        if (!found(e, "no row of the wanted state")) continue;
         original = s_raw[e][lane];
         start = cycle;
         shadow_flip(e, lane, bit_index);
@@ -1022,7 +1030,7 @@ module tb_sc_bench #(
     int lane = 2;
     int start;
     int waited = 0;
-    if (e < 0) return;
+    if (!found(e, "no row of the wanted state")) return;
     start = cycle;
     shadow_flip(e, lane, 4);
     shadow_flip(e, lane, 9);
@@ -1083,7 +1091,7 @@ module tb_sc_bench #(
     int e = pick_row(DNB_ST_VALID);
     int start;
     int waited = 0;
-    if (e < 0) return;
+    if (!found(e, "no row of the wanted state")) return;
     start        = cycle;
     stuck_row    = e;
     stuck_bit    = 42;
@@ -1110,7 +1118,7 @@ module tb_sc_bench #(
       int other = pick_row(DNB_ST_PENDING);
       int latency;
       int mark = cycle;
-      if (other >= 0) begin
+      if (found(other, "no PENDING row beside the hard fault")) begin
         flip(other, F_MASK, 9);
         wait_cycles(3);
         checks++;
@@ -1165,7 +1173,7 @@ module tb_sc_bench #(
     int e = pick_row(DNB_ST_PENDING);
     int start;
     int latency;
-    if (e < 0) return;
+    if (!found(e, "no row of the wanted state")) return;
     start = cycle;
     @(negedge clk);
     u_sc.u_mirror.mr_state_q[e*3] = ~u_sc.u_mirror.mr_state_q[e*3];
@@ -1249,7 +1257,7 @@ module tb_sc_bench #(
       int dst = pick_row(DNB_ST_FREE);
       engine_op_t item;
       bit seen = 1'b1;
-      if (src < 0 || dst < 0) continue;
+      if (!found(src, "no VALID source") || !found(dst, "no FREE destination")) continue;
       if (i == 3) begin
         flip(src, F_VALUE, 70);
         flip(src, F_MASK, 71);
@@ -1339,7 +1347,7 @@ module tb_sc_bench #(
   task automatic test_write_during_correction();
     int e = pick_row(DNB_ST_VALID);
     bit seen;
-    if (e < 0) return;
+    if (!found(e, "no row of the wanted state")) return;
     flip(e, F_PRIORITY, 1);
     flip(e, F_PRIORITY, 2);
     wait_correction_queued(e, seen);
