@@ -448,15 +448,16 @@ scrubber is granted one slot in twelve while it requests and every slot that
 the rule commands and direct access leave idle. A full pass of 1,024 rows
 therefore takes at most 98,304 cycles (1.54 ms) while rule commands use
 every other slot, and 8,192 cycles while they are idle. Each correction
-written takes one further slot. The pass starts at row 0 when the
-initialization sweep ends, and no row is checked before.
+written takes one further slot. The pass starts at row 0 three cycles after
+the initialization sweep ends, and no row is checked before.
 
 A row with a parity error or an illegal state code does not wait for the
 pass. It is repaired in the next scrubber slot once the row in progress is
 done, the lowest such row first. Rows waiting for a broadcast of a rule
 command are repaired in the same way (Danube-ACL Rule Management
-Specification, section 2.2). Every correction written is logged once, so a
-row in error gives one record, or three when it turns out to be a hard fault.
+Specification, section 2.2). Every repair written is logged once. A row
+that turns out to be a hard fault gives three records: its correction, its
+poisoning and the hard fault.
 
 Each repair is given below with the error queue record that it writes. The
 record carries source, kind and the row number as location. A shadow
