@@ -361,7 +361,7 @@ module dnb_sc_scrub #(
   wire decide_state = row_state != restore_state;
   wire decide_shadow = shadow_uncorrectable | shadow_corrected;
 
-  // Rule 7, the shadow's rule must be live or being written
+  // A tag that differs keeps its state only for a live rule
   wire rule_command = ue_sc_cmd_active & (ue_sc_cmd_rule_id == shadow_rule_id)
                     & (ue_sc_cmd_version == shadow_version);
   wire rule_live = rt_sc_rdata[DNB_RT_IN_USE] & (rt_sc_rdata[DNB_RT_VERSION] == shadow_version);
