@@ -568,6 +568,532 @@ task automatic test_flip_traffic();
 endtask
 
 // =============================================================================
+// Upset repair checks
+// =============================================================================
+// Scrub passes of the action store, shadow store and code table copy, and the
+// specification's limit of 2 ms on any repair. A direct access or a
+// write-back can hold a scrub for one frame, so each adds a frame to the
+// bound. REPAIR_SLACK covers the read, compare and write-back of the word
+// found in error.
+localparam int REPAIR_LIMIT       = 128000;
+localparam int CODE_PASS_CYCLES   = 4096;
+localparam int ACTION_PASS_CYCLES = 16384;
+localparam int SHADOW_PASS_CYCLES = 8192;
+localparam int REPAIR_SLACK       = 16;
+
+// Code table flip-flops and backing copy words
+localparam int CODE_ENTRY_VALID   = 32;
+localparam int CODE_ENTRY_PARITY  = 33;
+localparam int CODE_COPY_W        = 40;
+
+// Repeat memory of each error queue source, and the margin on TIME, whose
+// count starts at the end of reset within the first 32 edges
+localparam int ERRQ_FILTER        = 4;
+localparam int ERRQ_PERIOD        = 524288;
+localparam int ERRQ_TIME_SLACK    = 40;
+
+function automatic longint repair_bound(int pass, int accesses);
+  longint bound;
+  bound = longint'(pass) + longint'(DNB_FRAME) * accesses + REPAIR_SLACK;
+  return bound < REPAIR_LIMIT ? bound : longint'(REPAIR_LIMIT);
+endfunction
+
+// INT_STATUS bits under the mask against their expected values, then all
+// bits cleared
+task automatic repair_int_check(bit [31:0] mask, bit [31:0] expected, string what);
+  bit [31:0] status;
+  apb.read_ok(DNB_REG_INT_STATUS, status);
+  check((status & mask) == (expected & mask), $sformatf(
+        "%s: INT_STATUS 0x%08h, expected 0x%08h under mask 0x%08h", what, status, expected,
+        mask));
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+endtask
+
+// -----------------------------------------------------------------------------
+// Error queue
+// -----------------------------------------------------------------------------
+typedef struct {
+  bit [3:0]  source;
+  bit [1:0]  kind;
+  bit [15:0] location;
+  bit [15:0] info;
+  bit [15:0] stamp;
+} errq_record_t;
+
+// Last records logged by each source. The tests that use it end inside the
+// first period of the repeat memory, which is therefore never cleared under
+// them.
+bit [17:0] errq_recent[7][$];
+
+// Whether an event is logged, or is a repeat of a recent record of its source
+function automatic bit errq_logs(bit [3:0] source, bit [1:0] kind, bit [15:0] location);
+  bit [17:0] key;
+  bit [17:0] recent[$];
+  check(kif.cycle < ERRQ_PERIOD, "repeat memory of the error queue used past its first period");
+  key = {kind, location};
+  recent = errq_recent[source];
+  foreach (recent[i]) if (recent[i] == key) return 1'b0;
+  recent.push_back(key);
+  if (recent.size() > ERRQ_FILTER) void'(recent.pop_front());
+  errq_recent[source] = recent;
+  return 1'b1;
+endfunction
+
+// Every record, oldest first, each popped after it was read
+task automatic errq_drain(output errq_record_t records[$], input string what);
+  bit [31:0] status;
+  bit [31:0] word0;
+  bit [31:0] word1;
+  int count;
+  errq_record_t record;
+  records.delete();
+  apb.read_ok(DNB_REG_ERRQ_STATUS, status);
+  count = int'(status[DNB_EQSTAT_COUNT+:6]);
+  check(!status[DNB_EQSTAT_OVERFLOW] && status[DNB_EQSTAT_DROPPED+:16] == 16'h0,
+        $sformatf("%s: ERRQ_STATUS 0x%08h shows dropped events", what, status));
+  for (int n = 0; n <= DNB_ERRQ_DEPTH; n++) begin
+    apb.read_ok(DNB_REG_ERRQ_DATA0, word0);
+    if (!word0[DNB_EQREC_VALID]) break;
+    apb.read_ok(DNB_REG_ERRQ_DATA1, word1);
+    check(word0[15:8] == 8'h0 && word0[6] == 1'b0,
+          $sformatf("%s: ERRQ_DATA0 0x%08h has reserved bits set", what, word0));
+    record.source   = word0[DNB_EQREC_SOURCE+:4];
+    record.kind     = word0[DNB_EQREC_KIND+:2];
+    record.location = word0[DNB_EQREC_LOCATION+:16];
+    record.info     = word1[DNB_EQREC_INFO+:16];
+    record.stamp    = word1[DNB_EQREC_TIME+:16];
+    records.push_back(record);
+    apb.write_ok(DNB_REG_ERRQ_POP, 32'h1 << DNB_EQPOP_POP);
+  end
+  check(records.size() >= count, $sformatf("%s: ERRQ_STATUS.COUNT %0d, %0d records popped", what,
+                                           count, records.size()));
+  apb.read_ok(DNB_REG_ERRQ_DATA0, word0);
+  apb.read_ok(DNB_REG_ERRQ_DATA1, word1);
+  apb.read_ok(DNB_REG_ERRQ_STATUS, status);
+  check(word0 == 32'h0 && word1 == 32'h0 && status[DNB_EQSTAT_COUNT+:6] == 6'h0, $sformatf(
+        "%s: emptied queue reads DATA0 0x%08h DATA1 0x%08h STATUS 0x%08h", what, word0, word1,
+        status));
+endtask
+
+// The record of one event, taken out of the list. It must be there unless
+// it repeats a recent record of its source, and its TIME must fall between
+// the upset and now.
+task automatic errq_expect(ref errq_record_t records[$], input bit [3:0] source,
+                           input bit [1:0] kind, input bit [15:0] location,
+                           input longint upset_cycle, input string what, output bit found,
+                           output errq_record_t record);
+  bit logged;
+  int position;
+  logged = errq_logs(source, kind, location);
+  position = -1;
+  foreach (records[i])
+    if (position < 0 && records[i].source == source && records[i].kind == kind &&
+        records[i].location == location)
+      position = i;
+  found = position >= 0;
+  if (logged)
+    check(found, $sformatf("%s: no error queue record of source %0d kind %0d location 0x%04h",
+                           what, source, kind, location));
+  else
+    check(!found, $sformatf("%s: repeat logged, source %0d kind %0d location 0x%04h", what,
+                            source, kind, location));
+  if (!found) return;
+  record = records[position];
+  records.delete(position);
+  check(longint'(record.stamp) * 8 <= kif.cycle &&
+        longint'(record.stamp) * 8 + ERRQ_TIME_SLACK >= upset_cycle, $sformatf(
+        "%s: record TIME %0d outside the edges %0d to %0d", what, record.stamp, upset_cycle,
+        kif.cycle));
+endtask
+
+task automatic errq_none(errq_record_t records[$], string what);
+  foreach (records[i])
+    check(0, $sformatf("%s: unexpected error queue record source %0d kind %0d location 0x%04h info 0x%04h",
+                       what, records[i].source, records[i].kind, records[i].location,
+                       records[i].info));
+endtask
+
+// -----------------------------------------------------------------------------
+// Results around a repair
+// -----------------------------------------------------------------------------
+// A key that uses the upset entry expects the answer of the repaired table,
+// and the answer before the repair (flagged with the fail-safe action) is
+// taken instead as long as no such key has yet been answered from the
+// repaired table.
+bit          repair_watch_on = 1'b0;
+bit          repair_watch_started = 1'b0;
+dnb_expect_t repair_before[int];
+int unsigned repair_flagged;
+int unsigned repair_clean;
+int unsigned repair_order_errors;
+longint      repair_last_flagged;
+longint      repair_first_clean;
+
+task automatic repair_watch();
+  forever begin
+    @(negedge clk);
+    if (repair_watch_on && rif.valid === 1'b1 && sb.pending.size() > 0 &&
+        repair_before.exists(int'(sb.pending[0].tag))) begin
+      dnb_expect_t unrepaired;
+      int tag;
+      tag = int'(sb.pending[0].tag);
+      unrepaired = repair_before[tag];
+      if (rif.hit === unrepaired.hit && rif.rule_id === unrepaired.rule_id &&
+          rif.action === unrepaired.action && rif.error === unrepaired.error) begin
+        if (repair_clean > 0) begin
+          repair_order_errors++;
+          $error("edge %0d tag 0x%04h: flagged result after a result from the repaired table",
+                 kif.cycle, tag);
+        end
+        sb.pending[0].hit     = unrepaired.hit;
+        sb.pending[0].rule_id = unrepaired.rule_id;
+        sb.pending[0].action  = unrepaired.action;
+        sb.pending[0].error   = unrepaired.error;
+        repair_flagged++;
+        repair_last_flagged = sb.pending[0].accept_cycle;
+      end else if (rif.hit === sb.pending[0].hit && rif.rule_id === sb.pending[0].rule_id &&
+                   rif.action === sb.pending[0].action && rif.error === sb.pending[0].error) begin
+        if (repair_clean == 0) repair_first_clean = sb.pending[0].accept_cycle;
+        repair_clean++;
+      end
+      repair_before.delete(tag);
+    end
+  end
+endtask
+
+// A key offered in every cycle until the given edge, cycling through the
+// packets. repaired holds the answer of each packet after the repair and
+// unrepaired its answer until then.
+task automatic repair_drive(dnb_packet_t packets[$], dnb_expect_t repaired[$],
+                            dnb_expect_t unrepaired[$], longint until_cycle);
+  int index;
+  bit [15:0] tag;
+  dnb_packet_t p;
+  if (!repair_watch_started) begin
+    repair_watch_started = 1'b1;
+    fork
+      repair_watch();
+    join_none
+  end
+  repair_before.delete();
+  repair_flagged = 0;
+  repair_clean = 0;
+  repair_order_errors = 0;
+  repair_last_flagged = -1;
+  repair_first_clean = -1;
+  repair_watch_on = 1'b1;
+
+  index = 0;
+  tag = 16'h0;
+  while (kif.cycle < until_cycle) begin
+    int k;
+    k = index % packets.size();
+    p = packets[k];
+    p.tag = tag;
+    drv.put(p, 1'b1);
+    @(posedge clk);
+    if (kif.valid === 1'b1 && kif.ready === 1'b1) begin
+      dnb_expect_t x;
+      x = repaired[k];
+      x.tag = tag;
+      x.accept_cycle = kif.cycle;
+      if (!stress_same(repaired[k], unrepaired[k])) repair_before[int'(tag)] = unrepaired[k];
+      sb.pending.push_back(x);
+      sb.keys++;
+      index++;
+      tag++;
+    end
+  end
+  drv.put(p, 1'b0);
+  drain();
+  repair_watch_on = 1'b0;
+endtask
+
+// -----------------------------------------------------------------------------
+// Code table upsets
+// -----------------------------------------------------------------------------
+// One bit of an active code table entry inverted under traffic. Keys whose
+// profile carries the layer are flagged until the compare rewrites the entry
+// from its copy, which the specification bounds by one pass, and are
+// answered from the repaired table afterwards. A valid entry takes the upset
+// on its parity bit, so that the search does not change, and an invalid one
+// on any bit but VALID.
+task automatic code_upset_window(dnb_stimulus stim, dnb_rule_t rules[$], int field, int layer,
+                                 int slot, bit [2:0] profiles, string what);
+  dnb_packet_t packets[$];
+  dnb_expect_t repaired[$];
+  dnb_expect_t unrepaired[$];
+  errq_record_t records[$];
+  errq_record_t record;
+  bit phase;
+  bit found;
+  bit valid;
+  bit valid_now;
+  bit parity_err;
+  bit parity_err_now;
+  int lo;
+  int hi;
+  int lo_now;
+  int hi_now;
+  int lo_upset;
+  int hi_upset;
+  int index;
+  int bit_index;
+  int using_entry;
+  longint upset_cycle;
+  longint read_cycle;
+  longint bound;
+
+  stress_phase(phase);
+  index = int'(phase) * 256 + field * 128 + layer * 64 + slot;
+  read_code(field, layer, slot, 1'b1, lo, hi, valid, parity_err);
+  check(!parity_err, $sformatf("%s: parity error before the upset", what));
+  if (valid) bit_index = CODE_ENTRY_PARITY;
+  else do bit_index = stim.pick(CODE_ENTRY_PARITY + 1); while (bit_index == CODE_ENTRY_VALID);
+  lo_upset = bit_index < 16 ? lo ^ (1 << bit_index) : lo;
+  hi_upset = bit_index >= 16 && bit_index < 32 ? hi ^ (1 << (bit_index - 16)) : hi;
+
+  // Both answers of every key, over one pass and a margin
+  bound = repair_bound(CODE_PASS_CYCLES, 1);
+  stim.mixed_keys(rules, int'(bound) + 512, profiles, packets);
+  using_entry = 0;
+  foreach (packets[n]) begin
+    dnb_model_code_fault(field, layer, 1);
+    unrepaired.push_back(stress_answer(packets[n]));
+    dnb_model_code_fault(field, layer, 0);
+    repaired.push_back(stress_answer(packets[n]));
+    if (!stress_same(unrepaired[n], repaired[n])) using_entry++;
+  end
+  check(using_entry > 0, $sformatf("%s: no key uses the layer", what));
+
+  // Upset, a direct read and the traffic
+  dut.u_re.re_code_table[index][bit_index] = ~dut.u_re.re_code_table[index][bit_index];
+  upset_cycle = kif.cycle;
+  read_code(field, layer, slot, 1'b1, lo_now, hi_now, valid_now, parity_err_now);
+  read_cycle = kif.cycle;
+  if (parity_err_now)
+    check(lo_now == lo_upset && hi_now == hi_upset && valid_now == valid, $sformatf(
+          "%s: upset entry reads [%0d, %0d] valid %0b, expected [%0d, %0d] valid %0b", what,
+          lo_now, hi_now, valid_now, lo_upset, hi_upset, valid));
+  else
+    check(lo_now == lo && hi_now == hi && valid_now == valid, $sformatf(
+          "%s: entry read clean as [%0d, %0d] valid %0b, expected [%0d, %0d] valid %0b", what,
+          lo_now, hi_now, valid_now, lo, hi, valid));
+  repair_drive(packets, repaired, unrepaired, upset_cycle + bound + 256);
+  $display("%s: field %0d layer %0d slot %0d bit %0d, direct read %0s, %0d flagged and %0d repaired results, last flagged key %0d and first repaired key %0d edges after the upset",
+           what, field, layer, slot, bit_index, parity_err_now ? "in error" : "clean",
+           repair_flagged, repair_clean,
+           repair_flagged > 0 ? repair_last_flagged - upset_cycle : -1,
+           repair_clean > 0 ? repair_first_clean - upset_cycle : -1);
+  check(repair_order_errors == 0, $sformatf("%s: %0d flagged results after a repaired one", what,
+                                            repair_order_errors));
+  check(repair_clean > 0, $sformatf("%s: no result from the repaired table within %0d edges",
+                                    what, bound + 256));
+  if (repair_flagged > 0)
+    check(repair_last_flagged - upset_cycle <= bound, $sformatf(
+          "%s: key accepted %0d edges after the upset still flagged, bound %0d", what,
+          repair_last_flagged - upset_cycle, bound));
+  if (!parity_err_now)
+    check(repair_flagged == 0, $sformatf("%s: flagged results after a clean direct read", what));
+  repair_int_check((32'h1 << DNB_INT_CODE_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
+                   32'(repair_flagged > 0) << DNB_INT_CODE_ERROR, what);
+
+  // One record, with a parity error, and a difference from the copy when a
+  // field bit was hit
+  errq_drain(records, what);
+  errq_expect(records, DNB_ES_CODE_TABLE, DNB_EK_CORRECTED, 16'(index), upset_cycle, what, found,
+              record);
+  if (found) begin
+    check(record.info == (bit_index == CODE_ENTRY_PARITY ? 16'h0001 : 16'h0003), $sformatf(
+          "%s: record INFO 0x%04h for bit %0d", what, record.info, bit_index));
+    if (!parity_err_now)
+      check(longint'(record.stamp) * 8 <= read_cycle, $sformatf(
+            "%s: entry read clean on edge %0d before the compare found it (TIME %0d)", what,
+            read_cycle, record.stamp));
+    if (repair_clean > 0)
+      check(repair_first_clean + REPAIR_SLACK >= longint'(record.stamp) * 8, $sformatf(
+            "%s: key of edge %0d answered from the repaired table before the record (TIME %0d)",
+            what, repair_first_clean, record.stamp));
+  end
+  errq_none(records, what);
+
+  read_code(field, layer, slot, 1'b1, lo_now, hi_now, valid_now, parity_err_now);
+  check(!parity_err_now && lo_now == lo && hi_now == hi && valid_now == valid, $sformatf(
+        "%s: entry after the repair reads [%0d, %0d] valid %0b parity error %0b", what, lo_now,
+        hi_now, valid_now, parity_err_now));
+endtask
+
+// =============================================================================
+// upsets: action words and code tables
+// =============================================================================
+// Interval between direct reads of an action word waiting for its scrub
+localparam int ACTION_POLL = 256;
+
+// Direct read of an action word. ACTION_DATA is first loaded with the
+// complement of the expected word, so that a read that loads nothing shows.
+task automatic action_read(bit [10:0] addr, bit [31:0] expected, output bit [31:0] data,
+                           output bit [1:0] ecc);
+  bit [31:0] status;
+  apb.write_ok(DNB_REG_ACTION_DATA, ~expected);
+  apb.write_ok(DNB_REG_ACTION_CMD, {21'h0, addr});
+  apb.read_ok(DNB_REG_ACTION_DATA, data);
+  apb.read_ok(DNB_REG_ACTION_STATUS, status);
+  check(status[31:2] == 30'h0, $sformatf("ACTION_STATUS 0x%08h has reserved bits set", status));
+  ecc = status[DNB_ASTAT_UNCORRECTABLE:DNB_ASTAT_CORRECTED];
+endtask
+
+// A single-bit error is corrected in every result and rewritten by the
+// scrub. A double-bit error flags every lookup of the word, stays through a
+// scrub pass and is repaired by a direct write.
+task automatic upset_action(dnb_stimulus stim, ref dnb_rule_t rules[$]);
+  dnb_rule_t r;
+  dnb_rule_t hits[$];
+  errq_record_t records[$];
+  errq_record_t record;
+  bit [10:0] addr;
+  bit [38:0] word;
+  bit [31:0] data;
+  bit [1:0] ecc;
+  bit first_clean;
+  bit error_seen;
+  bit found;
+  bit [31:0] status;
+  int bit_a;
+  int bit_b;
+  int flagged_before;
+  int accesses;
+  longint upset_cycle;
+  longint first_read;
+  longint clean_cycle;
+  longint last_error;
+  longint bound;
+
+  r = rules[winning_rule(stim, rules)];
+  hits.push_back(r);
+  addr = {r.version, r.rule_id};
+  word = dut.u_as.u_ram.mem[addr];
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+  errq_drain(records, "before the action upsets");
+  errq_none(records, "before the action upsets");
+
+  // One bit, data or check
+  bit_a = stim.pick(DNB_ACT_ECC_W);
+  dut.u_as.u_ram.mem[addr] = word ^ (39'h1 << bit_a);
+  upset_cycle = kif.cycle;
+  dnb_model_action_fault(int'(addr), FAULT_SINGLE);
+  action_read(addr, r.action, data, ecc);
+  accesses = 1;
+  first_read = kif.cycle;
+  check(data == r.action && (ecc == 2'b01 || ecc == 2'b00), $sformatf(
+        "single-bit action error: first read 0x%08h status %02b", data, ecc));
+  first_clean = ecc == 2'b00;
+  error_seen = ecc == 2'b01;
+  clean_cycle = first_clean ? kif.cycle : -1;
+  last_error = first_clean ? -1 : upset_cycle;
+  flagged_before = sb.flagged;
+  send_mixed(stim, hits, 150, 3'b001, 100);
+  check(sb.flagged == flagged_before, "single-bit action error flagged a lookup");
+
+  // Direct reads until the scrub has rewritten the word
+  while (clean_cycle < 0 &&
+         kif.cycle - upset_cycle <= repair_bound(ACTION_PASS_CYCLES, accesses + 1) + 1024) begin
+    longint start;
+    repeat (ACTION_POLL) @(posedge clk);
+    start = kif.cycle;
+    action_read(addr, r.action, data, ecc);
+    accesses++;
+    check(data == r.action && (ecc == 2'b01 || ecc == 2'b00), $sformatf(
+          "single-bit action error: read 0x%08h status %02b", data, ecc));
+    if (ecc == 2'b00) clean_cycle = kif.cycle;
+    else last_error = start;
+  end
+  bound = repair_bound(ACTION_PASS_CYCLES, accesses + 1);
+  $display("upsets: single-bit action error at 0x%03h bit %0d, last error read %0d and first clean read %0d edges after the upset",
+           addr, bit_a, last_error < 0 ? -1 : last_error - upset_cycle,
+           clean_cycle < 0 ? -1 : clean_cycle - upset_cycle);
+  check(clean_cycle >= 0, "single-bit action error not rewritten by the scrub");
+  check(last_error - upset_cycle <= bound, $sformatf(
+        "single-bit action error still read %0d edges after the upset, bound %0d",
+        last_error - upset_cycle, bound));
+  dnb_model_action_fault(int'(addr), FAULT_NONE);
+  expect_action(addr, r.action, 2'b00, "scrubbed action word");
+  flagged_before = sb.flagged;
+  send_mixed(stim, hits, 100, 3'b001, 100);
+  check(sb.flagged == flagged_before, "scrubbed action word flagged a lookup");
+
+  // One record. The scrub found the error first when the first read was
+  // clean, and a lookup or the read found it first otherwise, which sets
+  // ACT_CORRECTED.
+  errq_drain(records, "single-bit action error");
+  errq_expect(records, DNB_ES_ACTION, DNB_EK_CORRECTED, 16'(addr), upset_cycle,
+              "single-bit action error", found, record);
+  if (found) begin
+    check(record.info[15:1] == 15'h0, $sformatf("single-bit action error: record INFO 0x%04h",
+                                                record.info));
+    if (first_clean)
+      check(record.info[0] && longint'(record.stamp) * 8 <= first_read, $sformatf(
+            "single-bit action error: read clean on edge %0d, record INFO 0x%04h TIME %0d",
+            first_read, record.info, record.stamp));
+    if (!record.info[0]) error_seen = 1'b1;
+  end
+  errq_none(records, "single-bit action error");
+  apb.read_ok(DNB_REG_INT_STATUS, status);
+  if (error_seen)
+    check(status[DNB_INT_ACT_CORRECTED], $sformatf(
+          "single-bit action error seen by a read or lookup: INT_STATUS 0x%08h", status));
+  check(!status[DNB_INT_ACT_UNCORRECTABLE] && !status[DNB_INT_ERR_UNCORRECTABLE], $sformatf(
+        "single-bit action error: INT_STATUS 0x%08h", status));
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+
+  // Two bits
+  do bit_b = stim.pick(DNB_ACT_ECC_W); while (bit_b == bit_a);
+  dut.u_as.u_ram.mem[addr] = word ^ (39'h1 << bit_a) ^ (39'h1 << bit_b);
+  upset_cycle = kif.cycle;
+  dnb_model_action_fault(int'(addr), FAULT_DOUBLE);
+  expect_action(addr, r.action, 2'b10, "double-bit action error");
+  accesses = 1;
+  flagged_before = sb.flagged;
+  send_mixed(stim, hits, 150, 3'b001, 100);
+  check(sb.flagged > flagged_before, "double-bit action error: no flagged result");
+  while (kif.cycle - upset_cycle <= repair_bound(ACTION_PASS_CYCLES, accesses) + 64) begin
+    repeat (4096) @(posedge clk);
+    expect_action(addr, r.action, 2'b10, "double-bit action error left by the scrub");
+    accesses++;
+  end
+  flagged_before = sb.flagged;
+  send_mixed(stim, hits, 100, 3'b001, 100);
+  check(sb.flagged > flagged_before, "double-bit action error after a scrub pass: no flagged result");
+  repair_int_check((32'h1 << DNB_INT_ACT_UNCORRECTABLE) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
+                   (32'h1 << DNB_INT_ACT_UNCORRECTABLE) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
+                   "double-bit action error");
+  errq_drain(records, "double-bit action error");
+  errq_expect(records, DNB_ES_ACTION, DNB_EK_UNCORRECTABLE, 16'(addr), upset_cycle,
+              "double-bit action error", found, record);
+  if (found)
+    check(record.info[15:1] == 15'h0, $sformatf("double-bit action error: record INFO 0x%04h",
+                                                record.info));
+  errq_none(records, "double-bit action error");
+
+  // Rewritten by software
+  writer.write_action(addr, r.action);
+  dnb_model_action_fault(int'(addr), FAULT_NONE);
+  expect_action(addr, r.action, 2'b00, "rewritten action word");
+  flagged_before = sb.flagged;
+  send_mixed(stim, rules, 150, 3'b101, 100);
+  check(sb.flagged == flagged_before, "action rewritten: flagged results");
+  errq_drain(records, "action rewritten");
+  errq_none(records, "action rewritten");
+endtask
+
+// An upset code table entry of the active bank flags the IPv4 lookups until
+// it is rewritten from its copy
+task automatic upset_code_table(dnb_stimulus stim, ref dnb_rule_t rules[$]);
+  code_upset_window(stim, rules, stim.pick(2), stim.pick(2), stim.pick(DNB_SLOTS), 3'b101,
+                    "upsets code table upset");
+  $display("upsets: ended on edge %0d", kif.cycle);
+endtask
+
+// =============================================================================
 // upsets_more
 // =============================================================================
 event stress_shadow_event;
@@ -583,7 +1109,7 @@ for (genvar i = 0; i < DNB_SHADOW_LANES; i++) begin : g_shadow_flip
   end
 end
 
-// Bits of one lane word inverted; a second call restores them
+// Bits of one lane word inverted
 task automatic shadow_upset(int lane, int row, bit [63:0] bits);
   stress_shadow_lane = lane;
   stress_shadow_row  = row;
@@ -604,11 +1130,11 @@ function automatic bit [DNB_CONTENT_W-1:0] shadow_content(bit [159:0] value, bit
   return c;
 endfunction
 
-// READ_SHADOW against the written contents. Content bits of the lane given
-// by skip_lane are not compared, since an uncorrectable word has no defined
-// data there.
-task automatic shadow_expect(int row, bit [DNB_CONTENT_W-1:0] expected, bit corrected,
-                             bit uncorrectable, int skip_lane, string what);
+// READ_SHADOW against the written contents, with its ECC outcome. Content
+// bits of the lane given by skip_lane are not compared, since an
+// uncorrectable word has no defined data there.
+task automatic shadow_read(int row, bit [DNB_CONTENT_W-1:0] expected, int skip_lane,
+                           string what, output bit corrected, output bit uncorrectable);
   bit [159:0] value;
   bit [159:0] mask;
   bit [31:0] meta;
@@ -628,11 +1154,20 @@ task automatic shadow_expect(int row, bit [DNB_CONTENT_W-1:0] expected, bit corr
                               wrong));
   check(meta[31:27] == noise[31:27], $sformatf("%s: POISON and STATE kept (0x%08h, 0x%08h)",
                                                what, meta, noise));
-  check(status[DNB_ESTAT_ECC_CORRECTED] == corrected &&
-        status[DNB_ESTAT_ECC_UNCORRECTABLE] == uncorrectable &&
-        status[DNB_ESTAT_PARITY_ERR] == 1'b0 && status[DNB_ESTAT_STATE_CODE+:3] == 3'b000,
-        $sformatf("%s: row %0d ENTRY_STATUS 0x%08h, expected corrected %0b uncorrectable %0b",
-                  what, row, status, corrected, uncorrectable));
+  check(status[DNB_ESTAT_PARITY_ERR] == 1'b0 && status[DNB_ESTAT_STATE_CODE+:3] == 3'b000,
+        $sformatf("%s: row %0d ENTRY_STATUS 0x%08h has row bits set", what, row, status));
+  corrected     = status[DNB_ESTAT_ECC_CORRECTED];
+  uncorrectable = status[DNB_ESTAT_ECC_UNCORRECTABLE];
+endtask
+
+task automatic shadow_expect(int row, bit [DNB_CONTENT_W-1:0] expected, bit corrected,
+                             bit uncorrectable, int skip_lane, string what);
+  bit got_corrected;
+  bit got_uncorrectable;
+  shadow_read(row, expected, skip_lane, what, got_corrected, got_uncorrectable);
+  check(got_corrected == corrected && got_uncorrectable == uncorrectable, $sformatf(
+        "%s: row %0d ECC outcome corrected %0b uncorrectable %0b, expected %0b %0b", what, row,
+        got_corrected, got_uncorrectable, corrected, uncorrectable));
 endtask
 
 task automatic test_upsets_more();
@@ -640,6 +1175,7 @@ task automatic test_upsets_more();
   dnb_rule_t rules4[$];
   dnb_rule_t rules6[$];
   dnb_rule_t all_rules[$];
+  errq_record_t records[$];
   int lo[256];
   int hi[256];
   int layer[256];
@@ -713,180 +1249,365 @@ task automatic test_upsets_more();
   set_profile_en(3'b011);
   send_mixed(stim, all_rules, 400, 3'b111, 100);
   check(sb.flagged == 0, "no flagged result before upsets");
-  apb.write_ok(DNB_REG_INT_STATUS, 32'h3f);
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+  errq_drain(records, "before the upsets");
+  errq_none(records, "before the upsets");
 
   more_shadow(stim, rules4, rules6);
   more_code_table(stim, all_rules);
   more_illegal_loser(stim, rules4, rules6);
   more_pair_parity(stim, rules6, all_rules);
   more_poison(stim, rules4, all_rules);
+  $display("upsets_more: ended on edge %0d", kif.cycle);
 endtask
 
-// Single-bit upsets in every lane are corrected, two bits in one lane are not
-task automatic more_shadow(dnb_stimulus stim, dnb_rule_t rules4[$], dnb_rule_t rules6[$]);
-  int rows[$];
-  bit [DNB_CONTENT_W-1:0] content[$];
-  dnb_entry_t e;
-  bit [31:0] meta;
-  int shadow_reads;
+// -----------------------------------------------------------------------------
+// Shadow store upsets
+// -----------------------------------------------------------------------------
+// Interval between direct reads of words waiting for their scrub
+localparam int SHADOW_POLL = 128;
 
-  // An IPv4 row, and both rows of an IPv6 pair
-  e = only_entry(rules4[0]);
-  meta = dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version, 1'b0, DNB_SW_VALID);
-  rows.push_back(0);
-  content.push_back(shadow_content(e.value[159:0], e.mask[159:0], meta));
-  e = only_entry(rules6[0]);
-  meta = dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version, 1'b0, DNB_SW_VALID);
-  rows.push_back(4 * DNB_ROWS);
-  content.push_back(shadow_content(e.value[159:0], e.mask[159:0], meta));
-  rows.push_back(5 * DNB_ROWS);
-  content.push_back(shadow_content(e.value[319:160], e.mask[319:160], meta));
+typedef struct {
+  int                     row;
+  bit [159:0]             value;
+  bit [159:0]             mask;
+  bit [31:0]              meta;
+  bit [DNB_CONTENT_W-1:0] content;
+  int                     lane;
+  bit [63:0]              bits;
+} shadow_upset_t;
 
-  shadow_reads = 0;
-  foreach (rows[i]) shadow_expect(rows[i], content[i], 1'b0, 1'b0, -1, "clean shadow");
-  stress_int_check(DNB_INT_SHADOW_ERROR, 1'b0, "clean shadow reads");
+// Single-bit upsets of up to four words at once, so that the repeat memory
+// holds every location in error. Each word reads back corrected, or clean
+// once the scrub has rewritten it, and clean from then on. No read may still
+// find the error after the bound, and each word is logged once.
+task automatic shadow_single_batch(shadow_upset_t words[$], ref int upsets_read);
+  errq_record_t records[$];
+  errq_record_t record;
+  longint upset_cycle;
+  longint first_read[$];
+  longint clean_cycle[$];
+  longint last_error[$];
+  bit first_clean[$];
+  bit error_seen;
+  bit waiting;
+  bit found;
+  int accesses;
+  string what;
 
-  for (int lane = 0; lane < DNB_SHADOW_LANES; lane++) begin
-    int pick;
-    bit [63:0] bits;
-    pick = stim.pick(rows.size());
-    bits = 64'h1 << stim.pick(DNB_SHADOW_LANE_W);
-    shadow_upset(lane, rows[pick], bits);
-    shadow_expect(rows[pick], content[pick], 1'b1, 1'b0, -1,
-                  $sformatf("lane %0d single-bit upset 0x%016h", lane, bits));
-    stress_int_check(DNB_INT_SHADOW_ERROR, 1'b1, $sformatf("lane %0d single-bit upset", lane));
-    shadow_upset(lane, rows[pick], bits);
-    shadow_reads++;
+  foreach (words[k]) shadow_upset(words[k].lane, words[k].row, words[k].bits);
+  upset_cycle = kif.cycle;
+  accesses = 0;
+  error_seen = 1'b0;
+  foreach (words[k]) begin
+    bit corrected;
+    bit uncorrectable;
+    longint start;
+    what = $sformatf("lane %0d single-bit upset 0x%016h", words[k].lane, words[k].bits);
+    start = kif.cycle;
+    shadow_read(words[k].row, words[k].content, -1, what, corrected, uncorrectable);
+    accesses++;
+    check(!uncorrectable, $sformatf("%s: row %0d read uncorrectable", what, words[k].row));
+    first_read.push_back(kif.cycle);
+    first_clean.push_back(!corrected);
+    clean_cycle.push_back(corrected ? -1 : kif.cycle);
+    last_error.push_back(corrected ? start : -1);
+    error_seen |= corrected;
   end
 
-  for (int n = 0; n < 3; n++) begin
-    int lane;
-    int pick;
+  // Direct reads until every word reads clean
+  do begin
+    waiting = 1'b0;
+    foreach (clean_cycle[k]) if (clean_cycle[k] < 0) waiting = 1'b1;
+    if (!waiting) break;
+    repeat (SHADOW_POLL) @(posedge clk);
+    foreach (words[k]) begin
+      bit corrected;
+      bit uncorrectable;
+      longint start;
+      what = $sformatf("lane %0d single-bit upset 0x%016h", words[k].lane, words[k].bits);
+      start = kif.cycle;
+      shadow_read(words[k].row, words[k].content, -1, what, corrected, uncorrectable);
+      accesses++;
+      check(!uncorrectable, $sformatf("%s: row %0d read uncorrectable", what, words[k].row));
+      if (clean_cycle[k] >= 0)
+        check(!corrected, $sformatf("%s: row %0d in error again after a clean read", what,
+                                    words[k].row));
+      else if (!corrected) clean_cycle[k] = kif.cycle;
+      else last_error[k] = start;
+      error_seen |= corrected;
+    end
+  end while (kif.cycle - upset_cycle <= repair_bound(SHADOW_PASS_CYCLES, accesses) + 1024);
+
+  foreach (words[k]) begin
+    what = $sformatf("lane %0d single-bit upset 0x%016h", words[k].lane, words[k].bits);
+    check(clean_cycle[k] >= 0, $sformatf("%s: row %0d not rewritten by the scrub", what,
+                                         words[k].row));
+    check(last_error[k] - upset_cycle <= repair_bound(SHADOW_PASS_CYCLES, accesses), $sformatf(
+          "%s: row %0d still in error %0d edges after the upset, bound %0d", what, words[k].row,
+          last_error[k] - upset_cycle, repair_bound(SHADOW_PASS_CYCLES, accesses)));
+    $display("upsets_more: %s of row %0d, last error read %0d and first clean read %0d edges after the upset",
+             what, words[k].row, last_error[k] < 0 ? -1 : last_error[k] - upset_cycle,
+             clean_cycle[k] - upset_cycle);
+    upsets_read++;
+  end
+  repair_int_check((32'h1 << DNB_INT_SHADOW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
+                   32'(error_seen) << DNB_INT_SHADOW_ERROR, "single-bit shadow upsets");
+
+  // One record per word. A word whose first read was clean was found by the
+  // scrub before that read.
+  errq_drain(records, "single-bit shadow upsets");
+  foreach (words[k]) begin
+    what = $sformatf("lane %0d single-bit upset 0x%016h", words[k].lane, words[k].bits);
+    errq_expect(records, DNB_ES_SHADOW, DNB_EK_CORRECTED, 16'(words[k].row), upset_cycle, what,
+                found, record);
+    if (!found) continue;
+    check(record.info == 16'(1 << words[k].lane), $sformatf("%s: record INFO 0x%04h", what,
+                                                            record.info));
+    if (first_clean[k])
+      check(longint'(record.stamp) * 8 <= first_read[k], $sformatf(
+            "%s: row %0d read clean on edge %0d before the scrub found it (TIME %0d)", what,
+            words[k].row, first_read[k], record.stamp));
+  end
+  errq_none(records, "single-bit shadow upsets");
+endtask
+
+// Double-bit upsets stay through a scrub pass, since the scrub leaves them to
+// software, and a direct WRITE of the row repairs them
+task automatic shadow_double_batch(shadow_upset_t words[$], ref int upsets_read);
+  errq_record_t records[$];
+  errq_record_t record;
+  longint upset_cycle;
+  bit found;
+  int accesses;
+  int reads;
+  string what;
+
+  foreach (words[k]) shadow_upset(words[k].lane, words[k].row, words[k].bits);
+  upset_cycle = kif.cycle;
+  accesses = 0;
+  reads = 0;
+  do begin
+    foreach (words[k]) begin
+      what = $sformatf("lane %0d double-bit upset 0x%016h", words[k].lane, words[k].bits);
+      shadow_expect(words[k].row, words[k].content, 1'b0, 1'b1, words[k].lane, what);
+      accesses++;
+    end
+    reads++;
+    repeat (2048) @(posedge clk);
+  end while (kif.cycle - upset_cycle <= repair_bound(SHADOW_PASS_CYCLES, accesses) + 64);
+  foreach (words[k]) begin
+    what = $sformatf("lane %0d double-bit upset 0x%016h", words[k].lane, words[k].bits);
+    shadow_expect(words[k].row, words[k].content, 1'b0, 1'b1, words[k].lane, what);
+  end
+  $display("upsets_more: %0d double-bit shadow upsets read %0d times over %0d edges",
+           words.size(), reads + 1, kif.cycle - upset_cycle);
+  repair_int_check((32'h1 << DNB_INT_SHADOW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
+                   (32'h1 << DNB_INT_SHADOW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
+                   "double-bit shadow upsets");
+  errq_drain(records, "double-bit shadow upsets");
+  foreach (words[k]) begin
+    what = $sformatf("lane %0d double-bit upset 0x%016h", words[k].lane, words[k].bits);
+    errq_expect(records, DNB_ES_SHADOW, DNB_EK_UNCORRECTABLE, 16'(words[k].row), upset_cycle,
+                what, found, record);
+    if (found)
+      check(record.info == 16'(1 << words[k].lane), $sformatf("%s: record INFO 0x%04h", what,
+                                                              record.info));
+  end
+  errq_none(records, "double-bit shadow upsets");
+
+  // Rewritten by software
+  foreach (words[k]) begin
+    writer.write_row(words[k].row / DNB_ROWS, words[k].row % DNB_ROWS, words[k].value,
+                     words[k].mask, words[k].meta);
+    shadow_expect(words[k].row, words[k].content, 1'b0, 1'b0, -1, "rewritten shadow");
+    upsets_read++;
+  end
+  repair_int_check(32'h1 << DNB_INT_SHADOW_ERROR, 32'h0, "rewritten shadow");
+  errq_drain(records, "rewritten shadow");
+  errq_none(records, "rewritten shadow");
+endtask
+
+// Single-bit upsets in every lane are corrected and scrubbed, two bits in one
+// lane are not
+task automatic more_shadow(dnb_stimulus stim, dnb_rule_t rules4[$], dnb_rule_t rules6[$]);
+  shadow_upset_t pool[$];
+  shadow_upset_t words[$];
+  dnb_entry_t e;
+  int upsets_read;
+  int lane;
+
+  // Rows with known contents: the IPv4 rows and both rows of each IPv6 pair
+  foreach (rules4[i]) begin
+    shadow_upset_t w;
+    e = only_entry(rules4[i]);
+    w.row   = i;
+    w.value = e.value[159:0];
+    w.mask  = e.mask[159:0];
+    w.meta  = dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version, 1'b0, DNB_SW_VALID);
+    pool.push_back(w);
+  end
+  foreach (rules6[i]) begin
+    shadow_upset_t w;
+    e = only_entry(rules6[i]);
+    w.meta  = dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version, 1'b0, DNB_SW_VALID);
+    w.row   = 4 * DNB_ROWS + i;
+    w.value = e.value[159:0];
+    w.mask  = e.mask[159:0];
+    pool.push_back(w);
+    w.row   = 5 * DNB_ROWS + i;
+    w.value = e.value[319:160];
+    w.mask  = e.mask[319:160];
+    pool.push_back(w);
+  end
+  foreach (pool[i]) pool[i].content = shadow_content(pool[i].value, pool[i].mask, pool[i].meta);
+  pool.shuffle();
+
+  for (int i = 0; i < 3; i++)
+    shadow_expect(pool[i].row, pool[i].content, 1'b0, 1'b0, -1, "clean shadow");
+  repair_int_check(32'h1 << DNB_INT_SHADOW_ERROR, 32'h0, "clean shadow reads");
+
+  // Every lane, in batches of four words
+  upsets_read = 0;
+  lane = 0;
+  while (lane < DNB_SHADOW_LANES) begin
+    words.delete();
+    for (int k = 0; k < 4 && lane < DNB_SHADOW_LANES; k++) begin
+      shadow_upset_t w;
+      w = pool.pop_front();
+      w.lane = lane;
+      w.bits = 64'h1 << stim.pick(DNB_SHADOW_LANE_W);
+      words.push_back(w);
+      lane++;
+    end
+    shadow_single_batch(words, upsets_read);
+  end
+
+  // Three words with two bits in one lane
+  words.delete();
+  for (int k = 0; k < 3; k++) begin
+    shadow_upset_t w;
     int a;
     int b;
-    bit [63:0] bits;
-    lane = stim.pick(DNB_SHADOW_LANES);
-    pick = stim.pick(rows.size());
+    w = pool.pop_front();
+    w.lane = stim.pick(DNB_SHADOW_LANES);
     a = stim.pick(DNB_SHADOW_LANE_W);
     do b = stim.pick(DNB_SHADOW_LANE_W); while (b == a);
-    bits = (64'h1 << a) | (64'h1 << b);
-    shadow_upset(lane, rows[pick], bits);
-    shadow_expect(rows[pick], content[pick], 1'b0, 1'b1, lane,
-                  $sformatf("lane %0d double-bit upset 0x%016h", lane, bits));
-    stress_int_check(DNB_INT_SHADOW_ERROR, 1'b1, $sformatf("lane %0d double-bit upset", lane));
-    shadow_upset(lane, rows[pick], bits);
-    shadow_expect(rows[pick], content[pick], 1'b0, 1'b0, -1, "restored shadow");
-    stress_int_check(DNB_INT_SHADOW_ERROR, 1'b0, "restored shadow");
-    shadow_reads++;
+    w.bits = (64'h1 << a) | (64'h1 << b);
+    words.push_back(w);
   end
-  $display("upsets_more: %0d shadow upsets read back", shadow_reads);
-  check(shadow_reads == DNB_SHADOW_LANES + 3, "every shadow upset was read");
+  shadow_double_batch(words, upsets_read);
+
+  $display("upsets_more: %0d shadow upsets read back", upsets_read);
+  check(upsets_read == DNB_SHADOW_LANES + 3, "every shadow upset was read");
 endtask
 
-// Parity upsets of code table entries, by layer and bank
+// -----------------------------------------------------------------------------
+// Code table upsets
+// -----------------------------------------------------------------------------
+// Layer 0 upsets flag IPv4 and IPv6 keys and layer 1 upsets IPv4 keys only,
+// until the entry is rewritten from its copy. An entry of the idle bank that
+// is bad in both copies flags nothing, stays, and refuses the flip until
+// software writes it again.
 task automatic more_code_table(dnb_stimulus stim, dnb_rule_t rules[$]);
-  dnb_packet_t packets[$];
+  errq_record_t records[$];
+  errq_record_t record;
   bit phase;
+  bit now;
   bit slverr;
+  bit found;
+  bit valid;
+  bit valid_now;
+  bit parity_err;
   int index;
   int field;
+  int layer;
   int slot;
+  int lo;
+  int hi;
+  int lo_now;
+  int hi_now;
+  int copy_a;
+  int copy_b;
   int flagged_before;
-  int rlo;
-  int rhi;
-  bit rvalid;
-  bit rperr;
+  longint upset_cycle;
 
+  // Active bank, egress disabled
+  code_upset_window(stim, rules, stim.pick(2), 0, stim.pick(DNB_SLOTS), 3'b111,
+                    "upsets_more layer 0 upset");
+  code_upset_window(stim, rules, stim.pick(2), 1, stim.pick(DNB_SLOTS), 3'b011,
+                    "upsets_more layer 1 upset");
+
+  // Idle bank, with a double-bit error in the copy as well
   stress_phase(phase);
-
-  // Layer 0 of the active bank flags IPv6 and IPv4 lookups
   field = stim.pick(2);
+  layer = stim.pick(2);
   slot  = stim.pick(DNB_SLOTS);
-  index = int'(phase) * 256 + field * 128 + slot;
-  dut.u_re.re_code_table[index][33] = ~dut.u_re.re_code_table[index][33];
-  read_code(field, 0, slot, 1'b1, rlo, rhi, rvalid, rperr);
-  check(rperr, "layer 0 upset seen in CODE_STATUS of the active bank");
-  dnb_model_code_fault(field, 0, 1);
-  flagged_before = sb.flagged;
-  packets.delete();
-  stress_profile_keys(stim, rules, DNB_PROF_IPV6, 200, packets);
-  stress_send(packets);
-  check(sb.flagged - flagged_before == 200, $sformatf(
-        "layer 0 upset: %0d of 200 IPv6 lookups flagged", sb.flagged - flagged_before));
-  stress_int_check(DNB_INT_CODE_ERROR, 1'b1, "layer 0 upset, IPv6 keys");
-  flagged_before = sb.flagged;
-  packets.delete();
-  stress_profile_keys(stim, rules, DNB_PROF_IPV4, 200, packets);
-  stress_send(packets);
-  check(sb.flagged - flagged_before == 200, $sformatf(
-        "layer 0 upset: %0d of 200 IPv4 lookups flagged", sb.flagged - flagged_before));
-  stress_int_check(DNB_INT_CODE_ERROR, 1'b1, "layer 0 upset, IPv4 keys");
-  flagged_before = sb.flagged;
-  packets.delete();
-  stress_profile_keys(stim, rules, DNB_PROF_EGRESS, 50, packets);
-  stress_send(packets);
-  check(sb.flagged == flagged_before, "layer 0 upset: disabled egress profile not flagged");
-  dut.u_re.re_code_table[index][33] = ~dut.u_re.re_code_table[index][33];
-  dnb_model_code_fault(field, 0, 0);
-  stress_int_check(DNB_INT_CODE_ERROR, 1'b0, "layer 0 restored");
+  index = int'(!phase) * 256 + field * 128 + layer * 64 + slot;
+  read_code(field, layer, slot, 1'b0, lo, hi, valid, parity_err);
+  check(!parity_err, "idle entry clean before the upset");
+  copy_a = stim.pick(CODE_COPY_W);
+  do copy_b = stim.pick(CODE_COPY_W); while (copy_b == copy_a);
+  dut.u_re.re_code_table[index][CODE_ENTRY_PARITY] =
+      ~dut.u_re.re_code_table[index][CODE_ENTRY_PARITY];
+  dut.u_re.u_backing.u_ram.mem[index][copy_a] = ~dut.u_re.u_backing.u_ram.mem[index][copy_a];
+  dut.u_re.u_backing.u_ram.mem[index][copy_b] = ~dut.u_re.u_backing.u_ram.mem[index][copy_b];
+  upset_cycle = kif.cycle;
+  read_code(field, layer, slot, 1'b0, lo_now, hi_now, valid_now, parity_err);
+  check(parity_err && lo_now == lo && hi_now == hi && valid_now == valid,
+        "idle bank upset seen in CODE_STATUS of the idle bank");
 
-  // Layer 1 of the active bank, which the IPv6 key does not carry
-  field = stim.pick(2);
-  slot  = stim.pick(DNB_SLOTS);
-  index = int'(phase) * 256 + field * 128 + 64 + slot;
-  dut.u_re.re_code_table[index][33] = ~dut.u_re.re_code_table[index][33];
-  dnb_model_code_fault(field, 1, 1);
-  flagged_before = sb.flagged;
-  packets.delete();
-  stress_profile_keys(stim, rules, DNB_PROF_IPV6, 200, packets);
-  stress_send(packets);
-  check(sb.flagged == flagged_before, $sformatf(
-        "layer 1 upset: %0d IPv6 lookups flagged", sb.flagged - flagged_before));
-  stress_int_check(DNB_INT_CODE_ERROR, 1'b0, "layer 1 upset, IPv6 keys");
-  packets.delete();
-  stress_profile_keys(stim, rules, DNB_PROF_IPV4, 200, packets);
-  stress_send(packets);
-  check(sb.flagged - flagged_before == 200, $sformatf(
-        "layer 1 upset: %0d of 200 IPv4 lookups flagged", sb.flagged - flagged_before));
-  stress_int_check(DNB_INT_CODE_ERROR, 1'b1, "layer 1 upset, IPv4 keys");
-  dut.u_re.re_code_table[index][33] = ~dut.u_re.re_code_table[index][33];
-  dnb_model_code_fault(field, 1, 0);
-
-  // The idle bank flags nothing, and refuses the flip
-  field = stim.pick(2);
-  slot  = stim.pick(DNB_SLOTS);
-  index = int'(!phase) * 256 + field * 128 + stim.pick(2) * 64 + slot;
-  dut.u_re.re_code_table[index][33] = ~dut.u_re.re_code_table[index][33];
-  read_code(field, (index / 64) % 2, slot, 1'b0, rlo, rhi, rvalid, rperr);
-  check(rperr, "idle bank upset seen in CODE_STATUS of the idle bank");
-  flagged_before = sb.flagged;
-  packets.delete();
-  stress_profile_keys(stim, rules, DNB_PROF_IPV4, 150, packets);
-  stress_profile_keys(stim, rules, DNB_PROF_IPV6, 150, packets);
-  packets.shuffle();
-  stress_send(packets);
-  check(sb.flagged == flagged_before, "idle bank upset: no lookup flagged");
-  stress_int_check(DNB_INT_CODE_ERROR, 1'b0, "idle bank upset");
-  apb.write(DNB_REG_PHASE_CTRL, 32'h1, slverr);
-  check(slverr, "flip onto an idle bank with a parity error refused");
-  begin
-    bit now;
-    stress_phase(now);
-    check(now == phase, "phase unchanged after the refused flip");
-  end
-
-  // Restored, the flip goes through and the twin tables keep the results
-  dut.u_re.re_code_table[index][33] = ~dut.u_re.re_code_table[index][33];
-  apb.write(DNB_REG_PHASE_CTRL, 32'h1, slverr);
-  check(!slverr, "flip accepted after the idle bank was restored");
-  begin
-    bit now;
-    stress_phase(now);
-    check(now != phase, "phase toggled by the flip");
-  end
   flagged_before = sb.flagged;
   send_mixed(stim, rules, 300, 3'b011, 100);
-  check(sb.flagged == flagged_before, "code tables restored: flagged results");
+  check(sb.flagged == flagged_before, "idle bank upset: no lookup flagged");
+  apb.write(DNB_REG_PHASE_CTRL, 32'h1, slverr);
+  check(slverr, "flip onto an idle bank with a parity error refused");
+  stress_phase(now);
+  check(now == phase, "phase unchanged after the refused flip");
+
+  // Still there after a pass of the compare
+  while (kif.cycle - upset_cycle <= repair_bound(CODE_PASS_CYCLES, 8) + 64) @(posedge clk);
+  read_code(field, layer, slot, 1'b0, lo_now, hi_now, valid_now, parity_err);
+  check(parity_err, "idle entry bad in both copies left by the compare");
+  apb.write(DNB_REG_PHASE_CTRL, 32'h1, slverr);
+  check(slverr, "flip refused again after a pass of the compare");
+  repair_int_check((32'h1 << DNB_INT_CODE_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
+                   32'h1 << DNB_INT_ERR_UNCORRECTABLE, "idle bank upset");
+
+  // Bit 1 is not compared, because with both copies bad it is not defined
+  // whether the entry differs from its copy
+  errq_drain(records, "idle bank upset");
+  errq_expect(records, DNB_ES_CODE_TABLE, DNB_EK_UNCORRECTABLE, 16'(index), upset_cycle,
+              "idle bank upset", found, record);
+  if (found)
+    check((record.info & 16'hfffd) == 16'h0009, $sformatf("idle bank upset: record INFO 0x%04h",
+                                                          record.info));
+  errq_none(records, "idle bank upset");
+
+  // Written again by software, the flip goes through and the twin tables
+  // keep the results
+  write_code(field, layer, slot, lo, hi, valid);
+  read_code(field, layer, slot, 1'b0, lo_now, hi_now, valid_now, parity_err);
+  check(!parity_err && lo_now == lo && hi_now == hi && valid_now == valid,
+        "idle entry written again reads clean");
+  apb.write(DNB_REG_PHASE_CTRL, 32'h1, slverr);
+  check(!slverr, "flip accepted after the idle entry was written again");
+  stress_phase(now);
+  check(now != phase, "phase toggled by the flip");
+  flagged_before = sb.flagged;
+  send_mixed(stim, rules, 300, 3'b011, 100);
+  check(sb.flagged == flagged_before, "code tables rewritten: flagged results");
+
+  // A compare that read the copy before the write and the entry after it
+  // may still log the bad copy, once, as corrected
+  errq_drain(records, "idle entry written again");
+  foreach (records[i])
+    if (records[i].source == DNB_ES_CODE_TABLE && records[i].kind == DNB_EK_CORRECTED &&
+        records[i].location == 16'(index) && records[i].info == 16'h0008) begin
+      records.delete(i);
+      break;
+    end
+  errq_none(records, "idle entry written again");
 endtask
 
 // An illegal state on a row that matches but never wins flags nothing
