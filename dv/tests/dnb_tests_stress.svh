@@ -881,7 +881,7 @@ task automatic code_upset_window(dnb_stimulus stim, dnb_rule_t rules[$], int fie
           lo_now, hi_now, valid_now, lo, hi, valid));
   repair_drive(packets, repaired, unrepaired, upset_cycle + bound + 256);
   $display("%s: field %0d layer %0d slot %0d bit %0d, direct read %0s, %0d flagged and %0d repaired results, last flagged key %0d and first repaired key %0d edges after the upset",
-           what, field, layer, slot, bit_index, parity_err_now ? "in error" : "clean",
+           what, field, layer, slot, bit_index, parity_err_now ? "upset" : "clean",
            repair_flagged, repair_clean,
            repair_flagged > 0 ? repair_last_flagged - upset_cycle : -1,
            repair_clean > 0 ? repair_first_clean - upset_cycle : -1);
@@ -1008,7 +1008,7 @@ task automatic upset_action(dnb_stimulus stim, ref dnb_rule_t rules[$]);
     else last_error = start;
   end
   bound = repair_bound(ACTION_PASS_CYCLES, accesses + 1);
-  $display("upsets: single-bit action error at 0x%03h bit %0d, last error read %0d and first clean read %0d edges after the upset",
+  $display("upsets: single-bit action upset at 0x%03h bit %0d, last seen %0d and gone %0d edges after the upset",
            addr, bit_a, last_error < 0 ? -1 : last_error - upset_cycle,
            clean_cycle < 0 ? -1 : clean_cycle - upset_cycle);
   check(clean_cycle >= 0, "single-bit action error not rewritten by the scrub");
@@ -1346,9 +1346,9 @@ task automatic shadow_single_batch(shadow_upset_t words[$], ref int upsets_read)
     check(last_error[k] - upset_cycle <= repair_bound(SHADOW_PASS_CYCLES, accesses), $sformatf(
           "%s: row %0d still in error %0d edges after the upset, bound %0d", what, words[k].row,
           last_error[k] - upset_cycle, repair_bound(SHADOW_PASS_CYCLES, accesses)));
-    $display("upsets_more: %s of row %0d, last error read %0d and first clean read %0d edges after the upset",
+    $display("upsets_more: %s of row %0d, last seen %0d and gone %0d edges after the upset",
              what, words[k].row, last_error[k] < 0 ? -1 : last_error[k] - upset_cycle,
-             clean_cycle[k] - upset_cycle);
+             clean_cycle[k] < 0 ? -1 : clean_cycle[k] - upset_cycle);
     upsets_read++;
   end
   repair_int_check((32'h1 << DNB_INT_SHADOW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
