@@ -670,18 +670,22 @@ package dnb_tb_pkg;
     virtual dnb_key_if kif;
     dnb_scoreboard sb;
     int unsigned axi_violations;
+    bit reset_edge_seen;
 
     function new(virtual dnb_res_if rif, virtual dnb_key_if kif, dnb_scoreboard sb);
       this.rif = rif;
       this.kif = kif;
       this.sb = sb;
       axi_violations = 0;
+      reset_edge_seen = 1'b0;
     endfunction
 
     task run();
       forever begin
         @(posedge rif.clk);
-        if (rif.axi_awvalid !== 1'b0 || rif.axi_wvalid !== 1'b0 || rif.axi_arvalid !== 1'b0) begin
+        // From a random start the flip-flops hold their start values until
+        // the first edge in reset, so the check waits for that edge.
+        if (reset_edge_seen && (rif.axi_awvalid !== 1'b0 || rif.axi_wvalid !== 1'b0 || rif.axi_arvalid !== 1'b0)) begin
           axi_violations++;
           if (axi_violations <= MAX_MISMATCH_REPORTS)
             $error("edge %0d: AXI valid not low (aw %b w %b ar %b)", kif.cycle, rif.axi_awvalid,
@@ -695,6 +699,7 @@ package dnb_tb_pkg;
                           kif.cycle);
         else if (rif.rst_n === 1'b1 && rif.valid !== 1'b0)
           sb.mismatch($sformatf("edge %0d: res_valid is %b", kif.cycle, rif.valid));
+        if (rif.rst_n === 1'b0) reset_edge_seen = 1'b1;
       end
     endtask
   endclass
