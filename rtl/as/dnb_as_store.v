@@ -25,6 +25,14 @@ module dnb_as_store (
     as_hu_rdata,
     as_hu_corrected,
     as_hu_uncorrectable,
+    ue_as_req,
+    ue_as_we,
+    ue_as_addr,
+    ue_as_wdata,
+    as_ue_ack,
+    as_ue_rdata,
+    as_ue_corrected,
+    as_ue_uncorrectable,
     as_init_done,
     res_valid,
     res_tag,
@@ -78,6 +86,14 @@ module dnb_as_store (
   output reg [DNB_ACT_W-1:0] as_hu_rdata;
   output reg as_hu_corrected;
   output reg as_hu_uncorrectable;
+  input wire ue_as_req;
+  input wire ue_as_we;
+  input wire [DNB_ACT_AW-1:0] ue_as_addr;
+  input wire [DNB_ACT_W-1:0] ue_as_wdata;
+  output reg as_ue_ack;
+  output wire [DNB_ACT_W-1:0] as_ue_rdata;
+  output wire as_ue_corrected;
+  output wire as_ue_uncorrectable;
   output reg as_init_done;
   output reg res_valid;
   output reg [DNB_TAG_W-1:0] res_tag;
@@ -111,9 +127,14 @@ module dnb_as_store (
   // ===========================================================================
   // SRAM port, sampled at the end of S7
   // ===========================================================================
-  reg                      host_busy;
+  reg                      port_busy;
   wire                     host_issue;
-  wire [      CHECK_W-1:0] host_check;
+  wire                     engine_issue;
+  wire                     port_issue;
+  wire                     port_we;
+  wire [   DNB_ACT_AW-1:0] port_addr;
+  wire [    DNB_ACT_W-1:0] port_wdata;
+  wire [      CHECK_W-1:0] port_check;
   wire                     lookup_read;
   reg                      ram_en;
   reg                      ram_we;
@@ -121,16 +142,21 @@ module dnb_as_store (
   reg  [DNB_ACT_ECC_W-1:0] ram_wdata;
   wire [DNB_ACT_ECC_W-1:0] ram_rdata;
 
-  // The host owns the port only in the bubble's S7 cycle
-  assign host_issue  = as_init_done & hu_as_req & ms_slot_vec[HOST_SLOT] & ~host_busy;
+  // The host and then the engine own the port only in the bubble's S7 cycle
+  assign host_issue   = as_init_done & hu_as_req & ms_slot_vec[HOST_SLOT] & ~port_busy;
+  assign engine_issue = as_init_done & ue_as_req & ~hu_as_req & ms_slot_vec[HOST_SLOT] & ~port_busy;
+  assign port_issue   = host_issue | engine_issue;
+  assign port_we      = host_issue ? hu_as_we : ue_as_we;
+  assign port_addr    = host_issue ? hu_as_addr : ue_as_addr;
+  assign port_wdata   = host_issue ? hu_as_wdata : ue_as_wdata;
   assign lookup_read = as_init_done & pr_hit_s7_d;
 
   dnb_secded_enc #(
       .DATA_W (DNB_ACT_W),
       .CHECK_W(CHECK_W)
   ) u_host_enc (
-      .data_i (hu_as_wdata),
-      .check_o(host_check)
+      .data_i (port_wdata),
+      .check_o(port_check)
   );
 
   always @(*) begin
@@ -139,11 +165,11 @@ module dnb_as_store (
       ram_we    = 1'b1;
       ram_addr  = sweep_addr;
       ram_wdata = {DNB_ACT_ECC_W{1'b0}};
-    end else if (host_issue) begin
+    end else if (port_issue) begin
       ram_en    = 1'b1;
-      ram_we    = hu_as_we;
-      ram_addr  = hu_as_addr;
-      ram_wdata = {host_check, hu_as_wdata};
+      ram_we    = port_we;
+      ram_addr  = port_addr;
+      ram_wdata = {port_check, port_wdata};
     end else begin
       ram_en    = lookup_read;
       ram_we    = 1'b0;
@@ -166,12 +192,14 @@ module dnb_as_store (
   );
 
   // ===========================================================================
-  // Stage tracking of host access and lookup reads
+  // Stage tracking of port accesses and lookup reads
   // ===========================================================================
-  reg                     host_s7;
-  reg                     host_read_s7;
-  reg                     host_s8;
-  reg                     host_read_s8;
+  reg                     port_s7;
+  reg                     port_read_s7;
+  reg                     port_s8;
+  reg                     port_read_s8;
+  reg                     engine_s7;
+  reg                     engine_s8;
   reg                     lookup_read_s7;
   reg                     lookup_read_s8;
   reg [DNB_ACT_ECC_W-1:0] as_word_s8;
@@ -182,19 +210,21 @@ module dnb_as_store (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_busy      <= 1'b0;
-      host_s7        <= 1'b0;
-      host_read_s7   <= 1'b0;
+      port_busy      <= 1'b0;
+      port_s7        <= 1'b0;
+      port_read_s7   <= 1'b0;
+      engine_s7      <= 1'b0;
       lookup_read_s7 <= 1'b0;
     end else begin
-      if (host_issue) begin
-        host_busy <= 1'b1;
-      end else if (as_hu_ack) begin
-        host_busy <= 1'b0;
+      if (port_issue) begin
+        port_busy <= 1'b1;
+      end else if (as_hu_ack || as_ue_ack) begin
+        port_busy <= 1'b0;
       end
-      host_s7        <= host_issue;
-      host_read_s7   <= host_issue & ~hu_as_we;
-      lookup_read_s7 <= lookup_read & ~host_issue;
+      port_s7        <= port_issue;
+      port_read_s7   <= port_issue & ~port_we;
+      engine_s7      <= engine_issue;
+      lookup_read_s7 <= lookup_read & ~port_issue;
     end
   end
 
@@ -202,19 +232,21 @@ module dnb_as_store (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       as_word_s8     <= {DNB_ACT_ECC_W{1'b0}};
-      host_s8        <= 1'b0;
-      host_read_s8   <= 1'b0;
+      port_s8        <= 1'b0;
+      port_read_s8   <= 1'b0;
+      engine_s8      <= 1'b0;
       lookup_read_s8 <= 1'b0;
       hit_s8         <= 1'b0;
       rule_id_s8     <= {DNB_RID_W{1'b0}};
       row_error_s8   <= 1'b0;
       side_s8        <= {DNB_SIDE_W{1'b0}};
     end else begin
-      if (host_read_s7 || lookup_read_s7) begin
+      if (port_read_s7 || lookup_read_s7) begin
         as_word_s8 <= ram_rdata;
       end
-      host_s8        <= host_s7;
-      host_read_s8   <= host_read_s7;
+      port_s8        <= port_s7;
+      port_read_s8   <= port_read_s7;
+      engine_s8      <= engine_s7;
       lookup_read_s8 <= lookup_read_s7;
       hit_s8         <= pr_hit_s7;
       rule_id_s8     <= pr_rule_id_s7;
@@ -320,8 +352,8 @@ module dnb_as_store (
       res_error                <= res_error_s9_d;
       as_evt_row_error         <= side_s8[DNB_SIDE_VALID] & flag_row_s9;
       as_evt_code_error        <= side_s8[DNB_SIDE_VALID] & flag_code_s9;
-      as_evt_act_corrected     <= (lookup_read_s8 | host_read_s8) & word_single_s9;
-      as_evt_act_uncorrectable <= (lookup_read_s8 | host_read_s8) & word_double_s9;
+      as_evt_act_corrected     <= (lookup_read_s8 | port_read_s8) & word_single_s9;
+      as_evt_act_uncorrectable <= (lookup_read_s8 | port_read_s8) & word_double_s9;
     end
   end
 
@@ -331,17 +363,24 @@ module dnb_as_store (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       as_hu_ack           <= 1'b0;
+      as_ue_ack           <= 1'b0;
       as_hu_rdata         <= {DNB_ACT_W{1'b0}};
       as_hu_corrected     <= 1'b0;
       as_hu_uncorrectable <= 1'b0;
     end else begin
-      as_hu_ack <= host_s8;
-      if (host_read_s8) begin
+      as_hu_ack <= port_s8 & ~engine_s8;
+      as_ue_ack <= port_s8 & engine_s8;
+      if (port_read_s8) begin
         as_hu_rdata         <= word_data_s9;
         as_hu_corrected     <= word_single_s9;
         as_hu_uncorrectable <= word_double_s9;
       end
     end
   end
+
+  // Both requesters read the one completion register
+  assign as_ue_rdata         = as_hu_rdata;
+  assign as_ue_corrected     = as_hu_corrected;
+  assign as_ue_uncorrectable = as_hu_uncorrectable;
 
 endmodule

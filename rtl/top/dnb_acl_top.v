@@ -179,6 +179,10 @@ module dnb_acl_top (
   wire [DNB_ACT_W-1:0]              as_hu_rdata;
   wire                              as_hu_corrected;
   wire                              as_hu_uncorrectable;
+  wire                              as_ue_ack;
+  wire [DNB_ACT_W-1:0]              as_ue_rdata;
+  wire                              as_ue_corrected;
+  wire                              as_ue_uncorrectable;
   wire                              as_evt_row_error;
   wire                              as_evt_code_error;
   wire                              as_evt_act_corrected;
@@ -436,6 +440,14 @@ module dnb_acl_top (
       .as_hu_rdata              (as_hu_rdata),
       .as_hu_corrected          (as_hu_corrected),
       .as_hu_uncorrectable      (as_hu_uncorrectable),
+      .ue_as_req                (1'b0),
+      .ue_as_we                 (1'b0),
+      .ue_as_addr               ({DNB_ACT_AW{1'b0}}),
+      .ue_as_wdata              ({DNB_ACT_W{1'b0}}),
+      .as_ue_ack                (as_ue_ack),
+      .as_ue_rdata              (as_ue_rdata),
+      .as_ue_corrected          (as_ue_corrected),
+      .as_ue_uncorrectable      (as_ue_uncorrectable),
       .as_init_done             (as_init_done),
       .res_valid                (res_valid),
       .res_tag                  (res_tag),
