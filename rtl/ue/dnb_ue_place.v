@@ -1,0 +1,765 @@
+// =============================================================================
+// dnb_ue_place.v : entry placement, moves and broadcasts
+// =============================================================================
+
+module dnb_ue_place #(
+    parameter BANKS = 8,
+    parameter ROWS  = 128,
+    parameter KEY_W = 160
+) (
+    clk,
+    rst_n,
+    pl_clear,
+    pl_place,
+    pl_bcast,
+    pl_bcast_op,
+    pl_bcast_version,
+    pl_value,
+    pl_mask,
+    pl_priority,
+    pl_rule_id,
+    pl_version,
+    pl_pair,
+    pl_bank_en,
+    pl_done,
+    pl_status,
+    pl_moves,
+    pl_idle,
+    ue_sc_repair_wait,
+    sc_ue_hard_fault,
+    ta_ovl_hit,
+    ta_ovl_prec,
+    ta_ovl_err,
+    ta_err_any,
+    ta_row_free,
+    ta_row_rule_id,
+    ta_row_error,
+    ue_ms_req,
+    ue_ms_op,
+    ue_ms_row,
+    ue_ms_src_row,
+    ue_ms_value,
+    ue_ms_mask,
+    ue_ms_priority,
+    ue_ms_rule_id,
+    ue_ms_version,
+    ue_ms_poison,
+    ue_ms_state,
+    ue_ms_bank_en,
+    ue_ms_pair,
+    ms_ue_gnt,
+    ms_ue_rsp_valid,
+    ue_ss_req,
+    ue_ss_we,
+    ue_ss_addr,
+    ue_ss_wdata,
+    ss_ue_ack,
+    ss_ue_rvalid,
+    ss_ue_rdata,
+    ss_ue_uncorrectable
+);
+
+  `include "dnb_params.vh"
+  `include "dnb_entry_defs.vh"
+
+  localparam ENTRIES = BANKS * ROWS;
+  localparam ENTRY_AW = $clog2(ENTRIES);
+  localparam VALUE_W = 2 * KEY_W;
+
+  // Shadow word, the DNB_CT_* layout for any key width
+  localparam CT_VALUE = 0;
+  localparam CT_MASK = KEY_W;
+  localparam CT_PRIORITY = 2 * KEY_W;
+  localparam CT_RULE_ID = CT_PRIORITY + DNB_PRI_W;
+  localparam CT_VERSION = CT_RULE_ID + DNB_RID_W;
+  localparam CONTENT_W = CT_VERSION + 1;
+
+  localparam [31:0] ROWS_WORD = ROWS;
+  localparam [ENTRY_AW-1:0] PAIR_STEP = ROWS_WORD[ENTRY_AW-1:0];
+
+  // Completion of a placement or broadcast
+  localparam [1:0] PL_OK = 2'd0;
+  localparam [1:0] PL_NO_SLOT = 2'd1;
+  localparam [1:0] PL_BAD_SHADOW = 2'd2;
+  localparam [1:0] PL_HARD_FAULT = 2'd3;
+
+  // Controller states
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_REQ = 3'd1;
+  localparam [2:0] ST_SLOT = 3'd2;
+  localparam [2:0] ST_EVAL = 3'd3;
+  localparam [2:0] ST_LOAD = 3'd4;
+  localparam [2:0] ST_REPAIR = 3'd5;
+
+  // Slot kinds
+  localparam [2:0] KIND_SEARCH_E = 3'd0;
+  localparam [2:0] KIND_SEARCH_DOWN = 3'd1;
+  localparam [2:0] KIND_SEARCH_UP = 3'd2;
+  localparam [2:0] KIND_WRITE = 3'd3;
+  localparam [2:0] KIND_MOVE = 3'd4;
+  localparam [2:0] KIND_BCAST = 3'd5;
+
+  // Evaluation modes
+  localparam [1:0] MODE_ENTRY = 2'd0;
+  localparam [1:0] MODE_DOWN = 2'd1;
+  localparam [1:0] MODE_UP = 2'd2;
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  // Engine control
+  input wire pl_clear;
+  input wire pl_place;
+  input wire pl_bcast;
+  input wire [DNB_OP_W-1:0] pl_bcast_op;
+  input wire pl_bcast_version;
+  input wire [VALUE_W-1:0] pl_value;
+  input wire [VALUE_W-1:0] pl_mask;
+  input wire [DNB_PRI_W-1:0] pl_priority;
+  input wire [DNB_RID_W-1:0] pl_rule_id;
+  input wire pl_version;
+  input wire pl_pair;
+  input wire [BANKS-1:0] pl_bank_en;
+  output reg pl_done;
+  output reg [1:0] pl_status;
+  output reg [15:0] pl_moves;
+  output wire pl_idle;
+
+  // Error manager
+  output wire ue_sc_repair_wait;
+  input wire sc_ue_hard_fault;
+
+  // Array
+  input wire [ENTRIES-1:0] ta_ovl_hit;
+  input wire [ENTRIES-1:0] ta_ovl_prec;
+  input wire ta_ovl_err;
+  input wire ta_err_any;
+  input wire [ENTRIES-1:0] ta_row_free;
+  input wire [ENTRIES*DNB_RID_W-1:0] ta_row_rule_id;
+  input wire [ENTRIES-1:0] ta_row_error;
+
+  // Scheduler
+  output wire ue_ms_req;
+  output reg [DNB_OP_W-1:0] ue_ms_op;
+  output reg [ENTRY_AW-1:0] ue_ms_row;
+  output reg [ENTRY_AW-1:0] ue_ms_src_row;
+  output reg [VALUE_W-1:0] ue_ms_value;
+  output reg [VALUE_W-1:0] ue_ms_mask;
+  output reg [DNB_PRI_W-1:0] ue_ms_priority;
+  output reg [DNB_RID_W-1:0] ue_ms_rule_id;
+  output reg ue_ms_version;
+  output wire ue_ms_poison;
+  output reg [DNB_STATE_W-1:0] ue_ms_state;
+  output reg [BANKS-1:0] ue_ms_bank_en;
+  output reg ue_ms_pair;
+  input wire ms_ue_gnt;
+  input wire ms_ue_rsp_valid;
+
+  // Shadow store
+  output wire ue_ss_req;
+  output wire ue_ss_we;
+  output wire [ENTRY_AW-1:0] ue_ss_addr;
+  output wire [CONTENT_W-1:0] ue_ss_wdata;
+  input wire ss_ue_ack;
+  input wire ss_ue_rvalid;
+  input wire [CONTENT_W-1:0] ss_ue_rdata;
+  input wire ss_ue_uncorrectable;
+
+  // ===========================================================================
+  // Controller registers
+  // ===========================================================================
+  reg [2:0] state;
+  reg [2:0] kind;
+  reg [1:0] mode;
+  reg [2:0] step;
+  reg req_q;
+
+  // Command vectors: rows the rule overlaps, rows holding moved entries, and
+  // the entry's own precedence sets as moves change them
+  reg [ENTRIES-1:0] overlap_q;
+  reg [ENTRIES-1:0] moved_q;
+  reg [ENTRIES-1:0] prec_q;
+  reg [ENTRIES-1:0] foll_q;
+
+  // Boundaries of the entry, rows numbered in position order
+  reg [ENTRY_AW-1:0] hi_q;
+  reg hi_found_q;
+  reg hi_movable_q;
+  reg [ENTRY_AW-1:0] lo_q;
+  reg lo_found_q;
+  reg lo_movable_q;
+  reg [ENTRY_AW-1:0] wide_q;
+  reg [ENTRY_AW-1:0] narrow_q;
+
+  // Boundary of a move candidate
+  reg [ENTRY_AW-1:0] bound_q;
+  reg bound_found_q;
+  reg [DNB_RID_W-1:0] cand_rule_id_q;
+
+  // Window results
+  reg [ENTRY_AW-1:0] win_first_q;
+  reg win_first_found_q;
+  reg [ENTRY_AW-1:0] win_last_q;
+  reg win_last_found_q;
+
+  // ===========================================================================
+  // Row vectors
+  // ===========================================================================
+  wire [ENTRIES-1:0] scope;
+  wire [ENTRIES-1:0] free_pos;
+  wire [ENTRIES-1:0] error_pos;
+  wire [ENTRIES-1:0] own;
+  wire [ENTRIES-1:0] above_bound;
+  wire [ENTRIES-1:0] below_bound;
+  wire [DNB_RID_W-1:0] own_id;
+  wire [ENTRY_AW-1:0] lower_index;
+  wire lower_valid;
+  wire [ENTRY_AW-1:0] upper_index;
+  wire upper_valid;
+
+  // A pair position is the even bank's row and needs both rows
+  genvar r;
+  generate
+    for (r = 0; r < ENTRIES; r = r + 1) begin : g_row
+      localparam BANK = r / ROWS;
+      localparam [ENTRY_AW-1:0] INDEX = r;
+
+      if (BANK % 2 == 0 && BANK + 1 < BANKS) begin : g_even
+        assign scope[r]     = pl_bank_en[BANK] & (~pl_pair | pl_bank_en[BANK+1]);
+        assign free_pos[r]  = ta_row_free[r] & (~pl_pair | ta_row_free[r+ROWS]);
+        assign error_pos[r] = ta_row_error[r] | (pl_pair & ta_row_error[r+ROWS]);
+      end else begin : g_odd
+        assign scope[r]     = pl_bank_en[BANK] & ~pl_pair;
+        assign free_pos[r]  = ta_row_free[r];
+        assign error_pos[r] = ta_row_error[r];
+      end
+
+      assign own[r] = (ta_row_rule_id[r*DNB_RID_W+:DNB_RID_W] == own_id) & ~ta_row_free[r];
+
+      // The first and last rows compare against a constant
+      // verilator lint_off UNSIGNED
+      // verilator lint_off CMPCONST
+      assign above_bound[r] = ~lower_valid | (INDEX > lower_index);
+      assign below_bound[r] = ~upper_valid | (INDEX < upper_index);
+      // verilator lint_on CMPCONST
+      // verilator lint_on UNSIGNED
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Stage A, boundary vectors
+  // ===========================================================================
+  // A search result enters in the cycle of its response, and the entry's own
+  // sets after a move enter in the cycle of the move's response.
+  wire result_in = (state == ST_SLOT) && ms_ue_rsp_valid;
+  wire search_e_in = result_in && (kind == KIND_SEARCH_E) && !ta_ovl_err;
+  wire search_down_in = result_in && (kind == KIND_SEARCH_DOWN) && !ta_ovl_err;
+  wire search_up_in = result_in && (kind == KIND_SEARCH_UP) && !ta_ovl_err;
+  wire move_in = result_in && (kind == KIND_MOVE);
+
+  assign own_id = (kind == KIND_SEARCH_E) ? pl_rule_id : cand_rule_id_q;
+
+  wire [ENTRIES-1:0] overlap = ta_ovl_hit & scope & ~own;
+  wire [ENTRIES-1:0] overlap_prec = overlap & ta_ovl_prec;
+  wire [ENTRIES-1:0] overlap_foll = overlap & ~ta_ovl_prec;
+
+  // Rows that may be moved, each entry at most once
+  wire [ENTRIES-1:0] movable = (overlap_q | (overlap & {ENTRIES{search_e_in}}))
+                             & ~moved_q & ~error_pos;
+
+  // The candidate's own neighbors bound its move, so every overlapping row
+  // past it counts, not only its followers.
+  reg [ENTRIES-1:0] first_vec;
+  reg [ENTRIES-1:0] last_vec;
+
+  always @(*) begin
+    first_vec = {ENTRIES{1'b0}};
+    last_vec  = {ENTRIES{1'b0}};
+    if (search_e_in) begin
+      first_vec = overlap_foll;
+      last_vec  = overlap_prec;
+    end else if (move_in) begin
+      first_vec = foll_q;
+      last_vec  = prec_q;
+    end else if (search_down_in) begin
+      first_vec = overlap & above_bound;
+    end else if (search_up_in) begin
+      last_vec = overlap & below_bound;
+    end
+  end
+
+  wire first_found;
+  wire [ENTRY_AW-1:0] first_index;
+  wire first_movable;
+  wire last_found;
+  wire [ENTRY_AW-1:0] last_index;
+  wire last_movable;
+
+  dnb_ue_find #(
+      .N   (ENTRIES),
+      .LAST(0)
+  ) u_find_first (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .vec_i  (first_vec),
+      .flag_i (movable),
+      .found_o(first_found),
+      .index_o(first_index),
+      .flag_o (first_movable)
+  );
+
+  dnb_ue_find #(
+      .N   (ENTRIES),
+      .LAST(1)
+  ) u_find_last (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .vec_i  (last_vec),
+      .flag_i (movable),
+      .found_o(last_found),
+      .index_o(last_index),
+      .flag_o (last_movable)
+  );
+
+  // ===========================================================================
+  // Stage C, free rows inside the window
+  // ===========================================================================
+  // The bound inputs serve stage A of a candidate (its own row) and stage C
+  // (the window), which never fall in the same cycle.
+  wire stage_c = (state == ST_EVAL) && (step == 3'd2);
+
+  assign lower_valid = stage_c ? ((mode == MODE_ENTRY) ? hi_found_q
+                                : (mode == MODE_DOWN) ? 1'b1 : bound_found_q)
+                               : 1'b1;
+  assign lower_index = stage_c ? ((mode == MODE_ENTRY) ? hi_q
+                                : (mode == MODE_DOWN) ? wide_q : bound_q)
+                               : lo_q;
+  assign upper_valid = stage_c ? ((mode == MODE_ENTRY) ? lo_found_q
+                                : (mode == MODE_DOWN) ? bound_found_q : 1'b1)
+                               : 1'b1;
+  assign upper_index = stage_c ? ((mode == MODE_ENTRY) ? lo_q
+                                : (mode == MODE_DOWN) ? bound_q : narrow_q)
+                               : hi_q;
+
+  wire [ENTRIES-1:0] window = {ENTRIES{stage_c}} & free_pos & scope & above_bound & below_bound;
+
+  wire win_first_found;
+  wire [ENTRY_AW-1:0] win_first_index;
+  wire win_first_unused;
+  wire win_last_found;
+  wire [ENTRY_AW-1:0] win_last_index;
+  wire win_last_unused;
+
+  dnb_ue_find #(
+      .N   (ENTRIES),
+      .LAST(0)
+  ) u_find_win_first (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .vec_i  (window),
+      .flag_i ({ENTRIES{1'b0}}),
+      .found_o(win_first_found),
+      .index_o(win_first_index),
+      .flag_o (win_first_unused)
+  );
+
+  dnb_ue_find #(
+      .N   (ENTRIES),
+      .LAST(1)
+  ) u_find_win_last (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .vec_i  (window),
+      .flag_i ({ENTRIES{1'b0}}),
+      .found_o(win_last_found),
+      .index_o(win_last_index),
+      .flag_o (win_last_unused)
+  );
+
+  // ===========================================================================
+  // Shadow reads of a move candidate
+  // ===========================================================================
+  // The candidate is read while its window is still being searched, so that
+  // its contents are ready when the next slot is granted. A read that is not
+  // used costs nothing.
+  reg rd_req_q;
+  reg [ENTRY_AW-1:0] rd_addr_q;
+  reg rd_second_q;
+  reg [1:0] rd_expect_q;
+  reg rd_got_first_q;
+  reg [CONTENT_W-1:0] rd_word0_q;
+  reg [VALUE_W-1:0] rd_word1_q;
+  reg rd_bad_q;
+
+  reg wr_req_q;
+  reg [ENTRY_AW-1:0] wr_addr_q;
+  reg wr_second_q;
+
+  wire step1 = (state == ST_EVAL) && (step == 3'd1);
+  wire read_lo_d = first_found && first_movable;
+  wire read_hi_d = last_found && last_movable;
+  wire read_start = step1 && ((mode == MODE_ENTRY) ? (read_lo_d || read_hi_d)
+                            : (mode == MODE_DOWN) ? (hi_found_q && hi_movable_q) : 1'b0);
+  wire [ENTRY_AW-1:0] read_row = (mode == MODE_ENTRY) ? (read_lo_d ? first_index : last_index)
+                               : hi_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_q       <= 1'b0;
+      rd_addr_q      <= {ENTRY_AW{1'b0}};
+      rd_second_q    <= 1'b0;
+      rd_expect_q    <= 2'd0;
+      rd_got_first_q <= 1'b0;
+      rd_bad_q       <= 1'b0;
+    end else begin
+      if (read_start) begin
+        rd_req_q       <= 1'b1;
+        rd_addr_q      <= read_row;
+        rd_second_q    <= 1'b0;
+        rd_expect_q    <= pl_pair ? 2'd2 : 2'd1;
+        rd_got_first_q <= 1'b0;
+        rd_bad_q       <= 1'b0;
+      end else begin
+        if (rd_req_q && ss_ue_ack) begin
+          if (pl_pair && !rd_second_q) begin
+            rd_second_q <= 1'b1;
+            rd_addr_q   <= rd_addr_q + PAIR_STEP;
+          end else begin
+            rd_req_q <= 1'b0;
+          end
+        end
+        if (ss_ue_rvalid && rd_expect_q != 2'd0) begin
+          rd_expect_q    <= rd_expect_q - 2'd1;
+          rd_got_first_q <= 1'b1;
+          rd_bad_q       <= rd_bad_q | ss_ue_uncorrectable;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ss_ue_rvalid && rd_expect_q != 2'd0) begin
+      if (!rd_got_first_q) begin
+        rd_word0_q <= ss_ue_rdata;
+      end else begin
+        rd_word1_q <= ss_ue_rdata[0+:VALUE_W];
+      end
+    end
+  end
+
+  // The second word of a pair arrives in the cycle in which the search is
+  // loaded, so it is taken from the store's output directly.
+  wire last_word_now = ss_ue_rvalid && (rd_expect_q == 2'd1);
+  wire read_complete = !rd_req_q && ((rd_expect_q == 2'd0) || last_word_now);
+  wire read_bad = rd_bad_q || (last_word_now && ss_ue_uncorrectable);
+  wire [CONTENT_W-1:0] word0 = (last_word_now && !rd_got_first_q) ? ss_ue_rdata : rd_word0_q;
+  wire [VALUE_W-1:0] word1 = last_word_now ? ss_ue_rdata[0+:VALUE_W] : rd_word1_q;
+
+  // ===========================================================================
+  // Shadow writes ahead of a row write or move
+  // ===========================================================================
+  // The engine has the first claim on the store, so both words are written
+  // before the granted slot executes.
+  wire [KEY_W-1:0] wr_value_half = wr_second_q ? ue_ms_value[KEY_W+:KEY_W] : ue_ms_value[0+:KEY_W];
+  wire [KEY_W-1:0] wr_mask_half = wr_second_q ? ue_ms_mask[KEY_W+:KEY_W] : ue_ms_mask[0+:KEY_W];
+
+  assign ue_ss_req   = rd_req_q | wr_req_q;
+  assign ue_ss_we    = wr_req_q;
+  assign ue_ss_addr  = wr_req_q ? wr_addr_q : rd_addr_q;
+  assign ue_ss_wdata = {ue_ms_version, ue_ms_rule_id, ue_ms_priority, wr_mask_half, wr_value_half};
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+  wire step4 = (state == ST_EVAL) && (step == 3'd4);
+
+  wire place_here = (mode == MODE_ENTRY) && win_first_found_q;
+  wire try_down = (mode == MODE_ENTRY) && !win_first_found_q && lo_found_q && lo_movable_q;
+  wire try_up = ((mode == MODE_ENTRY) && !win_first_found_q && !(lo_found_q && lo_movable_q)
+              || (mode == MODE_DOWN) && !win_last_found_q) && hi_found_q && hi_movable_q;
+  wire move_down = (mode == MODE_DOWN) && win_last_found_q;
+  wire move_up = (mode == MODE_UP) && win_first_found_q;
+
+  wire [ENTRY_AW-1:0] move_dst = move_down ? win_last_q : win_first_q;
+  wire [ENTRY_AW-1:0] move_src = move_down ? lo_q : hi_q;
+
+  // ===========================================================================
+  // Controller
+  // ===========================================================================
+  wire is_bcast = (kind == KIND_BCAST);
+  wire bcast_blocked = is_bcast && ta_err_any;
+
+  // A broadcast is withdrawn in any cycle in which a row is in error, so it
+  // is never granted into such a slot.
+  assign ue_ms_req = req_q && !bcast_blocked;
+  assign ue_ms_poison = 1'b0;
+  assign ue_sc_repair_wait = (state == ST_REPAIR) || ((state == ST_REQ) && bcast_blocked);
+  assign pl_idle = (state == ST_IDLE) && !rd_req_q && !wr_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state             <= ST_IDLE;
+      kind              <= KIND_SEARCH_E;
+      mode              <= MODE_ENTRY;
+      step              <= 3'd0;
+      req_q             <= 1'b0;
+      pl_done           <= 1'b0;
+      pl_status         <= PL_OK;
+      pl_moves          <= 16'd0;
+      wr_req_q          <= 1'b0;
+      wr_addr_q         <= {ENTRY_AW{1'b0}};
+      wr_second_q       <= 1'b0;
+      ue_ms_op          <= DNB_OP_NOP;
+      ue_ms_row         <= {ENTRY_AW{1'b0}};
+      ue_ms_src_row     <= {ENTRY_AW{1'b0}};
+      ue_ms_value       <= {VALUE_W{1'b0}};
+      ue_ms_mask        <= {VALUE_W{1'b0}};
+      ue_ms_priority    <= {DNB_PRI_W{1'b0}};
+      ue_ms_rule_id     <= {DNB_RID_W{1'b0}};
+      ue_ms_version     <= 1'b0;
+      ue_ms_state       <= DNB_ST_FREE;
+      ue_ms_bank_en     <= {BANKS{1'b0}};
+      ue_ms_pair        <= 1'b0;
+      overlap_q         <= {ENTRIES{1'b0}};
+      moved_q           <= {ENTRIES{1'b0}};
+      prec_q            <= {ENTRIES{1'b0}};
+      foll_q            <= {ENTRIES{1'b0}};
+      hi_q              <= {ENTRY_AW{1'b0}};
+      hi_found_q        <= 1'b0;
+      hi_movable_q      <= 1'b0;
+      lo_q              <= {ENTRY_AW{1'b0}};
+      lo_found_q        <= 1'b0;
+      lo_movable_q      <= 1'b0;
+      wide_q            <= {ENTRY_AW{1'b0}};
+      narrow_q          <= {ENTRY_AW{1'b0}};
+      bound_q           <= {ENTRY_AW{1'b0}};
+      bound_found_q     <= 1'b0;
+      cand_rule_id_q    <= {DNB_RID_W{1'b0}};
+      win_first_q       <= {ENTRY_AW{1'b0}};
+      win_first_found_q <= 1'b0;
+      win_last_q        <= {ENTRY_AW{1'b0}};
+      win_last_found_q  <= 1'b0;
+    end else begin
+      pl_done <= 1'b0;
+
+      // Shadow write words
+      if (wr_req_q && ss_ue_ack) begin
+        if (ue_ms_pair && !wr_second_q) begin
+          wr_second_q <= 1'b1;
+          wr_addr_q   <= wr_addr_q + PAIR_STEP;
+        end else begin
+          wr_req_q <= 1'b0;
+        end
+      end
+
+      if (pl_clear) begin
+        overlap_q <= {ENTRIES{1'b0}};
+        moved_q   <= {ENTRIES{1'b0}};
+        pl_moves  <= 16'd0;
+      end
+
+      case (state)
+        ST_IDLE: begin
+          if (pl_place) begin
+            kind           <= KIND_SEARCH_E;
+            req_q          <= 1'b1;
+            state          <= ST_REQ;
+            ue_ms_op       <= DNB_OP_OVERLAP;
+            ue_ms_value    <= pl_value;
+            ue_ms_mask     <= pl_mask;
+            ue_ms_priority <= pl_priority;
+            ue_ms_rule_id  <= pl_rule_id;
+            ue_ms_version  <= pl_version;
+            ue_ms_bank_en  <= pl_bank_en;
+            ue_ms_pair     <= pl_pair;
+          end else if (pl_bcast) begin
+            kind           <= KIND_BCAST;
+            req_q          <= 1'b1;
+            state          <= ST_REQ;
+            ue_ms_op       <= pl_bcast_op;
+            ue_ms_value    <= {VALUE_W{1'b0}};
+            ue_ms_mask     <= {VALUE_W{1'b0}};
+            ue_ms_priority <= {DNB_PRI_W{1'b0}};
+            ue_ms_rule_id  <= pl_rule_id;
+            ue_ms_version  <= pl_bcast_version;
+            ue_ms_bank_en  <= {BANKS{1'b0}};
+            ue_ms_pair     <= 1'b0;
+          end
+        end
+
+        ST_REQ: begin
+          if (ue_ms_req && ms_ue_gnt) begin
+            req_q <= 1'b0;
+            if (kind == KIND_WRITE) begin
+              state     <= ST_IDLE;
+              pl_done   <= 1'b1;
+              pl_status <= PL_OK;
+            end else begin
+              state <= ST_SLOT;
+            end
+          end else if (bcast_blocked) begin
+            req_q <= 1'b0;
+            state <= ST_REPAIR;
+          end
+        end
+
+        ST_SLOT: begin
+          if (ms_ue_rsp_valid) begin
+            if (is_bcast) begin
+              // An upset in the slot itself is repaired and the broadcast
+              // repeated, which leaves rows it already changed as they are.
+              if (ta_err_any) begin
+                state <= ST_REPAIR;
+              end else begin
+                state     <= ST_IDLE;
+                pl_done   <= 1'b1;
+                pl_status <= PL_OK;
+              end
+            end else if (kind != KIND_MOVE && ta_ovl_err) begin
+              // A row in error can hide an overlap, so the search is
+              // repeated once the rows are repaired.
+              state <= ST_REPAIR;
+            end else begin
+              state <= ST_EVAL;
+              step  <= 3'd1;
+              mode  <= (kind == KIND_SEARCH_DOWN) ? MODE_DOWN
+                     : (kind == KIND_SEARCH_UP) ? MODE_UP : MODE_ENTRY;
+              if (search_e_in) begin
+                prec_q    <= overlap_prec;
+                foll_q    <= overlap_foll;
+                overlap_q <= overlap_q | overlap;
+              end
+            end
+          end
+        end
+
+        ST_EVAL: begin
+          step <= step + 3'd1;
+
+          // Step 1, boundaries
+          if (step == 3'd1) begin
+            if (mode == MODE_ENTRY) begin
+              lo_q         <= first_index;
+              lo_found_q   <= first_found;
+              lo_movable_q <= first_movable;
+              hi_q         <= last_index;
+              hi_found_q   <= last_found;
+              hi_movable_q <= last_movable;
+            end else if (mode == MODE_DOWN) begin
+              bound_q       <= first_index;
+              bound_found_q <= first_found;
+            end else begin
+              bound_q       <= last_index;
+              bound_found_q <= last_found;
+            end
+          end
+
+          // Step 2, the entry's outer and inner bounds for a later move
+          if (step == 3'd2 && mode == MODE_ENTRY) begin
+            wide_q   <= (hi_found_q && hi_q > lo_q) ? hi_q : lo_q;
+            narrow_q <= (lo_found_q && lo_q < hi_q) ? lo_q : hi_q;
+          end
+
+          // Step 3, window rows
+          if (step == 3'd3) begin
+            win_first_q       <= win_first_index;
+            win_first_found_q <= win_first_found;
+            win_last_q        <= win_last_index;
+            win_last_found_q  <= win_last_found;
+          end
+
+          // Step 4, decision
+          if (step4) begin
+            if (place_here) begin
+              kind           <= KIND_WRITE;
+              req_q          <= 1'b1;
+              state          <= ST_REQ;
+              ue_ms_op       <= DNB_OP_WRITE;
+              ue_ms_row      <= win_first_q;
+              ue_ms_state    <= DNB_ST_PENDING;
+              ue_ms_value    <= pl_value;
+              ue_ms_mask     <= pl_mask;
+              ue_ms_priority <= pl_priority;
+              ue_ms_rule_id  <= pl_rule_id;
+              ue_ms_version  <= pl_version;
+              ue_ms_bank_en  <= pl_bank_en;
+              ue_ms_pair     <= pl_pair;
+              wr_req_q       <= 1'b1;
+              wr_addr_q      <= win_first_q;
+              wr_second_q    <= 1'b0;
+            end else if (move_down || move_up) begin
+              kind          <= KIND_MOVE;
+              req_q         <= 1'b1;
+              state         <= ST_REQ;
+              ue_ms_op      <= DNB_OP_MOVE;
+              ue_ms_row     <= move_dst;
+              ue_ms_src_row <= move_src;
+              ue_ms_state   <= DNB_ST_VALID;
+              wr_req_q      <= 1'b1;
+              wr_addr_q     <= move_dst;
+              wr_second_q   <= 1'b0;
+              moved_q       <= moved_q | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_dst);
+              pl_moves      <= pl_moves + 16'd1;
+              if (move_down) begin
+                foll_q <= (foll_q & ~({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_src))
+                        | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_dst);
+              end else begin
+                prec_q <= (prec_q & ~({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_src))
+                        | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_dst);
+              end
+            end else if (try_down || try_up) begin
+              kind  <= try_down ? KIND_SEARCH_DOWN : KIND_SEARCH_UP;
+              state <= ST_LOAD;
+            end else begin
+              state     <= ST_IDLE;
+              pl_done   <= 1'b1;
+              pl_status <= PL_NO_SLOT;
+            end
+          end
+        end
+
+        // Load the candidate's search once its shadow words are in
+        ST_LOAD: begin
+          if (read_complete) begin
+            if (read_bad) begin
+              state     <= ST_IDLE;
+              pl_done   <= 1'b1;
+              pl_status <= PL_BAD_SHADOW;
+            end else begin
+              req_q          <= 1'b1;
+              state          <= ST_REQ;
+              ue_ms_op       <= DNB_OP_OVERLAP;
+              ue_ms_value    <= {word1[CT_VALUE+:KEY_W] & {KEY_W{pl_pair}}, word0[CT_VALUE+:KEY_W]};
+              ue_ms_mask     <= {word1[CT_MASK+:KEY_W] & {KEY_W{pl_pair}}, word0[CT_MASK+:KEY_W]};
+              ue_ms_priority <= word0[CT_PRIORITY+:DNB_PRI_W];
+              ue_ms_rule_id  <= word0[CT_RULE_ID+:DNB_RID_W];
+              ue_ms_version  <= word0[CT_VERSION];
+              ue_ms_bank_en  <= pl_bank_en;
+              ue_ms_pair     <= pl_pair;
+              cand_rule_id_q <= word0[CT_RULE_ID+:DNB_RID_W];
+            end
+          end
+        end
+
+        ST_REPAIR: begin
+          if (sc_ue_hard_fault) begin
+            state     <= ST_IDLE;
+            pl_done   <= 1'b1;
+            pl_status <= PL_HARD_FAULT;
+          end else if (!ta_err_any) begin
+            req_q <= 1'b1;
+            state <= ST_REQ;
+          end
+        end
+
+        default: begin
+          state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule
