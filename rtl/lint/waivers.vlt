@@ -16,8 +16,8 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*'DNB_*'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ms_ue_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ms_sc_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ss_ue_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ss_sc_*'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'as_ue_*'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ss_sc_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'as_ue_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_ovl_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_rsp_valid'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_err_any'"
