@@ -1,0 +1,241 @@
+// =============================================================================
+// dnb_ue_chk.sv : update engine handshake and broadcast checks
+// =============================================================================
+
+module dnb_ue_chk #(
+    parameter int BANKS = 8,
+    parameter int ROWS  = 128,
+    parameter int KEY_W = 160
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            hu_ue_cmd_valid,
+    input logic                            ue_hu_cmd_ready,
+    input logic                            ue_hu_cpl_valid,
+    input logic [                     3:0] ue_hu_cpl_status,
+    input logic [                     7:0] ue_hu_cpl_reason,
+    input logic [                     9:0] ue_hu_cpl_rule_id,
+    input logic [                     9:0] ue_hu_cpl_entries,
+    input logic [                    15:0] ue_hu_cpl_moves,
+    input logic                            hu_ue_cpl_ready,
+    input logic                            ue_hu_hard_fault,
+    input logic                            ue_hu_idle,
+    input logic                            ue_ms_req,
+    input logic [                     3:0] ue_ms_op,
+    input logic [$clog2(BANKS*ROWS)-1:0]   ue_ms_row,
+    input logic [$clog2(BANKS*ROWS)-1:0]   ue_ms_src_row,
+    input logic [           2*KEY_W-1:0]   ue_ms_value,
+    input logic [           2*KEY_W-1:0]   ue_ms_mask,
+    input logic [                    15:0] ue_ms_priority,
+    input logic [                     9:0] ue_ms_rule_id,
+    input logic                            ue_ms_version,
+    input logic [                     2:0] ue_ms_state,
+    input logic [             BANKS-1:0]   ue_ms_bank_en,
+    input logic                            ue_ms_pair,
+    input logic                            ms_ue_gnt,
+    input logic                            ta_err_any,
+    input logic                            ue_ss_req,
+    input logic                            ue_ss_we,
+    input logic [$clog2(BANKS*ROWS)-1:0]   ue_ss_addr,
+    input logic                            ss_ue_ack,
+    input logic                            ue_as_req,
+    input logic                            ue_as_we,
+    input logic [                    10:0] ue_as_addr,
+    input logic [                    31:0] ue_as_wdata,
+    input logic                            as_ue_ack,
+    input logic                            ue_rt_req,
+    input logic                            ue_rt_we,
+    input logic [                     9:0] ue_rt_addr,
+    input logic [                   119:0] ue_rt_wdata,
+    input logic                            rt_ue_ack,
+    input logic                            ue_hc_clear_req,
+    input logic [                     9:0] ue_hc_clear_id,
+    input logic                            hc_ue_clear_ack,
+    input logic                            ue_sc_repair_wait,
+    input logic                            ue_sc_cmd_active
+);
+
+  `include "dnb_entry_defs.vh"
+  `include "dnb_cmd_defs.vh"
+
+  wire take = hu_ue_cmd_valid && ue_hu_cmd_ready;
+  wire posted = ue_hu_cpl_valid && hu_ue_cpl_ready;
+  wire bcast_op = (ue_ms_op == DNB_OP_COMMIT) || (ue_ms_op == DNB_OP_RETIRE) || (ue_ms_op == DNB_OP_SWAP);
+  wire row_op = (ue_ms_op == DNB_OP_WRITE) || (ue_ms_op == DNB_OP_MOVE);
+
+  // Command in execution, from its hand-over to its completion
+  logic busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+    end else if (take) begin
+      busy <= 1'b1;
+    end else if (posted) begin
+      busy <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Command ring
+  // ===========================================================================
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_hu_cmd_ready |-> !busy && ue_hu_idle)
+  else $error("engine offered to take a command while one is in execution");
+
+  a_cpl_in_command :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_hu_cpl_valid |-> busy)
+  else $error("completion without a command");
+
+  a_cpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_hu_cpl_valid && !hu_ue_cpl_ready |=>
+      ue_hu_cpl_valid && $stable(
+      {ue_hu_cpl_status, ue_hu_cpl_reason, ue_hu_cpl_rule_id, ue_hu_cpl_entries, ue_hu_cpl_moves}
+  ))
+  else $error("completion dropped or changed before it was taken");
+
+  a_hard_fault_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_hu_hard_fault |->
+      posted && ue_hu_cpl_status == DNB_CS_UNCORRECTABLE)
+  else $error("hard fault pulse outside an UNCORRECTABLE completion");
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_hu_idle |-> !busy)
+  else $error("engine reports idle while it holds a command");
+
+  a_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |->
+      !ue_ms_req && !ue_as_req && !ue_rt_req && !ue_hc_clear_req && !ue_sc_cmd_active)
+  else $error("engine requests a unit without a command");
+
+  // ===========================================================================
+  // Scheduler port
+  // ===========================================================================
+  a_ms_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_ms_req && !ms_ue_gnt && !bcast_op |=>
+      ue_ms_req && $stable(
+      {ue_ms_op, ue_ms_row, ue_ms_src_row, ue_ms_value, ue_ms_mask, ue_ms_priority,
+       ue_ms_rule_id, ue_ms_version, ue_ms_state, ue_ms_bank_en, ue_ms_pair}
+  ))
+  else $error("array operation dropped or changed before its grant");
+
+  // A broadcast may only be withdrawn because a row is in error
+  a_bcast_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_ms_req && !ms_ue_gnt && bcast_op |=>
+      (ue_ms_req || ta_err_any) && $stable(
+      {ue_ms_op, ue_ms_rule_id, ue_ms_version}
+  ))
+  else $error("broadcast dropped or changed before its grant");
+
+  a_bcast_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_ms_req && bcast_op |-> !ta_err_any)
+  else $error("broadcast requested while a row is in error");
+
+  a_bcast_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_sc_repair_wait |-> !(ue_ms_req && bcast_op))
+  else $error("broadcast requested while waiting for repair");
+
+  a_ms_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      ue_ms_req
+  ) && (!ue_ms_req || !$isunknown(
+      {ue_ms_op, ue_ms_row, ue_ms_src_row, ue_ms_priority, ue_ms_rule_id, ue_ms_version,
+       ue_ms_state, ue_ms_bank_en, ue_ms_pair}
+  )))
+  else $error("array request or its fields unknown");
+
+  a_gnt_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ue_gnt |-> ue_ms_req)
+  else $error("grant without a request");
+
+  // The shadow word goes in before the row that it describes
+  a_shadow_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ue_gnt && row_op |->
+      !(ue_ss_req && ue_ss_we && !ss_ue_ack))
+  else $error("row write granted before its shadow word was written");
+
+  // ===========================================================================
+  // Store, table and counter ports
+  // ===========================================================================
+  a_ss_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_ss_req && !ss_ue_ack |=>
+      ue_ss_req && $stable(
+      {ue_ss_we, ue_ss_addr}
+  ))
+  else $error("shadow request dropped or changed before its ack");
+
+  a_as_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_as_req && !as_ue_ack |=>
+      ue_as_req && $stable(
+      {ue_as_we, ue_as_addr, ue_as_wdata}
+  ))
+  else $error("action request dropped or changed before its ack");
+
+  a_rt_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_rt_req && !rt_ue_ack |=>
+      ue_rt_req && $stable(
+      {ue_rt_we, ue_rt_addr, ue_rt_wdata}
+  ))
+  else $error("rule table request dropped or changed before its ack");
+
+  a_hc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_hc_clear_req && !hc_ue_clear_ack |=>
+      ue_hc_clear_req && $stable(
+      ue_hc_clear_id
+  ))
+  else $error("counter clear dropped or changed before its ack");
+
+endmodule
+
+bind dnb_ue_engine dnb_ue_chk #(
+    .BANKS(BANKS),
+    .ROWS (ROWS),
+    .KEY_W(KEY_W)
+) u_ue_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .hu_ue_cmd_valid  (hu_ue_cmd_valid),
+    .ue_hu_cmd_ready  (ue_hu_cmd_ready),
+    .ue_hu_cpl_valid  (ue_hu_cpl_valid),
+    .ue_hu_cpl_status (ue_hu_cpl_status),
+    .ue_hu_cpl_reason (ue_hu_cpl_reason),
+    .ue_hu_cpl_rule_id(ue_hu_cpl_rule_id),
+    .ue_hu_cpl_entries(ue_hu_cpl_entries),
+    .ue_hu_cpl_moves  (ue_hu_cpl_moves),
+    .hu_ue_cpl_ready  (hu_ue_cpl_ready),
+    .ue_hu_hard_fault (ue_hu_hard_fault),
+    .ue_hu_idle       (ue_hu_idle),
+    .ue_ms_req        (ue_ms_req),
+    .ue_ms_op         (ue_ms_op),
+    .ue_ms_row        (ue_ms_row),
+    .ue_ms_src_row    (ue_ms_src_row),
+    .ue_ms_value      (ue_ms_value),
+    .ue_ms_mask       (ue_ms_mask),
+    .ue_ms_priority   (ue_ms_priority),
+    .ue_ms_rule_id    (ue_ms_rule_id),
+    .ue_ms_version    (ue_ms_version),
+    .ue_ms_state      (ue_ms_state),
+    .ue_ms_bank_en    (ue_ms_bank_en),
+    .ue_ms_pair       (ue_ms_pair),
+    .ms_ue_gnt        (ms_ue_gnt),
+    .ta_err_any       (ta_err_any),
+    .ue_ss_req        (ue_ss_req),
+    .ue_ss_we         (ue_ss_we),
+    .ue_ss_addr       (ue_ss_addr),
+    .ss_ue_ack        (ss_ue_ack),
+    .ue_as_req        (ue_as_req),
+    .ue_as_we         (ue_as_we),
+    .ue_as_addr       (ue_as_addr),
+    .ue_as_wdata      (ue_as_wdata),
+    .as_ue_ack        (as_ue_ack),
+    .ue_rt_req        (ue_rt_req),
+    .ue_rt_we         (ue_rt_we),
+    .ue_rt_addr       (ue_rt_addr),
+    .ue_rt_wdata      (ue_rt_wdata),
+    .rt_ue_ack        (rt_ue_ack),
+    .ue_hc_clear_req  (ue_hc_clear_req),
+    .ue_hc_clear_id   (ue_hc_clear_id),
+    .hc_ue_clear_ack  (hc_ue_clear_ack),
+    .ue_sc_repair_wait(ue_sc_repair_wait),
+    .ue_sc_cmd_active (ue_sc_cmd_active)
+);
