@@ -208,3 +208,85 @@ same register.
 The host unit holds the APB4 completer, the registers of the interface
 specification, the sequencing of direct commands over the ports above, the
 interrupt and the idle AXI4 manager.
+
+3.9 Update engine
+-----------------
+
+The update engine ``dnb_ue_engine`` executes the rule commands of the
+interface specification, section 8, one at a time. It takes a record from the
+ring unit, makes checks 1 to 15 of section 8.4 in their order, and then
+writes the rule through the scheduler's ``ue_ms_`` port, the shadow store,
+the action store, the hit counters and the rule table ``dnb_ue_rtab``. It
+contains the range expander ``dnb_ue_expand``, the free row counts
+``dnb_ue_free`` and the placement unit ``dnb_ue_place``, which owns the
+scheduler and shadow store ports and runs the placement of the Danube-ACL
+Rule Management Specification, section 3.2, and every broadcast.
+
+A command passes the states below.
+
+.. csv-table::
+   :header: State, Work
+
+   CHECK, "Checks 1 to 9 on the registered record, reserved bits reduced on the accepting edge"
+   "CODE_SRC, CODE_DST", "Check 10, one cycle a field on the combinational read port of the active code bank"
+   "TABLE_READ, TABLE_WAIT, TABLE_CHECK", "Rule table word read, checks 11 to 14. DELETE continues with its RETIRE"
+   COUNT, "Check 15 once the expansion count is known. The expander was started in CHECK"
+   "NEXT, PLACE, PLACE_WAIT", "One prefix pair a placement, the entry assembled from the record and the pair"
+   FINISH, "Action word, counter clear (INSERT only) and rule table word, in parallel"
+   "BCAST, BCAST_WAIT", "COMMIT, SWAP or RETIRE, also the RETIRE of a rollback"
+   DEL_TABLE, "Rule table word of a DELETE, then DNB_DRAIN_CYCLES after the RETIRE"
+   CPL, "Completion held until the ring unit takes it"
+
+Placement works on row vectors in flip-flops and on two-stage encoders
+``dnb_ue_find`` (groups of 32 rows, then 32 groups), built from the
+first-one and last-one tree ``dnb_ue_tree``. Every decision is made in the six
+cycles between a response and the next grant. The cycles after the response
+R of an overlap search or a move are listed below.
+
+.. csv-table::
+   :header: Cycle, Work
+
+   R, "Overlap result less the rule's own rows, split into preceding and following rows, first encoder stage"
+   R + 1, "Second stage, boundaries registered. The shadow read of the move candidate starts"
+   R + 2, "Free rows strictly between the bounds, first stage"
+   R + 3, "Second stage, first and last free row of the window registered"
+   R + 4, "Decision. A row write or move is requested with its shadow words"
+   R + 5, "The candidate's overlap search is loaded from its shadow words and requested"
+   R + 6, "Next grant"
+
+The engine's ports are listed below. ENTRIES is BANKS x ROWS and AW is its
+address width. The engine has the parameters BANKS, ROWS, KEY_W and PORT_W,
+and the bit positions of the port and code fields in both key formats
+(K4_SRC_PORT to K6_DST_CODE0), which default to the positions of the
+interface specification, section 3.2.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "ms_init_done, hu_bank_bind", in, "1, 2 x BANKS", "No command before the sweep ends. Bank binding, read at the start of a command"
+   "hu_ue_cmd_valid, hu_ue_cmd", in, "1, 1,024", "Command record from the ring unit"
+   ue_hu_cmd_ready, out, 1, "High only while no command is held"
+   "ue_hu_cpl_valid, ue_hu_cpl_status, ue_hu_cpl_reason, ue_hu_cpl_rule_id, ue_hu_cpl_entries, ue_hu_cpl_moves", out, "1, 4, 8, 10, 10, 16", "Completion, held until hu_ue_cpl_ready"
+   hu_ue_cpl_ready, in, 1, "Ring unit takes the completion"
+   ue_hu_hard_fault, out, 1, "Pulse with an UNCORRECTABLE completion caused by a hard row fault"
+   ue_hu_idle, out, 1, "No command held"
+   "ue_ms_req .. ue_ms_pair", out, "as section 3.7", "Scheduler request, held until ms_ue_gnt. A broadcast is withdrawn while ta_err_any is high"
+   "ms_ue_gnt, ms_ue_rsp_valid", in, 1 each, "Grant and response"
+   "ta_ovl_hit, ta_ovl_prec, ta_ovl_err", in, "ENTRIES, ENTRIES, 1", "Overlap result"
+   "ta_err_any, ta_row_free, ta_row_rule_id, ta_row_error", in, "1, ENTRIES, 10 x ENTRIES, ENTRIES", "Array state. ta_row_error keeps poisoned and faulty rows from being moved"
+   "ue_ss_req, ue_ss_we, ue_ss_addr, ue_ss_wdata", out, "1, 1, AW, 2 x KEY_W + 27", "Shadow store, first claim on the store"
+   "ss_ue_ack, ss_ue_rvalid, ss_ue_rdata, ss_ue_corrected, ss_ue_uncorrectable", in, , "Shadow store response"
+   "ue_as_req, ue_as_we, ue_as_addr, ue_as_wdata", out, "1, 1, 11, 32", "Action word at {version, rule ID}, held until ack"
+   "as_ue_ack, as_ue_rdata, as_ue_corrected, as_ue_uncorrectable", in, "1, 32, 1, 1", "Action store response, read data unused"
+   "ue_re_field, ue_re_layer, ue_re_slot", out, "1, 1, 6", "Entry of the active code bank"
+   "re_ue_lo, re_ue_hi, re_ue_valid, re_ue_parity_err", in, "16, 16, 1, 1", "Combinational answer"
+   "ue_rt_req, ue_rt_we, ue_rt_addr, ue_rt_wdata", out, "1, 1, 10, 120", "Rule table word, held until ack"
+   "rt_ue_ack, rt_ue_rvalid, rt_ue_rdata, rt_ue_corrected, rt_ue_uncorrectable", in, "1, 1, 120, 1, 1", "Rule table response"
+   "ue_hc_clear_req, ue_hc_clear_id", out, "1, 10", "Clear both counters of the rule ID, held until ack"
+   hc_ue_clear_ack, in, 1, "Zero word written"
+   ue_sc_repair_wait, out, 1, "The engine waits for rows in error to be repaired"
+   "ue_sc_cmd_active, ue_sc_cmd_rule_id, ue_sc_cmd_version", out, "1, 10, 1", "Rule and version being written, from the first placement to the completion"
+   sc_ue_hard_fault, in, 1, "Every row still in error is a known hard fault"
+
+The action store takes the engine's write in the bubble's S7 cycle when the
+host does not request it, so a host access is never delayed by the engine.

@@ -109,21 +109,66 @@ slots, or 42 moves at one overlap search and one MOVE each.
 3.2 Design rules
 ----------------
 
-1. The engine keeps, for the command in progress, the number of the rule's
-   prefixes still to be placed, a 1,024-bit vector of the rows that the
-   rule overlaps (the union of its overlap results so far), and a 1,024-bit
-   vector of the rows it has moved.
-2. When a prefix finds no free row between its boundaries, the engine opens
-   as many free rows in that window as the rule has prefixes left, the
-   current one included, in one pass. Each blocking entry is moved once, to
-   a free row outside the window that keeps it between its own boundaries,
-   so the prefixes that follow find room without further moves.
-3. Only a row in the overlap vector is moved, and never a row already in the
-   moved vector. A placement that would break either limit ends the command
-   with NO_SLOT, and one RETIRE frees the entries that it has written.
-4. Free rows are found with priority encoders over the state vector, and
-   every placement decision is complete within the eight cycles between two
-   slots.
+Positions are row numbers inside the profile's banks, in bank order and then
+row order. For IPv6 the positions are the rows of the even bank of each pair,
+and a position is free only when both of its rows are FREE. The engine keeps
+two 1,024-bit vectors for the command: OV, the rows that any of its overlap
+searches reported, and MV, the rows that hold entries it has moved. It places
+the rule's entries one at a time as follows.
+
+1. The entry is searched in overlap mode with its value and mask, the rule's
+   priority and rule ID as precedence, the profile's banks and the pair flag
+   for IPv6. Rows that carry the rule's own ID and are not FREE (the old
+   version during a MODIFY and the entries already written) are left out.
+   The rows left are split into P, those that precede the entry, and F,
+   those that follow it, and are added to OV.
+2. hi is the last position in P and lo the first position in F. A missing
+   hi lies before the profile's first position and a missing lo after its
+   last.
+3. If a free position lies strictly between hi and lo, the entry is written
+   PENDING at the first free position after hi, its shadow word first (for a
+   pair the even row's word holds the low half and the odd row's word the
+   high half).
+4. Otherwise the entry at lo is moved down, if its row is in OV, not in MV
+   and has no parity error, illegal state or poison (both rows for a pair).
+   Its shadow words are read and it is searched in overlap mode with its
+   own priority and rule ID, leaving out the rows of its own rule. lo_f is
+   the first row after lo that it overlaps. It is moved to the last free
+   position strictly between the larger of lo and hi and lo_f, the
+   destination's shadow words first. F loses lo and gains the destination,
+   MV gains the destination, and step 2 is repeated without a new search.
+5. Otherwise the entry at hi is moved up in the same way, if it may be
+   moved. hi_p is the last row before hi that it overlaps, and the
+   destination is the first free position strictly between hi_p and the
+   smaller of hi and lo. P loses hi and gains the destination.
+6. Otherwise the command ends with NO_SLOT. One RETIRE of the new version
+   frees the entries already written, and moves made are kept.
+7. A MOVE writes the destination VALID and frees the source in one slot.
+   Because the destination is taken from the candidate's own window, every
+   row that the candidate passes holds no entry of another rule that it
+   overlaps, so the
+   move keeps every lookup result.
+8. An overlap search whose result reports a row in error in the profile's
+   banks is repeated once ``ta_err_any`` is low, with ``ue_sc_repair_wait``
+   held high while the engine waits. An uncorrectable shadow word of a move
+   candidate ends the command with UNCORRECTABLE after the RETIRE of step 6.
+9. Every decision is made between two slots. The overlap result is encoded
+   in two registered stages, the window of free positions in two more, and
+   the candidate's shadow words are read while its window is searched. A
+   placement without moves takes two slots (search and write), each move two
+   more (the candidate's search and the MOVE), and a down move that finds no
+   room one search.
+
+Only rows in OV are moved, and each moved entry sits in a row of MV
+afterwards, so a command moves at most the number of entries that overlap
+its rule. A NO_SLOT completion reports ENTRIES as zero and MOVES as the moves
+made.
+
+The first free position after hi is taken in step 3, and the last free
+position in the down move of step 4, so free rows collect between entries
+that do not overlap. Entries that all overlap one another and sit in
+adjacent rows cannot be separated by single moves, and an insert between
+them ends with NO_SLOT even when the profile has free rows elsewhere.
 
 4 Re-encoding After the Phase Flip
 ==================================
