@@ -785,6 +785,21 @@ module tb_ue;
     return count;
   endfunction
 
+  // Does a ternary port pattern meet a field of a rule
+  function automatic bit field_meets(field_t f, bit [15:0] value, bit [15:0] mask);
+    longint start = f.lo;
+    if (f.mode != DNB_PM_RANGE) return 1;
+    while (start <= f.hi) begin
+      int size = 1;
+      bit [15:0] prefix_mask;
+      while ((start % (size * 2)) == 0 && start + size * 2 - 1 <= f.hi && size < 65536) size *= 2;
+      prefix_mask = 16'(size - 1);
+      if (((16'(start) ^ value) & ~prefix_mask & ~mask) == 0) return 1;
+      start += size;
+    end
+    return 0;
+  endfunction
+
   function automatic int field_count(field_t f);
     return (f.mode == DNB_PM_RANGE) ? prefix_count(f.lo, f.hi) : 1;
   endfunction
@@ -1090,6 +1105,37 @@ module tb_ue;
     end
   endtask
 
+  // VALID rows of other rules that overlap some entry of a rule, the bound
+  // on the moves of its command
+  function automatic int overlapped_rows(rule_t r);
+    int n = 0;
+    bit pair = (r.profile == DNB_PROF_IPV6);
+    int sport = pair ? 257 : 65;
+    int dport = pair ? 273 : 81;
+    for (int row = 0; row < ENTRIES; row++) begin
+      bit [VALUE_W-1:0] value, mask;
+      bit meets = 1;
+      if (!in_scope(r.profile, row) || state_of(row) != DNB_ST_VALID || rule_of(row) == r.rule_id) continue;
+      value = {pair ? row_value[row+ROWS] : {KEY_W{1'b0}}, row_value[row]};
+      mask  = {pair ? row_mask[row+ROWS] : {KEY_W{1'b1}}, row_mask[row]};
+      for (int i = 1; i < VALUE_W; i++) begin
+        if (!filled_bit(r.profile, i) && !mask[i] && !r.mask[i] && value[i] != r.value[i]) meets = 0;
+      end
+      meets &= field_meets(r.src, value[sport+:16], mask[sport+:16]);
+      meets &= field_meets(r.dst, value[dport+:16], mask[dport+:16]);
+      if (r.src.mode == DNB_PM_CODED) begin
+        int at = pair ? 297 : (r.src.layer ? 112 : 105);
+        if (((value[at+:7] ^ r.src.code) & ~mask[at+:7]) != 0) meets = 0;
+      end
+      if (r.dst.mode == DNB_PM_CODED) begin
+        int at = pair ? 304 : (r.dst.layer ? 126 : 119);
+        if (((value[at+:7] ^ r.dst.code) & ~mask[at+:7]) != 0) meets = 0;
+      end
+      if (meets) n++;
+    end
+    return n;
+  endfunction
+
   // Semantic match of a rule against a key, fields and ranges
   function automatic bit key_matches(bit [9:0] id, bit [VALUE_W-1:0] key);
     rule_t r = m_rule[id];
@@ -1183,6 +1229,7 @@ module tb_ue;
   // Command with model update and checks
   // ===========================================================================
   int ok_inserts = 0;
+  int max_moves_seen = 0;
   int no_slots = 0;
   bit allow_no_slot = 1'b1;
   bit check_order_each = 1'b1;
@@ -1198,9 +1245,16 @@ module tb_ue;
     bit [31:0] word;
 
     int repairs_before = repairs;
+    int bound = 0;
     expect_of(rec, status, reason, count);
     for (int row = 0; row < ENTRIES; row++) before_state[row] = state_of(row);
+    if (r.opcode != DNB_CMD_DELETE) begin
+      snapshot();
+      bound = overlapped_rows(r);
+    end
     send(rec, res);
+    if (res.moves > bound) fail($sformatf("rule %0d: %0d moves, it overlaps %0d entries", id, res.moves, bound));
+    max_moves_seen = (res.moves > max_moves_seen) ? res.moves : max_moves_seen;
 
     if (res.rule_id != id) fail($sformatf("completion rule ID %0d, command %0d", res.rule_id, id));
     if (forced >= 0 && status == DNB_CS_OK) status = 4'(forced);
@@ -1500,7 +1554,7 @@ module tb_ue;
       end
       run(record_of(r), res);
     end
-    $display("  %0d inserts accepted, %0d NO_SLOT", ok_inserts, no_slots);
+    $display("  %0d inserts accepted, %0d NO_SLOT, at most %0d moves in a command", ok_inserts, no_slots, max_moves_seen);
   endtask
 
   // A two-entry rule above 128 disjoint rules that fill bank 0 moves two of
