@@ -1766,6 +1766,39 @@ module tb_ue;
       cycles += res.cycles;
       if (res.status != DNB_CS_OK) id_pool.delete(pick);
     end
+
+    // The worst single range, 30 prefixes, at the same occupancy
+    begin
+      int wide_slots = 0;
+      int wide_moves = 0;
+      int wide = 0;
+      for (int n = 0; n < 10 && id_pool.size() > 0; n++) begin
+        int pick = $urandom % id_pool.size();
+        int id = id_pool[pick];
+        r = m_rule[id];
+        r.opcode = DNB_CMD_DELETE;
+        run(record_of(r), res);
+        begin
+          rule_t big = sparse_rule(1020);
+          big.src = range_field(1, 65534);
+          run(record_of(big), res);
+          wide_slots += res.slots;
+          wide_moves += res.moves;
+          wide += (res.status == DNB_CS_OK);
+          if (res.status == DNB_CS_OK) begin
+            big.opcode = DNB_CMD_DELETE;
+            run(record_of(big), res);
+            wide_slots += res.slots;
+          end
+        end
+        r = sparse_rule(id);
+        run(record_of(r), res);
+        if (res.status != DNB_CS_OK) id_pool.delete(pick);
+      end
+      $display("  30-prefix inserts: %0d of 10 accepted, %0.1f engine slots and %0.2f moves per attempt with its delete",
+               wide, real'(wide_slots) / 10, real'(wide_moves) / 10);
+      if (wide == 0) fail("no 30-prefix insert accepted at 90% occupancy");
+    end
     check_order(DNB_PROF_IPV4);
     check_lookups(DNB_PROF_IPV4, 100);
     $display("  %0d inserts with deletes ending at %0d of %0d rows: %0.1f engine slots per insert with its delete, %0.2f moves per insert, %0.0f cycles per insert, %0d NO_SLOT in all",
