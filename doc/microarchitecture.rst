@@ -232,10 +232,19 @@ A command passes the states below.
    "TABLE_READ, TABLE_WAIT, TABLE_CHECK", "Rule table word read, checks 11 to 14. DELETE continues with its RETIRE"
    COUNT, "Check 15 once the expansion count is known. The expander was started in CHECK"
    "NEXT, PLACE, PLACE_WAIT", "One prefix pair a placement, the entry assembled from the record and the pair"
-   FINISH, "Action word, counter clear (INSERT only) and rule table word, in parallel"
+   FINISH, "Action word and counter clear (INSERT only), in parallel"
    "BCAST, BCAST_WAIT", "COMMIT, SWAP or RETIRE, also the RETIRE of a rollback"
-   DEL_TABLE, "Rule table word of a DELETE, then DNB_DRAIN_CYCLES after the RETIRE"
+   TABLE_WRITE, "Rule table word. A DELETE then waits DNB_DRAIN_CYCLES after its RETIRE"
+   "PURGE, PURGE_WAIT", "After a hard fault, every row that the command wrote is set FREE by a single-row state write"
    CPL, "Completion held until the ring unit takes it"
+
+The rule table word is written after the broadcast, so a command that ends
+with a hard fault leaves it unchanged. A hard fault forbids the RETIRE of a
+rollback, so the rows written by the command are kept in a 1,024-bit vector
+and freed one slot each by a state write, which is allowed while rows are in
+error. The scrubber's rule 7 of the Danube-ACL Rule Management Specification
+sees the rule and version being written on ``ue_sc_cmd_*`` until the
+completion.
 
 Placement works on row vectors in flip-flops and on two-stage encoders
 ``dnb_ue_find`` (groups of 32 rows, then 32 groups), built from the

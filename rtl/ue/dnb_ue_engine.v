@@ -135,12 +135,14 @@ module dnb_ue_engine #(
   localparam [4:0] ST_FINISH = 5'd11;
   localparam [4:0] ST_BCAST = 5'd12;
   localparam [4:0] ST_BCAST_WAIT = 5'd13;
-  localparam [4:0] ST_DEL_TABLE = 5'd14;
+  localparam [4:0] ST_TABLE_WRITE = 5'd14;
   localparam [4:0] ST_CPL = 5'd15;
+  localparam [4:0] ST_PURGE = 5'd16;
+  localparam [4:0] ST_PURGE_WAIT = 5'd17;
 
   // What follows a broadcast
   localparam [1:0] THEN_CPL = 2'd0;
-  localparam [1:0] THEN_DELETE = 2'd1;
+  localparam [1:0] THEN_TABLE = 2'd1;
 
   // ===========================================================================
   // Ports
@@ -606,6 +608,7 @@ module dnb_ue_engine #(
   wire pl_clear = take;
   wire pl_place = (state == ST_PLACE) && pl_idle;
   wire pl_bcast = (state == ST_BCAST) && pl_idle;
+  wire pl_purge = (state == ST_PURGE) && pl_idle;
 
   dnb_ue_place #(
       .BANKS(BANKS),
@@ -617,6 +620,7 @@ module dnb_ue_engine #(
       .pl_clear           (pl_clear),
       .pl_place           (pl_place),
       .pl_bcast           (pl_bcast),
+      .pl_purge           (pl_purge),
       .pl_bcast_op        (bcast_op_q),
       .pl_bcast_version   (bcast_version_q),
       .pl_value           (ent_value_q),
@@ -833,7 +837,7 @@ module dnb_ue_engine #(
             version_q       <= table_version;
             bcast_op_q      <= DNB_OP_RETIRE;
             bcast_version_q <= table_version;
-            bcast_then_q    <= THEN_DELETE;
+            bcast_then_q    <= THEN_TABLE;
           end else begin
             state     <= ST_COUNT;
             version_q <= ~table_version;
@@ -878,18 +882,14 @@ module dnb_ue_engine #(
                   state           <= ST_FINISH;
                   ue_as_req       <= 1'b1;
                   ue_hc_clear_req <= is_insert;
-                  ue_rt_req       <= 1'b1;
-                  ue_rt_we        <= 1'b1;
-                  ue_rt_wdata     <= table_word;
                   as_done_q       <= 1'b0;
                   hc_done_q       <= !is_insert;
-                  rt_done_q       <= 1'b0;
                 end else begin
                   state <= ST_NEXT;
                 end
               end
               PL_HARD_FAULT: begin
-                state            <= ST_CPL;
+                state            <= ST_PURGE;
                 ue_hu_cpl_status <= DNB_CS_UNCORRECTABLE;
                 hard_fault_q     <= 1'b1;
               end
@@ -908,14 +908,13 @@ module dnb_ue_engine #(
           end
         end
 
-        // Action word, counter clear and rule table word before the commit
+        // Action word and counter clear before the commit
         ST_FINISH: begin
-          if (as_done_q && hc_done_q && rt_done_q) begin
-            state             <= ST_BCAST;
-            bcast_op_q        <= is_insert ? DNB_OP_COMMIT : DNB_OP_SWAP;
-            bcast_version_q   <= version_q;
-            bcast_then_q      <= THEN_CPL;
-            ue_hu_cpl_entries <= count_q;
+          if (as_done_q && hc_done_q) begin
+            state           <= ST_BCAST;
+            bcast_op_q      <= is_insert ? DNB_OP_COMMIT : DNB_OP_SWAP;
+            bcast_version_q <= version_q;
+            bcast_then_q    <= THEN_TABLE;
           end
         end
 
@@ -928,15 +927,16 @@ module dnb_ue_engine #(
         ST_BCAST_WAIT: begin
           if (pl_done) begin
             if (pl_status == PL_HARD_FAULT) begin
-              state             <= ST_CPL;
-              ue_hu_cpl_status  <= DNB_CS_UNCORRECTABLE;
-              ue_hu_cpl_entries <= {COUNT_W{1'b0}};
-              hard_fault_q      <= 1'b1;
-            end else if (bcast_then_q == THEN_DELETE) begin
-              state       <= ST_DEL_TABLE;
+              // A DELETE that did not retire leaves the rule as it was. The
+              // entries of an INSERT or MODIFY are freed row by row.
+              state            <= is_delete ? ST_CPL : ST_PURGE;
+              ue_hu_cpl_status <= DNB_CS_UNCORRECTABLE;
+              hard_fault_q     <= 1'b1;
+            end else if (bcast_then_q == THEN_TABLE) begin
+              state       <= ST_TABLE_WRITE;
               ue_rt_req   <= 1'b1;
               ue_rt_we    <= 1'b1;
-              ue_rt_wdata <= {{(DNB_RT_DATA_W - 2) {1'b0}}, version_q, 1'b0};
+              ue_rt_wdata <= is_delete ? {{(DNB_RT_DATA_W - 2) {1'b0}}, version_q, 1'b0} : table_word;
               rt_done_q   <= 1'b0;
               drain_q     <= {DRAIN_W{1'b0}};
             end else begin
@@ -945,12 +945,26 @@ module dnb_ue_engine #(
           end
         end
 
-        // Rule table cleared, then every lookup before the RETIRE is counted
-        ST_DEL_TABLE: begin
+        // Rule table word after the broadcast. A DELETE then waits until
+        // every lookup accepted before its RETIRE has been counted.
+        ST_TABLE_WRITE: begin
           if (drain_q != DRAIN_LAST) begin
             drain_q <= drain_q + 1'b1;
           end
-          if (rt_done_q && drain_q == DRAIN_LAST) begin
+          if (rt_done_q && (!is_delete || drain_q == DRAIN_LAST)) begin
+            state             <= ST_CPL;
+            ue_hu_cpl_entries <= is_delete ? {COUNT_W{1'b0}} : count_q;
+          end
+        end
+
+        ST_PURGE: begin
+          if (pl_idle) begin
+            state <= ST_PURGE_WAIT;
+          end
+        end
+
+        ST_PURGE_WAIT: begin
+          if (pl_done) begin
             state <= ST_CPL;
           end
         end

@@ -12,6 +12,7 @@ module dnb_ue_place #(
     pl_clear,
     pl_place,
     pl_bcast,
+    pl_purge,
     pl_bcast_op,
     pl_bcast_version,
     pl_value,
@@ -90,6 +91,8 @@ module dnb_ue_place #(
   localparam [2:0] ST_EVAL = 3'd3;
   localparam [2:0] ST_LOAD = 3'd4;
   localparam [2:0] ST_REPAIR = 3'd5;
+  localparam [2:0] ST_PURGE_SCAN = 3'd6;
+  localparam [2:0] ST_PURGE_PICK = 3'd7;
 
   // Slot kinds
   localparam [2:0] KIND_SEARCH_E = 3'd0;
@@ -98,6 +101,7 @@ module dnb_ue_place #(
   localparam [2:0] KIND_WRITE = 3'd3;
   localparam [2:0] KIND_MOVE = 3'd4;
   localparam [2:0] KIND_BCAST = 3'd5;
+  localparam [2:0] KIND_PURGE = 3'd6;
 
   // Evaluation modes
   localparam [1:0] MODE_ENTRY = 2'd0;
@@ -114,6 +118,7 @@ module dnb_ue_place #(
   input wire pl_clear;
   input wire pl_place;
   input wire pl_bcast;
+  input wire pl_purge;
   input wire [DNB_OP_W-1:0] pl_bcast_op;
   input wire pl_bcast_version;
   input wire [VALUE_W-1:0] pl_value;
@@ -183,6 +188,10 @@ module dnb_ue_place #(
   reg [ENTRIES-1:0] moved_q;
   reg [ENTRIES-1:0] prec_q;
   reg [ENTRIES-1:0] foll_q;
+
+  // Rows written by the command, freed one by one when a hard fault forbids
+  // the RETIRE
+  reg [ENTRIES-1:0] written_q;
 
   // Boundaries of the entry, rows numbered in position order
   reg [ENTRY_AW-1:0] hi_q;
@@ -288,6 +297,8 @@ module dnb_ue_place #(
       first_vec = overlap & above_bound;
     end else if (search_up_in) begin
       last_vec = overlap & below_bound;
+    end else if (state == ST_PURGE_SCAN) begin
+      first_vec = written_q;
     end
   end
 
@@ -527,6 +538,7 @@ module dnb_ue_place #(
       moved_q           <= {ENTRIES{1'b0}};
       prec_q            <= {ENTRIES{1'b0}};
       foll_q            <= {ENTRIES{1'b0}};
+      written_q         <= {ENTRIES{1'b0}};
       hi_q              <= {ENTRY_AW{1'b0}};
       hi_found_q        <= 1'b0;
       hi_movable_q      <= 1'b0;
@@ -558,6 +570,7 @@ module dnb_ue_place #(
       if (pl_clear) begin
         overlap_q <= {ENTRIES{1'b0}};
         moved_q   <= {ENTRIES{1'b0}};
+        written_q <= {ENTRIES{1'b0}};
         pl_moves  <= 16'd0;
       end
 
@@ -575,6 +588,8 @@ module dnb_ue_place #(
             ue_ms_version  <= pl_version;
             ue_ms_bank_en  <= pl_bank_en;
             ue_ms_pair     <= pl_pair;
+          end else if (pl_purge) begin
+            state <= ST_PURGE_SCAN;
           end else if (pl_bcast) begin
             kind           <= KIND_BCAST;
             req_q          <= 1'b1;
@@ -597,6 +612,8 @@ module dnb_ue_place #(
               state     <= ST_IDLE;
               pl_done   <= 1'b1;
               pl_status <= PL_OK;
+            end else if (kind == KIND_PURGE) begin
+              state <= ST_PURGE_SCAN;
             end else begin
               state <= ST_SLOT;
             end
@@ -690,6 +707,7 @@ module dnb_ue_place #(
               wr_req_q       <= 1'b1;
               wr_addr_q      <= win_first_q;
               wr_second_q    <= 1'b0;
+              written_q      <= written_q | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << win_first_q);
             end else if (move_down || move_up) begin
               kind          <= KIND_MOVE;
               req_q         <= 1'b1;
@@ -752,6 +770,29 @@ module dnb_ue_place #(
           end else if (!ta_err_any) begin
             req_q <= 1'b1;
             state <= ST_REQ;
+          end
+        end
+
+        // The written rows go FREE by single-row state writes, which are
+        // allowed while rows are in error
+        ST_PURGE_SCAN: begin
+          state <= ST_PURGE_PICK;
+        end
+
+        ST_PURGE_PICK: begin
+          if (first_found) begin
+            kind        <= KIND_PURGE;
+            req_q       <= 1'b1;
+            state       <= ST_REQ;
+            ue_ms_op    <= DNB_OP_STATE;
+            ue_ms_row   <= first_index;
+            ue_ms_state <= DNB_ST_FREE;
+            ue_ms_pair  <= pl_pair;
+            written_q   <= written_q & ~({{(ENTRIES - 1) {1'b0}}, 1'b1} << first_index);
+          end else begin
+            state     <= ST_IDLE;
+            pl_done   <= 1'b1;
+            pl_status <= PL_OK;
           end
         end
 

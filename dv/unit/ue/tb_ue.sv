@@ -1265,8 +1265,9 @@ module tb_ue;
       return;
     end
 
-    // Counter clear only with an accepted INSERT
-    if (res.clears != ((status == DNB_CS_OK && r.opcode == DNB_CMD_INSERT) ? 1 : 0)) begin
+    // Counter clear only with an accepted INSERT. An INSERT that meets a
+    // hard fault at its COMMIT has cleared them already.
+    if (status != DNB_CS_UNCORRECTABLE && res.clears != ((status == DNB_CS_OK && r.opcode == DNB_CMD_INSERT) ? 1 : 0)) begin
       fail($sformatf("rule %0d: %0d counter clears for status %0d opcode %0d", id, res.clears, status, r.opcode));
     end
     if (res.clears == 1 && clear_last_id != id) fail("counter clear of another rule ID");
@@ -1723,13 +1724,36 @@ module tb_ue;
 
     $display("  upset in the COMMIT slot: %0d commits", res.commits);
 
-    // A hard fault ends the command with UNCORRECTABLE
+    // A hard fault while an overlap search waits frees the entries written
+    // so far and ends the command with UNCORRECTABLE
+    repair_enable = 1'b0;
+    fork
+      begin
+        @(posedge clk iff ((ms_ue_gnt && ue_ms_op == DNB_OP_WRITE) || ue_hu_cpl_valid));
+        upset(2 * ROWS + 5, 11);
+      end
+      begin
+        r = last_rule(83);
+        run(record_of(r), res, DNB_CS_UNCORRECTABLE);
+      end
+    join
+    if (res.status != DNB_CS_UNCORRECTABLE || !res.hard_fault) fail("hard fault in an overlap search not reported");
+    repair_enable = 1'b1;
+    r = last_rule(84);
+    run(record_of(r), res);
+
+    // A hard fault while the COMMIT waits does the same
     repair_enable = 1'b0;
     upset(6 * ROWS + 1, 9);
-    r = last_rule(83);
-    send(record_of(r), res);
-    if (res.status != DNB_CS_UNCORRECTABLE || !res.hard_fault) fail("hard fault not reported");
+    r = last_rule(85);
+    run(record_of(r), res, DNB_CS_UNCORRECTABLE);
+    if (res.status != DNB_CS_UNCORRECTABLE || !res.hard_fault) fail("hard fault at the COMMIT not reported");
     repair_enable = 1'b1;
+
+    // The same rule ID then inserts cleanly under the same version
+    r = last_rule(85);
+    run(record_of(r), res);
+    $display("  hard faults: entries freed, rule 85 inserted afterwards with status %0d", res.status);
   endtask
 
   // Inserts and deletes at about 90% occupancy
