@@ -1407,6 +1407,7 @@ module tb_ue;
   localparam bit [15:0] ALL_IPV4 = 16'h5555;
   localparam bit [15:0] MIXED = 16'hFA55;  // banks 0-3 IPv4, 4-5 IPv6, 6-7 egress
   localparam bit [15:0] TWO_IPV4 = 16'h0005;
+  localparam bit [15:0] TWO_IPV6 = 16'hAA00;  // banks 4-7, two pairs
 
   result_t res;
 
@@ -1560,26 +1561,30 @@ module tb_ue;
 
   // A two-entry rule above 128 disjoint rules that fill bank 0 moves two of
   // them into bank 1
-  task automatic scenario_cross_bank(bit bad_shadow);
+  task automatic scenario_cross_bank(bit bad_shadow, bit [1:0] profile = DNB_PROF_IPV4);
     rule_t r;
-    $display("scenario: move chain across a bank boundary%s", bad_shadow ? ", bad shadow word" : "");
-    restart(TWO_IPV4);
+    bit pair = (profile == DNB_PROF_IPV6);
+    int first = pair ? 4 * ROWS : 0;
+    $display("scenario: move chain across a bank boundary%s%s", pair ? ", IPv6 pairs" : "",
+             bad_shadow ? ", bad shadow word" : "");
+    restart(pair ? TWO_IPV6 : TWO_IPV4);
     lookups_each = 0;
     check_order_each = 0;
     for (int k = 0; k < ROWS; k++) begin
-      r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 100 + k, 10 + k);
-      care(r, 33, 32, 32'h0A00_0000 + k);
+      r = base_rule(DNB_CMD_INSERT, profile, 100 + k, 10 + k);
+      care(r, pair ? 129 : 33, 32, 32'h0A00_0000 + k);
+      if (pair) care(r, 161 + 32, 32, 32'h2001_0DB8);
       run(record_of(r), res);
     end
     lookups_each = 8;
     check_order_each = 1;
-    for (int row = 0; row < ROWS; row++) begin
-      if (state_of(row) != DNB_ST_VALID) fail($sformatf("bank 0 row %0d not filled", row));
+    for (int row = first; row < first + ROWS; row++) begin
+      if (state_of(row) != DNB_ST_VALID) fail($sformatf("row %0d not filled", row));
     end
     if (bad_shadow) begin
       u_ss.g_lane[0].u_ram.mem[0] = u_ss.g_lane[0].u_ram.mem[0] ^ 64'h5;
     end
-    r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 300, 0);
+    r = base_rule(DNB_CMD_INSERT, profile, 300, 0);
     r.src = range_field(1, 2);
     run(record_of(r), res, bad_shadow ? int'(DNB_CS_UNCORRECTABLE) : -1);
     if (bad_shadow) begin
@@ -1588,12 +1593,45 @@ module tb_ue;
       if (res.status != DNB_CS_OK || res.moves != 2) begin
         fail($sformatf("cross-bank insert: status %0d, %0d moves", res.status, res.moves));
       end
-      for (int row = ROWS; row < 2 * ROWS; row++) begin
+      for (int row = first + (pair ? 2 : 1) * ROWS; row < first + (pair ? 3 : 2) * ROWS; row++) begin
         if (state_of(row) == DNB_ST_VALID && rule_of(row) >= 100 && rule_of(row) < 100 + ROWS) begin
           $display("  rule %0d moved to row %0d", rule_of(row), row);
         end
       end
     end
+  endtask
+
+  // A reset in the middle of a command, then a command right after the sweep
+  task automatic scenario_reset();
+    rule_t r;
+    int wait_for;
+    $display("scenario: reset in the middle of a command");
+    restart(ALL_IPV4);
+    r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 9, 9);
+    r.src = range_field(1, 65534);
+    r.dst = range_field(1, 1000);
+    hu_ue_cmd_valid <= 1'b1;
+    hu_ue_cmd       <= record_of(r);
+    do @(posedge clk); while (!ue_hu_cmd_ready);
+    hu_ue_cmd_valid <= 1'b0;
+    wait_for = 200 + $urandom % 2000;
+    repeat (wait_for) @(posedge clk);
+    $display("  reset %0d cycles after the hand-over, engine state %0d", wait_for, dut.state);
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    if (ue_hu_cmd_ready || ue_hu_cpl_valid || ue_ms_req || ue_ss_req || ue_rt_req || ue_as_req) begin
+      fail("engine ports active in reset");
+    end
+    rst_n = 1'b1;
+    for (int id = 0; id < 1024; id++) m_in_use[id] = 0;
+    while (!ms_init_done) begin
+      @(posedge clk);
+      if (ue_hu_cmd_ready && !ms_init_done) fail("command taken before the sweep ended");
+    end
+    r.rule_id = 10;
+    r.dst = range_field(5, 5);
+    run(record_of(r), res);
+    if (res.status != DNB_CS_OK) fail("command after a reset refused");
   endtask
 
   // A predecessor moves up when the follower below it has no room to move
@@ -1847,6 +1885,8 @@ module tb_ue;
     scenario_refusals();
     scenario_cross_bank(1'b0);
     scenario_cross_bank(1'b1);
+    scenario_cross_bank(1'b0, DNB_PROF_IPV6);
+    scenario_reset();
     scenario_no_slot();
     scenario_up_move();
     scenario_random(commands);
