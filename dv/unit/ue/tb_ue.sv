@@ -18,6 +18,7 @@ module tb_ue;
   localparam int CONTENT_W = 2 * KEY_W + 27;
   localparam int CMD_TIMEOUT = 100000;
   localparam int HARD_FAULT_WAIT = 300;
+  localparam int CMD_OVERHEAD = 110;
 
   // Completion of one command as the bench sees it
   typedef struct {
@@ -1289,6 +1290,13 @@ module tb_ue;
         read_action({m_version[id], id}, word);
         if (word != r.action) fail($sformatf("rule %0d: action word %h, command %h", id, word, r.action));
         if (r.opcode == DNB_CMD_INSERT) ok_inserts++;
+
+        // Every frame of the placement carries one of the engine's slots;
+        // the checks, the expansion count and the action write add a fixed
+        // number of cycles
+        if (repairs == repairs_before && res.cycles > DNB_FRAME * res.slots + CMD_OVERHEAD) begin
+          fail($sformatf("rule %0d: %0d cycles for %0d slots", id, res.cycles, res.slots));
+        end
       end
     end else begin
       if (res.entries != 0) fail($sformatf("refused command reports %0d entries", res.entries));
@@ -1422,7 +1430,7 @@ module tb_ue;
     r.dst = range_field(1, 65534);
     run(record_of(r), res);
     if (res.status != DNB_CS_OK || res.entries != 900) fail("900-entry rule not accepted");
-    $display("  900 entries in %0d slots, %0d moves", res.slots, res.moves);
+    $display("  900 entries in %0d slots and %0d cycles, %0d moves", res.slots, res.cycles, res.moves);
     check_lookups(DNB_PROF_IPV4, 40);
     r.opcode = DNB_CMD_DELETE;
     run(record_of(r), res);
