@@ -858,7 +858,9 @@ every entry is don't-care.
 
 A command is checked in the order below, and the first failing check gives
 its status. A refused command changes nothing that a lookup or a register can
-see, and its completion reports ENTRIES and MOVES as zero.
+see, and its completion reports ENTRIES and MOVES as zero. A NO_SLOT
+completion reports ENTRIES as zero and MOVES as the moves made before the
+placement failed, which are kept.
 
 .. csv-table::
    :header: Order, Check, Status, REASON
