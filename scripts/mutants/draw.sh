@@ -5,7 +5,8 @@
 #
 # Usage: scripts/mutants/draw.sh COUNT [SEED]
 # Appends COUNT rows to mutants.tsv. Rows already in the table are never
-# changed, and lines already drawn are not drawn again.
+# changed, and lines already drawn are not drawn again. UNITS, a list of unit
+# names, limits a draw to the units that joined since the last one.
 set -euo pipefail
 
 count=${1:?usage: draw.sh COUNT [SEED]}
@@ -18,7 +19,10 @@ cd "$root"
 # -----------------------------------------------------------------------------
 # Units and the test that should catch a fault in each
 # -----------------------------------------------------------------------------
-units=(kb re ta pr as ss ms hu)
+units=(kb re ta pr as ss ms hu ue hc sc)
+if [[ -n ${UNITS:-} ]]; then
+  read -r -a units <<< "$UNITS"
+fi
 declare -A test_of=(
   [kb]=rand_ipv4
   [re]=range_coded
@@ -28,9 +32,21 @@ declare -A test_of=(
   [ss]=direct
   [ms]=rand_ipv4
   [hu]=regs
+  [ue]=unit/ue
+  [hc]=unit/hc
+  [sc]=unit/sc
 )
 declare -A test_of_file=(
   [rtl/hu/dnb_hu_direct.v]=direct
+  [rtl/hu/dnb_hu_ring.v]=unit/ring
+  [rtl/hu/dnb_hu_ring_fetch.v]=unit/ring
+  [rtl/hu/dnb_hu_ring_cpl.v]=unit/ring
+  [rtl/re/dnb_re_backing.v]=unit/rebacking
+  [rtl/ue/dnb_ue_expand.v]=unit/expand
+  [rtl/ue/dnb_ue_free.v]=unit/expand
+  [rtl/ue/dnb_ue_rtab.v]=unit/rtab
+  [rtl/sc/dnb_sc_errq.v]=unit/errq
+  [rtl/sc/dnb_sc_sram_scrub.v]=unit/srscrub
 )
 
 # Seeded byte stream for shuf, so that a draw is repeatable
