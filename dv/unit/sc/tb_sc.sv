@@ -327,7 +327,12 @@ module tb_sc_bench #(
       .ss_hu_rdata        (ss_hu_rdata),
       .ss_hu_corrected    (ss_hu_corrected),
       .ss_hu_uncorrectable(ss_hu_uncorrectable),
-      .ss_init_done       (ss_init_done)
+      .ss_init_done       (ss_init_done),
+      .sc_scrub_en        (1'b0),
+      .ss_err_valid       (),
+      .ss_err_uncorrectable(),
+      .ss_err_addr        (),
+      .ss_err_lanes       ()
   );
 
   dnb_sc_scrub #(

@@ -388,7 +388,12 @@ module tb_ue;
       .ss_hu_rdata        (ss_hu_rdata),
       .ss_hu_corrected    (ss_hu_corrected),
       .ss_hu_uncorrectable(ss_hu_uncorrectable),
-      .ss_init_done       (ss_init_done)
+      .ss_init_done       (ss_init_done),
+      .sc_scrub_en        (1'b0),
+      .ss_err_valid       (),
+      .ss_err_uncorrectable(),
+      .ss_err_addr        (),
+      .ss_err_lanes       ()
   );
 
   dnb_as_store u_as (
@@ -433,7 +438,13 @@ module tb_ue;
       .as_evt_row_error        (as_evt_row_error),
       .as_evt_code_error       (as_evt_code_error),
       .as_evt_act_corrected    (as_evt_act_corrected),
-      .as_evt_act_uncorrectable(as_evt_act_uncorrectable)
+      .as_evt_act_uncorrectable(as_evt_act_uncorrectable),
+      .as_res_frame_len        (),
+      .sc_scrub_en             (1'b0),
+      .as_err_valid            (),
+      .as_err_uncorrectable    (),
+      .as_err_addr             (),
+      .as_err_scrub            ()
   );
 
   dnb_ue_rtab u_rt (
