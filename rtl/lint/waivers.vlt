@@ -21,6 +21,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ue_sc_repai
 // The kit's macro models are read only to check the wrapper's connections
 // under DNB_SRAM_MACROS.
 lint_off -file "*/sg13g2_sram/verilog/*"
+// The two-port models' timing-check nets are reported as unused despite the
+// folder waiver, so they are waived by their names, which no block source uses.
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'A_*ACCESS'"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'B_*ACCESS'"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'notifier'"
 // Their specify blocks are reported before a file waiver can act, and the
 // block's own sources hold none.
 lint_off -rule SPECIFYIGN
