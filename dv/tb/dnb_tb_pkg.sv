@@ -1108,4 +1108,6 @@ package dnb_tb_pkg;
     endfunction
   endclass
 
+  `include "dnb_tb_counters.svh"
+
 endpackage
