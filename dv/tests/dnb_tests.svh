@@ -8,6 +8,8 @@
 `include "dnb_tests_directed.svh"
 `include "dnb_tests_stress.svh"
 `include "dnb_tests_init.svh"
+`include "dnb_tests_counters.svh"
+`include "dnb_tests_scrub.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -28,6 +30,13 @@ task automatic run_test(string name, output bit found);
     "upsets_more":  test_upsets_more();
     "bank_order":   test_bank_order();
     "sweep_check":  test_sweep_check();
+    "counters_random": test_counters_random();
+    "counters_clear":  test_counters_clear();
+    "scrub_rows":      test_scrub_rows();
+    "scrub_target":    test_scrub_target();
+    "scrub_sram":      test_scrub_sram();
+    "errq":            test_errq();
+    "reset_scrub":     test_reset_scrub();
     default:        found = 1'b0;
   endcase
 endtask

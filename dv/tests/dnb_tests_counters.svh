@@ -1,0 +1,280 @@
+// =============================================================================
+// dnb_tests_counters.svh : hit counter tests
+// =============================================================================
+
+// =============================================================================
+// Shared steps
+// =============================================================================
+dnb_count_ledger cnt_ledger;
+dnb_counter_host cnt_host;
+dnb_errq_host    cnt_errq;
+dnb_count_driver cnt_drv;
+int unsigned     cnt_reads_checked = 0;
+
+function automatic void cnt_env();
+  if (cnt_ledger != null) return;
+  cnt_ledger = new();
+  cnt_host   = new(apb, kif);
+  cnt_errq   = new(apb, kif);
+  cnt_drv    = new(kif, sb, cnt_ledger);
+endfunction
+
+// Counts of one ID after traffic has drained, which must equal the ledger
+task automatic cnt_expect_exact(int id, bit clear, string what);
+  longint packets;
+  longint bytes;
+  bit [31:0] status;
+  longint start_edge;
+  longint end_edge;
+  cnt_host.read(id, clear, packets, bytes, status, start_edge, end_edge);
+  cnt_reads_checked++;
+  check(packets == cnt_ledger.packets_left(id) && bytes == cnt_ledger.bytes_left(id),
+        $sformatf("%s: rule %0d counts %0d packets %0d bytes, the model's %0d and %0d", what, id,
+                  packets, bytes, cnt_ledger.packets_left(id), cnt_ledger.bytes_left(id)));
+  check(status == 32'h0, $sformatf("%s: rule %0d CNT_STATUS 0x%08h", what, id, status));
+  if (clear) cnt_ledger.taken[id] = cnt_ledger.steps[id].size();
+  cnt_ledger.seen[id] = cnt_ledger.steps[id].size();
+endtask
+
+// Counts of one ID under traffic, checked as a prefix of its results
+task automatic cnt_expect_prefix(int id, bit clear, output longint packets, output longint bytes,
+                                 input string what);
+  bit [31:0] status;
+  longint start_edge;
+  longint end_edge;
+  string problem;
+  cnt_host.read(id, clear, packets, bytes, status, start_edge, end_edge);
+  cnt_reads_checked++;
+  problem = cnt_ledger.check_read(id, packets, bytes, clear, start_edge, end_edge);
+  check(problem == "", {what, ": ", problem});
+  check(status == 32'h0, $sformatf("%s: rule %0d CNT_STATUS 0x%08h", what, id, status));
+endtask
+
+// Traffic drained and the counter pipeline given time to finish
+task automatic cnt_settle();
+  drain();
+  repeat (64) @(posedge clk);
+endtask
+
+// A key that the model says the rule wins
+function automatic bit cnt_key_for(dnb_stimulus stim, dnb_rule_t r, output dnb_packet_t p);
+  for (int attempt = 0; attempt < 300; attempt++) begin
+    int profile;
+    int hit;
+    int rule_id;
+    int action;
+    int error;
+    p = stim.packet_from_rule(r, 1'b0);
+    void'(dnb_model_lookup(int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr,
+                           int'(p.src_port), int'(p.dst_port), int'(p.protocol),
+                           int'(p.tcp_flags), int'(p.frag_flags), int'(p.ingress_port),
+                           int'(p.egress_port), int'(p.vlan_id), int'(p.vlan_pri), profile, hit,
+                           rule_id, action, error));
+    if (hit != 0 && rule_id == int'(r.rule_id) && error == 0) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic cnt_pause(bit pause);
+  bit [31:0] status;
+  int polls;
+  apb.write_ok(DNB_REG_CTRL, {31'h0, pause});
+  if (!pause) return;
+  polls = 0;
+  do begin
+    apb.read_ok(DNB_REG_STATUS, status);
+    polls++;
+  end while (!status[DNB_STATUS_PAUSED] && polls < 200);
+  check(status[DNB_STATUS_PAUSED], "STATUS.PAUSED after CTRL.PAUSE is set again");
+endtask
+
+// Window registers: access types, strobes and unmapped offsets
+task automatic cnt_registers();
+  reg_expect_read(DNB_REG_CNT_CMD, 32'h0, 1'b0, "CNT_CMD read");
+  reg_expect_read(DNB_REG_CNT_PKT_LO, 32'h0, 1'b0, "CNT_PKT_LO after reset");
+  reg_expect_read(DNB_REG_CNT_PKT_HI, 32'h0, 1'b0, "CNT_PKT_HI after reset");
+  reg_expect_read(DNB_REG_CNT_BYTE_LO, 32'h0, 1'b0, "CNT_BYTE_LO after reset");
+  reg_expect_read(DNB_REG_CNT_BYTE_HI, 32'h0, 1'b0, "CNT_BYTE_HI after reset");
+  reg_expect_read(DNB_REG_CNT_STATUS, 32'h0, 1'b0, "CNT_STATUS after reset");
+  reg_expect_write(DNB_REG_CNT_PKT_LO, 32'h1, 4'hf, 1'b1, "CNT_PKT_LO write");
+  reg_expect_write(DNB_REG_CNT_STATUS, 32'h3, 4'hf, 1'b1, "CNT_STATUS write");
+  reg_expect_write(DNB_REG_CNT_CMD, dnb_counter_host::cmd_word(5, 1'b1), 4'h7, 1'b1,
+                   "CNT_CMD with three strobes");
+  reg_expect_write(DNB_REG_CNT_CMD, dnb_counter_host::cmd_word(5, 1'b0), 4'h1, 1'b1,
+                   "CNT_CMD with one strobe");
+  reg_expect_read(12'h318, 32'h0, 1'b1, "unmapped 0x318 read");
+  reg_expect_write(12'h318, 32'hffff_ffff, 4'hf, 1'b1, "unmapped 0x318 write");
+  reg_expect_read(12'h37C, 32'h0, 1'b1, "unmapped 0x37C read");
+endtask
+
+// =============================================================================
+// counters_random
+// =============================================================================
+// Random IPv4 rules on all banks, a key offered in every cycle, runs of one
+// key back to back, and lengths 0 and 65535. The counts of every rule ID are
+// then read and must equal the ledger built from the model's answers.
+task automatic test_counters_random();
+  dnb_stimulus stim;
+  dnb_rule_t rules[$];
+  dnb_packet_t packets[$];
+  dnb_rule_t flagged_rule;
+  int written;
+  int keys;
+  int sent;
+  int runs;
+  int longest_run;
+  bit [10:0] flagged_addr;
+  bit [38:0] flagged_word;
+
+  cnt_env();
+  stim = new();
+  keys = plusarg_int("KEYS", 12000);
+  shuffle_rule_ids();
+  cnt_registers();
+
+  // Swept counts start at zero
+  for (int n = 0; n < 16; n++) cnt_expect_exact(stim.pick(1024), 1'b0, "after the sweep");
+
+  random_result_words();
+  set_bank_bind(16'h5555);
+  random_rules(stim, DNB_PROF_IPV4, 50 + stim.pick(31), 260, 31, 12, rules);
+  writer.place_rules(rules, banks_of(DNB_PROF_IPV4), written);
+  set_profile_en(3'b001);
+  $display("counters_random: %0d rules, %0d entries", rules.size(), written);
+
+  // Flagged results are not counted: a double-bit error in one action word
+  flagged_rule = rules[winning_rule(stim, rules)];
+  flagged_addr = {flagged_rule.version, flagged_rule.rule_id};
+  flagged_word = dut.u_as.u_ram.mem[flagged_addr];
+  dut.u_as.u_ram.mem[flagged_addr] = flagged_word ^ 39'h1 ^ (39'h1 << 20);
+  dnb_model_action_fault(int'(flagged_addr), FAULT_DOUBLE);
+
+  // Traffic
+  sent = 0;
+  runs = 0;
+  longest_run = 0;
+  while (sent < keys) begin
+    packets.delete();
+    if (stim.chance(35)) begin
+      dnb_packet_t p;
+      int length;
+      if (cnt_key_for(stim, rules[stim.pick(rules.size())], p)) begin
+        length = 20 + stim.pick(stim.chance(20) ? 400 : 60);
+        for (int n = 0; n < length; n++) begin
+          p.frame_len = dnb_count_driver::random_length();
+          packets.push_back(p);
+        end
+        runs++;
+        if (length > longest_run) longest_run = length;
+      end
+    end else begin
+      stim.mixed_keys(rules, 100 + stim.pick(200), 3'b101, packets);
+      foreach (packets[i]) packets[i].frame_len = dnb_count_driver::random_length();
+    end
+    cnt_drv.drive_all(packets);
+    sent += packets.size();
+  end
+  cnt_settle();
+  $display("counters_random: %0d keys, %0d counted, %0d runs of one key, longest %0d",
+           cnt_drv.accepted, cnt_ledger.counted, runs, longest_run);
+  check(runs > 0 && cnt_ledger.counted > 0, "counted hits and runs of one key");
+  check(cnt_ledger.steps[flagged_rule.rule_id].size() == 0,
+        "the rule with the uncorrectable action word is never counted by the model");
+
+  // Every rule ID, then a read without CLEAR twice, then with CLEAR
+  for (int id = 0; id < 1024; id++) cnt_expect_exact(id, 1'b0, "after traffic");
+  foreach (rules[i]) begin
+    if (i >= 8) break;
+    cnt_expect_exact(int'(rules[i].rule_id), 1'b0, "second read without CLEAR");
+    cnt_expect_exact(int'(rules[i].rule_id), 1'b1, "read with CLEAR");
+    cnt_expect_exact(int'(rules[i].rule_id), 1'b0, "read after CLEAR");
+  end
+
+  // CNT_CMD while the engine is not paused
+  cnt_pause(1'b0);
+  cnt_expect_exact(int'(rules[rules.size()-1].rule_id), 1'b0, "read while not paused");
+  cnt_pause(1'b1);
+  $display("counters_random: %0d counter reads checked, longest CNT_CMD %0d cycles",
+           cnt_reads_checked, cnt_host.longest_wait);
+  check(cnt_host.longest_wait <= 32 + 2, $sformatf("CNT_CMD took %0d cycles, 32 allowed",
+                                                   cnt_host.longest_wait));
+
+  dut.u_as.u_ram.mem[flagged_addr] = flagged_word;
+  dnb_model_action_fault(int'(flagged_addr), FAULT_NONE);
+endtask
+
+// =============================================================================
+// counters_clear
+// =============================================================================
+// One rule is hit by a key in every accepted cycle while it is read, with
+// and without CLEAR, at random moments. Every read must be a prefix of the
+// rule's results, the reads with CLEAR must take disjoint parts, and their sum
+// with the final count must equal the model's total.
+task automatic test_counters_clear();
+  dnb_stimulus stim;
+  dnb_rule_t rules[$];
+  dnb_packet_t templates[$];
+  dnb_packet_t p;
+  dnb_rule_t target;
+  int written;
+  int reads;
+  int clears;
+  longint sum_packets;
+  longint sum_bytes;
+  longint packets;
+  longint bytes;
+  int id;
+
+  cnt_env();
+  stim = new();
+  reads = plusarg_int("READS", 150);
+  shuffle_rule_ids();
+  set_bank_bind(16'h0055);
+  random_result_words();
+  single_entry_rules(stim, DNB_PROF_IPV4, 24, rules);
+  writer.place_rules(rules, 8'h0f, written);
+  set_profile_en(3'b001);
+
+  target = rules[winning_rule(stim, rules)];
+  check(cnt_key_for(stim, target, p), "a key that the chosen rule wins");
+  id = int'(target.rule_id);
+  templates.push_back(p);
+  $display("counters_clear: rule %0d hit in every accepted cycle", id);
+
+  sum_packets = 0;
+  sum_bytes = 0;
+  clears = 0;
+  cnt_drv.stop = 1'b0;
+  fork
+    cnt_drv.stream(templates, 0);
+    begin
+      for (int n = 0; n < reads; n++) begin
+        bit clear;
+        repeat (stim.pick(stim.chance(30) ? 8 : 150)) @(posedge clk);
+        clear = !stim.chance(25);
+        cnt_expect_prefix(id, clear, packets, bytes, $sformatf("read %0d under traffic", n));
+        if (clear) begin
+          sum_packets += packets;
+          sum_bytes += bytes;
+          clears++;
+        end
+      end
+      cnt_drv.stop = 1'b1;
+    end
+  join
+  cnt_settle();
+
+  // Final count, then nothing left
+  cnt_expect_prefix(id, 1'b1, packets, bytes, "final read with CLEAR");
+  sum_packets += packets;
+  sum_bytes += bytes;
+  check(sum_packets == longint'(cnt_ledger.steps[id].size()) &&
+        sum_bytes == cnt_ledger.bytes_upto(id, cnt_ledger.steps[id].size()),
+        $sformatf("sum of reads %0d packets %0d bytes, the model's total %0d and %0d",
+                  sum_packets, sum_bytes, cnt_ledger.steps[id].size(),
+                  cnt_ledger.bytes_upto(id, cnt_ledger.steps[id].size())));
+  cnt_expect_exact(id, 1'b0, "after the final CLEAR");
+  $display("counters_clear: %0d reads (%0d with CLEAR) over %0d hits, %0d packets and %0d bytes read",
+           reads, clears, cnt_ledger.steps[id].size(), sum_packets, sum_bytes);
+  check(clears > 0, "reads with CLEAR under traffic");
+endtask
