@@ -235,17 +235,48 @@ endclass
 class dnb_count_driver extends dnb_key_driver;
   dnb_count_ledger ledger;
   bit              stop;
+  int              alt_field;
+  int              alt_layer;
+  dnb_expect_t     alt_by_tag[int];
 
   function new(virtual dnb_key_if vif, dnb_scoreboard sb, dnb_count_ledger ledger);
     super.new(vif, sb);
     this.ledger = ledger;
     stop = 1'b0;
+    alt_field = -1;
+    alt_layer = -1;
+  endfunction
+
+  // While a code table fault is set in the model, the answer without it is
+  // kept by tag as well, for the moment between its repair and the test
+  // clearing the fault
+  function void note_alternative(dnb_packet_t p, dnb_expect_t x);
+    dnb_expect_t y;
+    int profile;
+    int hit;
+    int rule_id;
+    int action;
+    int error;
+    dnb_model_code_fault(alt_field, alt_layer, 0);
+    y = x;
+    y.handle = dnb_model_lookup(
+        int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr, int'(p.src_port),
+        int'(p.dst_port), int'(p.protocol), int'(p.tcp_flags), int'(p.frag_flags),
+        int'(p.ingress_port), int'(p.egress_port), int'(p.vlan_id), int'(p.vlan_pri), profile,
+        hit, rule_id, action, error);
+    dnb_model_code_fault(alt_field, alt_layer, 1);
+    y.hit     = hit[0];
+    y.rule_id = rule_id[9:0];
+    y.action  = action;
+    y.error   = error[0];
+    alt_by_tag[int'(p.tag)] = y;
   endfunction
 
   function void note(dnb_packet_t p, longint cycle);
     dnb_expect_t x;
     sb.expect_key(p, cycle);
     x = sb.pending[sb.pending.size()-1];
+    if (alt_field >= 0) note_alternative(p, x);
     if (x.hit && !x.error) ledger.add(int'(x.rule_id), p.frame_len, cycle);
     if (first_accept < 0) first_accept = cycle;
     last_accept = cycle;
@@ -311,10 +342,13 @@ endclass
 // result replace the model's answer only when it is flagged, with a hit and
 // the fail-safe action of the key's profile, names the rule ID stored in a
 // row known to be corrupt, and its key was accepted while that row was.
+// A result may also take the answer kept by the count driver for its tag.
 // Any other difference is left to the scoreboard.
 class dnb_upset_judge;
   virtual dnb_res_if rif;
   dnb_scoreboard     sb;
+  dnb_count_driver   alternatives;
+  int unsigned       taken_alternative;
   bit [5:0]          failsafe;
   longint            open_from[int];
   longint            open_until[int];
@@ -327,6 +361,7 @@ class dnb_upset_judge;
     this.sb = sb;
     failsafe = DNB_FAILSAFE_RESET[5:0];
     taken = 0;
+    taken_alternative = 0;
     started = 1'b0;
   endfunction
 
@@ -372,7 +407,17 @@ class dnb_upset_judge;
           sb.pending[0].error   = 1'b1;
           taken++;
           taken_of[int'(rif.rule_id)]++;
+        end else if (alternatives != null && alternatives.alt_by_tag.exists(int'(x.tag))) begin
+          dnb_expect_t y;
+          y = alternatives.alt_by_tag[int'(x.tag)];
+          if (rif.hit === y.hit && rif.rule_id === y.rule_id && rif.action === y.action &&
+              rif.error === y.error && !(rif.hit === x.hit && rif.rule_id === x.rule_id &&
+                                         rif.action === x.action && rif.error === x.error)) begin
+            sb.pending[0] = y;
+            taken_alternative++;
+          end
         end
+        if (alternatives != null) alternatives.alt_by_tag.delete(int'(x.tag));
       end
     end
   endtask

@@ -728,7 +728,7 @@ task automatic test_errq();
                  "FREE shadow");
   scr_word_upset(stim, SRAM_ACTION, {1'($urandom), 10'(take_rule_id())}, 1'b0, 32'h0, 1'b0, '0,
                  "unused action");
-  errq_idle_code_upset(stim, code_index, code_field, code_layer, code_slot);
+  errq_code_upset(stim, 1'b0, 1'b0, code_index, code_field, code_layer, code_slot);
   start = kif.cycle;
   while (kif.cycle - start < 2 * SCRUB_LIMIT_CYCLES &&
          (cnt_errq.seen(DNB_ES_ARRAY, position) == 0 ||
@@ -757,13 +757,11 @@ task automatic test_errq();
   // The code table entry is repaired from its backing copy
   begin
     bit [31:0] status;
-    apb.write_ok(DNB_REG_CODE_CMD, (code_field << DNB_CCMD_FIELD) | (code_layer << DNB_CCMD_LAYER) |
-                                   code_slot);
+    apb.write_ok(DNB_REG_CODE_CMD, errq_code_read(1'b0, code_field, code_layer, code_slot));
     apb.read_ok(DNB_REG_CODE_STATUS, status);
     if (status[DNB_CSTAT_PARITY_ERR]) begin
       repeat (2000) @(posedge clk);
-      apb.write_ok(DNB_REG_CODE_CMD, (code_field << DNB_CCMD_FIELD) |
-                                     (code_layer << DNB_CCMD_LAYER) | code_slot);
+      apb.write_ok(DNB_REG_CODE_CMD, errq_code_read(1'b0, code_field, code_layer, code_slot));
       apb.read_ok(DNB_REG_CODE_STATUS, status);
     end
     check(!status[DNB_CSTAT_PARITY_ERR], "idle code table entry repaired after its record");
@@ -809,6 +807,10 @@ task automatic test_errq();
   expect_row(DNB_ROWS + index, scr_image(only_entry(r)), 1'b0, DNB_ST_VALID,
              "corrupt winning row after its repair");
   scr_judge.clear_all();
+
+  // An upset in the active code bank flags every IPv4 lookup until the
+  // scrubber rewrites it from the backing copy, and is recorded once
+  errq_active_code(stim, rules4);
 
   // Overflow: more corrected action words than the queue holds
   cnt_errq.pop_all(64, popped);
@@ -861,6 +863,77 @@ task automatic test_errq();
   apb.write_ok(DNB_REG_INT_ENABLE, 32'h0);
 endtask
 
+task automatic errq_active_code(dnb_stimulus stim, dnb_rule_t rules4[$]);
+  dnb_packet_t templates[$];
+  int index;
+  int field;
+  int layer;
+  int slot;
+  int popped;
+  int flagged_before;
+  longint upset_edge;
+  longint repaired_edge;
+  bit [31:0] status;
+  bit [31:0] int_status;
+
+  cnt_errq.pop_all(64, popped);
+  cnt_errq.records.delete();
+  apb.write_ok(DNB_REG_INT_STATUS, 32'hffff_ffff);
+  scr_traffic(stim, rules4, templates);
+  scr_judge.alternatives = cnt_drv;
+  errq_code_upset(stim, 1'b1, 1'b1, index, field, layer, slot);
+  flagged_before = sb.flagged;
+  repaired_edge = -1;
+  cnt_drv.stop = 1'b0;
+  fork
+    cnt_drv.stream(templates, 0);
+    begin
+      repeat (200) @(posedge clk);
+      if (field >= 0) begin
+        // The model's answer with the fault is expected from a little before
+        // the upset, and the one without it is taken as well until the end
+        dnb_model_code_fault(field, layer, 1);
+        cnt_drv.alt_field = field;
+        cnt_drv.alt_layer = layer;
+        repeat (RESULT_LATENCY + 10) @(posedge clk);
+        #1;
+        dut.u_re.re_code_table[index][0] = ~dut.u_re.re_code_table[index][0];
+        upset_edge = kif.cycle;
+        while (repaired_edge < 0 && kif.cycle - upset_edge < 2 * SCRUB_LIMIT_CYCLES) begin
+          repeat (32) @(posedge clk);
+          cnt_errq.pop_all(16, popped);
+          if (errq_seen_source(DNB_ES_CODE_TABLE) > 0) begin
+            apb.write_ok(DNB_REG_CODE_CMD, errq_code_read(1'b1, field, layer, slot));
+            apb.read_ok(DNB_REG_CODE_STATUS, status);
+            if (!status[DNB_CSTAT_PARITY_ERR]) repaired_edge = kif.cycle;
+          end
+        end
+        repeat (2 * RESULT_LATENCY) @(posedge clk);
+        dnb_model_code_fault(field, layer, 0);
+        cnt_drv.alt_field = -1;
+        repeat (2000) @(posedge clk);
+        cnt_errq.pop_all(16, popped);
+      end
+      cnt_drv.stop = 1'b1;
+    end
+  join
+  drain();
+  scr_judge.alternatives = null;
+  check(repaired_edge >= 0, "active code table entry repaired after its record");
+  $display("errq: active code table upset field %0d layer %0d slot %0d, %0d flagged results, repaired after %0d cycles, %0d code table records",
+           field, layer, slot, sb.flagged - flagged_before, repaired_edge - upset_edge,
+           errq_seen_source(DNB_ES_CODE_TABLE));
+  check(sb.flagged - flagged_before > 100, "lookups flagged by the active code table upset");
+  check(errq_seen_source(DNB_ES_CODE_TABLE) == 1, $sformatf(
+        "one code table record for %0d flagged lookups, %0d seen", sb.flagged - flagged_before,
+        errq_seen_source(DNB_ES_CODE_TABLE)));
+  check(repaired_edge - upset_edge <= SCRUB_LIMIT_CYCLES, $sformatf(
+        "code table entry repaired after %0d cycles, limit %0d", repaired_edge - upset_edge,
+        SCRUB_LIMIT_CYCLES));
+  apb.read_ok(DNB_REG_INT_STATUS, int_status);
+  check(int_status[DNB_INT_CODE_ERROR], "INT_STATUS.CODE_ERROR after flagged lookups");
+endtask
+
 function automatic int errq_seen_source(int src);
   int n;
   n = 0;
@@ -868,10 +941,15 @@ function automatic int errq_seen_source(int src);
   return n;
 endfunction
 
-// A parity upset in an entry of the idle code bank, found through CODE_CMD
-// reads of that bank. Lookups do not use the idle bank.
-task automatic errq_idle_code_upset(dnb_stimulus stim, output int index, output int field,
-                                    output int layer, output int slot);
+// A parity upset in an entry of the idle or the active code bank, found
+// through CODE_CMD reads of that bank
+function automatic bit [31:0] errq_code_read(bit active, int field, int layer, int slot);
+  return (32'(active) << DNB_CCMD_ACTIVE) | (field << DNB_CCMD_FIELD) |
+         (layer << DNB_CCMD_LAYER) | slot;
+endfunction
+
+task automatic errq_code_upset(dnb_stimulus stim, bit active, bit restore, output int index,
+                               output int field, output int layer, output int slot);
   bit [31:0] status;
   slot  = stim.pick(64);
   field = -1;
@@ -882,7 +960,7 @@ task automatic errq_idle_code_upset(dnb_stimulus stim, output int index, output 
       dut.u_re.re_code_table[index][0] = ~dut.u_re.re_code_table[index][0];
       for (int f = 0; f < 2 && field < 0; f++) begin
         for (int l = 0; l < 2 && field < 0; l++) begin
-          apb.write_ok(DNB_REG_CODE_CMD, (f << DNB_CCMD_FIELD) | (l << DNB_CCMD_LAYER) | slot);
+          apb.write_ok(DNB_REG_CODE_CMD, errq_code_read(active, f, l, slot));
           apb.read_ok(DNB_REG_CODE_STATUS, status);
           if (status[DNB_CSTAT_PARITY_ERR]) begin
             field = f;
@@ -893,7 +971,8 @@ task automatic errq_idle_code_upset(dnb_stimulus stim, output int index, output 
       if (field < 0) dut.u_re.re_code_table[index][0] = ~dut.u_re.re_code_table[index][0];
     end
   end
-  check(field >= 0, "a parity upset in the idle code bank is seen in CODE_STATUS");
+  check(field >= 0, "a parity upset in the code bank is seen in CODE_STATUS");
+  if (field >= 0 && restore) dut.u_re.re_code_table[index][0] = ~dut.u_re.re_code_table[index][0];
 endtask
 
 // =============================================================================
