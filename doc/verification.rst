@@ -113,6 +113,60 @@ testbenches they make up ``make test``, which reports their results.
    bank_order, dv/tests, "The IPv4 profile on three non-adjacent banks with the other profiles on the rest, entries placed so that only bank order picks the right winner. Every result must equal the model's, and no other profile's bank may answer."
    sweep_check, dv/tests, "After power-on and after a reset in mid run, every array row reads FREE and zero with good parity, every shadow and action word reads zero with no ECC error, both code banks are invalid, and keys miss with the miss action."
 
+2.1 Hit counters, scrubber and error queue
+------------------------------------------
+
+These tests run at the top level with rules written by direct access, and
+the engine stays paused. A key is offered in every cycle while they run.
+
+Expected counts come from the reference model. At each accepted key the
+testbench takes the model's answer, and a hit without error adds one packet
+and the key's ``key_frame_len`` to the ledger of its rule ID, stamped with
+the accepting edge. A count read under traffic must equal a prefix of the
+ledger of its rule ID. The prefix must hold every result whose key was
+accepted 64 cycles or more before the CNT_CMD write began, and no result
+whose key was accepted after the write completed. Each read with CLEAR
+takes its prefix, so the reads with CLEAR must cover disjoint parts and add
+up, with the final count, to the ledger's total. The 64-cycle window is an
+assumption of the testbench, because the Danube-ACL Interface Specification
+gives no time within which a result must reach the counts.
+
+Upsets are forced on storage bits by hierarchical reference. While a row is
+corrupt, a result may differ from the model only when it is flagged, has a
+hit and the fail-safe action of the key's profile, names the rule ID stored
+in a corrupt row, and its key was accepted between the upset and the poll
+that saw the row repaired. Upset bits are chosen so that no upset narrows
+what an entry matches. A row or word is polled over APB only after the error
+queue has delivered its record, so that a poll never starts a repair. The
+time to repair is taken from the upset to the first poll that reads the row
+or word clean, and must not exceed 128,000 cycles (2 ms at 64 MHz).
+
+The tests are listed below.
+
+.. csv-table::
+   :header: Test, Checks
+   :widths: 16, 84
+
+   counters_random, "Random IPv4 rules on all banks, runs of up to 420 identical keys back to back, mixed hits, misses and egress keys of a disabled profile, and frame lengths 0 and 65535. A rule whose action word has a double-bit error is hit and must not be counted. Every rule ID is then read through CNT_CMD and must equal the ledger with CNT_STATUS zero. A read without CLEAR is repeated, then a read with CLEAR and a read of zero follow. CNT_CMD is also written while CTRL.PAUSE is clear. The counter window's access types, strobes and unmapped offsets are checked."
+   counters_clear, "One rule is hit by a key in every accepted cycle while it is read 150 times at random moments, three in four reads with CLEAR. Each read must be a prefix of the ledger, and the sum of the reads with CLEAR and the final count must equal the model's total."
+   scrub_rows, "Upsets of value, mask, priority, poison, parity and state bits on winning IPv4 rows, of all eight kinds on egress rows that no key reaches and on FREE rows, and the mask upset of an entry whose one cared bit is the phase bit, which then matches every key. Each row must be recorded, repaired within the limit and read back as written. A rule ID or version upset of a VALID row must end FREE, because direct writes leave the rule table without the rule. After the repairs every result must equal the model's."
+   scrub_target, "24 upsets at random times over 120,000 cycles in FREE rows and in egress rows that no key reaches, so that only the scrubber finds them. Reports the longest time from upset to record and to repair, and fails beyond the limit."
+   scrub_sram, "Single-bit upsets in action words (unused and hit by keys) and in shadow words (VALID and FREE rows) must be repaired within the limit. A double-bit upset in an action word must be recorded as uncorrectable and still read uncorrectable. A double-bit upset in a shadow word of a VALID row must be rebuilt with the row's contents."
+   errq, "Register access types, a POP of an empty queue, and records of the array, shadow, action and code table sources with their location and kind. An uncorrectable action word read by lookups raises ERR_UNCORRECTABLE and irq. A corrupt winning row hit by 300 lookups and an active code table upset that flags every IPv4 lookup are each recorded once, and the code table entry is repaired from its backing copy. 40 corrected action words overflow the 32-record queue: COUNT, OVERFLOW, DROPPED, ERRQ_OVERFLOW and irq are checked, every record is popped with COUNT falling by one, and CLEAR_OVERFLOW clears OVERFLOW."
+   reset_scrub, "Reset under traffic once the scrubber has recorded upsets. The error queue reads empty during the sweep, a CNT_CMD written during the sweep completes at its end with zero counts, a key held through the sweep is accepted in the first cycle after it, the old rows read FREE, no record appears in the next 5,000 cycles, and new upsets are repaired within the limit."
+
+The cover points of these tests are listed below. Each is a count that its
+test prints and requires to be nonzero.
+
+.. csv-table::
+   :header: Cover point, Test
+
+   "A run of one key back to back, so that increments of one counter word meet in the pipeline", counters_random
+   "A read with CLEAR while the rule is hit in every cycle", counters_clear
+   "A flagged result won by the all-don't-care entry before its repair", scrub_rows
+   "A lookup flagged by an active code table upset, recorded once", errq
+   "A full error queue with dropped records", errq
+
 3 Cover Points
 ==============
 
