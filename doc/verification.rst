@@ -150,7 +150,7 @@ The tests are listed below.
    counters_random, "Random IPv4 rules on all banks, runs of up to 420 identical keys back to back, mixed hits, misses and egress keys of a disabled profile, and frame lengths 0 and 65535. A rule whose action word has a double-bit error is hit and must not be counted. Every rule ID is then read through CNT_CMD and must equal the ledger with CNT_STATUS zero. A read without CLEAR is repeated, then a read with CLEAR and a read of zero follow. CNT_CMD is also written while CTRL.PAUSE is clear. The counter window's access types, strobes and unmapped offsets are checked."
    counters_clear, "One rule is hit by a key in every accepted cycle while it is read 150 times at random moments, three in four reads with CLEAR. Each read must be a prefix of the ledger, and the sum of the reads with CLEAR and the final count must equal the model's total."
    scrub_rows, "Upsets of value, mask, priority, poison, parity and state bits on winning IPv4 rows, of all eight kinds on egress rows that no key reaches and on FREE rows, and the mask upset of an entry whose one cared bit is the phase bit, which then matches every key. Each row must be recorded, repaired within the limit and read back as written. A rule ID or version upset of a VALID row must end FREE, because direct writes leave the rule table without the rule. After the repairs every result must equal the model's."
-   scrub_target, "24 upsets at random times over 120,000 cycles in FREE rows and in egress rows that no key reaches, so that only the scrubber finds them. Reports the longest time from upset to record and to repair, and fails beyond the limit."
+   scrub_target, "24 upsets at random times over 120,000 cycles in FREE rows and in egress rows that no key reaches, so that only the scrubber finds them, while READ_ROW commands ask for the maintenance slot without pause in place of the engine. Reports the longest time from upset to record and to repair, and fails beyond the limit."
    scrub_sram, "Single-bit upsets in action words (unused and hit by keys) and in shadow words (VALID and FREE rows) must be repaired within the limit. A double-bit upset in an action word must be recorded as uncorrectable and still read uncorrectable. A double-bit upset in a shadow word of a VALID row must be rebuilt with the row's contents."
    errq, "Register access types, a POP of an empty queue, and records of the array, shadow, action and code table sources with their location and kind. An uncorrectable action word read by lookups raises ERR_UNCORRECTABLE and irq. A corrupt winning row hit by 300 lookups and an active code table upset that flags every IPv4 lookup are each recorded once, and the code table entry is repaired from its backing copy. 40 corrected action words overflow the 32-record queue: COUNT, OVERFLOW, DROPPED, ERRQ_OVERFLOW and irq are checked, every record is popped with COUNT falling by one, and CLEAR_OVERFLOW clears OVERFLOW."
    reset_scrub, "Reset under traffic once the scrubber has recorded upsets. The error queue reads empty during the sweep, a CNT_CMD written during the sweep completes at its end with zero counts, a key held through the sweep is accepted in the first cycle after it, the old rows read FREE, no record appears in the next 5,000 cycles, and new upsets are repaired within the limit."

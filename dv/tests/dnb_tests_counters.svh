@@ -178,6 +178,7 @@ task automatic test_counters_random();
   $display("counters_random: %0d keys, %0d counted, %0d runs of one key, longest %0d",
            cnt_drv.accepted, cnt_ledger.counted, runs, longest_run);
   check(runs > 0 && cnt_ledger.counted > 0, "counted hits and runs of one key");
+  check(sb.flagged > 0, "flagged results of the rule with the uncorrectable action word");
   check(cnt_ledger.steps[flagged_rule.rule_id].size() == 0,
         "the rule with the uncorrectable action word is never counted by the model");
 

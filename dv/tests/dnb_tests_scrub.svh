@@ -33,6 +33,7 @@ longint     scr_longest;
 int         scr_longest_index;
 longint     scr_longest_record;
 int unsigned scr_polls;
+int          scr_load_row;
 
 localparam int SRAM_ACTION = 0;
 localparam int SRAM_SHADOW = 1;
@@ -66,6 +67,7 @@ function automatic void scr_env();
   scr_longest_record = 0;
   cnt_errq.records.delete();
   scr_polls = 0;
+  scr_load_row = -1;
 endfunction
 
 function automatic string scr_field_name(int field);
@@ -217,7 +219,15 @@ task automatic scr_poll_all();
         done++;
       end
     end
-    repeat (8) @(posedge clk);
+
+    // With a load row, the maintenance slot is asked for without pause
+    if (scr_load_row >= 0) begin
+      bit parity_err;
+      bit [2:0] code;
+      scr_row_status(scr_load_row, parity_err, code);
+    end else begin
+      repeat (8) @(posedge clk);
+    end
   end
 endtask
 
@@ -396,8 +406,9 @@ endtask
 // =============================================================================
 // Upsets of FREE rows and of egress rows that no key reaches, so that only
 // the scrubber can find them, at random rows and random times under full
-// IPv4 traffic. The longest time to repair bounds the time in which every
-// row is checked.
+// IPv4 traffic. READ_ROW commands ask for the maintenance slot without pause
+// in place of the engine. The longest time to repair bounds the time in
+// which every row is checked.
 task automatic test_scrub_target();
   dnb_stimulus stim;
   dnb_rule_t rules4[$];
@@ -417,6 +428,8 @@ task automatic test_scrub_target();
   scr_load(stim, rules4, rules_eg);
   scr_free_rows(rules4.size(), free_rows);
   scr_traffic(stim, rules4, templates);
+  scr_load_row = 8 * DNB_ROWS - 1;
+  scr_rows_taken[scr_load_row] = 1;
 
   fields = '{UPSET_VALUE, UPSET_MASK, UPSET_PRIORITY, UPSET_POISON, UPSET_PARITY, UPSET_STATE};
   base = kif.cycle + 200;
@@ -455,8 +468,8 @@ task automatic test_scrub_target();
   join
   drain();
   scr_judge_times("scrub_target");
-  $display("scrub_target: %0d upsets over %0d cycles, %0d keys, %0d row polls", upsets, window,
-           cnt_drv.accepted, scr_polls);
+  $display("scrub_target: %0d upsets over %0d cycles, %0d keys, %0d READ_ROW commands competing for the maintenance slot",
+           upsets, window, cnt_drv.accepted, scr_polls);
   check(scr_longest > 0, "upset-to-repair times measured");
 endtask
 
