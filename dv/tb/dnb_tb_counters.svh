@@ -19,11 +19,9 @@ class dnb_count_ledger;
   dnb_count_step_t steps[1024][$];
   int              taken[1024];
   int              seen[1024];
-  int              visibility;
   int unsigned     counted;
 
   function new();
-    visibility = 64;
     reset();
   endfunction
 
@@ -70,10 +68,13 @@ class dnb_count_ledger;
   endfunction
 
   // A read must return the counts of one prefix of the ID's results, no
-  // shorter than the last one seen, holding every result whose key was
-  // accepted visibility cycles before the command started and none accepted
-  // after it completed. A read with CLEAR takes that prefix. Returns an empty
-  // string when the read fits.
+  // shorter than the last one seen. The prefix holds every result presented
+  // up to and including the first access cycle of the CNT_CMD write, which
+  // ends on the edge two after start_edge, and no result presented in the
+  // completing cycle, which ends on end_edge. A result presented in the cycle
+  // that ends on edge e is seen there and was accepted on e - RESULT_LATENCY.
+  // A read with CLEAR takes the prefix. Returns an empty string when the
+  // read fits.
   function string check_read(int id, longint packets, longint bytes, bit clear,
                              longint start_edge, longint end_edge);
     int k;
@@ -81,9 +82,9 @@ class dnb_count_ledger;
     int upper;
     longint want_bytes;
     k = taken[id] + int'(packets);
-    lower = count_by(id, start_edge - visibility);
+    lower = count_by(id, start_edge + 2 - RESULT_LATENCY);
     if (lower < seen[id]) lower = seen[id];
-    upper = count_by(id, end_edge);
+    upper = count_by(id, end_edge - 1 - RESULT_LATENCY);
     if (k < lower || k > upper)
       return $sformatf("rule %0d: %0d packets read is prefix %0d, outside [%0d, %0d] (%0d taken)",
                        id, packets, k, lower, upper, taken[id]);

@@ -88,23 +88,43 @@ task automatic cnt_pause(bit pause);
   check(status[DNB_STATUS_PAUSED], "STATUS.PAUSED after CTRL.PAUSE is set again");
 endtask
 
-// Window registers: access types, strobes and unmapped offsets
-task automatic cnt_registers();
+// Window registers: access types, strobes and unmapped offsets. A CNT_CMD
+// without all four strobes is refused in its second access cycle, reads and
+// clears nothing, and leaves the read registers as they were.
+task automatic cnt_registers(int id);
+  longint start;
+  longint packets;
+  longint bytes;
+  bit [31:0] status;
+  longint start_edge;
+  longint end_edge;
+  bit [31:0] kept[4];
+  bit [3:0] refused_strobes[4] = '{4'h0, 4'h1, 4'h7, 4'he};
   reg_expect_read(DNB_REG_CNT_CMD, 32'h0, 1'b0, "CNT_CMD read");
-  reg_expect_read(DNB_REG_CNT_PKT_LO, 32'h0, 1'b0, "CNT_PKT_LO after reset");
-  reg_expect_read(DNB_REG_CNT_PKT_HI, 32'h0, 1'b0, "CNT_PKT_HI after reset");
-  reg_expect_read(DNB_REG_CNT_BYTE_LO, 32'h0, 1'b0, "CNT_BYTE_LO after reset");
-  reg_expect_read(DNB_REG_CNT_BYTE_HI, 32'h0, 1'b0, "CNT_BYTE_HI after reset");
-  reg_expect_read(DNB_REG_CNT_STATUS, 32'h0, 1'b0, "CNT_STATUS after reset");
   reg_expect_write(DNB_REG_CNT_PKT_LO, 32'h1, 4'hf, 1'b1, "CNT_PKT_LO write");
   reg_expect_write(DNB_REG_CNT_STATUS, 32'h3, 4'hf, 1'b1, "CNT_STATUS write");
-  reg_expect_write(DNB_REG_CNT_CMD, dnb_counter_host::cmd_word(5, 1'b1), 4'h7, 1'b1,
-                   "CNT_CMD with three strobes");
-  reg_expect_write(DNB_REG_CNT_CMD, dnb_counter_host::cmd_word(5, 1'b0), 4'h1, 1'b1,
-                   "CNT_CMD with one strobe");
   reg_expect_read(12'h318, 32'h0, 1'b1, "unmapped 0x318 read");
   reg_expect_write(12'h318, 32'hffff_ffff, 4'hf, 1'b1, "unmapped 0x318 write");
   reg_expect_read(12'h37C, 32'h0, 1'b1, "unmapped 0x37C read");
+
+  cnt_host.read(id, 1'b0, packets, bytes, status, start_edge, end_edge);
+  apb.read_ok(DNB_REG_CNT_PKT_LO, kept[0]);
+  apb.read_ok(DNB_REG_CNT_PKT_HI, kept[1]);
+  apb.read_ok(DNB_REG_CNT_BYTE_LO, kept[2]);
+  apb.read_ok(DNB_REG_CNT_BYTE_HI, kept[3]);
+  foreach (refused_strobes[n]) begin
+    start = kif.cycle;
+    reg_expect_write(DNB_REG_CNT_CMD, dnb_counter_host::cmd_word(id, 1'b1), refused_strobes[n],
+                     1'b1, $sformatf("CNT_CMD with strobes %04b", refused_strobes[n]));
+    check(kif.cycle - start == 3, $sformatf(
+          "CNT_CMD with strobes %04b completed %0d edges after its setup, 3 expected",
+          refused_strobes[n], kif.cycle - start));
+  end
+  reg_expect_read(DNB_REG_CNT_PKT_LO, kept[0], 1'b0, "CNT_PKT_LO kept after refused CNT_CMDs");
+  reg_expect_read(DNB_REG_CNT_PKT_HI, kept[1], 1'b0, "CNT_PKT_HI kept after refused CNT_CMDs");
+  reg_expect_read(DNB_REG_CNT_BYTE_LO, kept[2], 1'b0, "CNT_BYTE_LO kept after refused CNT_CMDs");
+  reg_expect_read(DNB_REG_CNT_BYTE_HI, kept[3], 1'b0, "CNT_BYTE_HI kept after refused CNT_CMDs");
+  reg_expect_read(DNB_REG_CNT_STATUS, status, 1'b0, "CNT_STATUS kept after refused CNT_CMDs");
 endtask
 
 // =============================================================================
@@ -130,7 +150,11 @@ task automatic test_counters_random();
   stim = new();
   keys = plusarg_int("KEYS", 12000);
   shuffle_rule_ids();
-  cnt_registers();
+  reg_expect_read(DNB_REG_CNT_PKT_LO, 32'h0, 1'b0, "CNT_PKT_LO after reset");
+  reg_expect_read(DNB_REG_CNT_PKT_HI, 32'h0, 1'b0, "CNT_PKT_HI after reset");
+  reg_expect_read(DNB_REG_CNT_BYTE_LO, 32'h0, 1'b0, "CNT_BYTE_LO after reset");
+  reg_expect_read(DNB_REG_CNT_BYTE_HI, 32'h0, 1'b0, "CNT_BYTE_HI after reset");
+  reg_expect_read(DNB_REG_CNT_STATUS, 32'h0, 1'b0, "CNT_STATUS after reset");
 
   // Swept counts start at zero
   for (int n = 0; n < 16; n++) cnt_expect_exact(stim.pick(1024), 1'b0, "after the sweep");
@@ -184,6 +208,8 @@ task automatic test_counters_random();
 
   // Every rule ID, then a read without CLEAR twice, then with CLEAR
   for (int id = 0; id < 1024; id++) cnt_expect_exact(id, 1'b0, "after traffic");
+  cnt_registers(int'(rules[0].rule_id));
+  cnt_expect_exact(int'(rules[0].rule_id), 1'b0, "after refused CNT_CMDs with CLEAR");
   foreach (rules[i]) begin
     if (i >= 8) break;
     cnt_expect_exact(int'(rules[i].rule_id), 1'b0, "second read without CLEAR");

@@ -588,6 +588,8 @@ task automatic scr_words_poll();
         end
         if (scr_words[i].double_bit && outcome == 0) begin
           check(data_ok, {scr_words[i].what, ": wrong contents after the rebuild"});
+          check(cnt_errq.seen(DNB_ES_SHADOW, scr_words[i].address, DNB_EK_UNCORRECTABLE) > 0,
+                {scr_words[i].what, ": not recorded as uncorrectable"});
           scr_words[i].repaired_edge = kif.cycle;
           done++;
           continue;
@@ -747,7 +749,8 @@ task automatic test_errq();
          (cnt_errq.seen(DNB_ES_ARRAY, position) == 0 ||
           cnt_errq.seen(DNB_ES_SHADOW, scr_words[0].address) == 0 ||
           cnt_errq.seen(DNB_ES_ACTION, scr_words[1].address) == 0 ||
-          errq_seen_source(DNB_ES_CODE_TABLE) == 0)) begin
+          cnt_errq.seen(DNB_ES_CODE_TABLE, errq_code_location(1, code_field, code_layer,
+                                                              code_slot)) == 0)) begin
     cnt_errq.pop_all(16, popped);
     repeat (64) @(posedge clk);
   end
@@ -757,7 +760,10 @@ task automatic test_errq();
         $sformatf("corrected shadow record of row %0d", scr_words[0].address));
   check(cnt_errq.seen(DNB_ES_ACTION, scr_words[1].address, DNB_EK_CORRECTED) > 0,
         $sformatf("corrected action record of word %0d", scr_words[1].address));
-  check(errq_seen_source(DNB_ES_CODE_TABLE) > 0, "code table record");
+  check(cnt_errq.seen(DNB_ES_CODE_TABLE, errq_code_location(1, code_field, code_layer, code_slot),
+                      DNB_EK_CORRECTED) > 0,
+        $sformatf("corrected code table record of idle bank field %0d layer %0d slot %0d",
+                  code_field, code_layer, code_slot));
   foreach (cnt_errq.records[i]) begin
     check(cnt_errq.records[i].word0[DNB_EQREC_VALID],
           {"record VALID bit: ", dnb_errq_host::describe(cnt_errq.records[i])});
@@ -835,42 +841,57 @@ task automatic test_errq();
     addresses.push_back(address);
     scr_action_flip(address, stim.pick(DNB_ACT_ECC_W), -1);
   end
+  // Every word is found within one pass of the action store scrub
   start = kif.cycle;
   do begin
     repeat (256) @(posedge clk);
     cnt_errq.status(count, overflow, dropped);
   end while (!overflow && kif.cycle - start < 2 * SCRUB_LIMIT_CYCLES);
-  repeat (2000) @(posedge clk);
+  while (kif.cycle - start < 40000) @(posedge clk);
   cnt_errq.status(count, overflow, dropped);
-  $display("errq: overflow after %0d cycles, COUNT %0d DROPPED %0d", kif.cycle - start, count,
+  $display("errq: overflow within %0d cycles, COUNT %0d DROPPED %0d", kif.cycle - start, count,
            dropped);
-  check(overflow && count == DNB_ERRQ_DEPTH && dropped >= 8, $sformatf(
-        "ERRQ_STATUS after %0d detections: COUNT %0d OVERFLOW %0b DROPPED %0d", addresses.size(),
-        count, overflow, dropped));
+
+  // 32 records queued, one in the holding register of the action store, the
+  // rest dropped and counted
+  check(overflow && count == DNB_ERRQ_DEPTH && dropped == addresses.size() - DNB_ERRQ_DEPTH - 1,
+        $sformatf("ERRQ_STATUS after %0d detections: COUNT %0d OVERFLOW %0b DROPPED %0d",
+                  addresses.size(), count, overflow, dropped));
   apb.read_ok(DNB_REG_INT_STATUS, int_status);
   check(int_status[DNB_INT_ERRQ_OVERFLOW], "INT_STATUS.ERRQ_OVERFLOW");
   expect_irq(1'b1, "irq on ERRQ_OVERFLOW");
 
-  // Every record popped in turn, the count falling by one each time
+  // A POP without strobe 0 does nothing
+  reg_expect_write(DNB_REG_ERRQ_POP, 32'h1 << DNB_EQPOP_POP, 4'he, 1'b0, "ERRQ_POP without strobe 0");
+  cnt_errq.status(count, overflow, dropped);
+  check(count == DNB_ERRQ_DEPTH, $sformatf("COUNT %0d after a POP without strobe 0", count));
+
+  // Every record popped, the held one entering behind them
   cnt_errq.records.delete();
-  for (int n = 0; n < DNB_ERRQ_DEPTH; n++) begin
+  for (int n = 0; n < DNB_ERRQ_DEPTH + 4 && count > 0; n++) begin
     dnb_errq_record_t rec;
-    int count_after;
     cnt_errq.pop(rec);
-    cnt_errq.status(count_after, overflow, dropped);
+    cnt_errq.status(count, overflow, dropped);
     check(rec.word0[DNB_EQREC_VALID], $sformatf("record %0d of a full queue valid", n));
-    check(count_after == DNB_ERRQ_DEPTH - 1 - n, $sformatf("COUNT %0d after %0d pops",
-                                                           count_after, n + 1));
   end
   reg_expect_read(DNB_REG_ERRQ_DATA0, 32'h0, 1'b0, "ERRQ_DATA0 of an empty queue");
-  foreach (cnt_errq.records[i])
+  reg_expect_read(DNB_REG_ERRQ_DATA1, 32'h0, 1'b0, "ERRQ_DATA1 of an empty queue");
+  check(cnt_errq.records.size() + dropped == addresses.size(), $sformatf(
+        "%0d records popped and %0d dropped for %0d detections", cnt_errq.records.size(), dropped,
+        addresses.size()));
+  foreach (cnt_errq.records[i]) begin
+    int location;
+    location = dnb_errq_host::location(cnt_errq.records[i]);
     check(dnb_errq_host::source(cnt_errq.records[i]) == DNB_ES_ACTION &&
-          dnb_errq_host::kind(cnt_errq.records[i]) == DNB_EK_CORRECTED,
+          dnb_errq_host::kind(cnt_errq.records[i]) == DNB_EK_CORRECTED &&
+          location inside {addresses},
           {"record of the overflow: ", dnb_errq_host::describe(cnt_errq.records[i])});
+  end
   check(overflow, "OVERFLOW stays until it is cleared");
   apb.write_ok(DNB_REG_ERRQ_POP, 32'h1 << DNB_EQPOP_CLEAR_OVERFLOW);
   cnt_errq.status(count, overflow, dropped);
-  check(!overflow, "OVERFLOW cleared by CLEAR_OVERFLOW");
+  check(!overflow && dropped == 0, $sformatf("OVERFLOW %0b DROPPED %0d after CLEAR_OVERFLOW",
+                                             overflow, dropped));
   apb.write_ok(DNB_REG_INT_STATUS, 32'h1 << DNB_INT_ERRQ_OVERFLOW);
   expect_irq(1'b0, "irq after ERRQ_OVERFLOW is cleared");
   apb.write_ok(DNB_REG_INT_ENABLE, 32'h0);
@@ -937,15 +958,21 @@ task automatic errq_active_code(dnb_stimulus stim, dnb_rule_t rules4[$]);
            field, layer, slot, sb.flagged - flagged_before, repaired_edge - upset_edge,
            errq_seen_source(DNB_ES_CODE_TABLE));
   check(sb.flagged - flagged_before > 100, "lookups flagged by the active code table upset");
-  check(errq_seen_source(DNB_ES_CODE_TABLE) == 1, $sformatf(
-        "one code table record for %0d flagged lookups, %0d seen", sb.flagged - flagged_before,
-        errq_seen_source(DNB_ES_CODE_TABLE)));
+  check(errq_seen_source(DNB_ES_CODE_TABLE) == 1 &&
+        cnt_errq.seen(DNB_ES_CODE_TABLE, errq_code_location(0, field, layer, slot)) == 1,
+        $sformatf("one code table record of the active entry for %0d flagged lookups, %0d seen",
+                  sb.flagged - flagged_before, errq_seen_source(DNB_ES_CODE_TABLE)));
   check(repaired_edge - upset_edge <= SCRUB_LIMIT_CYCLES, $sformatf(
         "code table entry repaired after %0d cycles, limit %0d", repaired_edge - upset_edge,
         SCRUB_LIMIT_CYCLES));
   apb.read_ok(DNB_REG_INT_STATUS, int_status);
   check(int_status[DNB_INT_CODE_ERROR], "INT_STATUS.CODE_ERROR after flagged lookups");
 endtask
+
+// Code table record location: bank, field, layer and slot
+function automatic int errq_code_location(int bank, int field, int layer, int slot);
+  return (bank << 8) | (field << 7) | (layer << 6) | slot;
+endfunction
 
 function automatic int errq_seen_source(int src);
   int n;
