@@ -5,6 +5,9 @@
 // =============================================================================
 // Shared steps
 // =============================================================================
+// 2 ms at 64 MHz
+localparam int SCRUB_LIMIT_CYCLES = 128000;
+
 dnb_count_ledger cnt_ledger;
 dnb_counter_host cnt_host;
 dnb_errq_host    cnt_errq;
@@ -73,6 +76,28 @@ function automatic bit cnt_key_for(dnb_stimulus stim, dnb_rule_t r, output dnb_p
     if (hit != 0 && rule_id == int'(r.rule_id) && error == 0) return 1'b1;
   end
   return 1'b0;
+endfunction
+
+// Single-entry rules, each narrowed to its own destination prefix of 16 to
+// 32 bits so that every rule wins keys of its own
+function automatic void cnt_rules(dnb_stimulus stim, int count, ref dnb_rule_t rules[$]);
+  single_entry_rules(stim, DNB_PROF_IPV4, count, rules);
+  foreach (rules[i]) begin
+    rules[i].dst_addr = {96'h0, $urandom};
+    rules[i].dst_len  = 16 + stim.pick(17);
+  end
+endfunction
+
+// A rule other than the one excluded, with a key that the model says it wins
+function automatic int cnt_hit_rule(dnb_stimulus stim, dnb_rule_t rules[$], int exclude_id,
+                                    output dnb_packet_t p);
+  int order[$];
+  for (int i = 0; i < rules.size(); i++) order.push_back(i);
+  order.shuffle();
+  foreach (order[n])
+    if (int'(rules[order[n]].rule_id) != exclude_id && cnt_key_for(stim, rules[order[n]], p))
+      return order[n];
+  return -1;
 endfunction
 
 task automatic cnt_pause(bit pause);
@@ -258,12 +283,16 @@ task automatic test_counters_clear();
   shuffle_rule_ids();
   set_bank_bind(16'h0055);
   random_result_words();
-  single_entry_rules(stim, DNB_PROF_IPV4, 24, rules);
+  cnt_rules(stim, 24, rules);
   writer.place_rules(rules, 8'h0f, written);
   set_profile_en(3'b001);
 
-  target = rules[winning_rule(stim, rules)];
-  check(cnt_key_for(stim, target, p), "a key that the chosen rule wins");
+  begin
+    int index;
+    index = cnt_hit_rule(stim, rules, -1, p);
+    check(index >= 0, "a rule with a key that it wins");
+    target = rules[index];
+  end
   id = int'(target.rule_id);
   templates.push_back(p);
   $display("counters_clear: rule %0d hit in every accepted cycle", id);

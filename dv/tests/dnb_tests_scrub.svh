@@ -5,9 +5,6 @@
 // =============================================================================
 // Shared steps
 // =============================================================================
-// 2 ms at 64 MHz
-localparam int SCRUB_LIMIT_CYCLES = 128000;
-
 dnb_upset_judge scr_judge;
 
 // One forced row upset. A FREE row has rule_id -1.
