@@ -123,13 +123,12 @@ Expected counts come from the reference model. At each accepted key the
 testbench takes the model's answer, and a hit without error adds one packet
 and the key's ``key_frame_len`` to the ledger of its rule ID, stamped with
 the accepting edge. A count read under traffic must equal a prefix of the
-ledger of its rule ID. The prefix must hold every result whose key was
-accepted 64 cycles or more before the CNT_CMD write began, and no result
-whose key was accepted after the write completed. Each read with CLEAR
-takes its prefix, so the reads with CLEAR must cover disjoint parts and add
-up, with the final count, to the ledger's total. The 64-cycle window is an
-assumption of the testbench, because the Danube-ACL Interface Specification
-gives no time within which a result must reach the counts.
+ledger of its rule ID. The prefix must hold every result presented up to
+and including the first access cycle of the CNT_CMD write, and no result
+presented in its completing cycle or later, as the Danube-ACL Interface
+Specification gives in section 4.5. Each read with CLEAR takes its prefix,
+so the reads with CLEAR must cover disjoint parts and add up, with the final
+count, to the ledger's total.
 
 Upsets are forced on storage bits by hierarchical reference. While a row is
 corrupt, a result may differ from the model only when it is flagged, has a
@@ -148,7 +147,7 @@ The tests are listed below.
    :widths: 16, 84
 
    counters_random, "Random IPv4 rules on all banks, runs of up to 420 identical keys back to back, mixed hits, misses and egress keys of a disabled profile, and frame lengths 0 and 65535. A rule whose action word has a double-bit error is hit and must not be counted. Every rule ID is then read through CNT_CMD and must equal the ledger with CNT_STATUS zero. A read without CLEAR is repeated, then a read with CLEAR and a read of zero follow. CNT_CMD is also written while CTRL.PAUSE is clear. The counter window's access types, strobes and unmapped offsets are checked."
-   counters_clear, "One rule is hit by a key in every accepted cycle while it is read 150 times at random moments, three in four reads with CLEAR. Each read must be a prefix of the ledger, and the sum of the reads with CLEAR and the final count must equal the model's total."
+   counters_clear, "One rule is hit by a key in every accepted cycle while it is read at random moments, three in four reads with CLEAR, at least 300 times and for longer than one counter scrub pass of 65,536 cycles. Each read must be a prefix of the ledger, and the sum of the reads with CLEAR and the final count must equal the model's total."
    scrub_rows, "Upsets of value, mask, priority, poison, parity and state bits on winning IPv4 rows, of all eight kinds on egress rows that no key reaches and on FREE rows, and the mask upset of an entry whose one cared bit is the phase bit, which then matches every key. Each row must be recorded, repaired within the limit and read back as written. A rule ID or version upset of a VALID row must end FREE, because direct writes leave the rule table without the rule. After the repairs every result must equal the model's."
    scrub_target, "24 upsets at random times over 120,000 cycles in FREE rows and in egress rows that no key reaches, so that only the scrubber finds them, while READ_ROW commands ask for the maintenance slot without pause in place of the engine. Reports the longest time from upset to record and to repair, and fails beyond the limit."
    scrub_sram, "Single-bit upsets in action words (unused and hit by keys) and in shadow words (VALID and FREE rows) must be repaired within the limit. A double-bit upset in an action word must be recorded as uncorrectable and still read uncorrectable. A double-bit upset in a shadow word of a VALID row must be rebuilt with the row's contents."

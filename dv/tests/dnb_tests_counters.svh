@@ -8,6 +8,9 @@
 // 2 ms at 64 MHz
 localparam int SCRUB_LIMIT_CYCLES = 128000;
 
+// Longest counter scrub pass of the interface specification
+localparam int COUNTER_SCRUB_PASS = 65536;
+
 dnb_count_ledger cnt_ledger;
 dnb_counter_host cnt_host;
 dnb_errq_host    cnt_errq;
@@ -270,6 +273,7 @@ task automatic test_counters_clear();
   dnb_rule_t target;
   int written;
   int reads;
+  int reads_done;
   int clears;
   longint sum_packets;
   longint sum_bytes;
@@ -300,15 +304,19 @@ task automatic test_counters_clear();
   sum_packets = 0;
   sum_bytes = 0;
   clears = 0;
+  reads_done = 0;
   cnt_drv.stop = 1'b0;
   fork
     cnt_drv.stream(templates, 0);
     begin
-      for (int n = 0; n < reads; n++) begin
+      longint started;
+      started = kif.cycle;
+      for (int n = 0; n < reads || kif.cycle - started <= COUNTER_SCRUB_PASS; n++) begin
         bit clear;
         repeat (stim.pick(stim.chance(30) ? 8 : 150)) @(posedge clk);
         clear = !stim.chance(25);
         cnt_expect_prefix(id, clear, packets, bytes, $sformatf("read %0d under traffic", n));
+        reads_done++;
         if (clear) begin
           sum_packets += packets;
           sum_bytes += bytes;
@@ -331,6 +339,6 @@ task automatic test_counters_clear();
                   cnt_ledger.bytes_upto(id, cnt_ledger.steps[id].size())));
   cnt_expect_exact(id, 1'b0, "after the final CLEAR");
   $display("counters_clear: %0d reads (%0d with CLEAR) over %0d hits, %0d packets and %0d bytes read",
-           reads, clears, cnt_ledger.steps[id].size(), sum_packets, sum_bytes);
+           reads_done, clears, cnt_ledger.steps[id].size(), sum_packets, sum_bytes);
   check(clears > 0, "reads with CLEAR under traffic");
 endtask
