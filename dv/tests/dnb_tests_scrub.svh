@@ -12,6 +12,7 @@ typedef struct {
   int         position;
   int         field;
   int         bit_index;
+  int         bit_second;
   int         rule_id;
   bit         judged;
   bit [2:0]   code_after;
@@ -124,6 +125,7 @@ function automatic void scr_plan(int position, int field, int bit_index, int rul
   u.position      = position;
   u.field         = field;
   u.bit_index     = bit_index;
+  u.bit_second    = -1;
   u.rule_id       = rule_id;
   u.judged        = judged;
   u.code_after    = code_after;
@@ -137,6 +139,23 @@ function automatic void scr_plan(int position, int field, int bit_index, int rul
                               position, bit_index);
   scr_upsets.push_back(u);
   scr_rows_taken[position] = 1;
+endfunction
+
+// The last planned upset gets a second bit of the same field, which leaves
+// the row's parity good so that only the compare with the shadow finds it
+function automatic void scr_plan_second(dnb_stimulus stim);
+  int last;
+  int width;
+  last = scr_upsets.size() - 1;
+  case (scr_upsets[last].field)
+    UPSET_PRIORITY: width = DNB_PRI_W;
+    UPSET_RULE_ID:  width = DNB_RID_W;
+    default:        width = DNB_KEY_W;
+  endcase
+  do scr_upsets[last].bit_second = stim.pick(width);
+  while (scr_upsets[last].bit_second == scr_upsets[last].bit_index);
+  scr_upsets[last].what = $sformatf("two-bit %s and %0d", scr_upsets[last].what,
+                                    scr_upsets[last].bit_second);
 endfunction
 
 // A row not yet used by the plan, from a list of candidates
@@ -171,6 +190,8 @@ task automatic scr_apply_all();
     while (kif.cycle < scr_upsets[i].apply_edge) @(posedge clk);
     #1;
     row_flip(scr_upsets[i].position, scr_upsets[i].field, scr_upsets[i].bit_index);
+    if (scr_upsets[i].bit_second >= 0)
+      row_flip(scr_upsets[i].position, scr_upsets[i].field, scr_upsets[i].bit_second);
     scr_upsets[i].upset_edge = kif.cycle;
     if (scr_upsets[i].judged) scr_judge.open(scr_upsets[i].rule_id, kif.cycle);
   end
@@ -255,17 +276,27 @@ task automatic scr_judge_times(string test);
 endtask
 
 // Table used by the row tests: IPv4 on banks 0 to 3 with key traffic and
-// its rules from bank 1 on, egress on banks 4 and 5 without traffic, banks 6
-// and 7 unbound
+// its rules from bank 1 on, and egress on banks 4 to 7, 24 rules each from
+// row 0, without traffic. Egress positions are kept in scr_eg_positions.
+int scr_eg_positions[$];
+
 task automatic scr_load(dnb_stimulus stim, ref dnb_rule_t rules4[$], ref dnb_rule_t rules_eg[$]);
   int written;
-  set_bank_bind(16'h0F55);
+  set_bank_bind(16'hFF55);
   random_result_words();
   scr_judge.failsafe = cfg_failsafe;
   single_entry_rules(stim, DNB_PROF_IPV4, 40, rules4);
   writer.place_rules(rules4, 8'h0e, written);
-  single_entry_rules(stim, DNB_PROF_EGRESS, 16, rules_eg);
-  writer.place_rules(rules_eg, 8'h30, written);
+  scr_eg_positions.delete();
+  for (int b = 4; b < DNB_BANKS; b++) begin
+    dnb_rule_t group[$];
+    single_entry_rules(stim, DNB_PROF_EGRESS, 24, group);
+    writer.place_rules(group, 8'(1 << b), written);
+    foreach (group[i]) begin
+      rules_eg.push_back(group[i]);
+      scr_eg_positions.push_back(b * DNB_ROWS + i);
+    end
+  end
   set_profile_en(3'b101);
 endtask
 
@@ -274,8 +305,16 @@ function automatic void scr_free_rows(int used4, ref int rows[$]);
   for (int position = 1; position < DNB_ROWS; position++) rows.push_back(position);
   for (int position = DNB_ROWS + used4; position < 4 * DNB_ROWS; position++)
     rows.push_back(position);
-  for (int position = 4 * DNB_ROWS + 16; position < 8 * DNB_ROWS; position++)
-    rows.push_back(position);
+  for (int b = 4; b < DNB_BANKS; b++)
+    for (int row = 24; row < DNB_ROWS; row++) rows.push_back(b * DNB_ROWS + row);
+endfunction
+
+// An egress rule whose row the plan has not used
+function automatic int scr_free_egress(dnb_stimulus stim);
+  int index;
+  do index = stim.pick(scr_eg_positions.size());
+  while (scr_rows_taken.exists(scr_eg_positions[index]));
+  return index;
 endfunction
 
 // Full traffic of IPv4 keys against the rules, until stopped
@@ -348,13 +387,32 @@ task automatic test_scrub_rows();
   foreach (fields_eg[n]) begin
     int index;
     row_image_t image;
-    bit tag;
-    do index = stim.pick(rules_eg.size()); while (scr_rows_taken.exists(4 * DNB_ROWS + index));
+    index = scr_free_egress(stim);
     image = scr_image(only_entry(rules_eg[index]));
-    tag = fields_eg[n] == UPSET_RULE_ID || fields_eg[n] == UPSET_VERSION;
-    scr_plan(4 * DNB_ROWS + index, fields_eg[n], scr_pick_bit(stim, fields_eg[n], image),
-             int'(rules_eg[index].rule_id), 1'b0, tag ? DNB_ST_FREE : DNB_ST_VALID, !tag, image,
+    scr_plan(scr_eg_positions[index], fields_eg[n], scr_pick_bit(stim, fields_eg[n], image),
+             int'(rules_eg[index].rule_id), 1'b0, DNB_ST_VALID, 1'b1, image,
              base + stim.pick(20000), "egress");
+  end
+
+  // Two-bit upsets with good parity, found by the pass. A rule ID that no
+  // longer names the rule of the shadow word makes the row FREE, with the
+  // shadow contents, because direct writes leave the rule table empty.
+  begin
+    int index;
+    row_image_t image;
+    index = scr_free_egress(stim);
+    image = scr_image(only_entry(rules_eg[index]));
+    scr_plan(scr_eg_positions[index], UPSET_VALUE, stim.pick(DNB_KEY_W),
+             int'(rules_eg[index].rule_id), 1'b0, DNB_ST_VALID, 1'b1, image,
+             base + stim.pick(20000), "egress");
+    scr_plan_second(stim);
+    index = scr_free_egress(stim);
+    image = scr_image(only_entry(rules_eg[index]));
+    image.meta[DNB_META_STATE+:2] = DNB_SW_FREE;
+    scr_plan(scr_eg_positions[index], UPSET_RULE_ID, stim.pick(DNB_RID_W),
+             int'(rules_eg[index].rule_id), 1'b0, DNB_ST_FREE, 1'b1, image,
+             base + stim.pick(20000), "egress");
+    scr_plan_second(stim);
   end
   for (int field = UPSET_VALUE; field <= UPSET_STATE; field++) begin
     int position;
@@ -401,11 +459,11 @@ endtask
 // =============================================================================
 // scrub_target
 // =============================================================================
-// Upsets of FREE rows and of egress rows that no key reaches, so that only
-// the scrubber can find them, at random rows and random times under full
-// IPv4 traffic. READ_ROW commands ask for the maintenance slot without pause
-// in place of the engine. The longest time to repair bounds the time in
-// which every row is checked.
+// Two-bit upsets, which leave parity good, in egress rows that no key
+// reaches, so that only the compare of the scrub pass finds them, at random
+// rows and random times under full IPv4 traffic. READ_ROW commands ask for
+// the maintenance slot without pause in place of the engine. The longest
+// time to record bounds the time in which every row is checked.
 task automatic test_scrub_target();
   dnb_stimulus stim;
   dnb_rule_t rules4[$];
@@ -428,25 +486,20 @@ task automatic test_scrub_target();
   scr_load_row = 8 * DNB_ROWS - 1;
   scr_rows_taken[scr_load_row] = 1;
 
-  fields = '{UPSET_VALUE, UPSET_MASK, UPSET_PRIORITY, UPSET_POISON, UPSET_PARITY, UPSET_STATE};
+  fields = '{UPSET_VALUE, UPSET_MASK, UPSET_PRIORITY};
   base = kif.cycle + 200;
   for (int n = 0; n < upsets; n++) begin
+    int index;
     int field;
+    row_image_t image;
     field = fields[stim.pick(fields.size())];
-    if (stim.chance(25) && scr_rows_taken.size() < 200) begin
-      int index;
-      row_image_t image;
-      do index = stim.pick(rules_eg.size()); while (scr_rows_taken.exists(4 * DNB_ROWS + index));
-      image = scr_image(only_entry(rules_eg[index]));
-      scr_plan(4 * DNB_ROWS + index, field, scr_pick_bit(stim, field, image),
-               int'(rules_eg[index].rule_id), 1'b0, DNB_ST_VALID, 1'b0, image,
-               base + stim.pick(window), "egress");
-    end else begin
-      int position;
-      position = scr_free_position(stim, free_rows);
-      scr_plan(position, field, scr_pick_bit(stim, field, scr_free_image()), -1, 1'b0,
-               DNB_ST_FREE, 1'b0, scr_free_image(), base + stim.pick(window), "FREE");
-    end
+    index = scr_free_egress(stim);
+    image = scr_image(only_entry(rules_eg[index]));
+    scr_plan(scr_eg_positions[index], field,
+             stim.pick(field == UPSET_PRIORITY ? DNB_PRI_W : DNB_KEY_W),
+             int'(rules_eg[index].rule_id), 1'b0, DNB_ST_VALID, 1'b1, image,
+             base + stim.pick(window), "egress");
+    scr_plan_second(stim);
   end
 
   cnt_drv.stop = 1'b0;
@@ -586,7 +639,10 @@ task automatic scr_words_poll();
         if (scr_words[i].double_bit && outcome == 0) begin
           check(data_ok, {scr_words[i].what, ": wrong contents after the rebuild"});
           check(cnt_errq.seen(DNB_ES_SHADOW, scr_words[i].address, DNB_EK_UNCORRECTABLE) > 0,
-                {scr_words[i].what, ": not recorded as uncorrectable"});
+                {scr_words[i].what, ": no uncorrectable record of the read that found it"});
+          cnt_errq.pop_all(16, popped);
+          check(cnt_errq.seen(DNB_ES_SHADOW, scr_words[i].address, DNB_EK_CORRECTED) > 0,
+                {scr_words[i].what, ": no corrected record of the rebuild"});
           scr_words[i].repaired_edge = kif.cycle;
           done++;
           continue;
@@ -671,7 +727,7 @@ task automatic test_scrub_sram();
                        shadow_content(image.value, image.mask, image.meta), "VALID shadow");
         repeat (stim.pick(3000)) @(posedge clk);
       end
-      scr_word_upset(stim, SRAM_SHADOW, 6 * DNB_ROWS + stim.pick(DNB_ROWS), 1'b0, 32'h0, 1'b1,
+      scr_word_upset(stim, SRAM_SHADOW, 6 * DNB_ROWS + 24 + stim.pick(DNB_ROWS - 24), 1'b0, 32'h0, 1'b1,
                      '0, "FREE shadow");
 
       scr_words_poll();
@@ -734,9 +790,9 @@ task automatic test_errq();
   apb.write_ok(DNB_REG_INT_STATUS, 32'hffff_ffff);
 
   // One record of each source found by the scrubber, without traffic
-  position = 6 * DNB_ROWS + stim.pick(DNB_ROWS);
+  position = 6 * DNB_ROWS + 24 + stim.pick(DNB_ROWS - 24);
   row_flip(position, UPSET_VALUE, stim.pick(DNB_KEY_W));
-  scr_word_upset(stim, SRAM_SHADOW, 7 * DNB_ROWS + stim.pick(DNB_ROWS), 1'b0, 32'h0, 1'b1, '0,
+  scr_word_upset(stim, SRAM_SHADOW, 7 * DNB_ROWS + 24 + stim.pick(DNB_ROWS - 24), 1'b0, 32'h0, 1'b1, '0,
                  "FREE shadow");
   scr_word_upset(stim, SRAM_ACTION, {1'($urandom), 10'(take_rule_id())}, 1'b0, 32'h0, 1'b0, '0,
                  "unused action");
