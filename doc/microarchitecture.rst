@@ -25,7 +25,9 @@ accepting edge is stage 0.
    Action store, as\_, dnb_as_store, "2,048 x 39 SRAM, SECDED, miss and fail-safe selection, result register"
    Shadow rule store, ss\_, dnb_ss_store, "1,024 x 7 x 64 SRAM, SECDED per lane, three access ports"
    Maintenance scheduler, ms\_, dnb_ms_sched, "Frame counter, slot strobes, array port arbitration, initialization sweep"
-   Host unit, hu\_, dnb_hu_regs, "APB4 registers, direct access sequencing, interrupt, idle AXI4 manager"
+   Host unit, hu\_, "dnb_hu_regs, dnb_hu_direct", "APB4 registers, direct access sequencing, interrupt, register windows"
+   Ring unit, hu\_, "dnb_hu_ring, dnb_hu_ring_fetch, dnb_hu_ring_cpl", "Ring registers, command fetch and completion write over AXI4"
+   Hit counters, hc\_, dnb_hc_counters, "1,024 packet and byte counters, read-modify-write pipeline, read-and-clear"
    Shared, none, "dnb_secded_enc, dnb_secded_dec, dnb_ram_1p, dnb_ram_2p, dnb_rst_sync, dnb_fifo, dnb_prio_enc", "Building blocks"
 
 2 Frame and Stages
@@ -80,7 +82,7 @@ e / ROWS, row e % ROWS) at bits [e*W +: W].
    kb_ta_key_s2, out, BANKS*160, "Key per bank. IPv6 keys give the low half to even banks and the high half to odd banks"
    kb_ta_bank_en_s2, out, BANKS, "Bank searched: key valid, profile enabled, bank bound to the key's profile"
    kb_ta_pair_s2, out, 1, "Key is IPv6"
-   kb_side_s3, out, 21, "Sideband (valid, lookup, code error, profile, tag) aligned with ta_hit_s3"
+   kb_side_s3, out, 37, "Sideband (valid, lookup, code error, profile, tag, frame length) aligned with ta_hit_s3"
 
 3.2 Range encoder
 -----------------
@@ -147,7 +149,7 @@ Parameters BANKS and ROWS.
    "ta_hit_s3, ta_pair_s3", in, "BANKS*ROWS, 1", "Matches"
    "ta_row_rule_id, ta_row_version, ta_row_error", in, per row, "Read in S4"
    kb_side_s3, in, 21, "Sideband"
-   "pr_hit_s7, pr_entry_s7, pr_rule_id_s7, pr_version_s7, pr_error_s7, pr_side_s7", out, "1, 10, 10, 1, 1, 21", "Winner"
+   "pr_hit_s7, pr_entry_s7, pr_rule_id_s7, pr_version_s7, pr_error_s7, pr_side_s7", out, "1, 10, 10, 1, 1, 37", "Winner"
    "pr_hit_s7_d, pr_rule_id_s7_d, pr_version_s7_d", out, "1, 10, 1", "Winner before the S7 register, for the SRAM address"
 
 3.5 Action store
@@ -162,6 +164,7 @@ Parameters BANKS and ROWS.
    "hu_as_req, hu_as_we, hu_as_addr, hu_as_wdata", in, "1, 1, 11, 32", "Direct access, held until ack"
    "as_hu_ack, as_hu_rdata, as_hu_corrected, as_hu_uncorrectable", out, "1, 32, 1, 1", "Pulse with read data"
    as_init_done, out, 1, "2,048 words swept"
+   as_res_frame_len, out, 16, "Frame length of the result, registered with res_*"
    "res_valid .. res_error", out, , "Result ports"
    "as_evt_row_error, as_evt_code_error, as_evt_act_corrected, as_evt_act_uncorrectable", out, 1 each, "Pulses for INT_STATUS, lookups and direct reads"
 
@@ -199,12 +202,154 @@ same register.
    ms_slot_vec, out, 10, "Bubble position"
    "ms_xx_gnt, ms_xx_rsp_valid", out, 1 each, "Granted in the cycle before the slot, when the bundle is registered. The response pulse follows the slot, with the result on ta_rd_* and ta_ovl_*"
    "ms_ta_*", out, , "Operation to the array"
-   "as_init_done, ss_init_done", in, 1 each, "SRAM sweeps"
+   "as_init_done, ss_init_done, rt_init_done, hc_init_done", in, 1 each, "SRAM sweeps of the action store, shadow store, rule table and counters"
    ms_init_done, out, 1, "Array sweep and both SRAM sweeps finished"
 
 3.8 Host unit
 -------------
 
-The host unit holds the APB4 completer, the registers of the interface
-specification, the sequencing of direct commands over the ports above, the
-interrupt and the idle AXI4 manager.
+The host unit (``dnb_hu_regs``, ``dnb_hu_direct``) holds the APB4 completer,
+the registers of the interface specification below 0x200, the sequencing of
+direct commands over the ports above and the interrupt. It forwards accesses
+to the windows 0x200 to 0x2FF (ring unit), 0x300 to 0x37F (hit counters) and
+0x380 to 0x3FF (error queue) on one window bus each, and ORs their answers
+into the APB response.
+
+3.9 Ring unit
+-------------
+
+The ring unit (``dnb_hu_ring``) holds the ring registers of the interface
+specification, section 8.1, and is the only user of the AXI4 manager port. It
+answers the APB window 0x200 to 0x2FF on the window bus of ``dnb_hu_regs``. Two
+submodules drive the AXI4 channels from flip-flops. ``dnb_hu_ring_fetch`` issues
+the 16-beat read of one command record and loads the beats into a 1,024-bit
+record buffer, which is also the record offered to the update engine.
+``dnb_hu_ring_cpl`` offers the address and both data beats of a completion
+from the same edge and takes the B response.
+
+The unit keeps at most one record buffered, one command in execution and one
+completion to write. The buffer is refilled while the engine works on the
+command handed over before, so a fetch overlaps every command but the first.
+A record is offered only when the completion ring has a free slot for its
+completion and for the one held, which is checked against CPL_PROD and
+CPL_CONS in the same cycle. The completion record is built from the TAG and
+ring index kept at the hand-off and the fields posted by the engine. Its phase
+tag is taken from CPL_PROD when the write starts.
+
+The ports are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "axi_*", , , "AXI4 manager port of the block, every valid and ready from flip-flops"
+   "hu_rb_ring_valid, hu_rb_write, hu_rb_addr, hu_rb_wdata, hu_rb_strb", in, "1, 1, 12, 32, 4", "Window bus, valid in the APB access phase"
+   "ring_hu_rb_ready, ring_hu_rb_rdata, ring_hu_rb_err", out, "1, 32, 1", "Answer in the first access cycle. Size and index writes are answered in the second, with the check registered"
+   ms_init_done, in, 1, "No fetch before the sweep has ended"
+   "hu_pause, hu_paused", in, 1 each, "CTRL.PAUSE stops fetches and hand-offs. Base and size writes need STATUS.PAUSED"
+   ring_hu_idle, out, 1, "No burst open and no completion to write, except one held by a halt"
+   "ring_evt_cpl, ring_evt_error", out, 1 each, "Registered pulses for INT_STATUS.CPL and INT_STATUS.RING_ERROR"
+   "hu_ue_cmd_valid, hu_ue_cmd", out, "1, 1024", "Buffered record, bit n is bit n % 64 of beat n / 64. Valid may drop without a hand-off when the unit pauses or halts"
+   ue_hu_cmd_ready, in, 1, "Record taken on valid and ready"
+   "ue_hu_cpl_valid, ue_hu_cpl_status, ue_hu_cpl_reason", in, "1, 4, 8", "Completion of the command in execution"
+   "ue_hu_cpl_rule_id, ue_hu_cpl_entries, ue_hu_cpl_moves", in, "10, 10, 16", "Completion fields"
+   hu_ue_cpl_ready, out, 1, "High while a command is in execution and no completion is held"
+   ue_hu_hard_fault, in, 1, "Sampled with the completion. The rings halt once that completion is written"
+
+The unit's state that verification reads through the bound checker is listed
+below.
+
+.. csv-table::
+   :header: Signal, Meaning
+
+   "cmd_prod, cmd_cons, cpl_prod, cpl_cons, cpl_phase", "Ring indices and phase tag as in the registers"
+   buffer_valid, "A fetched record waits in the buffer"
+   exec_busy, "A command has been handed over and its completion not yet taken"
+   cpl_pending, "A completion has been taken and not yet written with OKAY"
+   halted, "RING_STATUS.HALTED"
+   resume_cpl, "RESTART found a completion held, so fetches wait until it has been written"
+
+3.10 Hit counters
+-----------------
+
+``dnb_hc_counters`` keeps the packet and byte counts of every rule ID in one
+two-port SRAM of 1,024 words of 96 bits (three 2P 1024x32 macros). Port A
+writes and port B reads, so one read and one write can take place in every
+cycle. A word holds the fields below, with SECDED over bits 87:0 from the
+shared encoder and decoder.
+
+.. csv-table::
+   :header: Bits, Field
+
+   39:0, Packet count
+   87:40, Byte count
+   95:88, SECDED check bits
+
+Every access to a word passes one read-modify-write pipeline of four stages,
+one access per cycle. The stages are listed below.
+
+.. csv-table::
+   :header: Stage, Work, Registers at the end
+
+   P0, "Access select, SRAM read address", "SRAM read, op_p1, addr_p1, len_p1"
+   P1, "SRAM access, address compare with the three accesses ahead", "word_p2, match_p2"
+   P2, "SECDED correction, forward select, add or clear", "data_p3, we_p3"
+   P3, "Check bits of the new word, SRAM write", "SRAM write, data_p4, then data_p5"
+
+An access reads the SRAM at the end of P0, but the three accesses ahead of it
+write their words at the end of their P3, in the same cycle as that read or
+later. An access therefore takes its value from the newest of them with the
+same address (data_p3, data_p4 or data_p5) and ignores the SRAM word, which
+also covers the macro's undefined read of an address written on the same
+edge. The address compare is registered in P1, and only the write enable of
+the access one ahead is added in P2, where it is known. The loop from the
+decoder through the forward select and the 48-bit adder to data_p3 is the
+unit's longest path.
+
+A counted result (``res_valid`` and ``res_hit`` high, ``res_error`` low)
+enters P0 in the cycle in which it is on the result ports and adds one packet
+and ``as_res_frame_len`` bytes. A cycle without a counted result is free.
+At least one cycle in eight is free because of the maintenance bubble. Free
+cycles serve three other accesses in turn, so none waits for more than three
+free cycles.
+
+.. csv-table::
+   :header: Access, Source, Effect
+
+   Host read, "CNT_CMD write, held on the window bus", "Loads CNT_PKT, CNT_BYTE and CNT_STATUS from the value in P2, and writes zero with CLEAR or the corrected value without"
+   Engine clear, "ue_hc_clear_req, held until ack", "Writes zero. ``hc_ue_clear_ack`` rises on the edge that writes the word"
+   Scrub, "One word every 64 cycles, in address order", "Writes the corrected value back"
+
+Because every access writes back in P3, a read with CLEAR takes exactly the
+increments ahead of it in the pipeline and the ones behind it find zero. The
+scrub is the same zero increment, so its write-back never drops a count. A
+full scrub pass takes 1,024 x 64 = 65,536 cycles (1.02 ms at 64 MHz), since a
+scrub request waits less than 64 cycles for its free cycle. The unit testbench
+measures the pass from single-bit upsets in every idle word under full
+traffic (``make test-one TEST=unit/hc``).
+
+A word whose check finds a double-bit error is not written, unless the access
+is a clear, so it keeps its error and its increments are dropped. A forwarded
+value never saw the SRAM word and reports nothing. Every other detection gives
+one pulse on ``hc_err_valid``. A host read is issued only once
+``ms_init_done`` is high, and results and engine clears are taken only once
+``hc_init_done`` is high. A CNT_CMD write waits one cycle for its registered
+checks, at most three free cycles of 8 and three pipeline stages, so it
+completes within 28 access cycles.
+
+After reset the unit writes zero words with good check bits from address 0
+to 1,023, one a cycle, and then sets ``hc_init_done``. The ports are listed
+below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "res_valid, res_hit, res_error, res_rule_id", in, "1, 1, 1, 10", "Result ports"
+   as_res_frame_len, in, 16, "Frame length of the result, registered with res_*"
+   ms_slot_vec, in, 10, "Bubble position, not used"
+   ms_init_done, in, 1, "CNT_CMD is held until it rises"
+   "hu_rb_cnt_valid, hu_rb_write, hu_rb_addr, hu_rb_wdata, hu_rb_strb", in, "1, 1, 12, 32, 4", "Window bus for 0x300 to 0x37F"
+   "hc_hu_rb_ready, hc_hu_rb_rdata, hc_hu_rb_err", out, "1, 32, 1", "Window response, zero outside an access"
+   "ue_hc_clear_req, ue_hc_clear_id", in, "1, 10", "Engine clear, held until ack"
+   hc_ue_clear_ack, out, 1, "Pulse, the zero word has been written"
+   hc_init_done, out, 1, "1,024 words swept"
+   "hc_err_valid, hc_err_uncorrectable, hc_err_addr", out, "1, 1, 10", "Detection event, one pulse per access that found an error"
