@@ -32,6 +32,7 @@ task automatic run_test(string name, output bit found);
     "sweep_check":  test_sweep_check();
     "counters_random": test_counters_random();
     "counters_clear":  test_counters_clear();
+    "counters_upset":  test_counters_upset();
     "scrub_rows":      test_scrub_rows();
     "scrub_target":    test_scrub_target();
     "scrub_sram":      test_scrub_sram();

@@ -11,6 +11,9 @@ localparam int SCRUB_LIMIT_CYCLES = 128000;
 // Longest counter scrub pass of the interface specification
 localparam int COUNTER_SCRUB_PASS = 65536;
 
+// Counter word of 88 data and 8 check bits
+localparam int CNT_WORD_BITS = 96;
+
 dnb_count_ledger cnt_ledger;
 dnb_counter_host cnt_host;
 dnb_errq_host    cnt_errq;
@@ -341,4 +344,181 @@ task automatic test_counters_clear();
   $display("counters_clear: %0d reads (%0d with CLEAR) over %0d hits, %0d packets and %0d bytes read",
            reads_done, clears, cnt_ledger.steps[id].size(), sum_packets, sum_bytes);
   check(clears > 0, "reads with CLEAR under traffic");
+endtask
+
+// =============================================================================
+// counters_upset
+// =============================================================================
+// Bits of one counter word inverted in the counter SRAM
+task automatic cnt_word_flip(int id, int bit_a, int bit_b);
+  bit [CNT_WORD_BITS-1:0] word;
+  word = dut.u_hc.u_ram.mem[id];
+  word[bit_a] = ~word[bit_a];
+  if (bit_b >= 0) word[bit_b] = ~word[bit_b];
+  dut.u_hc.u_ram.mem[id] = word;
+endtask
+
+// Records of one counter word, popped from the queue
+function automatic int cnt_records(int id, int kind);
+  return cnt_errq.seen(DNB_ES_COUNTER, id, kind);
+endfunction
+
+// Single-bit upsets are corrected and counting goes on, in a word that keys
+// hit and in one that only the scrub reads. A double-bit upset is read as
+// uncorrectable and recorded, and a read with CLEAR makes the word count
+// again from zero. Then a reset in mid traffic, with a CNT_CMD and a key
+// held through the sweep and served in the first cycle after it.
+task automatic test_counters_upset();
+  dnb_stimulus stim;
+  dnb_rule_t rules[$];
+  dnb_packet_t templates[$];
+  dnb_packet_t p_single;
+  dnb_packet_t p_double;
+  int written;
+  int single_id;
+  int double_id;
+  int idle_id;
+  int popped;
+  longint packets;
+  longint bytes;
+  bit [31:0] status;
+  bit [31:0] int_status;
+  longint start_edge;
+  longint end_edge;
+  longint start;
+  longint accepted;
+  int index;
+
+  cnt_env();
+  stim = new();
+  shuffle_rule_ids();
+  set_bank_bind(16'h0055);
+  random_result_words();
+  cnt_rules(stim, 24, rules);
+  writer.place_rules(rules, 8'h0f, written);
+  set_profile_en(3'b001);
+  apb.write_ok(DNB_REG_INT_STATUS, 32'hffff_ffff);
+
+  // Two rules that keys hit, and an ID that no rule uses
+  index = cnt_hit_rule(stim, rules, -1, p_single);
+  check(index >= 0, "a rule with a key that it wins");
+  single_id = int'(rules[index].rule_id);
+  index = cnt_hit_rule(stim, rules, single_id, p_double);
+  check(index >= 0, "a second rule with a key that it wins");
+  double_id = int'(rules[index].rule_id);
+  idle_id = take_rule_id();
+  templates.push_back(p_single);
+  templates.push_back(p_double);
+  stim.mixed_keys(rules, 200, 3'b001, templates);
+  $display("counters_upset: single-bit upsets in rules %0d and %0d, double-bit in rule %0d",
+           single_id, idle_id, double_id);
+
+  cnt_drv.stop = 1'b0;
+  cnt_drv.stream(templates, 3000);
+  cnt_settle();
+  cnt_expect_exact(single_id, 1'b0, "before the upsets");
+  cnt_expect_exact(double_id, 1'b0, "before the upsets");
+
+  // Single-bit upsets, then traffic
+  cnt_word_flip(single_id, stim.pick(CNT_WORD_BITS), -1);
+  cnt_word_flip(idle_id, stim.pick(CNT_WORD_BITS), -1);
+  cnt_drv.stream(templates, 3000);
+  cnt_settle();
+  cnt_expect_exact(single_id, 1'b0, "counting on after a single-bit upset");
+  cnt_expect_exact(single_id, 1'b0, "second read after a single-bit upset");
+
+  // The idle word is corrected by the scrub within its pass
+  start = kif.cycle;
+  do begin
+    repeat (512) @(posedge clk);
+    cnt_errq.pop_all(16, popped);
+  end while (cnt_records(idle_id, DNB_EK_CORRECTED) == 0 &&
+             kif.cycle - start < 2 * SCRUB_LIMIT_CYCLES);
+  $display("counters_upset: idle word recorded %0d cycles after its upset", kif.cycle - start);
+  check(kif.cycle - start <= SCRUB_LIMIT_CYCLES, $sformatf(
+        "idle counter word recorded %0d cycles after its upset, limit %0d", kif.cycle - start,
+        SCRUB_LIMIT_CYCLES));
+  cnt_expect_exact(idle_id, 1'b0, "idle word after the scrub");
+  check(cnt_records(single_id, DNB_EK_CORRECTED) > 0, "corrected counter record of the hit word");
+  check(cnt_records(idle_id, DNB_EK_CORRECTED) > 0, "corrected counter record of the idle word");
+
+  // Double-bit upset, then traffic that hits the word
+  begin
+    int bit_a;
+    int bit_b;
+    bit_a = stim.pick(CNT_WORD_BITS);
+    do bit_b = stim.pick(CNT_WORD_BITS); while (bit_b == bit_a);
+    cnt_word_flip(double_id, bit_a, bit_b);
+  end
+  cnt_drv.stream(templates, 2000);
+  cnt_settle();
+  cnt_host.read(double_id, 1'b0, packets, bytes, status, start_edge, end_edge);
+  check(status[DNB_CNTSTAT_UNCORRECTABLE], $sformatf(
+        "CNT_STATUS 0x%08h after a double-bit upset", status));
+  cnt_errq.pop_all(32, popped);
+  check(cnt_records(double_id, DNB_EK_UNCORRECTABLE) > 0, "uncorrectable counter record");
+  apb.read_ok(DNB_REG_INT_STATUS, int_status);
+  check(int_status[DNB_INT_ERR_UNCORRECTABLE], "INT_STATUS.ERR_UNCORRECTABLE after the double-bit upset");
+
+  // A read with CLEAR rewrites the word, which then counts from zero
+  cnt_host.read(double_id, 1'b1, packets, bytes, status, start_edge, end_edge);
+  cnt_ledger.forget(double_id);
+  cnt_host.read(double_id, 1'b0, packets, bytes, status, start_edge, end_edge);
+  check(packets == 0 && bytes == 0 && status == 0, $sformatf(
+        "after CLEAR of an uncorrectable word: %0d packets %0d bytes CNT_STATUS 0x%08h", packets,
+        bytes, status));
+  cnt_drv.stream(templates, 3000);
+  cnt_settle();
+  cnt_expect_exact(double_id, 1'b0, "counting again after CLEAR");
+  cnt_expect_exact(single_id, 1'b0, "the other word after the double-bit upset");
+
+  // Reset in mid traffic
+  fork
+    begin : counters_upset_traffic
+      cnt_drv.stream(templates, 0);
+    end
+    begin
+      repeat (300 + stim.pick(300)) @(posedge clk);
+      #3;
+      disable counters_upset_traffic;
+    end
+  join
+  reset_quiet(4, "reset in mid traffic");
+  cnt_ledger.reset();
+  cnt_drv.stop = 1'b0;
+
+  // CNT_CMD and a key during the sweep, both served when it ends
+  watch_first_ready();
+  fork
+    sweep_key(stim, accepted);
+  join_none
+  @(posedge clk);
+  cnt_host.read(single_id, 1'b0, packets, bytes, status, start_edge, end_edge);
+  check(packets == 0 && bytes == 0 && status == 0, $sformatf(
+        "CNT_CMD held through the sweep: %0d packets %0d bytes CNT_STATUS 0x%08h", packets, bytes,
+        status));
+  check(end_edge - start_edge > 1000, $sformatf("CNT_CMD during the sweep waited only %0d edges",
+                                                end_edge - start_edge));
+  wait (first_ready_edge > 0);
+  check(end_edge >= first_ready_edge - 1, $sformatf(
+        "CNT_CMD written during the sweep completed on edge %0d, key_ready first high on edge %0d",
+        end_edge, first_ready_edge));
+  wait (drv != null && drv.accepted > 0 && drv.first_accept >= 0);
+  check(drv.first_accept == first_ready_edge, $sformatf(
+        "key held through the sweep accepted on edge %0d, key_ready first high on edge %0d",
+        drv.first_accept, first_ready_edge));
+  drain();
+  wait_init();
+
+  // Counting from zero after the reset
+  rules.delete();
+  set_bank_bind(16'h0055);
+  cnt_rules(stim, 24, rules);
+  writer.place_rules(rules, 8'h0f, written);
+  set_profile_en(3'b001);
+  templates.delete();
+  stim.mixed_keys(rules, 300, 3'b001, templates);
+  cnt_drv.stream(templates, 2000);
+  cnt_settle();
+  foreach (rules[i]) cnt_expect_exact(int'(rules[i].rule_id), 1'b0, "after the reset");
 endtask
