@@ -153,7 +153,7 @@ The tests are listed below.
    scrub_target, "24 two-bit upsets, which keep parity good, at random times over 120,000 cycles in egress rows that no key reaches, so that only the compare of the scrub pass finds them, while READ_ROW commands ask for the maintenance slot without pause in place of the engine. Reports the longest time from upset to record and to repair, and fails beyond the limit."
    scrub_sram, "Single-bit upsets in action words (unused and hit by keys) and in shadow words (VALID and FREE rows) must be repaired within the limit. A double-bit upset in an action word must be recorded as uncorrectable and still read uncorrectable. A double-bit upset in a shadow word of a VALID row must be recorded as uncorrectable by the read that finds it, then rebuilt with the row's contents and recorded as corrected."
    errq, "Register access types, a POP of an empty queue, and records of the array, shadow, action and code table sources with their location and kind. An uncorrectable action word read by lookups raises ERR_UNCORRECTABLE and irq. A corrupt winning row hit by 300 lookups and an active code table upset that flags every IPv4 lookup are each recorded once, and the code table entry is repaired from its backing copy. 40 corrected action words overflow the 32-record queue: COUNT, OVERFLOW, DROPPED, ERRQ_OVERFLOW and irq are checked, every record is popped with COUNT falling by one, and CLEAR_OVERFLOW clears OVERFLOW."
-   reset_scrub, "Reset under traffic once the scrubber has recorded upsets. The error queue reads empty during the sweep, a CNT_CMD written during the sweep completes at its end with zero counts, a key held through the sweep is accepted in the first cycle after it, the old rows read FREE, no record appears in the next 5,000 cycles, and new upsets are repaired within the limit."
+   reset_scrub, "Reset under traffic within 100 cycles of the first record of 24 upsets in FREE rows, while the scrubber repairs them. The error queue reads empty during the sweep, a CNT_CMD written during the sweep completes at its end with zero counts, a key held through the sweep is accepted in the first cycle after it, the old rows read FREE, no record appears in the next 5,000 cycles, and new upsets are repaired within the limit."
 
 The cover points of these tests are listed below. Each is a count that its
 test prints and requires to be nonzero.

@@ -1102,8 +1102,9 @@ task automatic test_reset_scrub();
   scr_free_rows(rules4.size(), free_rows);
   scr_traffic(stim, rules4, templates);
 
-  // Upsets in FREE rows, traffic until the first of them is recorded
-  for (int n = 0; n < 6; n++) begin
+  // Upsets in FREE rows, enough to keep the scrubber repairing for several
+  // hundred cycles, and traffic until the first of them is recorded
+  for (int n = 0; n < 24; n++) begin
     int position;
     position = scr_free_position(stim, free_rows);
     scr_rows_taken[position] = 1;
