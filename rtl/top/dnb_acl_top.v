@@ -195,10 +195,10 @@ module dnb_acl_top (
   wire                              hc_hu_rb_err;
   // verilator lint_off UNUSEDSIGNAL
   wire                              hc_ue_clear_ack;
+  // verilator lint_on UNUSEDSIGNAL
   wire                              hc_err_valid;
   wire                              hc_err_uncorrectable;
   wire [DNB_RID_W-1:0]              hc_err_addr;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Shadow store
   wire                              ss_init_done;
@@ -281,6 +281,28 @@ module dnb_acl_top (
   wire                              hu_re_flip_req;
   wire                              re_hu_flip_done;
   wire                              re_hu_flip_ok;
+
+  // Error events and the error queue
+  wire                              sc_scrub_en    = 1'b1;
+  wire                              as_err_valid;
+  wire                              as_err_uncorrectable;
+  wire [DNB_ACT_AW-1:0]             as_err_addr;
+  wire                              as_err_scrub;
+  wire                              ss_err_valid;
+  wire                              ss_err_uncorrectable;
+  wire [DNB_ENTRY_AW-1:0]           ss_err_addr;
+  wire [DNB_SHADOW_LANES-1:0]       ss_err_lanes;
+  wire                              re_err_valid;
+  wire                              re_err_uncorrectable;
+  wire [DNB_SLOT_AW+2:0]            re_err_addr;
+  wire [3:0]                        re_err_info;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                              sc_hu_rb_ready;
+  wire [DNB_APB_DW-1:0]             sc_hu_rb_rdata;
+  wire                              sc_hu_rb_err;
+  wire                              sc_evt_uncorrectable;
+  wire                              sc_evt_overflow;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Requesters of later units, idle in this release
   wire                              ue_ms_req      = 1'b0;
@@ -368,7 +390,12 @@ module dnb_acl_top (
       .re_hu_parity_err  (re_hu_parity_err),
       .hu_re_flip_req    (hu_re_flip_req),
       .re_hu_flip_done   (re_hu_flip_done),
-      .re_hu_flip_ok     (re_hu_flip_ok)
+      .re_hu_flip_ok     (re_hu_flip_ok),
+      .sc_scrub_en       (sc_scrub_en),
+      .re_err_valid      (re_err_valid),
+      .re_err_uncorrectable (re_err_uncorrectable),
+      .re_err_addr       (re_err_addr),
+      .re_err_info       (re_err_info)
   );
 
   // ===========================================================================
@@ -484,7 +511,12 @@ module dnb_acl_top (
       .as_evt_row_error         (as_evt_row_error),
       .as_evt_code_error        (as_evt_code_error),
       .as_evt_act_corrected     (as_evt_act_corrected),
-      .as_evt_act_uncorrectable (as_evt_act_uncorrectable)
+      .as_evt_act_uncorrectable (as_evt_act_uncorrectable),
+      .sc_scrub_en              (sc_scrub_en),
+      .as_err_valid             (as_err_valid),
+      .as_err_uncorrectable     (as_err_uncorrectable),
+      .as_err_addr              (as_err_addr),
+      .as_err_scrub             (as_err_scrub)
   );
 
   // ===========================================================================
@@ -550,7 +582,53 @@ module dnb_acl_top (
       .ss_hu_rdata         (ss_hu_rdata),
       .ss_hu_corrected     (ss_hu_corrected),
       .ss_hu_uncorrectable (ss_hu_uncorrectable),
-      .ss_init_done        (ss_init_done)
+      .ss_init_done        (ss_init_done),
+      .sc_scrub_en         (sc_scrub_en),
+      .ss_err_valid        (ss_err_valid),
+      .ss_err_uncorrectable (ss_err_uncorrectable),
+      .ss_err_addr         (ss_err_addr),
+      .ss_err_lanes        (ss_err_lanes)
+  );
+
+  // ===========================================================================
+  // Error queue
+  // ===========================================================================
+  dnb_sc_errq u_errq (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .hu_rb_errq_valid     (hu_rb_errq_valid),
+      .hu_rb_write          (hu_rb_write),
+      .hu_rb_addr           (hu_rb_addr),
+      .hu_rb_wdata          (hu_rb_wdata),
+      .hu_rb_strb           (hu_rb_strb),
+      .sc_hu_rb_ready       (sc_hu_rb_ready),
+      .sc_hu_rb_rdata       (sc_hu_rb_rdata),
+      .sc_hu_rb_err         (sc_hu_rb_err),
+      .sc_err_valid         (1'b0),
+      .sc_err_source        (4'h0),
+      .sc_err_kind          (2'b00),
+      .sc_err_location      (16'h0000),
+      .sc_err_info          (16'h0000),
+      .rt_err_valid         (1'b0),
+      .rt_err_uncorrectable (1'b0),
+      .rt_err_addr          ({DNB_RID_W{1'b0}}),
+      .hc_err_valid         (hc_err_valid),
+      .hc_err_uncorrectable (hc_err_uncorrectable),
+      .hc_err_addr          (hc_err_addr),
+      .as_err_valid         (as_err_valid),
+      .as_err_uncorrectable (as_err_uncorrectable),
+      .as_err_addr          (as_err_addr),
+      .as_err_scrub         (as_err_scrub),
+      .ss_err_valid         (ss_err_valid),
+      .ss_err_uncorrectable (ss_err_uncorrectable),
+      .ss_err_addr          (ss_err_addr),
+      .ss_err_lanes         (ss_err_lanes),
+      .re_err_valid         (re_err_valid),
+      .re_err_uncorrectable (re_err_uncorrectable),
+      .re_err_addr          (re_err_addr),
+      .re_err_info          (re_err_info),
+      .sc_evt_uncorrectable (sc_evt_uncorrectable),
+      .sc_evt_overflow      (sc_evt_overflow)
   );
 
   // ===========================================================================
@@ -715,8 +793,8 @@ module dnb_acl_top (
       .as_evt_act_uncorrectable (as_evt_act_uncorrectable),
       .ring_evt_cpl             (ring_evt_cpl),
       .ring_evt_error           (ring_evt_error),
-      .sc_evt_uncorrectable     (1'b0),
-      .sc_evt_overflow          (1'b0),
+      .sc_evt_uncorrectable     (sc_evt_uncorrectable),
+      .sc_evt_overflow          (sc_evt_overflow),
       .hu_pause                 (hu_pause),
       .hu_paused                (hu_paused),
       .ue_hu_idle               (1'b1),
@@ -734,9 +812,9 @@ module dnb_acl_top (
       .hc_hu_rb_ready           (hc_hu_rb_ready),
       .hc_hu_rb_rdata           (hc_hu_rb_rdata),
       .hc_hu_rb_err             (hc_hu_rb_err),
-      .sc_hu_rb_ready           (1'b1),
-      .sc_hu_rb_rdata           ({DNB_APB_DW{1'b0}}),
-      .sc_hu_rb_err             (1'b1)
+      .sc_hu_rb_ready           (sc_hu_rb_ready),
+      .sc_hu_rb_rdata           (sc_hu_rb_rdata),
+      .sc_hu_rb_err             (sc_hu_rb_err)
   );
 
   // ===========================================================================
@@ -803,6 +881,6 @@ module dnb_acl_top (
       .ue_hu_hard_fault (1'b0)
   );
 
-  wire unused_ring_side = ^{hu_ue_cmd_valid, hu_ue_cmd, hu_ue_cpl_ready, hu_rb_errq_valid};
+  wire unused_ring_side = ^{hu_ue_cmd_valid, hu_ue_cmd, hu_ue_cpl_ready};
 
 endmodule
