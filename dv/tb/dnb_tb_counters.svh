@@ -6,13 +6,12 @@
 // Counter ledger
 // =============================================================================
 // Counted results of each rule ID, taken from the model's answers at the
-// handshake. Each step holds the result edge and the byte total up to it.
+// handshake. Each step holds the accepting edge and the byte total up to it.
 typedef struct {
   longint accept_edge;
   longint bytes;
 } dnb_count_step_t;
 
-localparam longint COUNT_PKT_MOD  = 64'd1 << 40;
 localparam longint COUNT_BYTE_MOD = 64'd1 << 48;
 
 class dnb_count_ledger;

@@ -326,12 +326,10 @@ endtask
 // =============================================================================
 // scrub_rows
 // =============================================================================
-// Every kind of row bit is upset while a key is offered in every cycle:
-// winning IPv4 rows (found by lookups and the scrubber), egress rows that no
-// key reaches and FREE rows (found by the scrubber only). A result differs
-// from the model only where the judge finds it flagged for a corrupt row.
-// A rule ID or version upset of a VALID row is written FREE by the repair,
-// because direct writes leave the rule table without the rule.
+// Every kind of row bit is upset while a key is offered in every cycle, in
+// winning IPv4 rows, in egress rows that no key reaches and in FREE rows. A
+// result differs from the model only where the judge finds it flagged for a
+// corrupt row.
 task automatic test_scrub_rows();
   dnb_stimulus stim;
   dnb_rule_t rules4[$];
