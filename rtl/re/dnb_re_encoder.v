@@ -36,7 +36,14 @@ module dnb_re_encoder (
     re_err_valid,
     re_err_uncorrectable,
     re_err_addr,
-    re_err_info
+    re_err_info,
+    ue_re_field,
+    ue_re_layer,
+    ue_re_slot,
+    re_ue_lo,
+    re_ue_hi,
+    re_ue_valid,
+    re_ue_parity_err
 );
 
   `include "dnb_params.vh"
@@ -109,6 +116,15 @@ module dnb_re_encoder (
   output wire re_err_uncorrectable;
   output wire [INDEX_W-1:0] re_err_addr;
   output wire [3:0] re_err_info;
+
+  // Engine read of the active bank
+  input wire ue_re_field;
+  input wire ue_re_layer;
+  input wire [DNB_SLOT_AW-1:0] ue_re_slot;
+  output wire [DNB_PORT_W-1:0] re_ue_lo;
+  output wire [DNB_PORT_W-1:0] re_ue_hi;
+  output wire re_ue_valid;
+  output wire re_ue_parity_err;
 
   // ===========================================================================
   // Code tables
@@ -324,6 +340,20 @@ module dnb_re_encoder (
       end
     end
   end
+
+  // ===========================================================================
+  // Engine read port, combinational from the active bank
+  // ===========================================================================
+
+  wire [TABLE_AW+DNB_SLOT_AW-1:0] engine_index;
+  wire [ENTRY_W-1:0] engine_entry;
+
+  assign engine_index     = {ue_re_field, ue_re_layer, ue_re_slot};
+  assign engine_entry     = re_active_entries[engine_index*ENTRY_W+:ENTRY_W];
+  assign re_ue_lo         = engine_entry[ENTRY_LO+:DNB_PORT_W];
+  assign re_ue_hi         = engine_entry[ENTRY_HI+:DNB_PORT_W];
+  assign re_ue_valid      = engine_entry[ENTRY_VALID];
+  assign re_ue_parity_err = ^engine_entry;
 
   // ===========================================================================
   // Flip check, one slot of all four idle layers per cycle
