@@ -32,6 +32,7 @@ int         scr_longest_index;
 longint     scr_longest_record;
 int unsigned scr_polls;
 int          scr_load_row;
+int unsigned scr_load_commands;
 
 localparam int SRAM_ACTION = 0;
 localparam int SRAM_SHADOW = 1;
@@ -66,6 +67,7 @@ function automatic void scr_env();
   cnt_errq.records.delete();
   scr_polls = 0;
   scr_load_row = -1;
+  scr_load_commands = 0;
 endfunction
 
 function automatic string scr_field_name(int field);
@@ -238,11 +240,12 @@ task automatic scr_poll_all();
       end
     end
 
-    // With a load row, the maintenance slot is asked for without pause
+    // With a load row, READ_ROW commands follow each other without a gap,
+    // so that the host asks for every maintenance slot as the engine would
     if (scr_load_row >= 0) begin
-      bit parity_err;
-      bit [2:0] code;
-      scr_row_status(scr_load_row, parity_err, code);
+      repeat (8) apb.write_ok(DNB_REG_ENTRY_CMD, entry_cmd_word(scr_load_row, DNB_ECMD_READ_ROW));
+      writer.staged_known = 1'b0;
+      scr_load_commands += 8;
     end else begin
       repeat (8) @(posedge clk);
     end
@@ -516,8 +519,9 @@ task automatic test_scrub_target();
   join
   drain();
   scr_judge_times("scrub_target");
-  $display("scrub_target: %0d upsets over %0d cycles, %0d keys, %0d READ_ROW commands competing for the maintenance slot",
-           upsets, window, cnt_drv.accepted, scr_polls);
+  $display("scrub_target: %0d upsets over %0d cycles, %0d keys, %0d READ_ROW commands of the load and %0d polls in %0d frames (%0d%% of the maintenance slots)",
+           upsets, window, cnt_drv.accepted, scr_load_commands, scr_polls, (kif.cycle - base) / 8,
+           100 * (scr_load_commands + scr_polls) / ((kif.cycle - base) / 8));
   check(scr_longest > 0, "upset-to-repair times measured");
 endtask
 
