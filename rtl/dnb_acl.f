@@ -21,6 +21,8 @@ rtl/ss/dnb_ss_store.v
 -f rtl/ms/dnb_ms.f
 -f rtl/hu/dnb_hu.f
 -f rtl/sc/dnb_sc_errq.f
+-f rtl/sc/dnb_sc_scrub.f
+rtl/ue/dnb_ue_rtab.v
 
 // Top level
 -f rtl/top/dnb_top.f
