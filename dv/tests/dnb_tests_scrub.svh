@@ -34,8 +34,12 @@ int unsigned scr_polls;
 int          scr_load_row;
 int unsigned scr_load_commands;
 
-localparam int SRAM_ACTION = 0;
-localparam int SRAM_SHADOW = 1;
+localparam int SRAM_ACTION     = 0;
+localparam int SRAM_SHADOW     = 1;
+localparam int SRAM_RULE_TABLE = 2;
+
+// Rule table word of 120 data and 8 check bits
+localparam int RULE_WORD_BITS  = 128;
 
 typedef struct {
   int         store;
@@ -45,6 +49,7 @@ typedef struct {
   bit [31:0]  data;
   bit         check_content;
   bit [DNB_CONTENT_W-1:0] content;
+  bit [RULE_WORD_BITS-1:0] stored;
   longint     upset_edge;
   longint     record_edge;
   longint     repaired_edge;
@@ -529,7 +534,11 @@ endtask
 // SRAM upsets
 // =============================================================================
 function automatic int scr_store_source(int store);
-  return store == SRAM_ACTION ? int'(DNB_ES_ACTION) : int'(DNB_ES_SHADOW);
+  case (store)
+    SRAM_ACTION: return int'(DNB_ES_ACTION);
+    SRAM_SHADOW: return int'(DNB_ES_SHADOW);
+    default:     return int'(DNB_ES_RULE_TABLE);
+  endcase
 endfunction
 
 // One or two bits of an action word inverted
@@ -555,11 +564,22 @@ task automatic scr_word_upset(dnb_stimulus stim, int store, int address, bit dou
   w.content       = content;
   w.record_edge   = -1;
   w.repaired_edge = -1;
+  w.stored        = '0;
   if (store == SRAM_ACTION) begin
     bit_a = stim.pick(DNB_ACT_ECC_W);
     do bit_b = stim.pick(DNB_ACT_ECC_W); while (bit_b == bit_a);
     w.lane = 0;
     scr_action_flip(address[10:0], bit_a, double_bit ? bit_b : -1);
+  end else if (store == SRAM_RULE_TABLE) begin
+    bit [RULE_WORD_BITS-1:0] word;
+    w.lane = 0;
+    w.stored = dut.u_rt.u_ram.mem[address];
+    bit_a = stim.pick(RULE_WORD_BITS);
+    do bit_b = stim.pick(RULE_WORD_BITS); while (bit_b == bit_a);
+    word = w.stored;
+    word[bit_a] = ~word[bit_a];
+    if (double_bit) word[bit_b] = ~word[bit_b];
+    dut.u_rt.u_ram.mem[address] = word;
   end else begin
     bit [63:0] bits;
     w.lane = stim.pick(DNB_SHADOW_LANES);
@@ -575,11 +595,16 @@ task automatic scr_word_upset(dnb_stimulus stim, int store, int address, bit dou
   scr_words.push_back(w);
 endtask
 
-// Outcome of a host read of the word: 0 clean, 1 corrected, 2 uncorrectable
+// Outcome of a host read of the word: 0 clean, 1 corrected, 2 uncorrectable.
+// The rule table has no host read, so its word is compared in the SRAM with
+// the word before the upset.
 task automatic scr_word_read(scr_sram_t w, output int outcome, output bit data_ok);
   bit [31:0] status;
   bit [31:0] data;
-  if (w.store == SRAM_ACTION) begin
+  if (w.store == SRAM_RULE_TABLE) begin
+    outcome = dut.u_rt.u_ram.mem[w.address] == w.stored ? 0 : 1;
+    data_ok = 1'b1;
+  end else if (w.store == SRAM_ACTION) begin
     apb.write_ok(DNB_REG_ACTION_CMD, {21'h0, w.address[10:0]});
     apb.read_ok(DNB_REG_ACTION_STATUS, status);
     apb.read_ok(DNB_REG_ACTION_DATA, data);
@@ -629,10 +654,14 @@ task automatic scr_words_poll();
           done++;
           continue;
         end
-        if (scr_words[i].double_bit && scr_words[i].store == SRAM_ACTION) begin
-          check(outcome == 2, $sformatf("%s: host read outcome %0d, uncorrectable expected",
-                                        scr_words[i].what, outcome));
-          check(cnt_errq.seen(DNB_ES_ACTION, scr_words[i].address, DNB_EK_UNCORRECTABLE) > 0,
+        if (scr_words[i].double_bit && scr_words[i].store != SRAM_SHADOW) begin
+          check(outcome != 0, $sformatf("%s: read clean, its double-bit error must stay",
+                                        scr_words[i].what));
+          if (scr_words[i].store == SRAM_ACTION)
+            check(outcome == 2, $sformatf("%s: host read outcome %0d, uncorrectable expected",
+                                          scr_words[i].what, outcome));
+          check(cnt_errq.seen(scr_store_source(scr_words[i].store), scr_words[i].address,
+                              DNB_EK_UNCORRECTABLE) > 0,
                 {scr_words[i].what, ": not recorded as uncorrectable"});
           scr_words[i].repaired_edge = kif.cycle;
           done++;
@@ -672,7 +701,7 @@ task automatic scr_words_times(string test);
     if (scr_words[i].repaired_edge == 64'h7fff_ffff_ffff_ffff) continue;
     if (scr_words[i].record_edge - scr_words[i].upset_edge > longest_record)
       longest_record = scr_words[i].record_edge - scr_words[i].upset_edge;
-    if (scr_words[i].double_bit && scr_words[i].store == SRAM_ACTION) continue;
+    if (scr_words[i].double_bit && scr_words[i].store != SRAM_SHADOW) continue;
     took = scr_words[i].repaired_edge - scr_words[i].upset_edge;
     if (took > longest) longest = took;
     $display("%s: %s repaired after %0d cycles", test, scr_words[i].what, took);
@@ -686,9 +715,10 @@ endtask
 // =============================================================================
 // scrub_sram
 // =============================================================================
-// Single-bit upsets in action and shadow words are corrected within the
-// limit under full IPv4 traffic, and double-bit ones are recorded. Action
-// words of unused rule IDs and of rules that keys hit are both upset.
+// Single-bit upsets in action, shadow and rule table words are corrected
+// within the limit under full IPv4 traffic, and double-bit ones are
+// recorded. Action words of unused rule IDs and of rules that keys hit are
+// both upset.
 task automatic test_scrub_sram();
   dnb_stimulus stim;
   dnb_rule_t rules4[$];
@@ -732,15 +762,25 @@ task automatic test_scrub_sram();
       scr_word_upset(stim, SRAM_SHADOW, 6 * DNB_ROWS + 24 + stim.pick(DNB_ROWS - 24), 1'b0, 32'h0, 1'b1,
                      '0, "FREE shadow");
 
+      // Rule table words
+      for (int n = 0; n < 3; n++) begin
+        scr_word_upset(stim, SRAM_RULE_TABLE, stim.pick(1024), n == 2, 32'h0, 1'b0, '0,
+                       "rule table");
+        repeat (stim.pick(3000)) @(posedge clk);
+      end
+
       scr_words_poll();
       cnt_drv.stop = 1'b1;
     end
   join
   drain();
   scr_words_times("scrub_sram");
-  foreach (scr_words[i])
+  foreach (scr_words[i]) begin
     if (scr_words[i].double_bit && scr_words[i].store == SRAM_ACTION)
       writer.write_action(scr_words[i].address[10:0], 32'h0);
+    if (scr_words[i].double_bit && scr_words[i].store == SRAM_RULE_TABLE)
+      dut.u_rt.u_ram.mem[scr_words[i].address] = scr_words[i].stored;
+  end
 endtask
 
 // =============================================================================
