@@ -155,6 +155,12 @@ The tests are listed below.
    errq, "Register access types, a POP of an empty queue, and records of the array, shadow, action and code table sources with their location and kind. An uncorrectable action word read by lookups raises ERR_UNCORRECTABLE and irq. A corrupt winning row hit by 300 lookups and an active code table upset that flags every IPv4 lookup are each recorded once, and the code table entry is repaired from its backing copy. 40 corrected action words overflow the 32-record queue: COUNT, OVERFLOW, DROPPED, ERRQ_OVERFLOW and irq are checked, every record is popped with COUNT falling by one, and CLEAR_OVERFLOW clears OVERFLOW."
    reset_scrub, "Reset under traffic within 100 cycles of the first record of 24 upsets in FREE rows, while the scrubber repairs them. The error queue reads empty during the sweep, a CNT_CMD written during the sweep completes at its end with zero counts, a key held through the sweep is accepted in the first cycle after it, the old rows read FREE, no record appears in the next 5,000 cycles, and new upsets are repaired within the limit."
 
+With seed 1, scrub_target measured a longest time from upset to record of
+44,977 cycles (0.70 ms) and to repair of 44,993 cycles, while the READ_ROW
+commands took 82% of the maintenance slots (``make test-one
+TEST=scrub_target``). This is below the pass bound of 98,304 cycles because
+the commands leave the scrubber more than its guaranteed share.
+
 The cover points of these tests are listed below. Each is a count that its
 test prints and requires to be nonzero.
 

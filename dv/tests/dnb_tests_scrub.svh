@@ -165,6 +165,18 @@ function automatic void scr_plan_second(dnb_stimulus stim);
                                     scr_upsets[last].bit_second);
 endfunction
 
+// An IPv4 rule in bank 1 whose row the plan has not used, one that wins a
+// key of its own where there is one
+function automatic int scr_winning_ipv4(dnb_stimulus stim, dnb_rule_t rules4[$]);
+  int order[$];
+  dnb_packet_t p;
+  for (int i = 0; i < rules4.size(); i++)
+    if (!scr_rows_taken.exists(DNB_ROWS + i)) order.push_back(i);
+  order.shuffle();
+  foreach (order[n]) if (cnt_key_for(stim, rules4[order[n]], p)) return order[n];
+  return order[0];
+endfunction
+
 // A row not yet used by the plan, from a list of candidates
 function automatic int scr_free_position(dnb_stimulus stim, int candidates[$]);
   for (int attempt = 0; attempt < 10000; attempt++) begin
@@ -293,7 +305,7 @@ task automatic scr_load(dnb_stimulus stim, ref dnb_rule_t rules4[$], ref dnb_rul
   set_bank_bind(16'hFF55);
   random_result_words();
   scr_judge.failsafe = cfg_failsafe;
-  single_entry_rules(stim, DNB_PROF_IPV4, 40, rules4);
+  cnt_rules(stim, 40, rules4);
   writer.place_rules(rules4, 8'h0e, written);
   scr_eg_positions.delete();
   for (int b = 4; b < DNB_BANKS; b++) begin
@@ -377,7 +389,7 @@ task automatic test_scrub_rows();
   foreach (fields4[n]) begin
     int index;
     row_image_t image;
-    do index = winning_rule(stim, rules4); while (scr_rows_taken.exists(DNB_ROWS + index));
+    index = scr_winning_ipv4(stim, rules4);
     image = scr_image(only_entry(rules4[index]));
     scr_plan(DNB_ROWS + index, fields4[n], scr_pick_bit(stim, fields4[n], image), int'(rules4[index].rule_id),
              1'b1, DNB_ST_VALID, 1'b1, image, base + stim.pick(20000), "winning IPv4");
