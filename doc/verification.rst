@@ -138,7 +138,9 @@ that saw the row repaired. Upset bits of rows that keys reach are chosen so
 that no upset narrows what an entry matches. A row or word is polled over APB only after the error
 queue has delivered its record, so that a poll never starts a repair. The
 time to repair is taken from the upset to the first poll that reads the row
-or word clean, and must not exceed 128,000 cycles (2 ms at 64 MHz).
+or word clean, and must not exceed 128,000 cycles (2 ms at 64 MHz). The rule
+table has no host read, so its word is compared in the SRAM with the word
+before the upset.
 
 The tests are listed below.
 
@@ -146,12 +148,12 @@ The tests are listed below.
    :header: Test, Checks
    :widths: 16, 84
 
-   counters_random, "Random IPv4 rules on all banks, runs of up to 420 identical keys back to back, mixed hits, misses and egress keys of a disabled profile, and frame lengths 0 and 65535. A rule whose action word has a double-bit error is hit and must not be counted. Every rule ID is then read through CNT_CMD and must equal the ledger with CNT_STATUS zero. A read without CLEAR is repeated, then a read with CLEAR and a read of zero follow. CNT_CMD is also written while CTRL.PAUSE is clear. The counter window's access types, strobes and unmapped offsets are checked."
+   counters_random, "Random IPv4 rules on all banks, runs of up to 419 identical keys back to back, mixed hits, misses and egress keys of a disabled profile, and frame lengths 0 and 65535. A rule whose action word has a double-bit error is hit and must not be counted. Every rule ID is then read through CNT_CMD and must equal the ledger with CNT_STATUS zero. A read without CLEAR is repeated, then a read with CLEAR and a read of zero follow. CNT_CMD is also written while CTRL.PAUSE is clear. The counter window's access types, strobes and unmapped offsets are checked."
    counters_clear, "One rule is hit by a key in every accepted cycle while it is read at random moments, three in four reads with CLEAR, at least 300 times and for longer than one counter scrub pass of 65,536 cycles. Each read must be a prefix of the ledger, and the sum of the reads with CLEAR and the final count must equal the model's total."
    counters_upset, "A single-bit upset in a counter word that keys hit is corrected and counting goes on with no increment lost. One in a word that no key hits is recorded by the counter scrub within the limit and then reads clean. A double-bit upset reads UNCORRECTABLE in CNT_STATUS, is recorded as uncorrectable with ERR_UNCORRECTABLE, and after a read with CLEAR the word counts from zero again. A reset in mid traffic follows, with a CNT_CMD written during the sweep that completes at its end with zero counts and a key held through the sweep that is accepted in the first cycle after it."
    scrub_rows, "Single-bit upsets of value, mask, priority, poison, parity and state bits on winning IPv4 rows, of all eight kinds on egress rows that no key reaches and on FREE rows, and the mask upset of an entry whose one cared bit is the phase bit, which then matches every key. Two-bit upsets, which keep parity good, of a value and of a rule ID in egress rows are found by the pass. Each row must be recorded, repaired within the limit and read back as written, except that the row whose rule ID no longer names the rule of its shadow word must end FREE with the shadow contents, because direct writes leave the rule table without the rule. After the repairs every result must equal the model's."
    scrub_target, "24 two-bit upsets, which keep parity good, at random times over 120,000 cycles in egress rows that no key reaches, so that only the compare of the scrub pass finds them, while back-to-back READ_ROW commands take most maintenance slots in place of the engine. Reports the longest time from upset to record and to repair and the share of slots that the commands took, and fails beyond the limit."
-   scrub_sram, "Single-bit upsets in action words (unused and hit by keys) and in shadow words (VALID and FREE rows) must be repaired within the limit. A double-bit upset in an action word must be recorded as uncorrectable and still read uncorrectable. A double-bit upset in a shadow word of a VALID row must be recorded as uncorrectable by the read that finds it, then rebuilt with the row's contents and recorded as corrected."
+   scrub_sram, "Single-bit upsets in action words (unused and hit by keys), in shadow words (VALID and FREE rows) and in rule table words must be repaired within the limit. A double-bit upset in a rule table word must be recorded as uncorrectable. A double-bit upset in an action word must be recorded as uncorrectable and still read uncorrectable. A double-bit upset in a shadow word of a VALID row must be recorded as uncorrectable by the read that finds it, then rebuilt with the row's contents and recorded as corrected."
    errq, "Register access types, a POP of an empty queue, and records of the array, shadow, action and code table sources with their location and kind. An uncorrectable action word read by lookups raises ERR_UNCORRECTABLE and irq. A corrupt winning row hit by 300 lookups and an active code table upset that flags every IPv4 lookup are each recorded once, and the code table entry is repaired from its backing copy. 40 corrected action words overflow the 32-record queue: COUNT, OVERFLOW, DROPPED, ERRQ_OVERFLOW and irq are checked, every record is popped with COUNT falling by one, and CLEAR_OVERFLOW clears OVERFLOW."
    reset_scrub, "Reset under traffic within 100 cycles of the first record of 24 upsets in FREE rows, while the scrubber repairs them. The error queue reads empty during the sweep, a CNT_CMD written during the sweep completes at its end with zero counts, a key held through the sweep is accepted in the first cycle after it, the old rows read FREE, no record appears in the next 5,000 cycles, and new upsets are repaired within the limit."
 

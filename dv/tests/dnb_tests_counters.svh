@@ -344,6 +344,10 @@ task automatic test_counters_clear();
   $display("counters_clear: %0d reads (%0d with CLEAR) over %0d hits, %0d packets and %0d bytes read",
            reads_done, clears, cnt_ledger.steps[id].size(), sum_packets, sum_bytes);
   check(clears > 0, "reads with CLEAR under traffic");
+  $display("counters_clear: longest CNT_CMD %0d cycles from setup to completion",
+           cnt_host.longest_wait);
+  check(cnt_host.longest_wait <= 32 + 2, $sformatf("CNT_CMD took %0d cycles, 32 allowed",
+                                                   cnt_host.longest_wait));
 endtask
 
 // =============================================================================
