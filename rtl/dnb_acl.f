@@ -22,7 +22,7 @@ rtl/ss/dnb_ss_store.v
 -f rtl/hu/dnb_hu.f
 -f rtl/sc/dnb_sc_errq.f
 -f rtl/sc/dnb_sc_scrub.f
-rtl/ue/dnb_ue_rtab.v
+-f rtl/ue/dnb_ue.f
 
 // Top level
 -f rtl/top/dnb_top.f

@@ -24,6 +24,8 @@ dv/checkers/dnb_sram_scrub_chk.sv
 dv/checkers/dnb_errq_chk.sv
 dv/checkers/dnb_sc_chk.sv
 dv/checkers/dnb_rtab_chk.sv
+dv/checkers/dnb_ue_chk.sv
+dv/checkers/dnb_rules_chk.sv
 dv/checkers/dnb_top_chk.sv
 
 // Testbench

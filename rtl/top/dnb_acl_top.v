@@ -180,6 +180,10 @@ module dnb_acl_top (
   wire [DNB_ACT_W-1:0]              as_hu_rdata;
   wire                              as_hu_corrected;
   wire                              as_hu_uncorrectable;
+  wire                              as_ue_ack;
+  wire [DNB_ACT_W-1:0]              as_ue_rdata;
+  wire                              as_ue_corrected;
+  wire                              as_ue_uncorrectable;
   wire                              as_evt_row_error;
   wire                              as_evt_code_error;
   wire                              as_evt_act_corrected;
@@ -193,9 +197,7 @@ module dnb_acl_top (
   wire                              hc_hu_rb_ready;
   wire [31:0]                       hc_hu_rb_rdata;
   wire                              hc_hu_rb_err;
-  // verilator lint_off UNUSEDSIGNAL
   wire                              hc_ue_clear_ack;
-  // verilator lint_on UNUSEDSIGNAL
   wire                              hc_err_valid;
   wire                              hc_err_uncorrectable;
   wire [DNB_RID_W-1:0]              hc_err_addr;
@@ -324,9 +326,7 @@ module dnb_acl_top (
   wire [DNB_CONTENT_W-1:0]          sc_ss_wdata;
   wire                              sc_rt_req;
   wire [DNB_RID_W-1:0]              sc_rt_addr;
-  // verilator lint_off UNUSEDSIGNAL
   wire                              sc_ue_hard_fault;
-  // verilator lint_on UNUSEDSIGNAL
   wire                              sc_err_valid;
   wire [3:0]                        sc_err_source;
   wire [1:0]                        sc_err_kind;
@@ -334,13 +334,11 @@ module dnb_acl_top (
 
   // Rule table
   wire                              rt_init_done;
-  // verilator lint_off UNUSEDSIGNAL
   wire                              rt_ue_ack;
   wire                              rt_ue_rvalid;
   wire [DNB_RT_DATA_W-1:0]          rt_ue_rdata;
   wire                              rt_ue_corrected;
   wire                              rt_ue_uncorrectable;
-  // verilator lint_on UNUSEDSIGNAL
   wire                              rt_sc_ack;
   wire                              rt_sc_rvalid;
   wire [DNB_RT_DATA_W-1:0]          rt_sc_rdata;
@@ -349,16 +347,54 @@ module dnb_acl_top (
   wire                              rt_err_uncorrectable;
   wire [DNB_RID_W-1:0]              rt_err_addr;
 
-  // Update engine, idle in this release
-  wire                              ue_ms_req      = 1'b0;
-  wire                              ue_ss_req      = 1'b0;
-  wire                              ue_ss_we       = 1'b0;
-  wire                              ue_rt_req      = 1'b0;
-  wire                              ue_sc_cmd_active = 1'b0;
-  wire [DNB_OP_W-1:0]               idle_op        = DNB_OP_NOP;
-  wire [DNB_ENTRY_AW-1:0]           idle_row       = {DNB_ENTRY_AW{1'b0}};
-  wire [DNB_KEY6_W-1:0]             idle_key       = {DNB_KEY6_W{1'b0}};
-  wire [DNB_CONTENT_W-1:0]          idle_content   = {DNB_CONTENT_W{1'b0}};
+  // Update engine
+  wire                              ue_hu_cmd_ready;
+  wire                              ue_hu_cpl_valid;
+  wire [3:0]                        ue_hu_cpl_status;
+  wire [7:0]                        ue_hu_cpl_reason;
+  wire [DNB_RID_W-1:0]              ue_hu_cpl_rule_id;
+  wire [DNB_ENTRY_AW-1:0]           ue_hu_cpl_entries;
+  wire [15:0]                       ue_hu_cpl_moves;
+  wire                              ue_hu_hard_fault;
+  wire                              ue_hu_idle;
+  wire                              ue_ms_req;
+  wire [DNB_OP_W-1:0]               ue_ms_op;
+  wire [DNB_ENTRY_AW-1:0]           ue_ms_row;
+  wire [DNB_ENTRY_AW-1:0]           ue_ms_src_row;
+  wire [DNB_KEY6_W-1:0]             ue_ms_value;
+  wire [DNB_KEY6_W-1:0]             ue_ms_mask;
+  wire [DNB_PRI_W-1:0]              ue_ms_priority;
+  wire [DNB_RID_W-1:0]              ue_ms_rule_id;
+  wire                              ue_ms_version;
+  wire                              ue_ms_poison;
+  wire [DNB_STATE_W-1:0]            ue_ms_state;
+  wire [DNB_BANKS-1:0]              ue_ms_bank_en;
+  wire                              ue_ms_pair;
+  wire                              ue_ss_req;
+  wire                              ue_ss_we;
+  wire [DNB_ENTRY_AW-1:0]           ue_ss_addr;
+  wire [DNB_CONTENT_W-1:0]          ue_ss_wdata;
+  wire                              ue_as_req;
+  wire                              ue_as_we;
+  wire [DNB_ACT_AW-1:0]             ue_as_addr;
+  wire [DNB_ACT_W-1:0]              ue_as_wdata;
+  wire                              ue_re_field;
+  wire                              ue_re_layer;
+  wire [DNB_SLOT_AW-1:0]            ue_re_slot;
+  wire [DNB_PORT_W-1:0]             re_ue_lo;
+  wire [DNB_PORT_W-1:0]             re_ue_hi;
+  wire                              re_ue_valid;
+  wire                              re_ue_parity_err;
+  wire                              ue_rt_req;
+  wire                              ue_rt_we;
+  wire [DNB_RID_W-1:0]              ue_rt_addr;
+  wire [DNB_RT_DATA_W-1:0]          ue_rt_wdata;
+  wire                              ue_hc_clear_req;
+  wire [DNB_RID_W-1:0]              ue_hc_clear_id;
+  wire                              ue_sc_repair_wait;
+  wire                              ue_sc_cmd_active;
+  wire [DNB_RID_W-1:0]              ue_sc_cmd_rule_id;
+  wire                              ue_sc_cmd_version;
 
   // ===========================================================================
   // Key builder
@@ -442,16 +478,13 @@ module dnb_acl_top (
       .re_err_uncorrectable (re_err_uncorrectable),
       .re_err_addr       (re_err_addr),
       .re_err_info       (re_err_info),
-      .ue_re_field       (1'b0),
-      .ue_re_layer       (1'b0),
-      .ue_re_slot        ({DNB_SLOT_AW{1'b0}}),
-      // The engine's read port has no reader until the engine is placed here
-      // verilator lint_off PINCONNECTEMPTY
-      .re_ue_lo          (),
-      .re_ue_hi          (),
-      .re_ue_valid       (),
-      .re_ue_parity_err  ()
-      // verilator lint_on PINCONNECTEMPTY
+      .ue_re_field       (ue_re_field),
+      .ue_re_layer       (ue_re_layer),
+      .ue_re_slot        (ue_re_slot),
+      .re_ue_lo          (re_ue_lo),
+      .re_ue_hi          (re_ue_hi),
+      .re_ue_valid       (re_ue_valid),
+      .re_ue_parity_err  (re_ue_parity_err)
   );
 
   // ===========================================================================
@@ -555,6 +588,14 @@ module dnb_acl_top (
       .as_hu_rdata              (as_hu_rdata),
       .as_hu_corrected          (as_hu_corrected),
       .as_hu_uncorrectable      (as_hu_uncorrectable),
+      .ue_as_req                (ue_as_req),
+      .ue_as_we                 (ue_as_we),
+      .ue_as_addr               (ue_as_addr),
+      .ue_as_wdata              (ue_as_wdata),
+      .as_ue_ack                (as_ue_ack),
+      .as_ue_rdata              (as_ue_rdata),
+      .as_ue_corrected          (as_ue_corrected),
+      .as_ue_uncorrectable      (as_ue_uncorrectable),
       .as_init_done             (as_init_done),
       .res_valid                (res_valid),
       .res_tag                  (res_tag),
@@ -596,8 +637,8 @@ module dnb_acl_top (
       .hc_hu_rb_ready       (hc_hu_rb_ready),
       .hc_hu_rb_rdata       (hc_hu_rb_rdata),
       .hc_hu_rb_err         (hc_hu_rb_err),
-      .ue_hc_clear_req      (1'b0),
-      .ue_hc_clear_id       ({DNB_RID_W{1'b0}}),
+      .ue_hc_clear_req      (ue_hc_clear_req),
+      .ue_hc_clear_id       (ue_hc_clear_id),
       .hc_ue_clear_ack      (hc_ue_clear_ack),
       .hc_init_done         (hc_init_done),
       .hc_err_valid         (hc_err_valid),
@@ -612,9 +653,9 @@ module dnb_acl_top (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .ue_ss_req           (ue_ss_req),
-      .ue_ss_we            (1'b0),
-      .ue_ss_addr          (idle_row),
-      .ue_ss_wdata         (idle_content),
+      .ue_ss_we            (ue_ss_we),
+      .ue_ss_addr          (ue_ss_addr),
+      .ue_ss_wdata         (ue_ss_wdata),
       .ss_ue_ack           (ss_ue_ack),
       .ss_ue_rvalid        (ss_ue_rvalid),
       .ss_ue_rdata         (ss_ue_rdata),
@@ -694,9 +735,9 @@ module dnb_acl_top (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
       .ue_rt_req            (ue_rt_req),
-      .ue_rt_we             (1'b0),
-      .ue_rt_addr           ({DNB_RID_W{1'b0}}),
-      .ue_rt_wdata          ({DNB_RT_DATA_W{1'b0}}),
+      .ue_rt_we             (ue_rt_we),
+      .ue_rt_addr           (ue_rt_addr),
+      .ue_rt_wdata          (ue_rt_wdata),
       .rt_ue_ack            (rt_ue_ack),
       .rt_ue_rvalid         (rt_ue_rvalid),
       .rt_ue_rdata          (rt_ue_rdata),
@@ -771,7 +812,7 @@ module dnb_acl_top (
       .ss_sc_uncorrectable (ss_sc_uncorrectable),
       .ss_ue_ack           (ss_ue_ack),
       .ue_ss_we            (ue_ss_we),
-      .ue_ss_addr          (idle_row),
+      .ue_ss_addr          (ue_ss_addr),
       .ss_hu_ack           (ss_hu_ack),
       .hu_ss_we            (hu_ss_we),
       .hu_ss_addr          (hu_ss_addr),
@@ -782,8 +823,8 @@ module dnb_acl_top (
       .rt_sc_rdata         (rt_sc_rdata),
       .rt_sc_uncorrectable (rt_sc_uncorrectable),
       .ue_sc_cmd_active    (ue_sc_cmd_active),
-      .ue_sc_cmd_rule_id   ({DNB_RID_W{1'b0}}),
-      .ue_sc_cmd_version   (1'b0),
+      .ue_sc_cmd_rule_id   (ue_sc_cmd_rule_id),
+      .ue_sc_cmd_version   (ue_sc_cmd_version),
       .sc_ue_hard_fault    (sc_ue_hard_fault),
       .sc_err_valid        (sc_err_valid),
       .sc_err_source       (sc_err_source),
@@ -803,18 +844,18 @@ module dnb_acl_top (
       .rst_n           (rst_sync_n),
       .ms_slot_vec     (ms_slot_vec),
       .ue_ms_req       (ue_ms_req),
-      .ue_ms_op        (idle_op),
-      .ue_ms_row       (idle_row),
-      .ue_ms_src_row   (idle_row),
-      .ue_ms_value     (idle_key),
-      .ue_ms_mask      (idle_key),
-      .ue_ms_priority  ({DNB_PRI_W{1'b0}}),
-      .ue_ms_rule_id   ({DNB_RID_W{1'b0}}),
-      .ue_ms_version   (1'b0),
-      .ue_ms_poison    (1'b0),
-      .ue_ms_state     (DNB_ST_FREE),
-      .ue_ms_bank_en   ({DNB_BANKS{1'b0}}),
-      .ue_ms_pair      (1'b0),
+      .ue_ms_op        (ue_ms_op),
+      .ue_ms_row       (ue_ms_row),
+      .ue_ms_src_row   (ue_ms_src_row),
+      .ue_ms_value     (ue_ms_value),
+      .ue_ms_mask      (ue_ms_mask),
+      .ue_ms_priority  (ue_ms_priority),
+      .ue_ms_rule_id   (ue_ms_rule_id),
+      .ue_ms_version   (ue_ms_version),
+      .ue_ms_poison    (ue_ms_poison),
+      .ue_ms_state     (ue_ms_state),
+      .ue_ms_bank_en   (ue_ms_bank_en),
+      .ue_ms_pair      (ue_ms_pair),
       .ms_ue_gnt       (ms_ue_gnt),
       .ms_ue_rsp_valid (ms_ue_rsp_valid),
       .sc_ms_req       (sc_ms_req),
@@ -957,7 +998,7 @@ module dnb_acl_top (
       .sc_evt_overflow          (sc_evt_overflow),
       .hu_pause                 (hu_pause),
       .hu_paused                (hu_paused),
-      .ue_hu_idle               (1'b1),
+      .ue_hu_idle               (ue_hu_idle),
       .ring_hu_idle             (ring_hu_idle),
       .hu_rb_ring_valid         (hu_rb_ring_valid),
       .hu_rb_cnt_valid          (hu_rb_cnt_valid),
@@ -1030,17 +1071,104 @@ module dnb_acl_top (
       .ring_evt_error   (ring_evt_error),
       .hu_ue_cmd_valid  (hu_ue_cmd_valid),
       .hu_ue_cmd        (hu_ue_cmd),
-      .ue_hu_cmd_ready  (1'b0),
-      .ue_hu_cpl_valid  (1'b0),
-      .ue_hu_cpl_status (4'd0),
-      .ue_hu_cpl_reason (8'd0),
-      .ue_hu_cpl_rule_id({DNB_RID_W{1'b0}}),
-      .ue_hu_cpl_entries({DNB_ENTRY_AW{1'b0}}),
-      .ue_hu_cpl_moves  (16'd0),
+      .ue_hu_cmd_ready  (ue_hu_cmd_ready),
+      .ue_hu_cpl_valid  (ue_hu_cpl_valid),
+      .ue_hu_cpl_status (ue_hu_cpl_status),
+      .ue_hu_cpl_reason (ue_hu_cpl_reason),
+      .ue_hu_cpl_rule_id(ue_hu_cpl_rule_id),
+      .ue_hu_cpl_entries(ue_hu_cpl_entries),
+      .ue_hu_cpl_moves  (ue_hu_cpl_moves),
       .hu_ue_cpl_ready  (hu_ue_cpl_ready),
-      .ue_hu_hard_fault (1'b0)
+      .ue_hu_hard_fault (ue_hu_hard_fault)
   );
 
-  wire unused_ring_side = ^{hu_ue_cmd_valid, hu_ue_cmd, hu_ue_cpl_ready};
+  // ===========================================================================
+  // Update engine
+  // ===========================================================================
+  dnb_ue_engine #(
+      .BANKS (DNB_BANKS),
+      .ROWS  (DNB_ROWS),
+      .KEY_W (DNB_KEY_W)
+  ) u_ue (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ms_init_done        (ms_init_done),
+      .hu_bank_bind        (hu_bank_bind),
+      .hu_ue_cmd_valid     (hu_ue_cmd_valid),
+      .hu_ue_cmd           (hu_ue_cmd),
+      .ue_hu_cmd_ready     (ue_hu_cmd_ready),
+      .ue_hu_cpl_valid     (ue_hu_cpl_valid),
+      .ue_hu_cpl_status    (ue_hu_cpl_status),
+      .ue_hu_cpl_reason    (ue_hu_cpl_reason),
+      .ue_hu_cpl_rule_id   (ue_hu_cpl_rule_id),
+      .ue_hu_cpl_entries   (ue_hu_cpl_entries),
+      .ue_hu_cpl_moves     (ue_hu_cpl_moves),
+      .hu_ue_cpl_ready     (hu_ue_cpl_ready),
+      .ue_hu_hard_fault    (ue_hu_hard_fault),
+      .ue_hu_idle          (ue_hu_idle),
+      .ue_ms_req           (ue_ms_req),
+      .ue_ms_op            (ue_ms_op),
+      .ue_ms_row           (ue_ms_row),
+      .ue_ms_src_row       (ue_ms_src_row),
+      .ue_ms_value         (ue_ms_value),
+      .ue_ms_mask          (ue_ms_mask),
+      .ue_ms_priority      (ue_ms_priority),
+      .ue_ms_rule_id       (ue_ms_rule_id),
+      .ue_ms_version       (ue_ms_version),
+      .ue_ms_poison        (ue_ms_poison),
+      .ue_ms_state         (ue_ms_state),
+      .ue_ms_bank_en       (ue_ms_bank_en),
+      .ue_ms_pair          (ue_ms_pair),
+      .ms_ue_gnt           (ms_ue_gnt),
+      .ms_ue_rsp_valid     (ms_ue_rsp_valid),
+      .ta_ovl_hit          (ta_ovl_hit),
+      .ta_ovl_prec         (ta_ovl_prec),
+      .ta_ovl_err          (ta_ovl_err),
+      .ta_err_any          (ta_err_any),
+      .ta_row_free         (ta_row_free),
+      .ta_row_rule_id      (ta_row_rule_id),
+      .ta_row_error        (ta_row_error),
+      .ue_ss_req           (ue_ss_req),
+      .ue_ss_we            (ue_ss_we),
+      .ue_ss_addr          (ue_ss_addr),
+      .ue_ss_wdata         (ue_ss_wdata),
+      .ss_ue_ack           (ss_ue_ack),
+      .ss_ue_rvalid        (ss_ue_rvalid),
+      .ss_ue_rdata         (ss_ue_rdata),
+      .ss_ue_corrected     (ss_ue_corrected),
+      .ss_ue_uncorrectable (ss_ue_uncorrectable),
+      .ue_as_req           (ue_as_req),
+      .ue_as_we            (ue_as_we),
+      .ue_as_addr          (ue_as_addr),
+      .ue_as_wdata         (ue_as_wdata),
+      .as_ue_ack           (as_ue_ack),
+      .as_ue_rdata         (as_ue_rdata),
+      .as_ue_corrected     (as_ue_corrected),
+      .as_ue_uncorrectable (as_ue_uncorrectable),
+      .ue_re_field         (ue_re_field),
+      .ue_re_layer         (ue_re_layer),
+      .ue_re_slot          (ue_re_slot),
+      .re_ue_lo            (re_ue_lo),
+      .re_ue_hi            (re_ue_hi),
+      .re_ue_valid         (re_ue_valid),
+      .re_ue_parity_err    (re_ue_parity_err),
+      .ue_rt_req           (ue_rt_req),
+      .ue_rt_we            (ue_rt_we),
+      .ue_rt_addr          (ue_rt_addr),
+      .ue_rt_wdata         (ue_rt_wdata),
+      .rt_ue_ack           (rt_ue_ack),
+      .rt_ue_rvalid        (rt_ue_rvalid),
+      .rt_ue_rdata         (rt_ue_rdata),
+      .rt_ue_corrected     (rt_ue_corrected),
+      .rt_ue_uncorrectable (rt_ue_uncorrectable),
+      .ue_hc_clear_req     (ue_hc_clear_req),
+      .ue_hc_clear_id      (ue_hc_clear_id),
+      .hc_ue_clear_ack     (hc_ue_clear_ack),
+      .ue_sc_repair_wait   (ue_sc_repair_wait),
+      .ue_sc_cmd_active    (ue_sc_cmd_active),
+      .ue_sc_cmd_rule_id   (ue_sc_cmd_rule_id),
+      .ue_sc_cmd_version   (ue_sc_cmd_version),
+      .sc_ue_hard_fault    (sc_ue_hard_fault)
+  );
 
 endmodule
