@@ -95,9 +95,12 @@ test-unit: $(addprefix unit-,$(UNIT_BENCHES))
 $(addprefix unit-,$(UNIT_BENCHES)): unit-%:
 	@mkdir -p $(BUILD)/test/unit
 	@echo "unit $*: running"
-	@if timeout $(TEST_TIMEOUT) $(SIM) -f dv/unit/$*/tb_$*.f +incdir+rtl/include \
-	      --top tb_$* --seed $(SEED) > $(BUILD)/test/unit/$*.log 2>&1; then \
+	@rc=0; timeout $(TEST_TIMEOUT) $(SIM) -f dv/unit/$*/tb_$*.f +incdir+rtl/include \
+	      --top tb_$* --seed $(SEED) > $(BUILD)/test/unit/$*.log 2>&1 || rc=$$?; \
+	if (( rc == 0 )); then \
 	  echo "unit $*: passed"; \
+	elif (( rc == 124 || rc == 137 )); then \
+	  tail -n 20 $(BUILD)/test/unit/$*.log; echo "unit $*: TIMED OUT after $(TEST_TIMEOUT) s"; exit 1; \
 	else \
 	  tail -n 20 $(BUILD)/test/unit/$*.log; echo "unit $*: FAILED"; exit 1; \
 	fi

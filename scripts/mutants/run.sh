@@ -98,9 +98,11 @@ run_one() {
         local rc=0
         timeout "${limit[$test]}" make -C "$dir" --no-print-directory test-one TEST="$test" \
           BUILD="$dir/build" >> "$log" 2>&1 || rc=$?
+        # A wall-clock limit inside the test target shows only in its log
         if (( rc == 0 )); then
           status=survived
-        elif (( rc == 124 || rc == 137 )); then
+        elif (( rc == 124 || rc == 137 )) ||
+             grep -qE 'TIMED OUT after|: FAILED in [0-9]+ s, exit (124|137)' "$log"; then
           status=timeout
         else
           status=killed
