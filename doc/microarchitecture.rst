@@ -28,6 +28,10 @@ accepting edge is stage 0.
    Host unit, hu\_, "dnb_hu_regs, dnb_hu_direct", "APB4 registers, direct access sequencing, interrupt, register windows"
    Ring unit, hu\_, "dnb_hu_ring, dnb_hu_ring_fetch, dnb_hu_ring_cpl", "Ring registers, command fetch and completion write over AXI4"
    Hit counters, hc\_, dnb_hc_counters, "1,024 packet and byte counters, read-modify-write pipeline, read-and-clear"
+   Update engine, ue\_, "dnb_ue_engine, dnb_ue_place, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback"
+   Rule table, rt\_, dnb_ue_rtab, "1,024 x 128 SRAM with SECDED, initialization sweep, background scrub"
+   Array scrubber, sc\_, "dnb_sc_scrub, dnb_sc_mirror, dnb_sc_scrub_find", "Row state mirror, row check against the shadow store, repair, poisoning"
+   Error manager, sc\_, "dnb_sc_errq, dnb_sc_sram_scrub, dnb_re_backing", "Error queue, action and shadow store scrub, code table backing copy"
    Shared, none, "dnb_secded_enc, dnb_secded_dec, dnb_ram_1p, dnb_ram_2p, dnb_rst_sync, dnb_fifo, dnb_prio_enc", "Building blocks"
 
 2 Frame and Stages
