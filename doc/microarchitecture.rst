@@ -295,8 +295,8 @@ one access per cycle. The stages are listed below.
    :header: Stage, Work, Registers at the end
 
    P0, "Access select, SRAM read address", "SRAM read, op_p1, addr_p1, len_p1"
-   P1, "SRAM access, address compare with the three accesses ahead", "word_p2, match_p2"
-   P2, "SECDED correction, forward select, add or clear", "data_p3, we_p3"
+   P1, "SRAM access, SECDED correction, address compare with the three accesses ahead", "ram_data_p2 and its error flags, match_p2"
+   P2, "Forward select, add or clear", "data_p3, we_p3"
    P3, "Check bits of the new word, SRAM write", "SRAM write, data_p4, then data_p5"
 
 An access reads the SRAM at the end of P0, but the three accesses ahead of it
@@ -305,9 +305,11 @@ later. An access therefore takes its value from the newest of them with the
 same address (data_p3, data_p4 or data_p5) and ignores the SRAM word, which
 also covers the macro's undefined read of an address written on the same
 edge. The address compare is registered in P1, and only the write enable of
-the access one ahead is added in P2, where it is known. The loop from the
-decoder through the forward select and the 48-bit adder to data_p3 is the
-unit's longest path.
+the access one ahead is added in P2, where it is known. The SECDED check is
+made in P1 behind the SRAM output, because with the check in P2 the path
+through the decoder, the forward select and the 48-bit adder missed the
+clock by 1.47 ns in synthesis. The loop from data_p3 through the forward
+select and the adder back to data_p3 is now the unit's longest path.
 
 A counted result (``res_valid`` and ``res_hit`` high, ``res_error`` low)
 enters P0 in the cycle in which it is on the result ports and adds one packet

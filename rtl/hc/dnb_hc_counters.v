@@ -373,7 +373,12 @@ module dnb_hc_counters (
   reg  [           AW-1:0] addr_p2;
   reg  [        LEN_W-1:0] len_p2;
   reg                      clear_p2;
-  reg  [DNB_HC_WORD_W-1:0] word_p2;
+  wire [DNB_HC_DATA_W-1:0] ram_data_p1;
+  wire                     ram_single_p1;
+  wire                     ram_double_p1;
+  reg  [DNB_HC_DATA_W-1:0] ram_data_p2;
+  reg                      ram_single_p2;
+  reg                      ram_double_p2;
   reg  [              2:0] match_p2;
   reg                      we_p4;
   reg  [           AW-1:0] addr_p4;
@@ -405,6 +410,19 @@ module dnb_hc_counters (
   assign match_p1_d[1] = we_p3 & (addr_p3 == addr_p1);
   assign match_p1_d[2] = we_p4 & (addr_p4 == addr_p1);
 
+  // The check is made behind the SRAM output in P1, which leaves P2 to the
+  // forward select and the 48-bit add.
+  dnb_secded_dec #(
+      .DATA_W (DNB_HC_DATA_W),
+      .CHECK_W(DNB_HC_CHECK_W)
+  ) u_dec (
+      .data_i      (ram_rd_data[DNB_HC_DATA_W-1:0]),
+      .check_i     (ram_rd_data[DNB_HC_DATA_W+:DNB_HC_CHECK_W]),
+      .data_o      (ram_data_p1),
+      .single_err_o(ram_single_p1),
+      .double_err_o(ram_double_p1)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p2 <= 1'b0;
@@ -413,7 +431,9 @@ module dnb_hc_counters (
       len_p2   <= {LEN_W{1'b0}};
       clear_p2 <= 1'b0;
       match_p2 <= 3'b000;
-      word_p2  <= {DNB_HC_WORD_W{1'b0}};
+      ram_data_p2   <= {DNB_HC_DATA_W{1'b0}};
+      ram_single_p2 <= 1'b0;
+      ram_double_p2 <= 1'b0;
     end else begin
       valid_p2 <= valid_p1;
       op_p2    <= op_p1;
@@ -422,7 +442,9 @@ module dnb_hc_counters (
       clear_p2 <= clear_p1;
       match_p2 <= valid_p1 ? match_p1_d : 3'b000;
       if (valid_p1) begin
-        word_p2 <= ram_rd_data;
+        ram_data_p2   <= ram_data_p1;
+        ram_single_p2 <= ram_single_p1;
+        ram_double_p2 <= ram_double_p1;
       end
     end
   end
@@ -430,9 +452,6 @@ module dnb_hc_counters (
   // ===========================================================================
   // P2: correction, forwarding and update
   // ===========================================================================
-  wire [  DNB_HC_DATA_W-1:0] ram_data_p2;
-  wire                       ram_single_p2;
-  wire                       ram_double_p2;
   wire                       fwd_p3;
   wire                       fwd_p4;
   wire                       fwd_p5;
@@ -447,17 +466,6 @@ module dnb_hc_counters (
   wire                       zero_p2;
   wire                       we_p3_d;
   wire [  DNB_HC_DATA_W-1:0] data_p3_d;
-
-  dnb_secded_dec #(
-      .DATA_W (DNB_HC_DATA_W),
-      .CHECK_W(DNB_HC_CHECK_W)
-  ) u_dec (
-      .data_i      (word_p2[DNB_HC_DATA_W-1:0]),
-      .check_i     (word_p2[DNB_HC_DATA_W+:DNB_HC_CHECK_W]),
-      .data_o      (ram_data_p2),
-      .single_err_o(ram_single_p2),
-      .double_err_o(ram_double_p2)
-  );
 
   assign fwd_p3     = match_p2[0] & we_p3;
   assign fwd_p4     = match_p2[1];
