@@ -47,6 +47,7 @@ read -r cells registers area slack tns < <(awk '
   /^total negative slack -?[0-9.]+$/ { tns = $4; next }
   /^cpu [0-9.]+ s$/           { next }
   /^peak memory [0-9]+ [KMG]B$/ { next }
+  /^slacks are by ideal clocks and wires by fan-out alone, before any repair; FLOW-040 counts an estimate of the layout$/ { next }
   { print "unparsed line in results.rpt: " $0 > "/dev/stderr"; bad = 1 }
   END {
     if (bad || cells == "" || regs == "" || area == "" || slack == "" || tns == "") exit 1
@@ -88,7 +89,7 @@ read -r endpoint startpoint levels path_slack < <(awk '
   /^ +-?[0-9.]+ +-?[0-9.]+ [v^] +[0-9]+ +[0-9.]+ +[0-9.]+ +[^ ]+ \(port\) [^ ]+$/ { next }
   /^ +-?[0-9.]+ +arrival at / { next }
   /^ +-?[0-9.]+ +required$/   { next }
-  /^ +-?[0-9.]+ +slack \((met|VIOLATED)\)$/ { next }
+  /^ +-?[0-9.]+ +slack \((met|VIOLATED|violated)\)$/ { next }
   /^$/ { next }
   { print "unparsed line in paths.rpt: " $0 > "/dev/stderr"; bad = 1 }
   END {
