@@ -48,6 +48,48 @@ static const int field_carried[DNB_MODEL_PROFILES][DNB_FIELDS_VM] = {
 
 static const int code_layers[DNB_MODEL_PROFILES] = {2, 1, 2};
 
+/* Rules managed by commands, one table per command outcome. The table of
+ * sequence number n is the one after the n-th completed command. */
+typedef struct {
+    int mode;
+    int lo;
+    int hi;
+    int layer;
+    int code;
+} dnb_port_field_t;
+
+typedef struct {
+    int              in_use;
+    int              profile;
+    int              priority;
+    int              version;
+    uint32_t         action;
+    uint32_t         value[DNB_MODEL_KEY_WORDS];
+    uint32_t         mask[DNB_MODEL_KEY_WORDS];
+    dnb_port_field_t port[2];
+    int              entries;
+} dnb_cmd_rule_t;
+
+typedef struct {
+    dnb_cmd_rule_t rule[DNB_MODEL_RULE_IDS];
+} dnb_table_t;
+
+typedef struct {
+    int valid;
+    int lo;
+    int hi;
+} dnb_code_entry_t;
+
+static dnb_table_t      snapshot[DNB_MODEL_SNAPSHOTS];
+static int              tip_seq;
+static int              last_version[DNB_MODEL_RULE_IDS];
+static dnb_code_entry_t code_table[2][DNB_MODEL_LAYERS][DNB_MODEL_SLOTS];
+
+#define MODE_ANY   0
+#define MODE_RANGE 1
+#define MODE_CODED 2
+#define MODE_BAD   3
+
 /* =============================================================================
  * Configuration
  * ============================================================================= */
@@ -64,6 +106,10 @@ void dnb_model_reset(void)
     failsafe   = 0x15;
     for (p = 0; p < DNB_MODEL_PROFILES; p++)
         miss_action[p] = 1;
+    memset(snapshot, 0, sizeof(snapshot));
+    memset(last_version, 0, sizeof(last_version));
+    memset(code_table, 0, sizeof(code_table));
+    tip_seq = 0;
 }
 
 void dnb_model_config(int new_profile_en, int new_bank_bind, int new_failsafe)
@@ -254,16 +300,23 @@ static uint32_t failsafe_action(int profile)
 /* =============================================================================
  * Lookup
  * ============================================================================= */
-int dnb_model_lookup(int ip_version, int direction,
-                     const svBitVecVal *src_addr, const svBitVecVal *dst_addr,
-                     int src_port, int dst_port, int protocol, int tcp_flags,
-                     int frag_flags, int ingress_port, int egress_port,
-                     int vlan_id, int vlan_pri,
-                     int *profile, int *hit, int *rule_id, int *action,
-                     int *error)
+static const dnb_cmd_rule_t *table_winner(const dnb_table_t *table, const dnb_packet_t *pkt,
+                                          const uint32_t *key, int *winner_id);
+static void packet_key(const dnb_packet_t *pkt, int ip_version, uint32_t *key);
+
+static int lookup_core(const dnb_table_t *table, int ip_version, int direction,
+                       const svBitVecVal *src_addr, const svBitVecVal *dst_addr,
+                       int src_port, int dst_port, int protocol, int tcp_flags,
+                       int frag_flags, int ingress_port, int egress_port,
+                       int vlan_id, int vlan_pri,
+                       int *profile, int *hit, int *rule_id, int *action,
+                       int *error)
 {
     dnb_packet_t pkt;
     const dnb_rule_t *best = NULL;
+    const dnb_cmd_rule_t *managed;
+    uint32_t key[DNB_MODEL_KEY_WORDS];
+    int managed_id = -1;
     int best_handle = -1;
     int code_err = 0;
     int h;
@@ -317,9 +370,24 @@ int dnb_model_lookup(int ip_version, int direction,
         }
     }
 
+    /* Rules of the command table compete on the same precedence */
+    packet_key(&pkt, ip_version, key);
+    managed = table_winner(table, &pkt, key, &managed_id);
+    if (managed != NULL &&
+        (best == NULL || managed->priority < best->priority ||
+         (managed->priority == best->priority && managed_id < best->rule_id))) {
+        best = NULL;
+        best_handle = -1;
+    } else {
+        managed = NULL;
+    }
+
     if (best != NULL) {
         *hit     = 1;
         *rule_id = best->rule_id;
+    } else if (managed != NULL) {
+        *hit     = 1;
+        *rule_id = managed_id;
     }
 
     /* Result selection, first matching line wins */
@@ -340,8 +408,42 @@ int dnb_model_lookup(int ip_version, int direction,
         } else {
             *action = (int)action_word[addr];
         }
+    } else if (managed != NULL) {
+        *action = (int)managed->action;
     }
     return best_handle;
+}
+
+int dnb_model_lookup(int ip_version, int direction,
+                     const svBitVecVal *src_addr, const svBitVecVal *dst_addr,
+                     int src_port, int dst_port, int protocol, int tcp_flags,
+                     int frag_flags, int ingress_port, int egress_port,
+                     int vlan_id, int vlan_pri,
+                     int *profile, int *hit, int *rule_id, int *action,
+                     int *error)
+{
+    return lookup_core(&snapshot[tip_seq % DNB_MODEL_SNAPSHOTS], ip_version, direction,
+                       src_addr, dst_addr, src_port, dst_port, protocol, tcp_flags,
+                       frag_flags, ingress_port, egress_port, vlan_id, vlan_pri,
+                       profile, hit, rule_id, action, error);
+}
+
+/* Lookup in the table after command seq, which must be one of the last
+ * DNB_MODEL_SNAPSHOTS tables */
+int dnb_model_lookup_seq(int seq, int ip_version, int direction,
+                         const svBitVecVal *src_addr, const svBitVecVal *dst_addr,
+                         int src_port, int dst_port, int protocol, int tcp_flags,
+                         int frag_flags, int ingress_port, int egress_port,
+                         int vlan_id, int vlan_pri,
+                         int *profile, int *hit, int *rule_id, int *action,
+                         int *error)
+{
+    if (seq < 0 || seq > tip_seq || tip_seq - seq >= DNB_MODEL_SNAPSHOTS)
+        return -2;
+    return lookup_core(&snapshot[seq % DNB_MODEL_SNAPSHOTS], ip_version, direction,
+                       src_addr, dst_addr, src_port, dst_port, protocol, tcp_flags,
+                       frag_flags, ingress_port, egress_port, vlan_id, vlan_pri,
+                       profile, hit, rule_id, action, error);
 }
 
 /* =============================================================================
@@ -487,4 +589,518 @@ int dnb_msis_layering(int count, const int *lo, const int *hi, int *layer, int *
         }
     }
     return layers_used;
+}
+
+/* =============================================================================
+ * Rule commands
+ * ============================================================================= */
+
+/* Field positions of the key formats */
+typedef struct {
+    int width;
+    int port[2];
+    int code[2][DNB_MODEL_LAYERS];
+} dnb_layout_t;
+
+static const dnb_layout_t layout_v4 = {160, {65, 81}, {{105, 112}, {119, 126}}};
+static const dnb_layout_t layout_v6 = {320, {257, 273}, {{297, -1}, {304, -1}}};
+
+static const dnb_layout_t *layout_of(int profile)
+{
+    return profile == DNB_MODEL_PROF_IPV6 ? &layout_v6 : &layout_v4;
+}
+
+static uint32_t get_bits(const uint32_t *words, int pos, int width)
+{
+    uint32_t v = 0;
+    int i;
+
+    for (i = 0; i < width; i++)
+        v |= ((words[(pos + i) / 32] >> ((pos + i) % 32)) & 1u) << i;
+    return v;
+}
+
+static void put_bits(uint32_t *words, int pos, int width, uint32_t value)
+{
+    int i;
+
+    for (i = 0; i < width; i++) {
+        uint32_t bit = 1u << ((pos + i) % 32);
+        if ((value >> i) & 1u)
+            words[(pos + i) / 32] |= bit;
+        else
+            words[(pos + i) / 32] &= ~bit;
+    }
+}
+
+/* Key bits that the block fills in, which the command's VALUE and MASK leave
+ * zero: the phase bit, both port fields, every code field and, for the
+ * 160-bit formats, bits 319:160 */
+static void fill_bits(int profile, uint32_t *fill)
+{
+    const dnb_layout_t *l = layout_of(profile);
+    int f;
+    int layer;
+
+    memset(fill, 0, DNB_MODEL_KEY_WORDS * sizeof(uint32_t));
+    put_bits(fill, 0, 1, 1);
+    for (f = 0; f < 2; f++) {
+        put_bits(fill, l->port[f], 16, 0xffff);
+        for (layer = 0; layer < DNB_MODEL_LAYERS; layer++)
+            if (l->code[f][layer] >= 0)
+                put_bits(fill, l->code[f][layer], 7, 0x7f);
+    }
+    if (l->width == 160)
+        for (f = 5; f < DNB_MODEL_KEY_WORDS; f++)
+            fill[f] = 0xffffffffu;
+}
+
+/* Key of a packet in its profile's format, phase, ports and codes zero */
+static void packet_key(const dnb_packet_t *pkt, int ip_version, uint32_t *key)
+{
+    int w;
+
+    memset(key, 0, DNB_MODEL_KEY_WORDS * sizeof(uint32_t));
+    if (pkt->profile == DNB_MODEL_PROF_IPV6) {
+        for (w = 0; w < 4; w++) {
+            put_bits(key, 1 + 32 * w, 32, pkt->addr[0][w]);
+            put_bits(key, 129 + 32 * w, 32, pkt->addr[1][w]);
+        }
+        put_bits(key, 289, 8, (uint32_t)pkt->field[DNB_FIELD_PROTOCOL]);
+        put_bits(key, 311, 4, (uint32_t)pkt->field[DNB_FIELD_PORT_ID]);
+        put_bits(key, 315, 1, (uint32_t)(pkt->field[DNB_FIELD_TCP_FLAGS] >> 1) & 1u);
+        put_bits(key, 316, 1, (uint32_t)(pkt->field[DNB_FIELD_TCP_FLAGS] >> 4) & 1u);
+        put_bits(key, 317, 1, (uint32_t)(pkt->field[DNB_FIELD_TCP_FLAGS] >> 2) & 1u);
+        put_bits(key, 318, 2, (uint32_t)pkt->field[DNB_FIELD_FRAG]);
+        return;
+    }
+    put_bits(key, 1, 32, pkt->addr[0][0]);
+    put_bits(key, 33, 32, pkt->addr[1][0]);
+    put_bits(key, 97, 8, (uint32_t)pkt->field[DNB_FIELD_PROTOCOL]);
+    put_bits(key, 133, 6, (uint32_t)pkt->field[DNB_FIELD_TCP_FLAGS]);
+    put_bits(key, 139, 2, (uint32_t)pkt->field[DNB_FIELD_FRAG]);
+    put_bits(key, 141, 4, (uint32_t)pkt->field[DNB_FIELD_PORT_ID]);
+    put_bits(key, 145, 12, (uint32_t)pkt->field[DNB_FIELD_VLAN_ID]);
+    if (pkt->profile == DNB_MODEL_PROF_IPV4)
+        put_bits(key, 157, 3, (uint32_t)pkt->field[DNB_FIELD_VLAN_PRI]);
+    else
+        put_bits(key, 157, 1, (uint32_t)ip_version & 1u);
+}
+
+/* A rule contains a packet when every key bit it cares about matches and each
+ * RANGE or CODED port lies in [LO, HI]. The filled-in bits are zero in both
+ * VALUE and MASK, so the key's zeros there match. */
+static int cmd_rule_contains(const dnb_cmd_rule_t *r, const dnb_packet_t *pkt,
+                             const uint32_t *key)
+{
+    int w;
+    int f;
+
+    for (w = 0; w < DNB_MODEL_KEY_WORDS; w++)
+        if (((key[w] ^ r->value[w]) & ~r->mask[w]) != 0)
+            return 0;
+    for (f = 0; f < 2; f++)
+        if (r->port[f].mode != MODE_ANY &&
+            (pkt->port[f] < r->port[f].lo || pkt->port[f] > r->port[f].hi))
+            return 0;
+    return 1;
+}
+
+static const dnb_cmd_rule_t *table_winner(const dnb_table_t *table, const dnb_packet_t *pkt,
+                                          const uint32_t *key, int *winner_id)
+{
+    const dnb_cmd_rule_t *best = NULL;
+    uint32_t fill[DNB_MODEL_KEY_WORDS];
+    uint32_t masked[DNB_MODEL_KEY_WORDS];
+    int id;
+    int w;
+
+    /* Filled-in bits are compared as zero */
+    fill_bits(pkt->profile, fill);
+    for (w = 0; w < DNB_MODEL_KEY_WORDS; w++)
+        masked[w] = key[w] & ~fill[w];
+
+    for (id = 0; id < DNB_MODEL_RULE_IDS; id++) {
+        const dnb_cmd_rule_t *r = &table->rule[id];
+        if (!r->in_use || r->profile != pkt->profile)
+            continue;
+        if (!cmd_rule_contains(r, pkt, masked))
+            continue;
+        if (best == NULL || r->priority < best->priority) {
+            best = r;
+            *winner_id = id;
+        }
+    }
+    return best;
+}
+
+/* -----------------------------------------------------------------------------
+ * Code tables and free rows
+ * ----------------------------------------------------------------------------- */
+
+/* The testbench reports every entry of the active bank after a flip */
+void dnb_model_code_entry(int field, int layer, int slot, int valid, int lo, int hi)
+{
+    dnb_code_entry_t *e = &code_table[field & 1][layer & 1][slot & (DNB_MODEL_SLOTS - 1)];
+
+    e->valid = valid != 0;
+    e->lo    = lo & 0xffff;
+    e->hi    = hi & 0xffff;
+}
+
+static int field_count(const dnb_port_field_t *f)
+{
+    int value[DNB_MODEL_MAX_PREFIX];
+    int mask[DNB_MODEL_MAX_PREFIX];
+
+    if (f->mode != MODE_RANGE)
+        return 1;
+    return dnb_range_prefixes(f->lo, f->hi, 16, value, mask);
+}
+
+/* FREE rows of a profile's banks, or row pairs of its IPv6 bank pairs */
+static int table_free_rows(const dnb_table_t *t, int profile)
+{
+    int capacity = 0;
+    int used = 0;
+    int b;
+    int id;
+
+    for (b = 0; b < DNB_MODEL_BANKS; b++) {
+        int bind = (bank_bind >> (2 * b)) & 3;
+        if (bind != profile + 1)
+            continue;
+        if (profile == DNB_MODEL_PROF_IPV6 &&
+            ((b & 1) != 0 || ((bank_bind >> (2 * (b + 1))) & 3) != bind))
+            continue;
+        capacity += 128;
+    }
+    for (id = 0; id < DNB_MODEL_RULE_IDS; id++)
+        if (t->rule[id].in_use && t->rule[id].profile == profile)
+            used += t->rule[id].entries;
+    return capacity - used;
+}
+
+int dnb_model_free_rows(int profile)
+{
+    return table_free_rows(&snapshot[tip_seq % DNB_MODEL_SNAPSHOTS], profile);
+}
+
+/* -----------------------------------------------------------------------------
+ * Checks of a command record
+ * ----------------------------------------------------------------------------- */
+static uint32_t rec_bits(const svBitVecVal *rec, int pos, int width)
+{
+    return get_bits((const uint32_t *)rec, pos, width);
+}
+
+static void read_field(const svBitVecVal *rec, int pos, dnb_port_field_t *f)
+{
+    f->lo    = (int)rec_bits(rec, pos, 16);
+    f->hi    = (int)rec_bits(rec, pos + 16, 16);
+    f->mode  = (int)rec_bits(rec, pos + 32, 2);
+    f->layer = (int)rec_bits(rec, pos + 36, 1);
+    f->code  = (int)rec_bits(rec, pos + 40, 7);
+}
+
+/* Status of a record against a table, in the order of the specification's
+ * checks. On OK the new rule is returned in out. */
+static int cmd_check(const svBitVecVal *rec, const dnb_table_t *t, int *reason,
+                     int *entries, dnb_cmd_rule_t *out)
+{
+    const uint32_t *words = (const uint32_t *)rec;
+    int opcode  = (int)rec_bits(rec, 0, 4);
+    int profile = (int)rec_bits(rec, 8, 2);
+    int rule_id = (int)rec_bits(rec, 16, 10);
+    dnb_port_field_t field[2];
+    uint32_t fill[DNB_MODEL_KEY_WORDS];
+    int f;
+    int w;
+    int count;
+
+    *reason  = DNB_RSN_NONE;
+    *entries = 0;
+
+    /* Checks 1 and 2 on W0 */
+    if (opcode < DNB_CMD_OP_INSERT || opcode > DNB_CMD_OP_MODIFY) {
+        *reason = DNB_RSN_OPCODE;
+        return DNB_ST_MALFORMED;
+    }
+    if ((words[0] & 0xfc00fcf0u) != 0) {
+        *reason = DNB_RSN_RESERVED;
+        return DNB_ST_MALFORMED;
+    }
+
+    if (opcode != DNB_CMD_OP_DELETE) {
+        /* Check 3 */
+        if (profile == 3) {
+            *reason = DNB_RSN_PROFILE;
+            return DNB_ST_MALFORMED;
+        }
+
+        /* Check 4, reserved bits of W1 to W15 */
+        read_field(rec, 128, &field[0]);
+        read_field(rec, 192, &field[1]);
+        fill_bits(profile, fill);
+        if (words[3] != 0 || (words[5] & 0xffff80ecu) != 0 || (words[7] & 0xffff80ecu) != 0 ||
+            words[28] != 0 || words[29] != 0 || words[30] != 0 || words[31] != 0) {
+            *reason = DNB_RSN_RESERVED;
+            return DNB_ST_MALFORMED;
+        }
+        for (w = 0; w < DNB_MODEL_KEY_WORDS; w++) {
+            if (((words[8 + w] | words[18 + w]) & fill[w]) != 0) {
+                *reason = DNB_RSN_RESERVED;
+                return DNB_ST_MALFORMED;
+            }
+        }
+
+        /* Fields that a mode requires to be zero are taken as reserved */
+        for (f = 0; f < 2; f++) {
+            if ((field[f].mode == MODE_ANY &&
+                 (field[f].lo | field[f].hi | field[f].layer | field[f].code) != 0) ||
+                (field[f].mode == MODE_RANGE && (field[f].layer | field[f].code) != 0)) {
+                *reason = DNB_RSN_RESERVED;
+                return DNB_ST_MALFORMED;
+            }
+        }
+
+        /* Checks 5 to 8, source field first */
+        for (f = 0; f < 2; f++)
+            if (field[f].mode == MODE_BAD) {
+                *reason = DNB_RSN_FIELD_MODE;
+                return DNB_ST_MALFORMED;
+            }
+        for (f = 0; f < 2; f++)
+            if (field[f].mode != MODE_ANY && field[f].lo > field[f].hi) {
+                *reason = DNB_RSN_RANGE_ORDER;
+                return DNB_ST_MALFORMED;
+            }
+        for (f = 0; f < 2; f++)
+            if (field[f].mode == MODE_CODED && field[f].layer == 1 &&
+                profile == DNB_MODEL_PROF_IPV6) {
+                *reason = DNB_RSN_LAYER;
+                return DNB_ST_MALFORMED;
+            }
+        for (f = 0; f < 2; f++)
+            if (field[f].mode == MODE_CODED && (field[f].code == 0 || field[f].code > 64)) {
+                *reason = DNB_RSN_CODE;
+                return DNB_ST_MALFORMED;
+            }
+
+        /* Check 9 */
+        for (w = 0; w < DNB_MODEL_KEY_WORDS; w++)
+            if ((words[8 + w] & words[18 + w]) != 0) {
+                *reason = DNB_RSN_VALUE_MASK;
+                return DNB_ST_MALFORMED;
+            }
+
+        /* Check 10 */
+        for (f = 0; f < 2; f++) {
+            const dnb_code_entry_t *e;
+            if (field[f].mode != MODE_CODED)
+                continue;
+            e = &code_table[f][field[f].layer][field[f].code - 1];
+            if (!e->valid || e->lo != field[f].lo || e->hi != field[f].hi) {
+                *reason = DNB_RSN_CODE_TABLE;
+                return DNB_ST_MALFORMED;
+            }
+        }
+    }
+
+    /* Checks 12 to 14 against the rule table */
+    if (opcode == DNB_CMD_OP_INSERT && t->rule[rule_id].in_use)
+        return DNB_ST_EXISTS;
+    if (opcode != DNB_CMD_OP_INSERT && !t->rule[rule_id].in_use)
+        return DNB_ST_NOT_FOUND;
+    if (opcode == DNB_CMD_OP_MODIFY && t->rule[rule_id].profile != profile) {
+        *reason = DNB_RSN_PROFILE_CHANGE;
+        return DNB_ST_MALFORMED;
+    }
+    if (opcode == DNB_CMD_OP_DELETE)
+        return DNB_ST_OK;
+
+    /* Check 15 */
+    count = field_count(&field[0]) * field_count(&field[1]);
+    if (count > table_free_rows(t, profile))
+        return DNB_ST_TABLE_FULL;
+
+    *entries = count;
+    if (out != NULL) {
+        memset(out, 0, sizeof(*out));
+        out->in_use   = 1;
+        out->profile  = profile;
+        out->priority = (int)rec_bits(rec, 32, 16);
+        out->action   = words[2];
+        for (w = 0; w < DNB_MODEL_KEY_WORDS; w++) {
+            out->value[w] = words[8 + w];
+            out->mask[w]  = words[18 + w];
+        }
+        out->port[0] = field[0];
+        out->port[1] = field[1];
+        out->entries = count;
+    }
+    return DNB_ST_OK;
+}
+
+/* Status that the record would get now, nothing changed */
+int dnb_model_cmd_check(const svBitVecVal *record, int *reason, int *entries)
+{
+    return cmd_check(record, &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS], reason, entries, NULL);
+}
+
+/* Applies the next completed command and returns the new sequence number.
+ * status gets the model's own status. NO_SLOT cannot be foreseen by rule
+ * semantics, so with no_slot set a command that would succeed leaves the
+ * table as it was and its status is NO_SLOT. */
+int dnb_model_cmd_apply(const svBitVecVal *record, int no_slot, int *status, int *reason,
+                        int *entries)
+{
+    const dnb_table_t *tip = &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS];
+    dnb_table_t *next = &snapshot[(tip_seq + 1) % DNB_MODEL_SNAPSHOTS];
+    dnb_cmd_rule_t rule;
+    int opcode  = (int)rec_bits(record, 0, 4);
+    int rule_id = (int)rec_bits(record, 16, 10);
+
+    *status = cmd_check(record, tip, reason, entries, &rule);
+    if (next != tip)
+        memcpy(next, tip, sizeof(*next));
+    if (*status == DNB_ST_OK && no_slot && opcode != DNB_CMD_OP_DELETE) {
+        *status = DNB_ST_NO_SLOT;
+    } else if (*status == DNB_ST_OK) {
+        if (opcode == DNB_CMD_OP_DELETE) {
+            next->rule[rule_id].in_use = 0;
+        } else {
+            rule.version = opcode == DNB_CMD_OP_MODIFY ? !tip->rule[rule_id].version
+                                                       : !last_version[rule_id];
+            last_version[rule_id] = rule.version;
+            next->rule[rule_id] = rule;
+        }
+    }
+    tip_seq++;
+    return tip_seq;
+}
+
+int dnb_model_seq(void)
+{
+    return tip_seq;
+}
+
+/* Live rule of an ID at the tip: returns 1 when in use */
+int dnb_model_rule_state(int rule_id, int *profile, int *version, int *entries)
+{
+    const dnb_cmd_rule_t *r = &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS].rule[rule_id & 0x3ff];
+
+    *profile = r->profile;
+    *version = r->version;
+    *entries = r->entries;
+    return r->in_use;
+}
+
+/* -----------------------------------------------------------------------------
+ * Entries and ternary overlap
+ * ----------------------------------------------------------------------------- */
+
+/* Entries of a rule as the array holds them: VALUE and MASK, each port field
+ * as a prefix of its range or don't-care, the code of a CODED field and every
+ * other filled-in bit don't-care */
+static int rule_entries(const dnb_cmd_rule_t *r, uint32_t (*value)[DNB_MODEL_KEY_WORDS],
+                        uint32_t (*mask)[DNB_MODEL_KEY_WORDS])
+{
+    const dnb_layout_t *l = layout_of(r->profile);
+    int pv[2][DNB_MODEL_MAX_PREFIX];
+    int pm[2][DNB_MODEL_MAX_PREFIX];
+    int count[2];
+    uint32_t fill[DNB_MODEL_KEY_WORDS];
+    int f;
+    int i;
+    int j;
+    int n = 0;
+    int w;
+
+    fill_bits(r->profile, fill);
+    for (f = 0; f < 2; f++) {
+        if (r->port[f].mode == MODE_RANGE) {
+            count[f] = dnb_range_prefixes(r->port[f].lo, r->port[f].hi, 16, pv[f], pm[f]);
+        } else {
+            count[f] = 1;
+            pv[f][0] = 0;
+            pm[f][0] = 0xffff;
+        }
+    }
+    for (i = 0; i < count[0]; i++) {
+        for (j = 0; j < count[1]; j++) {
+            for (w = 0; w < DNB_MODEL_KEY_WORDS; w++) {
+                value[n][w] = r->value[w] & ~fill[w];
+                mask[n][w]  = r->mask[w] | fill[w];
+            }
+            if (l->width == 160)
+                for (w = 5; w < DNB_MODEL_KEY_WORDS; w++) {
+                    value[n][w] = 0;
+                    mask[n][w]  = 0;
+                }
+            for (f = 0; f < 2; f++) {
+                int k = f == 0 ? i : j;
+                if (r->port[f].mode == MODE_CODED) {
+                    put_bits(value[n], l->code[f][r->port[f].layer], 7,
+                             (uint32_t)r->port[f].code);
+                    put_bits(mask[n], l->code[f][r->port[f].layer], 7, 0);
+                } else {
+                    put_bits(value[n], l->port[f], 16, (uint32_t)(pv[f][k] & ~pm[f][k]));
+                    put_bits(mask[n], l->port[f], 16, (uint32_t)pm[f][k]);
+                }
+            }
+            n++;
+        }
+    }
+    return n;
+}
+
+static int entries_overlap(const uint32_t *va, const uint32_t *ma, const uint32_t *vb,
+                           const uint32_t *mb)
+{
+    int w;
+
+    for (w = 0; w < DNB_MODEL_KEY_WORDS; w++)
+        if (((va[w] ^ vb[w]) & ~ma[w] & ~mb[w]) != 0)
+            return 0;
+    return 1;
+}
+
+static uint32_t new_value[900][DNB_MODEL_KEY_WORDS];
+static uint32_t new_mask[900][DNB_MODEL_KEY_WORDS];
+static uint32_t old_value[900][DNB_MODEL_KEY_WORDS];
+static uint32_t old_mask[900][DNB_MODEL_KEY_WORDS];
+
+/* Entries in the table now, of the record's profile, that share a point
+ * with at least one entry of the record's rule. Zero for a record that would
+ * not be accepted. */
+int dnb_model_cmd_overlaps(const svBitVecVal *record)
+{
+    const dnb_table_t *tip = &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS];
+    dnb_cmd_rule_t rule;
+    int reason;
+    int entries;
+    int fresh;
+    int id;
+    int total = 0;
+
+    if (cmd_check(record, tip, &reason, &entries, &rule) != DNB_ST_OK || entries == 0)
+        return 0;
+    fresh = rule_entries(&rule, new_value, new_mask);
+    for (id = 0; id < DNB_MODEL_RULE_IDS; id++) {
+        const dnb_cmd_rule_t *r = &tip->rule[id];
+        int held;
+        int i;
+        int j;
+        if (!r->in_use || r->profile != rule.profile)
+            continue;
+        held = rule_entries(r, old_value, old_mask);
+        for (i = 0; i < held; i++)
+            for (j = 0; j < fresh; j++)
+                if (entries_overlap(old_value[i], old_mask[i], new_value[j], new_mask[j])) {
+                    total++;
+                    break;
+                }
+    }
+    return total;
 }

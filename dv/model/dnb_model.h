@@ -34,6 +34,36 @@
 #define DNB_FIELD_IP_VERSION 6
 #define DNB_FIELDS_VM        7
 
+/* Rule commands */
+#define DNB_MODEL_RULE_IDS   1024
+#define DNB_MODEL_SNAPSHOTS  64
+#define DNB_MODEL_CMD_WORDS  32
+#define DNB_MODEL_KEY_WORDS  10
+
+#define DNB_CMD_OP_INSERT    1
+#define DNB_CMD_OP_DELETE    2
+#define DNB_CMD_OP_MODIFY    3
+
+#define DNB_ST_OK            0
+#define DNB_ST_MALFORMED     1
+#define DNB_ST_TABLE_FULL    2
+#define DNB_ST_NO_SLOT       3
+#define DNB_ST_NOT_FOUND     4
+#define DNB_ST_EXISTS        5
+#define DNB_ST_UNCORRECTABLE 6
+
+#define DNB_RSN_NONE         0
+#define DNB_RSN_OPCODE       1
+#define DNB_RSN_RESERVED     2
+#define DNB_RSN_PROFILE      3
+#define DNB_RSN_FIELD_MODE   4
+#define DNB_RSN_RANGE_ORDER  5
+#define DNB_RSN_LAYER        6
+#define DNB_RSN_CODE         7
+#define DNB_RSN_VALUE_MASK   8
+#define DNB_RSN_CODE_TABLE   9
+#define DNB_RSN_PROFILE_CHANGE 10
+
 /* Injected faults of a winning rule or an action word */
 #define DNB_FAULT_NONE       0
 #define DNB_FAULT_ROW        1
@@ -76,6 +106,25 @@ int dnb_model_lookup(int ip_version, int direction,
                      int vlan_id, int vlan_pri,
                      int *profile, int *hit, int *rule_id, int *action,
                      int *error);
+
+/* -----------------------------------------------------------------------------
+ * Rule commands
+ * ----------------------------------------------------------------------------- */
+void dnb_model_code_entry(int field, int layer, int slot, int valid, int lo, int hi);
+int  dnb_model_cmd_check(const svBitVecVal *record, int *reason, int *entries);
+int  dnb_model_cmd_apply(const svBitVecVal *record, int no_slot, int *status, int *reason,
+                         int *entries);
+int  dnb_model_cmd_overlaps(const svBitVecVal *record);
+int  dnb_model_seq(void);
+int  dnb_model_free_rows(int profile);
+int  dnb_model_rule_state(int rule_id, int *profile, int *version, int *entries);
+int  dnb_model_lookup_seq(int seq, int ip_version, int direction,
+                          const svBitVecVal *src_addr, const svBitVecVal *dst_addr,
+                          int src_port, int dst_port, int protocol, int tcp_flags,
+                          int frag_flags, int ingress_port, int egress_port,
+                          int vlan_id, int vlan_pri,
+                          int *profile, int *hit, int *rule_id, int *action,
+                          int *error);
 
 /* -----------------------------------------------------------------------------
  * Range helpers
