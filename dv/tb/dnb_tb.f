@@ -21,5 +21,6 @@ dv/checkers/dnb_top_chk.sv
 
 // Testbench
 dv/tb/dnb_tb_if.sv
+dv/tb/dnb_axi_mem.sv
 dv/tb/dnb_tb_pkg.sv
 dv/tb/tb_top.sv

@@ -48,7 +48,7 @@ interface dnb_res_if (
   logic          irq;
   logic          rst_n;
 
-  // Manager port valids, which must stay low in this release
+  // Manager port valids, watched for idleness in tests that leave the rings off
   logic          axi_awvalid;
   logic          axi_wvalid;
   logic          axi_arvalid;

@@ -3,9 +3,12 @@
 // =============================================================================
 package dnb_tb_pkg;
 
+  import dnb_axi_pkg::*;
+
   `include "dnb_params.vh"
   `include "dnb_key_defs.vh"
   `include "dnb_regs.vh"
+  `include "dnb_cmd_defs.vh"
 
   // ===========================================================================
   // Reference model
@@ -44,6 +47,25 @@ package dnb_tb_pkg;
   import "DPI-C" function int dnb_msis_layering(input int count, input int lo[256],
                                                 input int hi[256], output int layer[256],
                                                 output int slot[256]);
+  import "DPI-C" function void dnb_model_code_entry(input int field, input int layer,
+                                                    input int slot, input int valid,
+                                                    input int lo, input int hi);
+  import "DPI-C" function int dnb_model_cmd_check(input bit [1023:0] record, output int reason,
+                                                  output int entries);
+  import "DPI-C" function int dnb_model_cmd_apply(input bit [1023:0] record, input int no_slot,
+                                                  output int status, output int reason,
+                                                  output int entries);
+  import "DPI-C" function int dnb_model_cmd_overlaps(input bit [1023:0] record);
+  import "DPI-C" function int dnb_model_seq();
+  import "DPI-C" function int dnb_model_free_rows(input int profile);
+  import "DPI-C" function int dnb_model_rule_state(input int rule_id, output int profile,
+                                                   output int version, output int entries);
+  import "DPI-C" function int dnb_model_lookup_seq(
+      input int seq, input int ip_version, input int direction, input bit [127:0] src_addr,
+      input bit [127:0] dst_addr, input int src_port, input int dst_port, input int protocol,
+      input int tcp_flags, input int frag_flags, input int ingress_port, input int egress_port,
+      input int vlan_id, input int vlan_pri, output int profile, output int hit,
+      output int rule_id, output int action, output int error);
 
   // ===========================================================================
   // Constants
@@ -459,8 +481,36 @@ package dnb_tb_pkg;
   // ===========================================================================
   // Scoreboard
   // ===========================================================================
+  // A result held until the tables of the commands in flight at its key are
+  // known
+  typedef struct {
+    dnb_packet_t packet;
+    longint      accept_cycle;
+    bit [1:0]    profile;
+    bit          hit;
+    bit [9:0]    rule_id;
+    bit [31:0]   action;
+    bit          error;
+  } dnb_held_t;
+
   class dnb_scoreboard;
     dnb_expect_t pending[$];
+
+    // Update mode: each result is compared with the model's tables after
+    // the commands that may be visible to its key. Command n (from 0) has
+    // the model's table n + 1, and its window runs from the fetch of its
+    // record to the address handshake of its completion.
+    bit          deferred;
+    dnb_packet_t pending_packets[$];
+    dnb_held_t   held[$];
+    longint      fetch_at[$];
+    longint      cpl_aw_at[$];
+    int          seq_base;
+    int          applied;
+    int          floor;
+    int unsigned old_answers;
+    int unsigned new_answers;
+    int unsigned window_keys;
     int unsigned keys;
     int unsigned results;
     int unsigned hits;
@@ -483,6 +533,95 @@ package dnb_tb_pkg;
       mismatches = 0;
       late = 0;
       wrong = 0;
+      deferred = 1'b0;
+      old_answers = 0;
+      new_answers = 0;
+      window_keys = 0;
+      reset_windows();
+    endfunction
+
+    // Keys and commands in flight are dropped by a reset
+    function void reset_windows();
+      pending.delete();
+      pending_packets.delete();
+      held.delete();
+      fetch_at.delete();
+      cpl_aw_at.delete();
+      seq_base = dnb_model_seq();
+      applied = 0;
+      floor = 0;
+    endfunction
+
+    function void add_command();
+      fetch_at.push_back(-1);
+      cpl_aw_at.push_back(-1);
+    endfunction
+
+    function automatic dnb_expect_t answer_at(dnb_packet_t p, int table_index);
+      dnb_expect_t x;
+      int profile;
+      int hit;
+      int rule_id;
+      int action;
+      int error;
+      void'(dnb_model_lookup_seq(
+          seq_base + table_index, int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr,
+          int'(p.src_port), int'(p.dst_port), int'(p.protocol), int'(p.tcp_flags),
+          int'(p.frag_flags), int'(p.ingress_port), int'(p.egress_port), int'(p.vlan_id),
+          int'(p.vlan_pri), profile, hit, rule_id, action, error));
+      x.profile = profile[1:0];
+      x.hit     = hit[0];
+      x.rule_id = rule_id[9:0];
+      x.action  = action;
+      x.error   = error[0];
+      return x;
+    endfunction
+
+    // Check every held result whose commands have completed
+    function void settle();
+      while (held.size() > 0) begin
+        dnb_held_t h;
+        dnb_expect_t x;
+        int lo;
+        int hi;
+        int found;
+        h = held[0];
+        lo = 0;
+        hi = 0;
+        foreach (fetch_at[n]) if (fetch_at[n] >= 0 && fetch_at[n] <= h.accept_cycle) hi = n + 1;
+        foreach (cpl_aw_at[n]) if (cpl_aw_at[n] >= 0 && cpl_aw_at[n] < h.accept_cycle) lo = n + 1;
+        if (hi > applied) break;
+        void'(held.pop_front());
+        if (lo < floor) lo = floor;
+        if (hi < lo) hi = lo;
+        if (hi > lo) window_keys++;
+        found = -1;
+        for (int j = lo; j <= hi && found < 0; j++) begin
+          x = answer_at(h.packet, j);
+          if (x.profile == h.profile && x.hit == h.hit && x.rule_id == h.rule_id &&
+              x.action == h.action && x.error == h.error)
+            found = j;
+        end
+        if (found < 0) begin
+          wrong++;
+          x = answer_at(h.packet, hi);
+          mismatch($sformatf(
+                   "key accepted on edge %0d: got profile %0d hit %0b rule %0d action 0x%08h error %0b, none of the tables %0d to %0d gives it (table %0d: hit %0b rule %0d action 0x%08h error %0b)",
+                   h.accept_cycle, h.profile, h.hit, h.rule_id, h.action, h.error, lo, hi, hi,
+                   x.hit, x.rule_id, x.action, x.error));
+        end else begin
+          if (found > floor) new_answers++;
+          if (hi > lo && found < hi) old_answers++;
+          floor = found;
+        end
+        if (h.hit) hits++;
+        else misses++;
+        if (h.error) flagged++;
+      end
+    endfunction
+
+    function int held_count();
+      return held.size();
     endfunction
 
     // Expected result of a key accepted on the given edge
@@ -493,6 +632,14 @@ package dnb_tb_pkg;
       int rule_id;
       int action;
       int error;
+      if (deferred) begin
+        x.tag          = p.tag;
+        x.accept_cycle = cycle;
+        pending.push_back(x);
+        pending_packets.push_back(p);
+        keys++;
+        return;
+      end
       x.handle = dnb_model_lookup(
           int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr, int'(p.src_port),
           int'(p.dst_port), int'(p.protocol), int'(p.tcp_flags), int'(p.frag_flags),
@@ -529,6 +676,23 @@ package dnb_tb_pkg;
         late++;
         mismatch($sformatf("tag 0x%04h accepted on edge %0d, result on edge %0d (L=%0d)", x.tag,
                            x.accept_cycle, cycle, latency));
+      end
+      if (deferred) begin
+        dnb_held_t h;
+        h.packet       = pending_packets.pop_front();
+        h.accept_cycle = x.accept_cycle;
+        h.profile      = profile;
+        h.hit          = hit;
+        h.rule_id      = rule_id;
+        h.action       = action;
+        h.error        = error;
+        if (tag !== x.tag) begin
+          wrong++;
+          mismatch($sformatf("edge %0d: result tag 0x%04h, key tag 0x%04h", cycle, tag, x.tag));
+        end
+        held.push_back(h);
+        settle();
+        return;
       end
       if (tag !== x.tag || profile !== x.profile || hit !== x.hit || rule_id !== x.rule_id ||
           action !== x.action || error !== x.error) begin
@@ -670,18 +834,20 @@ package dnb_tb_pkg;
     virtual dnb_key_if kif;
     dnb_scoreboard sb;
     int unsigned axi_violations;
+    bit axi_idle;
 
     function new(virtual dnb_res_if rif, virtual dnb_key_if kif, dnb_scoreboard sb);
       this.rif = rif;
       this.kif = kif;
       this.sb = sb;
       axi_violations = 0;
+      axi_idle = 1'b1;
     endfunction
 
     task run();
       forever begin
         @(posedge rif.clk);
-        if (rif.axi_awvalid !== 1'b0 || rif.axi_wvalid !== 1'b0 || rif.axi_arvalid !== 1'b0) begin
+        if (axi_idle && (rif.axi_awvalid !== 1'b0 || rif.axi_wvalid !== 1'b0 || rif.axi_arvalid !== 1'b0)) begin
           axi_violations++;
           if (axi_violations <= MAX_MISMATCH_REPORTS)
             $error("edge %0d: AXI valid not low (aw %b w %b ar %b)", kif.cycle, rif.axi_awvalid,
@@ -824,6 +990,495 @@ package dnb_tb_pkg;
       foreach (entries[i]) write_entry(entries[i], positions[i] / DNB_ROWS, positions[i] % DNB_ROWS);
       written = entries.size();
     endtask
+  endclass
+
+
+  // ===========================================================================
+  // Rule command records
+  // ===========================================================================
+  typedef bit [DNB_CMD_W-1:0] dnb_record_t;
+
+  // Port field word of a command record
+  function automatic bit [63:0] port_field_word(bit [1:0] mode, bit [15:0] lo, bit [15:0] hi,
+                                                bit layer, bit [6:0] code);
+    bit [63:0] w;
+    w = '0;
+    w[DNB_PF_LO+:16]  = lo;
+    w[DNB_PF_HI+:16]  = hi;
+    w[DNB_PF_MODE+:2] = mode;
+    w[DNB_PF_LAYER]   = layer;
+    w[DNB_PF_CODE+:7] = code;
+    return w;
+  endfunction
+
+  // Key bits that the block fills in, reserved in VALUE and MASK
+  function automatic bit [319:0] fill_bits(int profile);
+    bit [319:0] f;
+    f = '0;
+    f[0] = 1'b1;
+    if (profile == DNB_PROF_IPV6) begin
+      f[DNB_K6_SRC_PORT+:16]  = '1;
+      f[DNB_K6_DST_PORT+:16]  = '1;
+      f[DNB_K6_SRC_CODE0+:7]  = '1;
+      f[DNB_K6_DST_CODE0+:7]  = '1;
+    end else begin
+      f[DNB_K4_SRC_PORT+:32]  = '1;
+      f[DNB_K4_SRC_CODE0+:28] = '1;
+      f[319:160]              = '1;
+    end
+    return f;
+  endfunction
+
+  // Port field of a rule: CODED with a layer, ANY over the whole range,
+  // RANGE otherwise
+  function automatic bit [63:0] rule_port_field(bit [15:0] lo, bit [15:0] hi, int layer,
+                                                int code);
+    if (layer >= 0) return port_field_word(DNB_PM_CODED, lo, hi, 1'(layer), 7'(code));
+    if (lo == 16'h0000 && hi == 16'hffff) return port_field_word(DNB_PM_ANY, '0, '0, 1'b0, '0);
+    return port_field_word(DNB_PM_RANGE, lo, hi, 1'b0, '0);
+  endfunction
+
+  // INSERT or MODIFY of a rule, or DELETE of its ID
+  function automatic dnb_record_t rule_record(bit [3:0] opcode, dnb_rule_t r);
+    dnb_record_t rec;
+    dnb_entry_t e;
+    bit [319:0] fill;
+    rec = '0;
+    rec[DNB_CMDF_OPCODE+:4]   = opcode;
+    rec[DNB_CMDF_RULE_ID+:10] = r.rule_id;
+    if (opcode == DNB_CMD_DELETE) return rec;
+    rec[DNB_CMDF_PROFILE+:2]   = 2'(r.profile);
+    rec[DNB_CMDF_PRIORITY+:16] = r.prio;
+    rec[DNB_CMDF_ACTION+:32]   = r.action;
+    rec[DNB_CMDF_SRC_FIELD+:64] = rule_port_field(r.src_lo, r.src_hi, r.src_layer, r.src_code);
+    rec[DNB_CMDF_DST_FIELD+:64] = rule_port_field(r.dst_lo, r.dst_hi, r.dst_layer, r.dst_code);
+    e = build_entry(r, 16'h0, 16'hffff, 16'h0, 16'hffff);
+    fill = fill_bits(r.profile);
+    rec[DNB_CMDF_VALUE+:320] = e.value & ~fill;
+    rec[DNB_CMDF_MASK+:320]  = e.mask & ~fill;
+    return rec;
+  endfunction
+
+  // Expected completion fields
+  typedef struct {
+    bit [15:0] tag;
+    bit [9:0]  index;
+    bit [3:0]  status;
+    bit [7:0]  reason;
+    bit [9:0]  rule_id;
+    bit [9:0]  entries;
+    bit [15:0] moves;
+    bit        phase;
+  } dnb_cpl_t;
+
+  function automatic dnb_cpl_t cpl_fields(bit [127:0] w);
+    dnb_cpl_t c;
+    c.tag     = w[DNB_CPLF_TAG+:16];
+    c.index   = w[DNB_CPLF_INDEX+:10];
+    c.status  = w[DNB_CPLF_STATUS+:4];
+    c.reason  = w[DNB_CPLF_REASON+:8];
+    c.rule_id = w[DNB_CPLF_RULE_ID+:10];
+    c.entries = w[DNB_CPLF_ENTRIES+:10];
+    c.moves   = w[DNB_CPLF_MOVES+:16];
+    c.phase   = w[DNB_CPLF_PHASE];
+    return c;
+  endfunction
+
+  // Bits of a completion record that must be zero
+  localparam bit [127:0] CPL_ZERO_BITS = ~(128'hffff << DNB_CPLF_TAG | 128'h3ff << DNB_CPLF_INDEX |
+      128'hf << DNB_CPLF_STATUS | 128'hff << DNB_CPLF_REASON | 128'h3ff << DNB_CPLF_RULE_ID |
+      128'h3ff << DNB_CPLF_ENTRIES | 128'hffff << DNB_CPLF_MOVES | 128'h1 << DNB_CPLF_PHASE);
+
+  // ===========================================================================
+  // Ring host
+  // ===========================================================================
+  // Plays the host software: rings over APB, records into the memory model,
+  // completions found by their phase tag, each checked against the model
+  class dnb_ring_host;
+    virtual dnb_axi_mem mem;
+    dnb_apb_requester apb;
+    dnb_scoreboard sb;
+
+    bit [39:0] cmd_base;
+    bit [39:0] cpl_base;
+    int        cmd_size;
+    int        cpl_size;
+    int        cmd_prod;
+    int        cmd_cons_seen;
+    int        cpl_cons;
+    bit        phase;
+    bit        auto_consume;
+
+    // Commands since the last reset, from 0
+    dnb_record_t record[$];
+    bit [15:0]   tag[$];
+    int          index[$];
+    dnb_cpl_t    result[$];
+    int          model_status[$];
+    int          overlap[$];
+    int          slot_cmd[int];
+    int          completed;
+    bit [15:0]   next_tag;
+
+    // Statistics
+    int unsigned status_count[8];
+    int unsigned no_slot;
+    int unsigned moves_total;
+    int unsigned moves_probed;
+    int unsigned errors;
+    int unsigned fetch_errors;
+    int unsigned write_errors;
+    int unsigned fetches;
+    int unsigned cpl_writes;
+    longint      move_cycles[$];
+    bit          check_moves;
+    int          last_index_seen;
+
+    function new(virtual dnb_axi_mem mem, dnb_apb_requester apb, dnb_scoreboard sb);
+      this.mem = mem;
+      this.apb = apb;
+      this.sb = sb;
+      check_moves = 1'b0;
+      auto_consume = 1'b1;
+      reset_state();
+    endfunction
+
+    // A reset of the block empties and unconfigures the rings
+    function void reset_state();
+      cmd_base = '0;
+      cpl_base = '0;
+      cmd_size = 0;
+      cpl_size = 0;
+      cmd_prod = 0;
+      cmd_cons_seen = 0;
+      cpl_cons = 0;
+      phase = 1'b1;
+      record.delete();
+      tag.delete();
+      index.delete();
+      result.delete();
+      model_status.delete();
+      overlap.delete();
+      slot_cmd.delete();
+      completed = 0;
+      next_tag = 16'h0100;
+      move_cycles.delete();
+      status_count = '{default: 0};
+      no_slot = 0;
+      moves_total = 0;
+      moves_probed = 0;
+      fetch_errors = 0;
+      write_errors = 0;
+      fetches = 0;
+      cpl_writes = 0;
+      mem.ar_log.delete();
+      mem.done_log.delete();
+    endfunction
+
+    function void error(string what);
+      errors++;
+      $error("ring host: %s", what);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Configuration
+    // -------------------------------------------------------------------------
+    task pause();
+      bit [31:0] status;
+      int polls;
+      apb.write_ok(DNB_REG_CTRL, 32'h1 << DNB_CTRL_PAUSE);
+      polls = 0;
+      do begin
+        apb.read_ok(DNB_REG_STATUS, status);
+        polls++;
+      end while (!status[DNB_STATUS_PAUSED] && polls < 20000);
+      if (!status[DNB_STATUS_PAUSED]) error("STATUS.PAUSED not set after CTRL.PAUSE");
+    endtask
+
+    task resume();
+      apb.write_ok(DNB_REG_CTRL, 32'h0);
+    endtask
+
+    // Both rings, written while paused, then the engine released
+    task configure(bit [39:0] cmd_base, int cmd_size, bit [39:0] cpl_base, int cpl_size,
+                   bit release_pause = 1'b1);
+      bit [31:0] data;
+      pause();
+      this.cmd_base = cmd_base;
+      this.cmd_size = cmd_size;
+      this.cpl_base = cpl_base;
+      this.cpl_size = cpl_size;
+      apb.write_ok(DNB_REG_CMD_BASE_LO, cmd_base[31:0]);
+      apb.write_ok(DNB_REG_CMD_BASE_HI, {24'h0, cmd_base[39:32]});
+      apb.write_ok(DNB_REG_CMD_SIZE, 32'(cmd_size));
+      apb.write_ok(DNB_REG_CPL_BASE_LO, cpl_base[31:0]);
+      apb.write_ok(DNB_REG_CPL_BASE_HI, {24'h0, cpl_base[39:32]});
+      apb.write_ok(DNB_REG_CPL_SIZE, 32'(cpl_size));
+      cmd_prod = 0;
+      cmd_cons_seen = 0;
+      cpl_cons = 0;
+      phase = 1'b1;
+      slot_cmd.delete();
+
+      // Stale completions must not carry the phase that the next pass expects
+      for (int i = 0; i < cpl_size; i++) begin
+        mem.write_word(cpl_base + 40'(16 * i), 64'h0);
+        mem.write_word(cpl_base + 40'(16 * i + 8), 64'h0);
+      end
+      apb.read_ok(DNB_REG_CPL_PROD, data);
+      if (data != 32'h1 << DNB_CPL_PROD_PHASE)
+        error($sformatf("CPL_PROD 0x%08h after configuration", data));
+      apb.read_ok(DNB_REG_CMD_CONS, data);
+      if (data != 0) error($sformatf("CMD_CONS %0d after configuration", data));
+      if (release_pause) resume();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Commands
+    // -------------------------------------------------------------------------
+    function int outstanding();
+      return record.size() - completed;
+    endfunction
+
+    // Record into the ring at CMD_PROD without advancing it
+    task write_record(dnb_record_t rec, output int cmd);
+      bit [39:0] addr;
+      int waited;
+      waited = 0;
+      while ((cmd_prod + 1) % cmd_size == cmd_cons_seen) begin
+        bit [31:0] data;
+        apb.read_ok(DNB_REG_CMD_CONS, data);
+        cmd_cons_seen = int'(data[9:0]);
+        if (++waited > 100000) begin
+          error("command ring stayed full");
+          cmd = -1;
+          return;
+        end
+      end
+      rec[DNB_CMDF_TAG+:16] = next_tag;
+      cmd = record.size();
+      record.push_back(rec);
+      tag.push_back(next_tag);
+      index.push_back(cmd_prod);
+      result.push_back('{default: 0});
+      model_status.push_back(-1);
+      overlap.push_back(0);
+      slot_cmd[cmd_prod] = cmd;
+      sb.add_command();
+      next_tag++;
+      addr = cmd_base + 40'(DNB_CMD_BYTES * cmd_prod);
+      for (int w = 0; w < DNB_CMD_BEATS; w++) mem.write_word(addr + 40'(8 * w), rec[64*w+:64]);
+      cmd_prod = (cmd_prod + 1) % cmd_size;
+    endtask
+
+    task advance_prod();
+      apb.write_ok(DNB_REG_CMD_PROD, 32'(cmd_prod));
+    endtask
+
+    task post(dnb_record_t rec, output int cmd);
+      write_record(rec, cmd);
+      advance_prod();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Bus events
+    // -------------------------------------------------------------------------
+    function void note_move(longint cycle);
+      move_cycles.push_back(cycle);
+    endfunction
+
+    // Fetch starts and completion address handshakes from the memory model
+    function void observe();
+      while (mem.ar_log.size() > 0) begin
+        dnb_burst_t b;
+        int slot;
+        b = mem.ar_log.pop_front();
+        fetches++;
+        if (cmd_size == 0 || b.addr < cmd_base || b.addr >= cmd_base + 40'(DNB_CMD_BYTES * cmd_size)) begin
+          error($sformatf("fetch at 0x%010h outside the command ring", b.addr));
+          continue;
+        end
+        slot = int'((b.addr - cmd_base) / DNB_CMD_BYTES);
+        if (!slot_cmd.exists(slot)) begin
+          error($sformatf("fetch of command slot %0d, where nothing was posted", slot));
+          continue;
+        end
+        if (slot_cmd[slot] >= completed && sb.fetch_at[slot_cmd[slot]] < 0)
+          sb.fetch_at[slot_cmd[slot]] = b.addr_cycle;
+      end
+      while (mem.done_log.size() > 0) begin
+        dnb_burst_t b;
+        b = mem.done_log.pop_front();
+        if (!b.write) begin
+          if (b.resp[1]) fetch_errors++;
+          continue;
+        end
+        cpl_writes++;
+        if (b.resp[1]) write_errors++;
+        if (cpl_size == 0 || b.addr < cpl_base || b.addr >= cpl_base + 40'(DNB_CPL_BYTES * cpl_size)) begin
+          error($sformatf("completion write at 0x%010h outside the completion ring", b.addr));
+          continue;
+        end
+        if (b.data.size() != DNB_CPL_BEATS) begin
+          error($sformatf("completion write of %0d beats", b.data.size()));
+          continue;
+        end
+        for (int n = completed; n < record.size(); n++) begin
+          if (b.data[0][DNB_CPLF_TAG+:16] == tag[n]) begin
+            if (sb.cpl_aw_at[n] < 0) sb.cpl_aw_at[n] = b.addr_cycle;
+            break;
+          end
+        end
+      end
+    endfunction
+
+    // Runs beside the test, so that windows are known before results
+    task monitor();
+      forever begin
+        @(posedge mem.clk);
+        #0;
+        observe();
+        if (sb.deferred) sb.settle();
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Completions
+    // -------------------------------------------------------------------------
+    function bit [127:0] cpl_word(int slot);
+      bit [39:0] addr;
+      addr = cpl_base + 40'(DNB_CPL_BYTES * slot);
+      return {mem.read_word(addr + 40'd8), mem.read_word(addr)};
+    endfunction
+
+    function bit completion_ready();
+      bit [127:0] w;
+      if (cpl_size == 0 || completed >= record.size()) return 1'b0;
+      w = cpl_word(cpl_cons);
+      return w[DNB_CPLF_PHASE] == phase;
+    endfunction
+
+    // Moves probed at the array between the completions of cmd - 1 and cmd
+    function int probed_moves(int cmd);
+      longint from;
+      longint upto;
+      int n;
+      from = cmd == 0 ? -1 : sb.cpl_aw_at[cmd-1];
+      upto = sb.cpl_aw_at[cmd];
+      n = 0;
+      foreach (move_cycles[i]) if (move_cycles[i] > from && move_cycles[i] <= upto) n++;
+      return n;
+    endfunction
+
+    // Check the completion at CPL_CONS, apply its command to the model and
+    // consume it
+    task take_completion();
+      bit [127:0] w;
+      dnb_cpl_t c;
+      dnb_record_t rec;
+      int cmd;
+      int status;
+      int reason;
+      int entries;
+      int opcode;
+      string who;
+
+      observe();
+      cmd = completed;
+      rec = record[cmd];
+      w = cpl_word(cpl_cons);
+      c = cpl_fields(w);
+      opcode = int'(rec[DNB_CMDF_OPCODE+:4]);
+      who = $sformatf("command %0d (tag 0x%04h, index %0d, opcode %0d, rule %0d)", cmd, tag[cmd],
+                      index[cmd], opcode, rec[DNB_CMDF_RULE_ID+:10]);
+
+      // Model outcome, overlaps counted on the table before the command
+      overlap[cmd] = dnb_model_cmd_overlaps(rec);
+      void'(dnb_model_cmd_apply(rec, c.status == DNB_CS_NO_SLOT, status, reason, entries));
+      model_status[cmd] = status;
+      result[cmd] = c;
+      sb.applied = cmd + 1;
+
+      if ((w & CPL_ZERO_BITS) != '0) error($sformatf("%s: reserved completion bits 0x%032h", who, w & CPL_ZERO_BITS));
+      if (c.tag != tag[cmd]) error($sformatf("%s: completion tag 0x%04h", who, c.tag));
+      if (c.index != 10'(index[cmd])) error($sformatf("%s: completion index %0d", who, c.index));
+      if (c.rule_id != rec[DNB_CMDF_RULE_ID+:10]) error($sformatf("%s: completion rule %0d", who, c.rule_id));
+      if (c.phase != phase) error($sformatf("%s: phase tag %0b", who, c.phase));
+      if (c.status == DNB_CS_NO_SLOT && status == DNB_CS_NO_SLOT) begin
+        no_slot++;
+        if (32'(c.moves) > overlap[cmd])
+          error($sformatf("%s: NO_SLOT with %0d moves, %0d entries overlap", who, c.moves, overlap[cmd]));
+      end else begin
+        if (32'(c.status) != status || 32'(c.reason) != reason)
+          error($sformatf("%s: status %0d reason %0d, model %0d reason %0d", who, c.status,
+                          c.reason, status, reason));
+        if (status == DNB_CS_OK && opcode != DNB_CMD_DELETE) begin
+          if (32'(c.entries) != entries)
+            error($sformatf("%s: ENTRIES %0d, model %0d", who, c.entries, entries));
+          if (32'(c.moves) > overlap[cmd])
+            error($sformatf("%s: %0d moves, only %0d entries overlap", who, c.moves, overlap[cmd]));
+        end else if (c.entries != 0 || c.moves != 0) begin
+          error($sformatf("%s: ENTRIES %0d MOVES %0d, both must be zero", who, c.entries, c.moves));
+        end
+      end
+      status_count[c.status[2:0]]++;
+      moves_total += c.moves;
+      if (check_moves && sb.cpl_aw_at[cmd] >= 0) begin
+        int probed;
+        probed = probed_moves(cmd);
+        moves_probed += probed;
+        if (probed != int'(c.moves))
+          error($sformatf("%s: %0d MOVE operations at the array, completion says %0d", who,
+                          probed, c.moves));
+        if (probed > overlap[cmd])
+          error($sformatf("%s: %0d MOVE operations, only %0d entries overlap", who, probed,
+                          overlap[cmd]));
+      end
+      if (sb.cpl_aw_at[cmd] < 0) error($sformatf("%s: completion found before its write was seen", who));
+
+      completed++;
+      cpl_cons = (cpl_cons + 1) % cpl_size;
+      if (cpl_cons == 0) phase = ~phase;
+      if (auto_consume) apb.write_ok(DNB_REG_CPL_CONS, 32'(cpl_cons));
+    endtask
+
+    // Take completions until the given number of commands have completed,
+    // or fail after max_cycles
+    task collect(int upto, longint max_cycles = 200000);
+      longint start;
+      start = mem.cycle;
+      while (completed < upto) begin
+        if (completion_ready()) begin
+          take_completion();
+        end else begin
+          @(posedge mem.clk);
+          if (mem.cycle - start > max_cycles) begin
+            error($sformatf("%0d of %0d commands completed after %0d cycles", completed, upto,
+                            max_cycles));
+            return;
+          end
+        end
+      end
+    endtask
+
+    task collect_all(longint max_cycles = 200000);
+      collect(record.size(), max_cycles);
+    endtask
+
+    // CPL_PROD against the completions taken
+    task check_cpl_prod();
+      bit [31:0] data;
+      apb.read_ok(DNB_REG_CPL_PROD, data);
+      if (data[9:0] != 10'(cpl_cons) || data[DNB_CPL_PROD_PHASE] != phase)
+        error($sformatf("CPL_PROD 0x%08h, expected index %0d phase %0b", data, cpl_cons, phase));
+    endtask
+
+    function void report(string name);
+      $display("%s: %0d commands, OK %0d MALFORMED %0d TABLE_FULL %0d NO_SLOT %0d NOT_FOUND %0d EXISTS %0d UNCORRECTABLE %0d, %0d moves, %0d fetches, %0d completion writes, %0d fetch errors, %0d write errors",
+               name, completed, status_count[0], status_count[1], status_count[2],
+               status_count[3], status_count[4], status_count[5], status_count[6], moves_total,
+               fetches, cpl_writes, fetch_errors, write_errors);
+    endfunction
   endclass
 
   // ===========================================================================

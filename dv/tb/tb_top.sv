@@ -33,8 +33,17 @@ module tb_top;
   dnb_key_if kif (.clk(clk));
   dnb_res_if rif (.clk(clk));
   dnb_apb_if aif (.clk(clk));
+  dnb_axi_mem axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign rif.rst_n = rst_n;
+  assign rif.axi_awvalid = axi.awvalid;
+  assign rif.axi_wvalid  = axi.wvalid;
+  assign rif.axi_arvalid = axi.arvalid;
+  assign rif.axi_bready  = axi.bready;
+  assign rif.axi_rready  = axi.rready;
 
   dnb_acl_top dut (
       .clk              (clk),
@@ -74,35 +83,35 @@ module tb_top;
       .apb_prdata       (aif.prdata),
       .apb_pready       (aif.pready),
       .apb_pslverr      (aif.pslverr),
-      .axi_awid         (),
-      .axi_awaddr       (),
-      .axi_awlen        (),
-      .axi_awsize       (),
-      .axi_awburst      (),
-      .axi_awvalid      (rif.axi_awvalid),
-      .axi_awready      (1'b1),
-      .axi_wdata        (),
-      .axi_wstrb        (),
-      .axi_wlast        (),
-      .axi_wvalid       (rif.axi_wvalid),
-      .axi_wready       (1'b1),
-      .axi_bid          (4'h0),
-      .axi_bresp        (2'b00),
-      .axi_bvalid       (1'b0),
-      .axi_bready       (rif.axi_bready),
-      .axi_arid         (),
-      .axi_araddr       (),
-      .axi_arlen        (),
-      .axi_arsize       (),
-      .axi_arburst      (),
-      .axi_arvalid      (rif.axi_arvalid),
-      .axi_arready      (1'b1),
-      .axi_rid          (4'h0),
-      .axi_rdata        (64'h0),
-      .axi_rresp        (2'b00),
-      .axi_rlast        (1'b0),
-      .axi_rvalid       (1'b0),
-      .axi_rready       (rif.axi_rready)
+      .axi_awid         (axi.awid),
+      .axi_awaddr       (axi.awaddr),
+      .axi_awlen        (axi.awlen),
+      .axi_awsize       (axi.awsize),
+      .axi_awburst      (axi.awburst),
+      .axi_awvalid      (axi.awvalid),
+      .axi_awready      (axi.awready),
+      .axi_wdata        (axi.wdata),
+      .axi_wstrb        (axi.wstrb),
+      .axi_wlast        (axi.wlast),
+      .axi_wvalid       (axi.wvalid),
+      .axi_wready       (axi.wready),
+      .axi_bid          (axi.bid),
+      .axi_bresp        (axi.bresp),
+      .axi_bvalid       (axi.bvalid),
+      .axi_bready       (axi.bready),
+      .axi_arid         (axi.arid),
+      .axi_araddr       (axi.araddr),
+      .axi_arlen        (axi.arlen),
+      .axi_arsize       (axi.arsize),
+      .axi_arburst      (axi.arburst),
+      .axi_arvalid      (axi.arvalid),
+      .axi_arready      (axi.arready),
+      .axi_rid          (axi.rid),
+      .axi_rdata        (axi.rdata),
+      .axi_rresp        (axi.rresp),
+      .axi_rlast        (axi.rlast),
+      .axi_rvalid       (axi.rvalid),
+      .axi_rready       (axi.rready)
   );
 
   // ===========================================================================
@@ -113,6 +122,7 @@ module tb_top;
   dnb_key_driver     drv;
   dnb_result_monitor mon;
   dnb_entry_writer   writer;
+  dnb_ring_host      ring;
 
   // Register copies, kept equal to what the model was told
   bit [2:0]  cfg_profile_en;
@@ -140,6 +150,8 @@ module tb_top;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     dnb_model_reset();
+    sb.reset_windows();
+    ring.reset_state();
     cfg_profile_en = '0;
     cfg_bank_bind  = '0;
     cfg_failsafe   = DNB_FAILSAFE_RESET[5:0];
@@ -210,6 +222,12 @@ module tb_top;
   `include "dnb_tests.svh"
 
   // ===========================================================================
+  // Array MOVE operations
+  // ===========================================================================
+  // The one internal net that the rule tests observe
+  always @(posedge clk) if (rst_n && ring != null && dut.ms_ta_op === DNB_OP_MOVE) ring.note_move(kif.cycle);
+
+  // ===========================================================================
   // Watchdog
   // ===========================================================================
   initial begin
@@ -229,6 +247,7 @@ module tb_top;
     drv    = new(kif, sb);
     mon    = new(rif, kif, sb);
     writer = new(apb);
+    ring   = new(axi, apb, sb);
     apb.idle();
     drv.idle();
 
@@ -239,6 +258,7 @@ module tb_top;
 
     fork
       mon.run();
+      ring.monitor();
     join_none
 
     @(posedge clk);
@@ -250,7 +270,12 @@ module tb_top;
 
     sb.report(test_name);
     check(sb.mismatches == 0, $sformatf("%0d result mismatches", sb.mismatches));
-    check(mon.axi_violations == 0, "AXI port stayed idle");
+    check(!mon.axi_idle || mon.axi_violations == 0, "AXI port stayed idle");
+    check(ring.errors == 0, $sformatf("%0d ring or completion errors", ring.errors));
+    if (sb.deferred) begin
+      sb.settle();
+      check(sb.held_count() == 0, $sformatf("%0d results left unchecked", sb.held_count()));
+    end
     check(apb.unexpected == 0, $sformatf("%0d APB accesses refused", apb.unexpected));
     if (tb_errors == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s (%0d errors)", test_name, tb_errors);
