@@ -51,8 +51,8 @@ function automatic void reg_build_map();
   reg_add(DNB_REG_MISS_ACTION0, "MISS_ACTION0", REG_RW, DNB_MISS_ACTION_RESET, '1);
   reg_add(DNB_REG_MISS_ACTION1, "MISS_ACTION1", REG_RW, DNB_MISS_ACTION_RESET, '1);
   reg_add(DNB_REG_MISS_ACTION2, "MISS_ACTION2", REG_RW, DNB_MISS_ACTION_RESET, '1);
-  reg_add(DNB_REG_INT_STATUS, "INT_STATUS", REG_RW1C, 32'h0000_0001, 32'h0000_003f);
-  reg_add(DNB_REG_INT_ENABLE, "INT_ENABLE", REG_RW, 32'h0, 32'h0000_003f);
+  reg_add(DNB_REG_INT_STATUS, "INT_STATUS", REG_RW1C, 32'h0000_0001, 32'h0000_03ff);
+  reg_add(DNB_REG_INT_ENABLE, "INT_ENABLE", REG_RW, 32'h0, 32'h0000_03ff);
   for (int w = 0; w < 5; w++) begin
     reg_add(DNB_REG_ENTRY_VALUE0 + 12'(4 * w), $sformatf("ENTRY_VALUE%0d", w), REG_RW, 32'h0, '1);
     reg_add(DNB_REG_ENTRY_MASK0 + 12'(4 * w), $sformatf("ENTRY_MASK%0d", w), REG_RW, 32'h0, '1);
@@ -67,6 +67,35 @@ function automatic void reg_build_map();
   reg_add(DNB_REG_CODE_CMD, "CODE_CMD", REG_WO, 32'h0, 32'h0);
   reg_add(DNB_REG_CODE_STATUS, "CODE_STATUS", REG_RO, 32'h0, 32'h0);
   reg_add(DNB_REG_PHASE_CTRL, "PHASE_CTRL", REG_WO, 32'h0, 32'h0);
+
+  // Rings
+  reg_add(DNB_REG_CMD_BASE_LO, "CMD_BASE_LO", REG_RW, 32'h0, 32'hffff_ff80);
+  reg_add(DNB_REG_CMD_BASE_HI, "CMD_BASE_HI", REG_RW, 32'h0, 32'h0000_00ff);
+  reg_add(DNB_REG_CMD_SIZE, "CMD_SIZE", REG_RW, 32'h0, 32'h0000_07ff);
+  reg_add(DNB_REG_CMD_PROD, "CMD_PROD", REG_RW, 32'h0, 32'h0000_03ff);
+  reg_add(DNB_REG_CMD_CONS, "CMD_CONS", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_CPL_BASE_LO, "CPL_BASE_LO", REG_RW, 32'h0, 32'hffff_fff0);
+  reg_add(DNB_REG_CPL_BASE_HI, "CPL_BASE_HI", REG_RW, 32'h0, 32'h0000_00ff);
+  reg_add(DNB_REG_CPL_SIZE, "CPL_SIZE", REG_RW, 32'h0, 32'h0000_07ff);
+  reg_add(DNB_REG_CPL_PROD, "CPL_PROD", REG_RO, 32'h0001_0000, 32'h0);
+  reg_add(DNB_REG_CPL_CONS, "CPL_CONS", REG_RW, 32'h0, 32'h0000_03ff);
+  reg_add(DNB_REG_RING_STATUS, "RING_STATUS", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_RING_CTRL, "RING_CTRL", REG_WO, 32'h0, 32'h0);
+  reg_add(DNB_REG_RING_ERR_INFO, "RING_ERR_INFO", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_RING_ERR_ADDR_LO, "RING_ERR_ADDR_LO", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_RING_ERR_ADDR_HI, "RING_ERR_ADDR_HI", REG_RO, 32'h0, 32'h0);
+
+  // Hit counters and error queue
+  reg_add(DNB_REG_CNT_CMD, "CNT_CMD", REG_WO, 32'h0, 32'h0);
+  reg_add(DNB_REG_CNT_PKT_LO, "CNT_PKT_LO", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_CNT_PKT_HI, "CNT_PKT_HI", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_CNT_BYTE_LO, "CNT_BYTE_LO", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_CNT_BYTE_HI, "CNT_BYTE_HI", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_CNT_STATUS, "CNT_STATUS", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_ERRQ_STATUS, "ERRQ_STATUS", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_ERRQ_DATA0, "ERRQ_DATA0", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_ERRQ_DATA1, "ERRQ_DATA1", REG_RO, 32'h0, 32'h0);
+  reg_add(DNB_REG_ERRQ_POP, "ERRQ_POP", REG_WO, 32'h0, 32'h0);
   reg_expect.delete();
   foreach (reg_map[i]) reg_expect[reg_map[i].offset] = reg_map[i].reset;
 endfunction
@@ -176,6 +205,7 @@ task automatic test_regs();
     bit [ 3:0] strb;
     if (reg_map[i].access != REG_RW) continue;
     if (reg_map[i].offset == DNB_REG_CTRL || reg_map[i].offset == DNB_REG_BANK_BIND) continue;
+    if (regs_ring_checked(reg_map[i].offset)) continue;
     for (int n = 0; n < 6; n++) begin
       value = $urandom;
       strb  = n == 0 ? 4'hf : n == 1 ? 4'h0 : 4'($urandom);
@@ -202,6 +232,7 @@ task automatic test_regs();
   reg_check_all("after writes to read-only registers");
 
   regs_int_status();
+  regs_ring_values();
   regs_pause_refusals();
   regs_bank_bind();
   regs_int_collision();
@@ -239,7 +270,7 @@ task automatic regs_int_status();
   expect_irq(1'b1, "irq with INIT_DONE enabled");
 
   // Zeros and other bits do not clear
-  reg_expect_write(DNB_REG_INT_STATUS, 32'hffff_ffc0, 4'hf, 1'b0, "INT_STATUS write of zeros");
+  reg_expect_write(DNB_REG_INT_STATUS, 32'hffff_fc00, 4'hf, 1'b0, "INT_STATUS write of zeros");
   reg_expect_read(DNB_REG_INT_STATUS, 32'h1, 1'b0, "INT_STATUS after writing zeros");
   reg_expect_write(DNB_REG_INT_STATUS, 32'h1, 4'hf, 1'b0, "INT_STATUS clear");
   reg_expect[DNB_REG_INT_STATUS] = 32'h0;
@@ -275,7 +306,7 @@ task automatic regs_int_status();
   reg_expect_write(DNB_REG_INT_STATUS, 32'h1 << DNB_INT_ACT_UNCORRECTABLE, 4'h1, 1'b0,
                    "INT_STATUS clear");
   expect_irq(1'b0, "irq after clearing ACT_UNCORRECTABLE");
-  reg_expect_write(DNB_REG_INT_STATUS, 32'h3f, 4'hf, 1'b0, "INT_STATUS clear all");
+  reg_expect_write(DNB_REG_INT_STATUS, 32'h3ff, 4'hf, 1'b0, "INT_STATUS clear all");
   reg_expect_write(DNB_REG_INT_ENABLE, 32'h0, 4'hf, 1'b0, "INT_ENABLE");
   reg_expect[DNB_REG_INT_ENABLE] = 32'h0;
   reg_expect[DNB_REG_ACTION_DATA] = 32'hc0de_5a5a;
@@ -286,6 +317,65 @@ task automatic regs_int_status();
   writer.write_action(addr, 32'hc0de_5a5a);
   reg_expect_write(DNB_REG_ACTION_CMD, {21'h0, addr}, 4'hf, 1'b0, "ACTION_CMD read");
   reg_expect[DNB_REG_ACTION_STATUS] = 32'h0;
+endtask
+
+// =============================================================================
+// Ring registers
+// =============================================================================
+// Sizes and indices are checked against their values, so the random strobed
+// writes leave them out and they are written here.
+function automatic bit regs_ring_checked(bit [11:0] offset);
+  return offset == DNB_REG_CMD_SIZE || offset == DNB_REG_CPL_SIZE ||
+      offset == DNB_REG_CMD_PROD || offset == DNB_REG_CPL_CONS;
+endfunction
+
+task automatic regs_ring_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit refused,
+                               string what);
+  reg_expect_write(addr, data, strb, refused, what);
+  if (!refused) begin
+    reg_expect[addr] = strobe_merge(reg_expect[addr], data, strb, reg_map[reg_index(addr)].writable);
+    if (addr == DNB_REG_CMD_BASE_LO || addr == DNB_REG_CMD_BASE_HI || addr == DNB_REG_CMD_SIZE) begin
+      reg_expect[DNB_REG_CMD_PROD] = 32'h0;
+      reg_expect[DNB_REG_CMD_CONS] = 32'h0;
+    end
+    if (addr == DNB_REG_CPL_BASE_LO || addr == DNB_REG_CPL_BASE_HI || addr == DNB_REG_CPL_SIZE) begin
+      reg_expect[DNB_REG_CPL_PROD] = 32'h1 << DNB_CPL_PROD_PHASE;
+      reg_expect[DNB_REG_CPL_CONS] = 32'h0;
+    end
+  end
+  reg_expect_read(addr, reg_expect[addr], 1'b0, {what, ", read back"});
+endtask
+
+task automatic regs_ring_values();
+  // Sizes other than 0 and 2 to 1,024 are refused
+  regs_ring_write(DNB_REG_CMD_SIZE, 32'd1, 4'hf, 1'b1, "CMD_SIZE 1");
+  regs_ring_write(DNB_REG_CMD_SIZE, 32'd1025, 4'hf, 1'b1, "CMD_SIZE 1025");
+  regs_ring_write(DNB_REG_CMD_SIZE, 32'h0000_0402, 4'hf, 1'b1, "CMD_SIZE 1026");
+  regs_ring_write(DNB_REG_CMD_SIZE, 32'd1024, 4'hf, 1'b0, "CMD_SIZE 1024");
+  regs_ring_write(DNB_REG_CMD_SIZE, 32'd2, 4'hf, 1'b0, "CMD_SIZE 2");
+  regs_ring_write(DNB_REG_CPL_SIZE, 32'd1, 4'hf, 1'b1, "CPL_SIZE 1");
+  regs_ring_write(DNB_REG_CPL_SIZE, 32'd2048, 4'hf, 1'b1, "CPL_SIZE 2048");
+  regs_ring_write(DNB_REG_CPL_SIZE, 32'h0000_0400, 4'h2, 1'b0, "CPL_SIZE 1024 by byte 1");
+  regs_ring_write(DNB_REG_CPL_SIZE, 32'd7, 4'hf, 1'b0, "CPL_SIZE 7");
+
+  // Index writes at and above the size are refused
+  regs_ring_write(DNB_REG_CMD_PROD, 32'd2, 4'hf, 1'b1, "CMD_PROD equal to the size");
+  regs_ring_write(DNB_REG_CPL_CONS, 32'd7, 4'hf, 1'b1, "CPL_CONS equal to the size");
+  regs_ring_write(DNB_REG_CPL_CONS, 32'd6, 4'hf, 1'b0, "CPL_CONS 6");
+  regs_ring_write(DNB_REG_CPL_CONS, 32'h0000_0103, 4'h1, 1'b0, "CPL_CONS 3 by byte 0");
+
+  // Base and size writes reset the indices
+  regs_ring_write(DNB_REG_CPL_BASE_HI, 32'h0000_0012, 4'hf, 1'b0, "CPL_BASE_HI");
+  regs_ring_write(DNB_REG_CMD_BASE_LO, 32'hffff_ffff, 4'hf, 1'b0, "CMD_BASE_LO");
+
+  // RESTART while not halted does nothing
+  reg_expect_write(DNB_REG_RING_CTRL, 32'h1, 4'hf, 1'b0, "RING_CTRL.RESTART while not halted");
+
+  // Both rings off again, so that no fetch follows the pause release
+  regs_ring_write(DNB_REG_CMD_SIZE, 32'd0, 4'hf, 1'b0, "CMD_SIZE 0");
+  regs_ring_write(DNB_REG_CPL_SIZE, 32'd0, 4'hf, 1'b0, "CPL_SIZE 0");
+  regs_ring_write(DNB_REG_CMD_PROD, 32'd0, 4'hf, 1'b1, "CMD_PROD 0 of a ring that is off");
+  reg_check_all("after the ring writes");
 endtask
 
 // =============================================================================
@@ -309,6 +399,10 @@ task automatic regs_pause_refusals();
   reg_expect_write(DNB_REG_ACTION_CMD, 32'h0001_0005, 4'hf, 1'b1, "ACTION_CMD while not paused");
   reg_expect_write(DNB_REG_CODE_CMD, 32'h0001_0000, 4'hf, 1'b1, "CODE_CMD while not paused");
   reg_expect_write(DNB_REG_PHASE_CTRL, 32'h1, 4'hf, 1'b1, "PHASE_CTRL while not paused");
+  reg_expect_write(DNB_REG_CMD_BASE_LO, 32'h0000_1000, 4'hf, 1'b1, "CMD_BASE_LO while not paused");
+  reg_expect_write(DNB_REG_CMD_SIZE, 32'd4, 4'hf, 1'b1, "CMD_SIZE while not paused");
+  reg_expect_write(DNB_REG_CPL_BASE_HI, 32'h0000_0001, 4'hf, 1'b1, "CPL_BASE_HI while not paused");
+  reg_expect_write(DNB_REG_CPL_SIZE, 32'd4, 4'hf, 1'b1, "CPL_SIZE while not paused");
   reg_check_all("after refused commands");
 
   // The refused WRITE must not have reached the row
@@ -408,7 +502,7 @@ task automatic regs_int_collision();
   dnb_model_rule_fault(rules[0].handle, FAULT_ROW);
 
   reg_expect_write(DNB_REG_INT_ENABLE, 32'h1 << DNB_INT_ROW_ERROR, 4'hf, 1'b0, "INT_ENABLE");
-  reg_expect_write(DNB_REG_INT_STATUS, 32'h3f, 4'hf, 1'b0, "INT_STATUS clear");
+  reg_expect_write(DNB_REG_INT_STATUS, 32'h3ff, 4'hf, 1'b0, "INT_STATUS clear");
 
   reg_expect_read(DNB_REG_INT_STATUS, 32'h0, 1'b0, "INT_STATUS clear before the lookups");
 
@@ -446,7 +540,7 @@ task automatic regs_int_collision();
                     $sformatf("ROW_ERROR with the clear %0d edges after the event", delta));
   end
 
-  reg_expect_write(DNB_REG_INT_STATUS, 32'h3f, 4'hf, 1'b0, "INT_STATUS clear");
+  reg_expect_write(DNB_REG_INT_STATUS, 32'h3ff, 4'hf, 1'b0, "INT_STATUS clear");
   reg_expect_write(DNB_REG_INT_ENABLE, 32'h0, 4'hf, 1'b0, "INT_ENABLE");
   reg_expect[DNB_REG_PROFILE_EN]  = {29'h0, cfg_profile_en};
   reg_expect[DNB_REG_BANK_BIND]   = {16'h0, cfg_bank_bind};
