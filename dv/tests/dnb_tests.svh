@@ -8,6 +8,8 @@
 `include "dnb_tests_directed.svh"
 `include "dnb_tests_stress.svh"
 `include "dnb_tests_init.svh"
+`include "dnb_tests_rules.svh"
+`include "dnb_tests_ring.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -28,6 +30,17 @@ task automatic run_test(string name, output bit found);
     "upsets_more":  test_upsets_more();
     "bank_order":   test_bank_order();
     "sweep_check":  test_sweep_check();
+    "rules_random":   test_rules_random();
+    "cmd_checks":     test_cmd_checks();
+    "range_expand":   test_range_expand();
+    "table_full":     test_table_full();
+    "move_limit":     test_move_limit();
+    "review_r6":      test_review_r6();
+    "review_r8":      test_review_r8();
+    "traffic_target": test_traffic_target();
+    "ring_errors":    test_ring_errors();
+    "ring_wrap":      test_ring_wrap();
+    "reset_cmd":      test_reset_cmd();
     default:        found = 1'b0;
   endcase
 endtask
