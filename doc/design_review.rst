@@ -116,9 +116,9 @@ listed below.
    R3, High, "A REENCODE list names rule A twice and leaves out coded rule B. A count of rewrites still reaches the number of coded rules, the phase flips, and B never matches again under an OK completion. An AXI error halfway leaves rules committed under both versions.", "A 1,024-bit vector marks the listed rules. A repeated, unknown or wrongly coded entry is MALFORMED. The phase flips only when the marked set equals the set of changed rules, and a failure before the flip rolls back from the vector.", "No test yet (sequencer not built)."
    R4, High, "REENCODE commits the new entries of a rule under its other version, where no action was written. The first hit reads the word left by an earlier modify or by a deleted rule.", "The action word is copied to the other version before the commit, and the new version is recorded in the rule table.", "No test yet (sequencer not built)."
    R5, High, "One upset in a bound of the active code bank flags every IPv4 lookup with the fail-safe verdict. The only repair, a REENCODE, fails for lack of free rows. Traffic is then denied indefinitely and the error queue fills with one record per lookup.", "Both code banks get a SECDED backing copy in SRAM, which the scrubber compares with the flip-flop tables to rewrite bad entries. A location already waiting for repair is logged once. The idle bank is checked again before a flip.", "upsets and upsets_more check that a code table parity error flags exactly the lookups that use its layer, and upsets_more that a flip to a bank with a parity error is refused. The backing copy and its scrub have no test yet (not built)."
-   R6, Medium, "An IPv6 rule coded in layer 1 passes the code table check, but the IPv6 key carries no layer-1 bits. The rule matches any port or cares about another field.", "A coded field that names a layer which the profile's key does not carry is MALFORMED, in INSERT, MODIFY and REENCODE.", "No test yet (engine not built)."
+   R6, Medium, "An IPv6 rule coded in layer 1 passes the code table check, but the IPv6 key carries no layer-1 bits. The rule matches any port or cares about another field.", "A coded field that names a layer which the profile's key does not carry is MALFORMED, in INSERT, MODIFY and REENCODE.", "review_r6 for INSERT and MODIFY, and cmd_checks for the order of the LAYER check. REENCODE has no test yet (sequencer not built)."
    R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "No test yet (scrubber and counters not built)."
-   R8, High, "The slot budget gave the engine 160 slots per insert, leaving out the scrubber's share and the deletes that hold 90% occupancy. Rows left by RETIRE were never freed, and repeated modifies ended in TABLE_FULL with nothing added.", "RETIRE, SWAP and MOVE free rows at once, because S4 has already taken the payload of every lookup in flight. The scrubber is guaranteed one slot in twelve, which leaves the engine about 146 slots per insert with its delete. The throughput test reports moves per insert and NO_SLOT rejections.", "tb_ta checks that RETIRE, SWAP and MOVE leave their rows FREE. The insert rate has no test yet (engine not built)."
+   R8, High, "The slot budget gave the engine 160 slots per insert, leaving out the scrubber's share and the deletes that hold 90% occupancy. Rows left by RETIRE were never freed, and repeated modifies ended in TABLE_FULL with nothing added.", "RETIRE, SWAP and MOVE free rows at once, because S4 has already taken the payload of every lookup in flight. The scrubber is guaranteed one slot in twelve, which leaves the engine about 146 slots per insert with its delete. The throughput test reports moves per insert and NO_SLOT rejections.", "tb_ta checks that RETIRE, SWAP and MOVE leave their rows FREE. review_r8 modifies a 60-entry rule twelve times in 128 rows and requires every MODIFY to be OK. traffic_target measures the insert rate at 90% occupancy and reports moves per insert and NO_SLOT completions."
    R9, Medium, "A re-encode that duplicates all coded rules needs more free rows than 90% occupancy leaves (four 30-entry coded rules need 120 rows where 102 are free), even when only one range changes.", "Entries leave the phase bit don't-care in steady state. Only rules whose codes change are pinned, duplicated and retired. Free space is checked before anything is written, and a shortfall is TABLE_FULL.", "No test yet (sequencer not built). flip_traffic checks that entries with the phase bit don't-care match in both phases and pinned entries in their own phase only, across flips under traffic."
 
 4 Findings of the Second Review
@@ -132,7 +132,7 @@ listed below.
    :widths: 5, 8, 32, 32, 23
 
    R10, High, "An upset changes the rule ID of a row of rule 5 to 4. DELETE 5 then retires nothing in that row, and the scrubber restores it as rule 5 VALID. The deleted rule is back. Deleting rule 4 instead frees a row of rule 5, and a COMMIT that misses an upset row leaves that prefix PENDING for good.", "No broadcast is issued while ta_err_any is high. The rows in error are first repaired from the shadow store and the state mirror. A broadcast in whose slot ta_err_any rises is repeated after the repair, which is safe because COMMIT, RETIRE and SWAP are idempotent. Rule Management Specification, section 2.", "tb_ta checks ta_err_any against its row model under random upsets. The broadcast hold has no test yet (engine and scrubber not built)."
-   R11, High, "Placing a rule one prefix at a time moves the same blocking entries again for each prefix. At 90% occupancy a rule that overlaps three entries takes 60 moves, and an insert with its delete needs 182 slots against the 146 available, which breaks both the move limit and the insert rate.", "Only entries that overlap the new rule are moved, each at most once per command. Destinations are chosen from the number of prefixes still to be placed. One pass then makes room for all of them. A placement that would break either limit ends in NO_SLOT. Rule Management Specification, section 3.", "No test yet (engine not built)."
+   R11, High, "Placing a rule one prefix at a time moves the same blocking entries again for each prefix. At 90% occupancy a rule that overlaps three entries takes 60 moves, and an insert with its delete needs 182 slots against the 146 available, which breaks both the move limit and the insert rate.", "Only entries that overlap the new rule are moved, each at most once per command. Destinations are chosen from the number of prefixes still to be placed. One pass then makes room for all of them. A placement that would break either limit ends in NO_SLOT. Rule Management Specification, section 3.", "move_limit counts the MOVE operations of each command at the array and requires them to equal MOVES and to stay within the existing entries that the rule overlaps. That a row moves at most once is not checked, because the test sees the operation but not its rows. The insert rate is measured by traffic_target."
    R12, High, "After the phase flip the sequencer still reads the list in system memory to finish the rule table and retire old entries. An AXI error there strands the re-encode with the old entries in place and a rule table that names the old version. A later DELETE then retires the stale version and leaves the live entries matching.", "Step 4 stores the new version and encoding of each listed rule in pending fields of its rule table word. The steps after the flip use on-chip state only and issue no AXI read. Rule Management Specification, section 4.", "No test yet (sequencer and rings not built)."
    R13, Medium, "DELETE clears the rule's counters after the drain, and hits that the host has not yet read are lost.", "DELETE keeps the counters and completes only after the last increment of a lookup that matched the rule. INSERT clears the counters of its rule ID before its COMMIT. Rule Management Specification, section 5.", "No test yet (counters not built)."
    R14, High, "A direct entry write accepted while the reset sweep runs is erased when the sweep reaches its row. The entry is then missing with no error reported.", "The command registers and BANK_BIND hold apb_pready low until the sweep ends, and the command then executes (Interface Specification, section 5.3).", "sweep_access, and sweep_check for the sweep itself"

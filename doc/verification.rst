@@ -29,7 +29,9 @@ The parts of the environment are listed below.
    Rule loader, "Expands port ranges to prefixes, places the entries in precedence order and writes rows, actions and code tables by direct access"
    Key driver, "Drives the parser bundle with random gaps on key_valid. Keys are random or built to hit a chosen rule or a range bound"
    APB driver, "Drives APB4 transfers with random idle cycles and checks PREADY, PSLVERR and read data against a register model"
-   Scoreboard, "Pairs each result with its key in key order and compares it with the model"
+   Scoreboard, "Pairs each result with its key in key order and compares it with the model. In update mode it compares each result with the model's tables of the commands in flight at its key (section 1.5)"
+   AXI4 memory model, "Subordinate on the manager port with a byte memory, random ready and response delays on every channel, long stalls, error responses on chosen addresses, and assertions on the manager's side of the protocol (section 1.4)"
+   Ring host, "Configures both rings over APB, writes command records into the memory model, advances CMD_PROD, finds completions by their phase tag, checks every field against the model and advances CPL_CONS"
    Bound checkers, "Concurrent assertions and cover properties under dv/checkers, bound to the RTL"
    Unit testbenches, "dv/unit/ta/tb_ta.sv for the array and dv/unit/pr/tb_pr.sv for the resolver, each with its own model"
 
@@ -47,6 +49,22 @@ The model also computes an MSIS layering of the ranges used by coded rules,
 which the testbench writes into the code tables. Profile enables, bank
 binding, miss actions and fail-safe verdicts are given to the model by the
 testbench as it writes them.
+
+For rule commands the model takes the 1,024-bit record and applies the
+checks of the Danube-ACL Interface Specification, section 8.4, in their
+order, with the status and reason of the first that fails. It counts the
+expansion as the product of the minimal prefix covers of the RANGE fields,
+counts free rows per profile from the bank binding (row pairs for IPv6) and
+alternates each rule ID's version. A rule matches a key when every key bit
+that its VALUE and MASK care about matches the key that the model builds
+from the packet fields, and each RANGE or CODED port lies in [LO, HI]. The
+model keeps one table per completed command, so that a lookup can be
+answered under the table before or after any command still in flight.
+NO_SLOT depends on placement, which the model does not see. A NO_SLOT
+completion of a command that the model would accept is taken as no change
+and counted. For the move check the model also counts the existing entries
+that share a point with the new rule, entry by entry, from both rules'
+expansions as ternary words.
 
 Where upsets are forced, the expected result depends on which row wins, which
 the model cannot know. The upset test therefore keeps its own mirror of the
@@ -71,7 +89,41 @@ The checkers of this release are listed below.
    dnb_ms_chk, "Slot vector one-hot and advancing one stage per cycle with period 8, at most one grant and only in the slot, none before the sweep ends, grants only on request, responses one cycle after grants, host progress, the scrubber's share, every row swept before INIT_DONE"
    dnb_fifo_chk, "No push when full, no pop when empty, count bounds and flags"
 
-1.4 Unit testbenches
+1.4 AXI4 memory model
+---------------------
+
+The memory model offers each ready and each response valid in a set share
+of cycles and can stall every channel for up to a set number of cycles. It
+answers a chosen burst with SLVERR or DECERR, on one random beat of a read
+burst or on the B response of a write burst, and a failed write leaves the
+memory unchanged. Its assertions check the manager side of the port, as
+listed below.
+
+.. csv-table::
+   :header: Assertion, Rule
+
+   "a_ar_hold, a_aw_hold, a_w_hold", "Valid held until ready, with a stable payload"
+   "a_ar_shape, a_aw_shape", "ID 0, INCR, 8-byte beats, 16 beats for a fetch and 2 for a completion, each aligned to its own length"
+   "a_ar_4k, a_aw_4k", "No burst crosses a 4 KB boundary"
+   "a_w_strb, a_wlast", "wstrb 0xFF, wlast on the second beat only"
+   "a_one_read, a_one_write_address, a_one_write_data", "At most one read and one write burst outstanding"
+   a_reset_quiet, "No valid while rst_n is low"
+
+1.5 Update scoreboard
+---------------------
+
+The window of a command runs from the address handshake of its record's
+first fetch to the address handshake of its completion's first write. A
+result whose key was accepted at edge c may equal the model's answer under
+the table after any command whose window had opened by c, down to the last
+command whose window had closed before c. It is held until those commands
+have completed, and then compared. Once a result has matched only a newer
+table, no later result may match an older one. The latency check of 10
+cycles stays exact. The move check counts the cycles in which the top's
+``ms_ta_op`` net carries DNB_OP_MOVE between two completions, which is the
+only internal net that the rule tests observe.
+
+1.6 Unit testbenches
 --------------------
 
 tb_ta builds the array at eight banks of eight rows with the full key width.
@@ -90,7 +142,7 @@ order and then row order.
 2 Tests of This Release
 =======================
 
-The top-level tests of this release are listed below. With the two unit
+The top-level tests are listed below. With the unit
 testbenches they make up ``make test``, which reports their results.
 
 .. csv-table::
@@ -112,6 +164,14 @@ testbenches they make up ``make test``, which reports their results.
    flip_traffic, dv/tests, "Two code sets from the model's layering, rules with coded fields pinned to a phase where their codes differ, and six flips while a key is offered in every cycle. Keys accepted before a flip write get the old answer, keys after its completion the new one, and no key after a new answer gets an old one. A flip to a malformed bank under traffic is refused and changes nothing."
    bank_order, dv/tests, "The IPv4 profile on three non-adjacent banks with the other profiles on the rest, entries placed so that only bank order picks the right winner. Every result must equal the model's, and no other profile's bank may answer."
    sweep_check, dv/tests, "After power-on and after a reset in mid run, every array row reads FREE and zero with good parity, every shadow and action word reads zero with no ECC error, both code banks are invalid, and keys miss with the miss action."
+   rules_random, dv/tests, "Random INSERT, DELETE and MODIFY of IPv4, IPv6 and egress rules with zero, one or two port fields, RANGE or CODED, up to three commands in flight, a key offered in every cycle and random AXI delays. Every completion field is checked against the model and every result against the update scoreboard."
+   cmd_checks, dv/tests, "One record for each MALFORMED reason, for EXISTS and for NOT_FOUND, several of them failing two checks at once to show the order, and a DELETE whose words after W0 are not zero. Status and reason are checked against the test's own expectation and the model's, and lookups against the live rules throughout. UNCORRECTABLE needs an upset of a rule table word and is not run."
+   review_r6, dv/tests, "An IPv6 rule coded in layer 1 is MALFORMED LAYER in INSERT and in MODIFY, while an IPv4 rule coded in layer 1 is accepted."
+   review_r8, dv/tests, "A 60-entry rule in a bank of 128 rows is modified twelve times. Each MODIFY must be OK, and another 60-entry rule must fit afterwards."
+   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then rounds of one DELETE and one single-range INSERT while a key is offered in every cycle. The test reports lookups per second, inserts per second, moves per insert and NO_SLOT completions, and fails below 53.6 M lookups/s or 50,000 inserts/s in 64 MHz cycles of simulation."
+   ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
+   ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
+   reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
 
 3 Cover Points
 ==============
@@ -124,7 +184,7 @@ their cover in this release.
    :widths: 26, 44, 30
 
    Move chain that crosses a bank boundary, "A move chain of one command with source and destination in different banks, all entries searchable throughout", "Not testable (engine not built). tb_ta covers the MOVE operation between banks only."
-   Two-range rule whose expansion of 900 entries exceeds the free space, "INSERT rejected with TABLE_FULL, with no row, action or rule table word changed", "Not testable (engine not built)"
+   Two-range rule whose expansion of 900 entries exceeds the free space, "INSERT rejected with TABLE_FULL, with no lookup changed", table_full
    Delete that lands on a row under scrub correction, "RETIRE of a rule in the slots between the scrub read of one of its rows and the correction write, which must be dropped", "Not testable (engine and scrubber not built)"
    Phase flip with the pipeline full, "The cycle in which STATUS.PHASE changes has a key in each stage that does not hold the maintenance bubble", "Testable, in flip_traffic"
    Mask upset that turns an entry all don't-care, "An entry with one cared bit loses it and then wins a lookup, which must be flagged", "Lookup flag testable, in upsets. Repair not testable (scrubber not built)"
@@ -140,6 +200,12 @@ The cover points of this release's own features are listed below.
    "A winning entry in each of the eight banks, and a pair winner in each bank pair", "rand_ipv4, formats"
    "A direct row write in the slot while keys that match the row are in flight", direct
    "A double-bit action error on a winning lookup", upsets
+   "A result inside a command's window that shows the new table (new_answers)", "rules_random"
+   "A command whose MOVE operations are seen on ms_ta_op (moves_probed)", move_limit
+   "Each MALFORMED reason of the command checks", cmd_checks
+   "A completion written into a wrapped ring with the phase tag toggled", ring_wrap
+   "RING_STATUS.CPL_WAIT set by an unconsumed completion ring", ring_wrap
+   "An error response on a fetch and on a completion write", ring_errors
 
 Each cover point is written as a cover property in a bound checker, or as a
 count that its test prints and requires to be nonzero.
@@ -156,20 +222,14 @@ Management Specification or the Danube-ACL Design Review.
    :widths: 16, 16, 68
 
    broadcast_upset, "Engine, scrubber", "(R10) The rule ID of one row of rule 5 is upset to 4 before DELETE 5, before DELETE 4, and before the COMMIT of an INSERT. Each command must act on exactly its own rows, the repair must come before the broadcast, and no deleted rule may match again. A variant forces the upset in the broadcast slot itself. A checker asserts that no COMMIT, RETIRE or SWAP is granted while ta_err_any is high."
-   move_limit, Engine, "(R11) Inserts at 90% occupancy whose prefixes all meet the same blocking entries. A checker counts the MOVE operations of each command and requires each moved row to move at most once and the total to stay within the entries that the rule overlaps, which the testbench finds in its own row mirror."
    reencode_axi_error, "Sequencer, rings", "(R12) AXI error responses on each read of the REENCODE buffer before the flip (rolled back, phase unchanged) and on the completion write after it (sequence ends, old entries retired, rule table current). A checker asserts that no AXI read is issued between the flip and the end of the sequence. A DELETE of each listed rule afterwards must remove it."
    delete_counters, "Counters, engine", "(R13) Traffic hits a rule, DELETE completes, and a read-and-clear must return the model's count of matching lookups, those in flight at the RETIRE included. Inserting the ID again gives zero counts before its first hit, and a rejected INSERT leaves them unchanged."
-   update_random, Engine, "Random INSERT, DELETE and MODIFY under full lookup traffic. Every result must equal the answer of the old or the new rule set. Checkers hold the invariants that overlapping valid entries sit in precedence order, that each rule holds exactly its expansion count of entries, and that no lookup sees a half-committed rule."
-   range_expand, Engine, "[1, 6] expands to {001, 01*, 10*, 110} and the worst 16-bit range to 30 prefixes, checked against an expansion written in the testbench."
-   table_full, Engine, "A two-range rule of 900 entries beyond the free space is rejected with TABLE_FULL and changes nothing, and a placement that fails is rejected with NO_SLOT with its pending entries freed."
    move_chain_bank, Engine, "Move chains that cross each bank boundary of a profile, with lookups on the moved entries in every cycle."
    reencode_random, Sequencer, "(R3, R4, R9) Random REENCODE commands under traffic, with lists that repeat, omit or misstate rules, and with too few free rows. Results must equal the old or the new answer, and a rejected command leaves the phase and table unchanged."
-   reencode_layers, "Engine, sequencer", "(R6) Coded fields that name a layer the profile's key does not carry are MALFORMED in INSERT, MODIFY and REENCODE."
+   reencode_layers, "Sequencer", "(R6) A coded field that names a layer the profile's key does not carry is MALFORMED in REENCODE. INSERT and MODIFY are checked in review_r6."
    scrub_period, Scrubber, "Every row checked within 98,304 cycles under full load, and a single-bit upset in any row, code table entry or SRAM word corrected within 2 ms. Includes the mask upset that turns an entry all don't-care."
    scrub_races, "Scrubber, engine, counters", "(R1, R7) COMMIT and RETIRE between a scrub read and its correction, an engine write to a shadow word between its scrub read and write-back, and counter scrubs under increments. Includes the delete that lands on a row under correction."
    counters, Counters, "Back-to-back increments of one rule with collision forwarding, and read-and-clear under traffic with no increment lost or counted twice."
-   rings, "Host unit, DMA", "Command and completion rings with wrap, the completion phase tag, malformed commands, an unconsumed completion never overwritten, and AXI errors that halt the rings."
-   throughput (extended), "Engine, scrubber", "(R8, R11) 53.6 M lookups/s with 50,000 single-range inserts/s and as many deletes at 90% occupancy. Reports inserts per second, moves per insert and NO_SLOT rejections."
 
 The first two invariants are also proved with SymbiYosys at 8 entries and
 8-bit fields once the engine exists, and each proved property is written as
