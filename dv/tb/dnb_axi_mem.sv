@@ -12,6 +12,61 @@ package dnb_axi_pkg;
     bit [1:0]    resp;
     bit [63:0]   data[$];
   } dnb_burst_t;
+
+  typedef struct {
+    bit          write;
+    bit [39:0]   first;
+    bit [39:0]   last;
+    bit [1:0]    resp;
+    int          count;
+  } dnb_fault_t;
+
+  // Byte memory, error injection and the logs of accepted read addresses
+  // and completed bursts. It is a class so that the testbench classes reach
+  // it by handle rather than through the interface.
+  class dnb_axi_store;
+    bit [7:0]   mem[bit [39:0]];
+    dnb_fault_t faults[$];
+    dnb_burst_t ar_log[$];
+    dnb_burst_t done_log[$];
+
+    function bit [7:0] read_byte(bit [39:0] addr);
+      return mem.exists(addr) ? mem[addr] : 8'h00;
+    endfunction
+
+    function bit [63:0] read_word(bit [39:0] addr);
+      bit [63:0] w;
+      for (int b = 0; b < 8; b++) w[8*b+:8] = read_byte(addr + 40'(b));
+      return w;
+    endfunction
+
+    function void write_word(bit [39:0] addr, bit [63:0] w);
+      for (int b = 0; b < 8; b++) mem[addr+40'(b)] = w[8*b+:8];
+    endfunction
+
+    // An error response for the next count bursts that start in [first, last]
+    function void add_fault(bit write, bit [39:0] first, bit [39:0] last, bit [1:0] resp,
+                            int count);
+      dnb_fault_t f;
+      f.write = write;
+      f.first = first;
+      f.last  = last;
+      f.resp  = resp;
+      f.count = count;
+      faults.push_back(f);
+    endfunction
+
+    function bit [1:0] take_fault(bit write, bit [39:0] addr);
+      foreach (faults[i]) begin
+        if (faults[i].write == write && faults[i].count > 0 && addr >= faults[i].first &&
+            addr <= faults[i].last) begin
+          faults[i].count--;
+          return faults[i].resp;
+        end
+      end
+      return 2'b00;
+    endfunction
+  endclass
 endpackage
 
 interface dnb_axi_mem (
@@ -69,65 +124,16 @@ interface dnb_axi_mem (
   int unsigned stall_max     = 200;
 
   // ===========================================================================
-  // Memory and error injection
+  // Memory and cycle count
   // ===========================================================================
-  bit [7:0] mem[bit [39:0]];
-
-  typedef struct {
-    bit          write;
-    bit [39:0]   first;
-    bit [39:0]   last;
-    bit [1:0]    resp;
-    int          count;
-  } fault_t;
-  fault_t faults[$];
-
-  // Accepted read addresses and completed bursts, for the testbench to read
-  dnb_burst_t ar_log[$];
-  dnb_burst_t done_log[$];
+  dnb_axi_store store = new();
 
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void write_byte(bit [39:0] addr, bit [7:0] data);
-    mem[addr] = data;
-  endfunction
-
-  function automatic bit [7:0] read_byte(bit [39:0] addr);
-    return mem.exists(addr) ? mem[addr] : 8'h00;
-  endfunction
-
-  function automatic bit [63:0] read_word(bit [39:0] addr);
-    bit [63:0] w;
-    for (int b = 0; b < 8; b++) w[8*b+:8] = read_byte(addr + 40'(b));
-    return w;
-  endfunction
-
-  function automatic void write_word(bit [39:0] addr, bit [63:0] w);
-    for (int b = 0; b < 8; b++) mem[addr+40'(b)] = w[8*b+:8];
-  endfunction
-
-  // An error response for the next count bursts that start in [first, last]
   function automatic void add_fault(bit write, bit [39:0] first, bit [39:0] last, bit [1:0] resp,
                                     int count);
-    fault_t f;
-    f.write = write;
-    f.first = first;
-    f.last  = last;
-    f.resp  = resp;
-    f.count = count;
-    faults.push_back(f);
-  endfunction
-
-  function automatic bit [1:0] take_fault(bit write, bit [39:0] addr);
-    foreach (faults[i]) begin
-      if (faults[i].write == write && faults[i].count > 0 && addr >= faults[i].first &&
-          addr <= faults[i].last) begin
-        faults[i].count--;
-        return faults[i].resp;
-      end
-    end
-    return RESP_OKAY;
+    store.add_fault(write, first, last, resp, count);
   endfunction
 
   // ===========================================================================
@@ -162,9 +168,9 @@ interface dnb_axi_mem (
         b.addr       = araddr;
         b.addr_cycle = cycle;
         b.resp       = RESP_OKAY;
-        for (int n = 0; n <= int'(arlen); n++) b.data.push_back(read_word(araddr + 40'(8 * n)));
+        for (int n = 0; n <= int'(arlen); n++) b.data.push_back(store.read_word(araddr + 40'(8 * n)));
         read_queue.push_back(b);
-        ar_log.push_back(b);
+        store.ar_log.push_back(b);
       end
       arready <= offer(ready_percent);
     end
@@ -191,7 +197,7 @@ interface dnb_axi_mem (
           b = read_queue.pop_front();
           b.done_cycle = cycle;
           b.resp = read_resp;
-          done_log.push_back(b);
+          store.done_log.push_back(b);
           read_beat = 0;
         end else begin
           read_beat = read_beat + 1;
@@ -201,7 +207,7 @@ interface dnb_axi_mem (
         rvalid <= 1'b0;
         if (read_queue.size() > 0 && offer(valid_percent)) begin
           if (read_beat == 0) begin
-            read_resp = take_fault(1'b0, read_queue[0].addr);
+            read_resp = store.take_fault(1'b0, read_queue[0].addr);
             read_error_beat = read_resp == RESP_OKAY ? -1 :
                 int'($urandom % read_queue[0].data.size());
           end
@@ -260,9 +266,9 @@ interface dnb_axi_mem (
         dnb_burst_t b;
         b = aw_queue.pop_front();
         b.data = w_bursts.pop_front();
-        b.resp = take_fault(1'b1, b.addr);
+        b.resp = store.take_fault(1'b1, b.addr);
         if (b.resp == RESP_OKAY)
-          foreach (b.data[n]) write_word(b.addr + 40'(8 * n), b.data[n]);
+          foreach (b.data[n]) store.write_word(b.addr + 40'(8 * n), b.data[n]);
         b_queue.push_back(b);
       end
 
@@ -271,7 +277,7 @@ interface dnb_axi_mem (
         dnb_burst_t b;
         b = b_queue.pop_front();
         b.done_cycle = cycle;
-        done_log.push_back(b);
+        store.done_log.push_back(b);
       end
       if (!bvalid || bready) begin
         bvalid <= 1'b0;

@@ -1095,7 +1095,8 @@ package dnb_tb_pkg;
   // Plays the host software: rings over APB, records into the memory model,
   // completions found by their phase tag, each checked against the model
   class dnb_ring_host;
-    virtual dnb_axi_mem mem;
+    virtual dnb_axi_mem bus;
+    dnb_axi_store mem;
     dnb_apb_requester apb;
     dnb_scoreboard sb;
 
@@ -1122,6 +1123,7 @@ package dnb_tb_pkg;
 
     // Statistics
     int unsigned status_count[8];
+    int unsigned ok_by_opcode[4];
     int unsigned no_slot;
     int unsigned moves_total;
     int unsigned moves_probed;
@@ -1134,7 +1136,9 @@ package dnb_tb_pkg;
     bit          check_moves;
     int          last_index_seen;
 
-    function new(virtual dnb_axi_mem mem, dnb_apb_requester apb, dnb_scoreboard sb);
+    function new(virtual dnb_axi_mem bus, dnb_axi_store mem, dnb_apb_requester apb,
+                 dnb_scoreboard sb);
+      this.bus = bus;
       this.mem = mem;
       this.apb = apb;
       this.sb = sb;
@@ -1164,6 +1168,7 @@ package dnb_tb_pkg;
       next_tag = 16'h0100;
       move_cycles.delete();
       status_count = '{default: 0};
+      ok_by_opcode = '{default: 0};
       no_slot = 0;
       moves_total = 0;
       moves_probed = 0;
@@ -1335,7 +1340,7 @@ package dnb_tb_pkg;
     // Runs beside the test, so that windows are known before results
     task monitor();
       forever begin
-        @(posedge mem.clk);
+        @(posedge bus.clk);
         #0;
         observe();
         if (sb.deferred) sb.settle();
@@ -1422,6 +1427,7 @@ package dnb_tb_pkg;
         end
       end
       status_count[c.status[2:0]]++;
+      if (c.status == DNB_CS_OK) ok_by_opcode[opcode[1:0]]++;
       moves_total += c.moves;
       if (check_moves && sb.cpl_aw_at[cmd] >= 0) begin
         int probed;
@@ -1446,13 +1452,13 @@ package dnb_tb_pkg;
     // or fail after max_cycles
     task collect(int upto, longint max_cycles = 200000);
       longint start;
-      start = mem.cycle;
+      start = bus.cycle;
       while (completed < upto) begin
         if (completion_ready()) begin
           take_completion();
         end else begin
-          @(posedge mem.clk);
-          if (mem.cycle - start > max_cycles) begin
+          @(posedge bus.clk);
+          if (bus.cycle - start > max_cycles) begin
             error($sformatf("%0d of %0d commands completed after %0d cycles", completed, upto,
                             max_cycles));
             return;

@@ -247,7 +247,7 @@ module tb_top;
     drv    = new(kif, sb);
     mon    = new(rif, kif, sb);
     writer = new(apb);
-    ring   = new(axi, apb, sb);
+    ring   = new(axi, axi.store, apb, sb);
     apb.idle();
     drv.idle();
 
