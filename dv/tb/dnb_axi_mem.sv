@@ -267,16 +267,18 @@ interface dnb_axi_mem (
         b = aw_queue.pop_front();
         b.data = w_bursts.pop_front();
         b.resp = store.take_fault(1'b1, b.addr);
-        if (b.resp == RESP_OKAY)
-          foreach (b.data[n]) store.write_word(b.addr + 40'(8 * n), b.data[n]);
         b_queue.push_back(b);
       end
 
       // Response
+      // The data lands with its response, so that the host never sees a
+      // record whose B response is still to come
       if (bvalid && bready) begin
         dnb_burst_t b;
         b = b_queue.pop_front();
         b.done_cycle = cycle;
+        if (b.resp == RESP_OKAY)
+          foreach (b.data[n]) store.write_word(b.addr + 40'(8 * n), b.data[n]);
         store.done_log.push_back(b);
       end
       if (!bvalid || bready) begin
