@@ -1134,7 +1134,7 @@ package dnb_tb_pkg;
     int unsigned cpl_writes;
     longint      move_cycles[$];
     bit          check_moves;
-    int          last_index_seen;
+    bit          usable;
 
     function new(virtual dnb_axi_mem bus, dnb_axi_store mem, dnb_apb_requester apb,
                  dnb_scoreboard sb);
@@ -1178,6 +1178,7 @@ package dnb_tb_pkg;
       cpl_writes = 0;
       mem.ar_log.delete();
       mem.done_log.delete();
+      usable = 1'b0;
     endfunction
 
     function void error(string what);
@@ -1208,6 +1209,8 @@ package dnb_tb_pkg;
     task configure(bit [39:0] cmd_base, int cmd_size, bit [39:0] cpl_base, int cpl_size,
                    bit release_pause = 1'b1);
       bit [31:0] data;
+      int unsigned refused;
+      refused = apb.unexpected;
       pause();
       this.cmd_base = cmd_base;
       this.cmd_size = cmd_size;
@@ -1235,6 +1238,7 @@ package dnb_tb_pkg;
         error($sformatf("CPL_PROD 0x%08h after configuration", data));
       apb.read_ok(DNB_REG_CMD_CONS, data);
       if (data != 0) error($sformatf("CMD_CONS %0d after configuration", data));
+      usable = apb.unexpected == refused;
       if (release_pause) resume();
     endtask
 

@@ -35,6 +35,13 @@ task automatic rules_setup(bit [15:0] binding, int cmd_size = 16, int cpl_size =
   sb.reset_windows();
   rules_known.delete();
   rules_rings(cmd_size, cpl_size);
+
+  // Without the ring registers every command would wait for the watchdog
+  if (!ring.usable) begin
+    check(0, "the ring registers refused their configuration");
+    $display("TEST FAILED: %s (%0d errors)", test_name, tb_errors);
+    $finish;
+  end
 endtask
 
 // Code tables with a few ranges in each layer, made active by a flip and
