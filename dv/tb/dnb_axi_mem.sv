@@ -168,6 +168,7 @@ interface dnb_axi_mem (
         b.addr       = araddr;
         b.addr_cycle = cycle;
         b.resp       = RESP_OKAY;
+        b.data.delete();
         for (int n = 0; n <= int'(arlen); n++) b.data.push_back(store.read_word(araddr + 40'(8 * n)));
         read_queue.push_back(b);
         store.ar_log.push_back(b);
