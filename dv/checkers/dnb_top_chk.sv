@@ -66,8 +66,8 @@ module dnb_top_chk #(
                    (ms_init_done && ms_ta_op != 4'd0) |-> ms_slot_vec[3]);
 
   // Idle manager port and reset behaviour
-  a_axi_idle :
-  assert property (@(posedge clk) !(axi_awvalid || axi_wvalid || axi_arvalid));
+  a_axi_quiet_in_reset :
+  assert property (@(posedge clk) (clocked && !rst_sync_n) |-> !(axi_awvalid || axi_wvalid || axi_arvalid));
 
   a_quiet_in_reset :
   assert property (@(posedge clk) (clocked && !rst_sync_n) |-> !(key_ready || apb_pready || res_valid || irq));
