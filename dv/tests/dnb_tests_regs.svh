@@ -354,8 +354,9 @@ task automatic regs_ring_values();
   regs_ring_write(DNB_REG_CMD_SIZE, 32'd1024, 4'hf, 1'b0, "CMD_SIZE 1024");
   regs_ring_write(DNB_REG_CMD_SIZE, 32'd2, 4'hf, 1'b0, "CMD_SIZE 2");
   regs_ring_write(DNB_REG_CPL_SIZE, 32'd1, 4'hf, 1'b1, "CPL_SIZE 1");
-  regs_ring_write(DNB_REG_CPL_SIZE, 32'd2048, 4'hf, 1'b1, "CPL_SIZE 2048");
+  regs_ring_write(DNB_REG_CPL_SIZE, 32'd1500, 4'hf, 1'b1, "CPL_SIZE 1500");
   regs_ring_write(DNB_REG_CPL_SIZE, 32'h0000_0400, 4'h2, 1'b0, "CPL_SIZE 1024 by byte 1");
+  regs_ring_write(DNB_REG_CPL_SIZE, 32'h0000_0803, 4'hf, 1'b0, "CPL_SIZE 3, bit 11 ignored");
   regs_ring_write(DNB_REG_CPL_SIZE, 32'd7, 4'hf, 1'b0, "CPL_SIZE 7");
 
   // Index writes at and above the size are refused
