@@ -1452,26 +1452,28 @@ package dnb_tb_pkg;
       if (auto_consume) apb.write_ok(DNB_REG_CPL_CONS, 32'(cpl_cons));
     endtask
 
-    // Take completions until the given number of commands have completed,
-    // or fail after max_cycles
-    task collect(int upto, longint max_cycles = 200000);
+    // Take completions until the given number of commands have completed.
+    // A command that makes no progress for max_cycles ends the run, since
+    // every later check would wait for it as well.
+    task collect(int upto, longint max_cycles = 60000);
       longint start;
       start = bus.cycle;
       while (completed < upto) begin
         if (completion_ready()) begin
           take_completion();
+          start = bus.cycle;
         end else begin
           @(posedge bus.clk);
           if (bus.cycle - start > max_cycles) begin
             error($sformatf("%0d of %0d commands completed after %0d cycles", completed, upto,
                             max_cycles));
-            return;
+            $fatal(1, "ring host: no completion for %0d cycles", max_cycles);
           end
         end
       end
     endtask
 
-    task collect_all(longint max_cycles = 200000);
+    task collect_all(longint max_cycles = 60000);
       collect(record.size(), max_cycles);
     endtask
 
