@@ -236,6 +236,11 @@ task automatic test_regs();
   regs_pause_refusals();
   regs_bank_bind();
   regs_int_collision();
+
+  // The row forced to poison above is the array scrubber's to find and
+  // repair, at a time and with records that this test does not predict
+  regs_errq_drain("after the poisoned row");
+  reg_expect_write(DNB_REG_INT_STATUS, 32'h3ff, 4'hf, 1'b0, "INT_STATUS clear");
   reg_check_all("at the end");
   $display("regs: %0d register checks, %0d unmapped offsets", reg_checks, unmapped);
 endtask
@@ -299,9 +304,12 @@ task automatic regs_int_status();
   dut.u_as.u_ram.mem[addr] = word;
   reg_expect_write(DNB_REG_ACTION_CMD, {21'h0, addr}, 4'hf, 1'b0, "ACTION_CMD read");
   reg_expect_read(DNB_REG_ACTION_STATUS, 32'h2, 1'b0, "ACTION_STATUS uncorrectable");
+  // The uncorrectable record sets ERR_UNCORRECTABLE as it enters its
+  // holding register, a few cycles after the read
+  repeat (8) @(posedge clk);
   reg_expect_read(DNB_REG_INT_STATUS,
-                  (32'h1 << DNB_INT_ACT_CORRECTED) | (32'h1 << DNB_INT_ACT_UNCORRECTABLE), 1'b0,
-                  "INT_STATUS.ACT_UNCORRECTABLE");
+                  (32'h1 << DNB_INT_ACT_CORRECTED) | (32'h1 << DNB_INT_ACT_UNCORRECTABLE) |
+                  (32'h1 << DNB_INT_ERR_UNCORRECTABLE), 1'b0, "INT_STATUS.ACT_UNCORRECTABLE");
   expect_irq(1'b1, "irq with ACT_UNCORRECTABLE enabled");
   reg_expect_write(DNB_REG_INT_STATUS, 32'h1 << DNB_INT_ACT_UNCORRECTABLE, 4'h1, 1'b0,
                    "INT_STATUS clear");
@@ -312,6 +320,12 @@ task automatic regs_int_status();
   reg_expect[DNB_REG_ACTION_DATA] = 32'hc0de_5a5a;
   reg_expect[DNB_REG_ACTION_STATUS] = 32'h2;
   reg_expect_read(DNB_REG_INT_STATUS, 32'h0, 1'b0, "INT_STATUS cleared");
+
+  // One corrected and one uncorrectable ACTION record at the word, whether
+  // the direct read or the background scrub found the error first
+  regs_errq_expect(DNB_ES_ACTION, DNB_EK_CORRECTED, 16'(addr), "corrected action word");
+  regs_errq_expect(DNB_ES_ACTION, DNB_EK_UNCORRECTABLE, 16'(addr), "uncorrectable action word");
+  reg_expect_read(DNB_REG_ERRQ_STATUS, 32'h0, 1'b0, "error queue empty after two pops");
 
   // Rewrite the word so that no later lookup meets the upset
   writer.write_action(addr, 32'hc0de_5a5a);
@@ -377,6 +391,42 @@ task automatic regs_ring_values();
   regs_ring_write(DNB_REG_CPL_SIZE, 32'd0, 4'hf, 1'b0, "CPL_SIZE 0");
   regs_ring_write(DNB_REG_CMD_PROD, 32'd0, 4'hf, 1'b1, "CMD_PROD 0 of a ring that is off");
   reg_check_all("after the ring writes");
+endtask
+
+// =============================================================================
+// Error queue
+// =============================================================================
+// The oldest record against its source, kind and location, then popped
+task automatic regs_errq_expect(bit [3:0] source, bit [1:0] kind, bit [15:0] location,
+                                string what);
+  bit [31:0] data;
+  bit [31:0] expected;
+  expected = '0;
+  expected[DNB_EQREC_SOURCE+:4]    = source;
+  expected[DNB_EQREC_KIND+:2]      = kind;
+  expected[DNB_EQREC_VALID]        = 1'b1;
+  expected[DNB_EQREC_LOCATION+:16] = location;
+  apb.read_ok(DNB_REG_ERRQ_DATA0, data);
+  reg_checks++;
+  check(data == expected, $sformatf("%s: ERRQ_DATA0 0x%08h, expected 0x%08h", what, data,
+                                    expected));
+  reg_expect_write(DNB_REG_ERRQ_POP, 32'h1 << DNB_EQPOP_POP, 4'hf, 1'b0, {what, ", pop"});
+endtask
+
+// Records left by other events of the test are popped, counted and shown
+task automatic regs_errq_drain(string what);
+  bit [31:0] status;
+  bit [31:0] data;
+  int popped;
+  popped = 0;
+  apb.read_ok(DNB_REG_ERRQ_STATUS, status);
+  while (status[DNB_EQSTAT_COUNT+:6] != 0 && popped < 64) begin
+    apb.read_ok(DNB_REG_ERRQ_DATA0, data);
+    $display("regs: %s: error record 0x%08h popped", what, data);
+    apb.write_ok(DNB_REG_ERRQ_POP, 32'h1 << DNB_EQPOP_POP);
+    popped++;
+    apb.read_ok(DNB_REG_ERRQ_STATUS, status);
+  end
 endtask
 
 // =============================================================================
