@@ -304,11 +304,57 @@ module dnb_acl_top (
   wire                              sc_evt_overflow;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Requesters of later units, idle in this release
+  // Array scrubber
+  wire                              sc_ms_req;
+  wire [DNB_OP_W-1:0]               sc_ms_op;
+  wire [DNB_ENTRY_AW-1:0]           sc_ms_row;
+  wire [DNB_ENTRY_AW-1:0]           sc_ms_src_row;
+  wire [DNB_KEY6_W-1:0]             sc_ms_value;
+  wire [DNB_KEY6_W-1:0]             sc_ms_mask;
+  wire [DNB_PRI_W-1:0]              sc_ms_priority;
+  wire [DNB_RID_W-1:0]              sc_ms_rule_id;
+  wire                              sc_ms_version;
+  wire                              sc_ms_poison;
+  wire [DNB_STATE_W-1:0]            sc_ms_state;
+  wire [DNB_BANKS-1:0]              sc_ms_bank_en;
+  wire                              sc_ms_pair;
+  wire                              sc_ss_req;
+  wire                              sc_ss_we;
+  wire [DNB_ENTRY_AW-1:0]           sc_ss_addr;
+  wire [DNB_CONTENT_W-1:0]          sc_ss_wdata;
+  wire                              sc_rt_req;
+  wire [DNB_RID_W-1:0]              sc_rt_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                              sc_ue_hard_fault;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                              sc_err_valid;
+  wire [3:0]                        sc_err_source;
+  wire [1:0]                        sc_err_kind;
+  wire [15:0]                       sc_err_location;
+
+  // Rule table
+  wire                              rt_init_done;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                              rt_ue_ack;
+  wire                              rt_ue_rvalid;
+  wire [DNB_RT_DATA_W-1:0]          rt_ue_rdata;
+  wire                              rt_ue_corrected;
+  wire                              rt_ue_uncorrectable;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                              rt_sc_ack;
+  wire                              rt_sc_rvalid;
+  wire [DNB_RT_DATA_W-1:0]          rt_sc_rdata;
+  wire                              rt_sc_uncorrectable;
+  wire                              rt_err_valid;
+  wire                              rt_err_uncorrectable;
+  wire [DNB_RID_W-1:0]              rt_err_addr;
+
+  // Update engine, idle in this release
   wire                              ue_ms_req      = 1'b0;
-  wire                              sc_ms_req      = 1'b0;
   wire                              ue_ss_req      = 1'b0;
-  wire                              sc_ss_req      = 1'b0;
+  wire                              ue_ss_we       = 1'b0;
+  wire                              ue_rt_req      = 1'b0;
+  wire                              ue_sc_cmd_active = 1'b0;
   wire [DNB_OP_W-1:0]               idle_op        = DNB_OP_NOP;
   wire [DNB_ENTRY_AW-1:0]           idle_row       = {DNB_ENTRY_AW{1'b0}};
   wire [DNB_KEY6_W-1:0]             idle_key       = {DNB_KEY6_W{1'b0}};
@@ -575,9 +621,9 @@ module dnb_acl_top (
       .ss_ue_corrected     (ss_ue_corrected),
       .ss_ue_uncorrectable (ss_ue_uncorrectable),
       .sc_ss_req           (sc_ss_req),
-      .sc_ss_we            (1'b0),
-      .sc_ss_addr          (idle_row),
-      .sc_ss_wdata         (idle_content),
+      .sc_ss_we            (sc_ss_we),
+      .sc_ss_addr          (sc_ss_addr),
+      .sc_ss_wdata         (sc_ss_wdata),
       .ss_sc_ack           (ss_sc_ack),
       .ss_sc_rvalid        (ss_sc_rvalid),
       .ss_sc_rdata         (ss_sc_rdata),
@@ -614,14 +660,14 @@ module dnb_acl_top (
       .sc_hu_rb_ready       (sc_hu_rb_ready),
       .sc_hu_rb_rdata       (sc_hu_rb_rdata),
       .sc_hu_rb_err         (sc_hu_rb_err),
-      .sc_err_valid         (1'b0),
-      .sc_err_source        (4'h0),
-      .sc_err_kind          (2'b00),
-      .sc_err_location      (16'h0000),
+      .sc_err_valid         (sc_err_valid),
+      .sc_err_source        (sc_err_source),
+      .sc_err_kind          (sc_err_kind),
+      .sc_err_location      (sc_err_location),
       .sc_err_info          (16'h0000),
-      .rt_err_valid         (1'b0),
-      .rt_err_uncorrectable (1'b0),
-      .rt_err_addr          ({DNB_RID_W{1'b0}}),
+      .rt_err_valid         (rt_err_valid),
+      .rt_err_uncorrectable (rt_err_uncorrectable),
+      .rt_err_addr          (rt_err_addr),
       .hc_err_valid         (hc_err_valid),
       .hc_err_uncorrectable (hc_err_uncorrectable),
       .hc_err_addr          (hc_err_addr),
@@ -639,6 +685,110 @@ module dnb_acl_top (
       .re_err_info          (re_err_info),
       .sc_evt_uncorrectable (sc_evt_uncorrectable),
       .sc_evt_overflow      (sc_evt_overflow)
+  );
+
+  // ===========================================================================
+  // Rule table
+  // ===========================================================================
+  dnb_ue_rtab u_rt (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .ue_rt_req            (ue_rt_req),
+      .ue_rt_we             (1'b0),
+      .ue_rt_addr           ({DNB_RID_W{1'b0}}),
+      .ue_rt_wdata          ({DNB_RT_DATA_W{1'b0}}),
+      .rt_ue_ack            (rt_ue_ack),
+      .rt_ue_rvalid         (rt_ue_rvalid),
+      .rt_ue_rdata          (rt_ue_rdata),
+      .rt_ue_corrected      (rt_ue_corrected),
+      .rt_ue_uncorrectable  (rt_ue_uncorrectable),
+      .sc_rt_req            (sc_rt_req),
+      .sc_rt_addr           (sc_rt_addr),
+      .rt_sc_ack            (rt_sc_ack),
+      .rt_sc_rvalid         (rt_sc_rvalid),
+      .rt_sc_rdata          (rt_sc_rdata),
+      .rt_sc_uncorrectable  (rt_sc_uncorrectable),
+      .rt_init_done         (rt_init_done),
+      .rt_err_valid         (rt_err_valid),
+      .rt_err_uncorrectable (rt_err_uncorrectable),
+      .rt_err_addr          (rt_err_addr)
+  );
+
+  // ===========================================================================
+  // Array scrubber
+  // ===========================================================================
+  dnb_sc_scrub #(
+      .BANKS (DNB_BANKS),
+      .ROWS  (DNB_ROWS)
+  ) u_sc (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ms_init_done        (ms_init_done),
+      .sc_ms_req           (sc_ms_req),
+      .sc_ms_op            (sc_ms_op),
+      .sc_ms_row           (sc_ms_row),
+      .sc_ms_src_row       (sc_ms_src_row),
+      .sc_ms_value         (sc_ms_value),
+      .sc_ms_mask          (sc_ms_mask),
+      .sc_ms_priority      (sc_ms_priority),
+      .sc_ms_rule_id       (sc_ms_rule_id),
+      .sc_ms_version       (sc_ms_version),
+      .sc_ms_poison        (sc_ms_poison),
+      .sc_ms_state         (sc_ms_state),
+      .sc_ms_bank_en       (sc_ms_bank_en),
+      .sc_ms_pair          (sc_ms_pair),
+      .ms_sc_gnt           (ms_sc_gnt),
+      .ms_sc_rsp_valid     (ms_sc_rsp_valid),
+      .ms_ta_op            (ms_ta_op),
+      .ms_ta_row           (ms_ta_row),
+      .ms_ta_src_row       (ms_ta_src_row),
+      .ms_ta_rule_id       (ms_ta_rule_id),
+      .ms_ta_version       (ms_ta_version),
+      .ms_ta_poison        (ms_ta_poison),
+      .ms_ta_state         (ms_ta_state),
+      .ms_ta_pair          (ms_ta_pair),
+      .ta_rd_value         (ta_rd_value),
+      .ta_rd_mask          (ta_rd_mask),
+      .ta_rd_priority      (ta_rd_priority),
+      .ta_rd_rule_id       (ta_rd_rule_id),
+      .ta_rd_version       (ta_rd_version),
+      .ta_rd_poison        (ta_rd_poison),
+      .ta_rd_state         (ta_rd_state),
+      .ta_rd_parity_err    (ta_rd_parity_err),
+      .ta_row_rule_id      (ta_row_rule_id),
+      .ta_row_version      (ta_row_version),
+      .ta_row_error        (ta_row_error),
+      .ta_row_fault        (ta_row_fault),
+      .ta_row_state        (ta_row_state),
+      .sc_ss_req           (sc_ss_req),
+      .sc_ss_we            (sc_ss_we),
+      .sc_ss_addr          (sc_ss_addr),
+      .sc_ss_wdata         (sc_ss_wdata),
+      .ss_sc_ack           (ss_sc_ack),
+      .ss_sc_rvalid        (ss_sc_rvalid),
+      .ss_sc_rdata         (ss_sc_rdata),
+      .ss_sc_corrected     (ss_sc_corrected),
+      .ss_sc_uncorrectable (ss_sc_uncorrectable),
+      .ss_ue_ack           (ss_ue_ack),
+      .ue_ss_we            (ue_ss_we),
+      .ue_ss_addr          (idle_row),
+      .ss_hu_ack           (ss_hu_ack),
+      .hu_ss_we            (hu_ss_we),
+      .hu_ss_addr          (hu_ss_addr),
+      .sc_rt_req           (sc_rt_req),
+      .sc_rt_addr          (sc_rt_addr),
+      .rt_sc_ack           (rt_sc_ack),
+      .rt_sc_rvalid        (rt_sc_rvalid),
+      .rt_sc_rdata         (rt_sc_rdata),
+      .rt_sc_uncorrectable (rt_sc_uncorrectable),
+      .ue_sc_cmd_active    (ue_sc_cmd_active),
+      .ue_sc_cmd_rule_id   ({DNB_RID_W{1'b0}}),
+      .ue_sc_cmd_version   (1'b0),
+      .sc_ue_hard_fault    (sc_ue_hard_fault),
+      .sc_err_valid        (sc_err_valid),
+      .sc_err_source       (sc_err_source),
+      .sc_err_kind         (sc_err_kind),
+      .sc_err_location     (sc_err_location)
   );
 
   // ===========================================================================
@@ -668,18 +818,18 @@ module dnb_acl_top (
       .ms_ue_gnt       (ms_ue_gnt),
       .ms_ue_rsp_valid (ms_ue_rsp_valid),
       .sc_ms_req       (sc_ms_req),
-      .sc_ms_op        (idle_op),
-      .sc_ms_row       (idle_row),
-      .sc_ms_src_row   (idle_row),
-      .sc_ms_value     (idle_key),
-      .sc_ms_mask      (idle_key),
-      .sc_ms_priority  ({DNB_PRI_W{1'b0}}),
-      .sc_ms_rule_id   ({DNB_RID_W{1'b0}}),
-      .sc_ms_version   (1'b0),
-      .sc_ms_poison    (1'b0),
-      .sc_ms_state     (DNB_ST_FREE),
-      .sc_ms_bank_en   ({DNB_BANKS{1'b0}}),
-      .sc_ms_pair      (1'b0),
+      .sc_ms_op        (sc_ms_op),
+      .sc_ms_row       (sc_ms_row),
+      .sc_ms_src_row   (sc_ms_src_row),
+      .sc_ms_value     (sc_ms_value),
+      .sc_ms_mask      (sc_ms_mask),
+      .sc_ms_priority  (sc_ms_priority),
+      .sc_ms_rule_id   (sc_ms_rule_id),
+      .sc_ms_version   (sc_ms_version),
+      .sc_ms_poison    (sc_ms_poison),
+      .sc_ms_state     (sc_ms_state),
+      .sc_ms_bank_en   (sc_ms_bank_en),
+      .sc_ms_pair      (sc_ms_pair),
       .ms_sc_gnt       (ms_sc_gnt),
       .ms_sc_rsp_valid (ms_sc_rsp_valid),
       .hu_ms_req       (hu_ms_req),
@@ -711,7 +861,7 @@ module dnb_acl_top (
       .ms_ta_pair      (ms_ta_pair),
       .as_init_done    (as_init_done),
       .ss_init_done    (ss_init_done),
-      .rt_init_done    (1'b1),
+      .rt_init_done    (rt_init_done),
       .hc_init_done    (hc_init_done),
       .ms_init_done    (ms_init_done)
   );
