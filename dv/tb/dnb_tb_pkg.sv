@@ -835,6 +835,7 @@ package dnb_tb_pkg;
     dnb_scoreboard sb;
     int unsigned axi_violations;
     bit axi_idle;
+    bit reset_edge_seen;
 
     function new(virtual dnb_res_if rif, virtual dnb_key_if kif, dnb_scoreboard sb);
       this.rif = rif;
@@ -842,12 +843,16 @@ package dnb_tb_pkg;
       this.sb = sb;
       axi_violations = 0;
       axi_idle = 1'b1;
+      reset_edge_seen = 1'b0;
     endfunction
 
     task run();
       forever begin
         @(posedge rif.clk);
-        if (axi_idle && (rif.axi_awvalid !== 1'b0 || rif.axi_wvalid !== 1'b0 || rif.axi_arvalid !== 1'b0)) begin
+        // This check starts at the first edge in reset. The memory model's
+        // a_reset_quiet checks the valids while rst_n is low from its fall.
+        if (axi_idle && reset_edge_seen &&
+            (rif.axi_awvalid !== 1'b0 || rif.axi_wvalid !== 1'b0 || rif.axi_arvalid !== 1'b0)) begin
           axi_violations++;
           if (axi_violations <= MAX_MISMATCH_REPORTS)
             $error("edge %0d: AXI valid not low (aw %b w %b ar %b)", kif.cycle, rif.axi_awvalid,
@@ -861,6 +866,7 @@ package dnb_tb_pkg;
                           kif.cycle);
         else if (rif.rst_n === 1'b1 && rif.valid !== 1'b0)
           sb.mismatch($sformatf("edge %0d: res_valid is %b", kif.cycle, rif.valid));
+        if (rif.rst_n === 1'b0) reset_edge_seen = 1'b1;
       end
     endtask
   endclass
