@@ -549,7 +549,16 @@ task automatic regs_int_collision();
   r.proto_mask = 8'h00;
   rules.push_back(r);
   writer.place_rules(rules, 8'h01, written);
-  dut.u_ta.g_bank[0].u_bank.ta_poison_q[0] = 1'b1;
+
+  // The row is written again with POISON set, so that it stays poisoned
+  // with good parity and the array scrubber leaves it
+  begin
+    dnb_entry_t entries[$];
+    rule_entries(rules[0], entries);
+    writer.write_row(0, 0, entries[0].value[159:0], entries[0].mask[159:0],
+                     dnb_entry_writer::meta_word(entries[0].prio, entries[0].rule_id,
+                                                 entries[0].version, 1'b1, DNB_SW_VALID));
+  end
   dnb_model_rule_fault(rules[0].handle, FAULT_ROW);
 
   reg_expect_write(DNB_REG_INT_ENABLE, 32'h1 << DNB_INT_ROW_ERROR, 4'hf, 1'b0, "INT_ENABLE");
