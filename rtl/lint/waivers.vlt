@@ -9,16 +9,13 @@
 // constant cannot be matched, so the waiver goes by that name.
 lint_off -rule UNUSEDPARAM -file "*" -match "*'DNB_*'"
 
-// Ports of units not in this release
-// The update engine and the scrubber are not built yet, so their grants,
-// shadow store read ports and the array's overlap and response outputs have
-// no reader at the top level.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ms_ue_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ss_ue_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_ovl_*"
+// Outputs without a reader at the top level
+// Every requester of the array takes its response from the scheduler's own
+// response pulses, so the array's ta_rsp_valid has no reader. The scrubber
+// repairs rows in error ahead of its pass whether or not the engine waits, so
+// the engine's ue_sc_repair_wait is read only by the bound checkers.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_rsp_valid'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_err_any'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ta_row_free'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_acl_top.v" -match "*'ue_sc_repair_wait'"
 
 // SRAM macro build
 // The kit's macro models are read only to check the wrapper's connections
