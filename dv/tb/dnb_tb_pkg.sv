@@ -1421,6 +1421,7 @@ package dnb_tb_pkg;
       if (c.phase != phase) error($sformatf("%s: phase tag %0b", who, c.phase));
       if (c.status == DNB_CS_NO_SLOT && status == DNB_CS_NO_SLOT) begin
         no_slot++;
+        if (c.entries != 0) error($sformatf("%s: NO_SLOT with ENTRIES %0d", who, c.entries));
         if (32'(c.moves) > overlap[cmd])
           error($sformatf("%s: NO_SLOT with %0d moves, %0d entries overlap", who, c.moves, overlap[cmd]));
       end else begin
