@@ -610,8 +610,19 @@ package dnb_tb_pkg;
                    h.accept_cycle, h.profile, h.hit, h.rule_id, h.action, h.error, lo, hi, hi,
                    x.hit, x.rule_id, x.action, x.error));
         end else begin
-          if (found > floor) new_answers++;
-          if (hi > lo && found < hi) old_answers++;
+          // Inside a window, a result that differs from the oldest table's
+          // answer shows the new table, and one that differs from the
+          // newest table's answer shows the old one
+          if (hi > lo) begin
+            x = answer_at(h.packet, lo);
+            if (!(x.profile == h.profile && x.hit == h.hit && x.rule_id == h.rule_id &&
+                  x.action == h.action && x.error == h.error))
+              new_answers++;
+            x = answer_at(h.packet, hi);
+            if (!(x.profile == h.profile && x.hit == h.hit && x.rule_id == h.rule_id &&
+                  x.action == h.action && x.error == h.error))
+              old_answers++;
+          end
           floor = found;
         end
         if (h.hit) hits++;

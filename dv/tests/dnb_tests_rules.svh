@@ -181,7 +181,7 @@ endfunction
 
 function automatic void rules_report(string name);
   ring.report(name);
-  $display("%s: %0d keys in command windows, %0d results showed a newer table, %0d an older one inside a window",
+  $display("%s: %0d keys in command windows, of which %0d showed the new table and %0d the old one where the two differ",
            name, sb.window_keys, sb.new_answers, sb.old_answers);
 endfunction
 
@@ -251,7 +251,7 @@ task automatic test_rules_random();
   sb.settle();
   rules_report("rules_random");
   check(ring.status_count[DNB_CS_OK] > commands / 4, "at least a quarter of the commands succeed");
-  check(sb.new_answers > 0, "some result showed a changed table");
+  check(sb.new_answers > 0, "some result inside a command window showed the new table");
 endtask
 
 // =============================================================================
