@@ -811,12 +811,25 @@ function automatic dnb_rule_t rules_single_range(dnb_stimulus stim, int rule_id)
   return r;
 endfunction
 
+// IDs that the model holds live and that no posted DELETE names yet
+function automatic void rules_live_ids(int deleting[int], ref int live[$]);
+  live.delete();
+  foreach (rules_known[k]) begin
+    int p;
+    int v;
+    int e;
+    if (dnb_model_rule_state(k, p, v, e) && !deleting.exists(k)) live.push_back(k);
+  end
+endfunction
+
 task automatic test_traffic_target();
   dnb_stimulus stim;
   int rounds;
   int target_free;
   int cmd;
   int live[$];
+  int deleting[int];
+  int most_free;
   longint start_cycle;
   longint end_cycle;
   int unsigned keys_before;
@@ -824,7 +837,7 @@ task automatic test_traffic_target();
   int unsigned deletes_before;
   int unsigned no_slot_before;
   int unsigned moves_before;
-  int inserts_posted;
+  int inserts_done;
   real seconds;
   real lookups_rate;
   real insert_rate;
@@ -835,8 +848,8 @@ task automatic test_traffic_target();
   rules_setup(16'h5555, 32, 32);
   target_free = DNB_ENTRIES / 10;
 
-  // Fill to 90% occupancy
-  while (dnb_model_free_rows(DNB_PROF_IPV4) - 8 * ring.outstanding() > target_free) begin
+  // Fill to 90% occupancy, in bulk and then one small rule at a time
+  while (dnb_model_free_rows(DNB_PROF_IPV4) - 12 * ring.outstanding() > target_free + 24) begin
     dnb_rule_t r;
     r = rules_single_range(stim, take_rule_id());
     if (rule_expansion(r) > 12) continue;
@@ -845,11 +858,17 @@ task automatic test_traffic_target();
     if (ring.outstanding() >= 4) ring.collect(ring.completed + 1);
   end
   ring.collect_all();
+  while (dnb_model_free_rows(DNB_PROF_IPV4) > target_free) begin
+    dnb_rule_t r;
+    r = rules_single_range(stim, take_rule_id());
+    if (rule_expansion(r) > dnb_model_free_rows(DNB_PROF_IPV4) - target_free + 4) continue;
+    rules_command(DNB_CMD_INSERT, r, cmd);
+  end
   $display("traffic_target: %0d rules, %0d of %0d rows free before the measurement",
            rules_known.size(), dnb_model_free_rows(DNB_PROF_IPV4), DNB_ENTRIES);
-  check(dnb_model_free_rows(DNB_PROF_IPV4) <= DNB_ENTRIES / 10 + 12, "table filled to 90%");
 
-  // Rounds of one DELETE and one INSERT under full traffic
+  // Rounds of one DELETE of a live rule and one single-range INSERT under
+  // full traffic
   rules_traffic_start(stim, 100);
   repeat (64) @(posedge clk);
   keys_before = drv.accepted;
@@ -857,40 +876,42 @@ task automatic test_traffic_target();
   deletes_before = ring.ok_by_opcode[DNB_CMD_DELETE];
   no_slot_before = ring.no_slot;
   moves_before = ring.moves_total;
+  most_free = dnb_model_free_rows(DNB_PROF_IPV4);
   start_cycle = kif.cycle;
-  inserts_posted = 0;
   for (int i = 0; i < rounds; i++) begin
     dnb_rule_t r;
-    live.delete();
-    foreach (rules_known[k]) live.push_back(k);
-    begin
+    rules_live_ids(deleting, live);
+    if (live.size() > 0) begin
       int id;
       id = live[stim.pick(live.size())];
       ring.post(rule_record(DNB_CMD_DELETE, rules_known[id]), cmd);
-      rules_known.delete(id);
+      deleting[id] = 1;
     end
     r = rules_single_range(stim, take_rule_id());
     ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
     rules_known[int'(r.rule_id)] = r;
-    inserts_posted++;
     while (ring.outstanding() > 8) ring.collect(ring.completed + 1);
+    if (dnb_model_free_rows(DNB_PROF_IPV4) > most_free) most_free = dnb_model_free_rows(DNB_PROF_IPV4);
   end
   ring.collect_all();
   end_cycle = kif.cycle;
   rules_stop = 1'b1;
 
-  // Rates over the measured interval
+  // Rates over the measured interval, counting inserts that completed OK
+  inserts_done = ring.ok_by_opcode[DNB_CMD_INSERT] - inserts_before;
   seconds = real'(end_cycle - start_cycle) / RULES_CLOCK_HZ;
   lookups_rate = real'(drv.accepted - keys_before) / seconds;
-  insert_rate = real'(ring.ok_by_opcode[DNB_CMD_INSERT] - inserts_before) / seconds;
+  insert_rate = real'(inserts_done) / seconds;
   rules_traffic_stop();
   sb.settle();
   rules_report("traffic_target");
-  $display("traffic_target: %0d cycles, %0.2f M lookups/s (target %0.1f M), %0.0f inserts/s (target %0.0f), %0d deletes, %0.2f moves per insert, %0d NO_SLOT, %0d rows free",
+  $display("traffic_target: %0d cycles, %0.2f M lookups/s (target %0.1f M), %0.0f inserts/s (target %0.0f) from %0d inserts OK, %0d deletes OK, %0.2f moves per insert, %0d NO_SLOT of %0d inserts, %0d to %0d rows free",
            end_cycle - start_cycle, lookups_rate / 1.0e6, RULES_LOOKUP_TARGET / 1.0e6,
-           insert_rate, RULES_INSERT_TARGET, ring.ok_by_opcode[DNB_CMD_DELETE] - deletes_before,
-           real'(ring.moves_total - moves_before) / real'(inserts_posted),
-           ring.no_slot - no_slot_before, dnb_model_free_rows(DNB_PROF_IPV4));
+           insert_rate, RULES_INSERT_TARGET, inserts_done,
+           ring.ok_by_opcode[DNB_CMD_DELETE] - deletes_before,
+           inserts_done > 0 ? real'(ring.moves_total - moves_before) / real'(inserts_done) : 0.0,
+           ring.no_slot - no_slot_before, rounds, target_free,
+           dnb_model_free_rows(DNB_PROF_IPV4) > most_free ? dnb_model_free_rows(DNB_PROF_IPV4) : most_free);
   check(lookups_rate >= RULES_LOOKUP_TARGET, "lookup rate at or above the specification's");
   check(insert_rate >= RULES_INSERT_TARGET, "insert rate at or above the specification's");
 endtask
