@@ -173,6 +173,27 @@ testbenches they make up ``make test``, which reports their results.
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
 
+2.1 Measured update figures
+---------------------------
+
+The figures below were measured by ``make test-one TEST=traffic_target`` on
+seed 1, over 40 rounds of one DELETE and one single-range INSERT with a key
+offered in every cycle, in 64 MHz cycles of simulation.
+
+.. csv-table::
+   :header: Figure, Measured, Required
+
+   Lookups, "56.00 M lookups/s", "53.6 M lookups/s"
+   Inserts completed with OK, "200,192 inserts/s (26 inserts in 8,312 cycles)", "50,000 inserts/s"
+   Moves per completed insert, 1.50, \-
+   NO_SLOT completions, "14 of 40 inserts", \-
+   Occupancy, "90.4% at the start, 86.2% at the end", 90%
+
+The insert figure counts only inserts that completed with OK. Because 14 of
+the 40 inserts ended in NO_SLOT while their rounds still deleted a rule, the
+occupancy fell below 90% during the rounds, so the figure was not measured at
+a steady 90%.
+
 3 Cover Points
 ==============
 
