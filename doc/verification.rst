@@ -154,7 +154,7 @@ testbenches they make up ``make test``, which reports their results.
    range_prefix, dv/tb, "Port ranges expanded to prefixes on the IPv4 profile. [1, 6] gives the four prefixes 001, 01*, 10* and 110, read back from their rows, [1, 65534] gives 30 prefixes and a rule on two such ranges 900 entries, each count checked against an independent cover check. Keys fall on each bound and on the ports next to it."
    range_coded, dv/tb, "Code tables loaded from the model's layering, rules with coded port fields in both layers (layer 0 only for IPv6) and keys on and next to each bound. The tables are loaded into the idle bank and made active by a flip. A flip to a bank with overlapping slots is refused with PSLVERR and the phase stays."
    throughput, dv/tb, "A key offered in each cycle for many frames. Exactly seven keys must be accepted in every frame of eight (56 M lookups/s at 64 MHz against the required 53.6 M lookups/s), with a fixed latency of 10 cycles and results in key order."
-   regs, dv/tests, "Reset values and access types of all registers, byte strobes, PSLVERR for unmapped offsets and writes to read-only registers, RW1C and the event-and-clear collision in INT_STATUS, irq against INT_ENABLE, refusal of direct commands and BANK_BIND while not paused, and the three BANK_BIND refusals."
+   regs, dv/tests, "Reset values and access types of all registers, the ring, counter and error queue windows included, byte strobes, PSLVERR for unmapped offsets and writes to read-only registers, RW1C and the event-and-clear collision in INT_STATUS, irq against INT_ENABLE, refusal of direct commands, BANK_BIND and ring base and size writes while not paused, the three BANK_BIND refusals, refused ring sizes and indices, and the error queue records of a corrected and an uncorrectable action word read."
    direct, dv/tests, "Entry WRITE, READ_ROW and READ_SHADOW on single and paired rows, action and code table reads and writes, refusal of STATE 3 and OP 3, and the order of a direct row write against the lookups around it and of an action write against a lookup of the same word."
    sweep_access, dv/tests, "Writes to each command register and to BANK_BIND made during the initialization sweep hold apb_pready low until the sweep ends, then execute, and their effect is still present afterwards. Other registers answer at once during the sweep. A key and an APB access in the first cycle after the sweep are served."
    reset_mid, dv/tests, "rst_n asserted in mid traffic and while an APB command waits. Outputs stay quiet through the reset and the synchronizer cycles, registers return to their reset values, the sweep runs again, no result of a key in flight appears, and a key and an APB access in the first cycle after the sweep are served."
