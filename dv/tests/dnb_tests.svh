@@ -10,6 +10,8 @@
 `include "dnb_tests_init.svh"
 `include "dnb_tests_counters.svh"
 `include "dnb_tests_scrub.svh"
+`include "dnb_tests_rules.svh"
+`include "dnb_tests_ring.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -38,6 +40,17 @@ task automatic run_test(string name, output bit found);
     "scrub_sram":      test_scrub_sram();
     "errq":            test_errq();
     "reset_scrub":     test_reset_scrub();
+    "rules_random":   test_rules_random();
+    "cmd_checks":     test_cmd_checks();
+    "range_expand":   test_range_expand();
+    "table_full":     test_table_full();
+    "move_limit":     test_move_limit();
+    "review_r6":      test_review_r6();
+    "review_r8":      test_review_r8();
+    "traffic_target": test_traffic_target();
+    "ring_errors":    test_ring_errors();
+    "ring_wrap":      test_ring_wrap();
+    "reset_cmd":      test_reset_cmd();
     default:        found = 1'b0;
   endcase
 endtask
