@@ -36,7 +36,6 @@ module dnb_hc_counters (
   localparam WORDS = DNB_ENTRIES;
   localparam AW = DNB_RID_W;
   localparam LEN_W = 16;
-  localparam BYTE_HIGH_W = DNB_HC_BYTE_W - LEN_W;
   localparam SLOT_W = DNB_STAGES + 1;
   localparam REG_AW = DNB_APB_AW - 2;
   localparam [31:0] LAST_WORD = WORDS - 1;
@@ -491,39 +490,8 @@ module dnb_hc_counters (
 
   assign base_pkt_p2  = base_data_p2[0+:DNB_HC_PKT_W];
   assign base_byte_p2 = base_data_p2[DNB_HC_PKT_W+:DNB_HC_BYTE_W];
-  // Counter update
-  // The forward loop closes through these sums in one cycle, so the wide
-  // parts are built as incrementers with a carry tree per bit instead of
-  // plain adders, which synthesis had turned into ripple chains that missed
-  // the clock by 2.5 ns. Only the low 16 bits of the byte count take a real
-  // add, and its carry selects the upper bits or their increment.
-  wire [   DNB_HC_PKT_W-1:0] pkt_inc_p2;
-  wire [          LEN_W:0] byte_low_p2;
-  wire [  BYTE_HIGH_W-1:0] byte_high_p2;
-  wire [  BYTE_HIGH_W-1:0] byte_high_inc_p2;
-
-  genvar bit_index;
-  generate
-    for (bit_index = 0; bit_index < DNB_HC_PKT_W; bit_index = bit_index + 1) begin : g_pkt_inc
-      if (bit_index == 0) begin : g_first
-        assign pkt_inc_p2[bit_index] = ~base_pkt_p2[0];
-      end else begin : g_next
-        assign pkt_inc_p2[bit_index] = base_pkt_p2[bit_index] ^ (&base_pkt_p2[bit_index-1:0]);
-      end
-    end
-    for (bit_index = 0; bit_index < BYTE_HIGH_W; bit_index = bit_index + 1) begin : g_byte_inc
-      if (bit_index == 0) begin : g_first
-        assign byte_high_inc_p2[bit_index] = ~byte_high_p2[0];
-      end else begin : g_next
-        assign byte_high_inc_p2[bit_index] = byte_high_p2[bit_index] ^ (&byte_high_p2[bit_index-1:0]);
-      end
-    end
-  endgenerate
-
-  assign byte_low_p2  = {1'b0, base_byte_p2[LEN_W-1:0]} + {1'b0, len_p2};
-  assign byte_high_p2 = base_byte_p2[DNB_HC_BYTE_W-1:LEN_W];
-  assign pkt_sum_p2   = (op_p2 == OP_COUNT) ? pkt_inc_p2 : base_pkt_p2;
-  assign byte_sum_p2  = {byte_low_p2[LEN_W] ? byte_high_inc_p2 : byte_high_p2, byte_low_p2[LEN_W-1:0]};
+  assign pkt_sum_p2   = base_pkt_p2 + {{(DNB_HC_PKT_W - 1) {1'b0}}, op_p2 == OP_COUNT};
+  assign byte_sum_p2  = base_byte_p2 + {{(DNB_HC_BYTE_W - LEN_W) {1'b0}}, len_p2};
 
   // An uncorrectable word is left as it is, so that it keeps reporting,
   // until a clear rewrites it.
