@@ -306,10 +306,9 @@ same address (data_p3, data_p4 or data_p5) and ignores the SRAM word, which
 also covers the macro's undefined read of an address written on the same
 edge. The address compare is registered in P1, and only the write enable of
 the access one ahead is added in P2, where it is known. The SECDED check is
-made in P1 behind the SRAM output, because with the check in P2 the path
-through the decoder, the forward select and the 48-bit adder missed the
-clock by 1.47 ns in synthesis. The loop from data_p3 through the forward
-select and the adder back to data_p3 is now the unit's longest path.
+made in P1 behind the SRAM output, so that P2 holds only the forward select
+and the adders. The loop from data_p3 through the forward select and the
+48-bit adder back to data_p3 is the unit's longest path.
 
 A counted result (``res_valid`` and ``res_hit`` high, ``res_error`` low)
 enters P0 in the cycle in which it is on the result ports and adds one packet
