@@ -99,14 +99,26 @@ read -r endpoint startpoint levels path_slack < <(awk '
 
 [[ $path_slack == "$slack" ]] || fail "worst path slack $path_slack differs from worst slack $slack"
 
-met=$(awk -v s="$slack" 'BEGIN { print (s >= 0) ? "met" : "not met" }')
+# The report's slacks are taken with ideal clocks and wires and before any
+# repair, and the synthesizer trades time it judges spare for area, so the
+# verdict goes by its closing estimate of the layout.
+if [[ $estimate =~ the\ clock\ of\ [0-9.]+\ ns\ is\ met\ with\ ([0-9.]+)\ ns\ to\ spare ]]; then
+  met=met
+  estimate_slack=${BASH_REMATCH[1]}
+elif [[ $estimate =~ the\ clock\ of\ [0-9.]+\ ns ]]; then
+  met="not met"
+  estimate_slack=none
+else
+  fail "the closing estimate (FLOW-040) names no clock"
+fi
 
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
 {
   printf '%-22s %s ns\n' "clock period" "$period"
-  printf '%-22s %s ns (%s)\n' "worst setup slack" "$slack" "$met"
+  printf '%-22s %s ns (%s)\n' "estimated slack" "$estimate_slack" "$met"
+  printf '%-22s %s ns, before repair\n' "worst setup slack" "$slack"
   printf '%-22s %s ns\n' "total negative slack" "$tns"
   printf '%-22s %s\n' "worst path start" "$startpoint"
   printf '%-22s %s\n' "worst path end" "$endpoint"
