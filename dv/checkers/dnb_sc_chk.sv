@@ -26,6 +26,15 @@ module dnb_sc_chk #(
     input logic [$clog2(BANKS*ROWS)-1:0] ms_ta_src_row,
     input logic [                   9:0] ms_ta_rule_id,
     input logic                          ms_ta_pair,
+    input logic                          ss_ue_ack,
+    input logic                          ue_ss_we,
+    input logic [$clog2(BANKS*ROWS)-1:0] ue_ss_addr,
+    input logic                          ss_hu_ack,
+    input logic                          hu_ss_we,
+    input logic [$clog2(BANKS*ROWS)-1:0] hu_ss_addr,
+    input logic                          mr_repair,
+    input logic [$clog2(BANKS*ROWS)-1:0] mr_repair_row,
+    input logic                          cancel,
     input logic [                   9:0] ta_rd_rule_id,
     input logic [      BANKS*ROWS*3-1:0] ta_row_state,
     input logic [        BANKS*ROWS-1:0] ta_row_fault,
@@ -163,6 +172,39 @@ module dnb_sc_chk #(
     );
 
   // ===========================================================================
+  // Causes of a cancel
+  // ===========================================================================
+  // Only a write of the item row counts: a row write, state write or MOVE
+  // to it, a MOVE from it, the partner row of a pair operation, a shadow
+  // write of its word or a repair of its mirror entry. A broadcast counts
+  // only on the rule ID read from the row or its shadow word.
+  wire item_dst = ms_ta_row == sc_ms_row || (ms_ta_pair && (ms_ta_row ^ PAIR_BIT) == sc_ms_row);
+  wire item_src = ms_ta_src_row == sc_ms_row
+               || (ms_ta_pair && (ms_ta_src_row ^ PAIR_BIT) == sc_ms_row);
+  wire item_array_write = !own_slot
+                       && (((ms_ta_op == OP_WRITE || ms_ta_op == OP_STATE || ms_ta_op == OP_MOVE)
+                       && item_dst) || (ms_ta_op == OP_MOVE && item_src));
+  wire item_broadcast = !own_slot
+                     && (ms_ta_op == OP_COMMIT || ms_ta_op == OP_RETIRE || ms_ta_op == OP_SWAP)
+                     && (ms_ta_rule_id == read_rule_id || ms_ta_rule_id == sc_rt_addr);
+  wire item_shadow_write = (ss_ue_ack && ue_ss_we && ue_ss_addr == sc_ms_row)
+                        || (ss_hu_ack && hu_ss_we && hu_ss_addr == sc_ms_row);
+  wire item_mirror_write = mr_repair && mr_repair_row == sc_ms_row;
+
+  a_cancel_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel |-> item_array_write || item_broadcast || item_shadow_write || item_mirror_write)
+  else
+    $error(
+        "correction of row %0d cancelled by op %0d on row %0d from row %0d (pair %0b)",
+        $sampled(sc_ms_row),
+        $sampled(ms_ta_op),
+        $sampled(ms_ta_row),
+        $sampled(ms_ta_src_row),
+        $sampled(ms_ta_pair)
+    );
+
+  // ===========================================================================
   // Flags and events
   // ===========================================================================
   a_hard_needs_fault :
@@ -180,6 +222,8 @@ module dnb_sc_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) other_touch && !read_cancelled);
   c_own_write :
   cover property (@(posedge clk) disable iff (!rst_n) own_write);
+  c_cancel_by_move :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel && ms_ta_op == OP_MOVE);
   c_hard_fault :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(sc_ue_hard_fault));
 
@@ -209,6 +253,15 @@ bind dnb_sc_scrub dnb_sc_chk #(
     .ms_ta_src_row   (ms_ta_src_row),
     .ms_ta_rule_id   (ms_ta_rule_id),
     .ms_ta_pair      (ms_ta_pair),
+    .ss_ue_ack       (ss_ue_ack),
+    .ue_ss_we        (ue_ss_we),
+    .ue_ss_addr      (ue_ss_addr),
+    .ss_hu_ack       (ss_hu_ack),
+    .hu_ss_we        (hu_ss_we),
+    .hu_ss_addr      (hu_ss_addr),
+    .mr_repair       (mr_repair),
+    .mr_repair_row   (mr_repair_row),
+    .cancel          (interfere),
     .ta_rd_rule_id   (ta_rd_rule_id),
     .ta_row_state    (ta_row_state),
     .ta_row_fault    (ta_row_fault),

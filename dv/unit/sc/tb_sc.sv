@@ -654,6 +654,27 @@ module tb_sc_bench #(
     end
   end
 
+  // Every scrubber grant, and the engine MOVE grants with the row whose
+  // correction was queued at that time
+  typedef struct {
+    int cycle;
+    int row;
+    logic [3:0] op;
+  } grant_t;
+  grant_t scrub_grants[$];
+  int move_grant_cycle = 0;
+  int move_queued_row = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && ms_sc_gnt) begin
+      scrub_grants.push_back('{cycle, int'(sc_ms_row), sc_ms_op});
+    end
+    if (rst_n && ms_ue_gnt && ue_ms_op == DNB_OP_MOVE) begin
+      move_grant_cycle <= cycle;
+      move_queued_row  <= (u_sc.seq_state == 3'd6 && u_sc.ms_req_q) ? int'(u_sc.item_row) : -1;
+    end
+  end
+
   // ===========================================================================
   // Rule table responder
   // ===========================================================================
@@ -1348,6 +1369,176 @@ module tb_sc_bench #(
     engine_issue(DNB_OP_RETIRE, rule_id, 1'b0);
   endtask
 
+  // The first scrubber grant after a cycle
+  task automatic next_scrub_grant(int since, output grant_t grant, output bit seen);
+    int waited = 0;
+    seen = 1'b0;
+    while (!seen && waited < 4 * SCRUB_SLOT) begin
+      foreach (scrub_grants[i]) begin
+        if (scrub_grants[i].cycle > since) begin
+          grant = scrub_grants[i];
+          seen  = 1'b1;
+          break;
+        end
+      end
+      if (!seen) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+  endtask
+
+  // A VALID row away from the given rows, with a VALID partner row
+  function automatic int pick_partnered(int avoid_first, int avoid_last);
+    int start = $urandom_range(ENTRIES - 1);
+    for (int i = 0; i < ENTRIES; i++) begin
+      int e = (start + i) % ENTRIES;
+      int partner = pair_row(e, ((e / ROWS) % 2) ^ 1);
+      if (e >= avoid_first && e <= avoid_last) continue;
+      if (m_state[e] == DNB_ST_VALID && !m_poison[e] && m_state[partner] == DNB_ST_VALID
+          && !m_poison[partner] && row_parity_bad(e) === 1'b0
+          && row_parity_bad(partner) === 1'b0)
+        return e;
+    end
+    return -1;
+  endfunction
+
+  // The queued correction of row e must be the scrubber's next grant after
+  // a MOVE that left the row alone, with no fresh read in between.
+  task automatic check_correction_kept(string what, int e, output bit landed);
+    grant_t grant;
+    bit seen;
+    int start;
+    int latency;
+    landed = move_queued_row == e;
+    if (!landed) return;
+    start = move_grant_cycle;
+    next_scrub_grant(start, grant, seen);
+    checks++;
+    if (!seen) fail($sformatf("%s: no scrubber grant after the MOVE", what));
+    else if (grant.row != e || !(grant.op inside {DNB_OP_WRITE, DNB_OP_STATE}))
+      fail($sformatf(
+           "%s: correction of row %0d cancelled, next scrubber grant op %0d on row %0d",
+           what,
+           e,
+           grant.op,
+           grant.row
+           ));
+    else
+      $display("%m: %s: correction of row %0d granted %0d cycles after the MOVE", what, e,
+               grant.cycle - start);
+    wait_restored(what, e, start, latency);
+  endtask
+
+  // MOVEs beside a queued correction leave it standing: a single-row MOVE
+  // from the partner row of the item, and a pair MOVE of other rows
+  task automatic test_moves_beside_correction();
+    logic [9:0] rule_id = 10'd940;
+    logic [319:0] value;
+    logic [319:0] mask;
+    bit landed;
+    int pair_at = -1;
+
+    // Single-row MOVE from the partner row, tried until it lands in time
+    landed = 1'b0;
+    for (int attempt = 0; attempt < 6 && !landed; attempt++) begin
+      int e = pick_partnered(-1, -1);
+      int partner;
+      int dst;
+      bit seen;
+      int latency;
+      engine_op_t item;
+      if (!found(e, "partner move: no VALID row with a VALID partner")) return;
+      partner = pair_row(e, ((e / ROWS) % 2) ^ 1);
+      dst = pick_row(DNB_ST_FREE);
+      if (!found(dst, "partner move: no FREE destination")) return;
+      engine_shadow(dst, model_word(partner));
+      flip(e, F_PRIORITY, 5);
+      wait_correction_queued(e, seen);
+      checks++;
+      if (!seen) fail("partner move: correction never queued");
+      item = '{
+          DNB_OP_MOVE,
+          dst,
+          partner,
+          1'b0,
+          {{KEY_W{1'b0}}, m_value[partner]},
+          {{KEY_W{1'b0}}, m_mask[partner]},
+          m_priority[partner],
+          m_rule_id[partner],
+          m_version[partner],
+          DNB_ST_VALID
+      };
+      engine_run(item);
+      check_correction_kept("partner move", e, landed);
+      if (!landed) wait_restored("partner move retry", e, cycle, latency);
+      checks++;
+      if (!row_restored(dst) || a_state[partner] !== DNB_ST_FREE)
+        fail($sformatf("partner move %0d to %0d: destination not as written or source not FREE",
+                       partner, dst));
+    end
+    checks++;
+    if (!landed) fail("partner move: never landed while a correction was queued");
+
+    // A committed pair entry in the lower row of two free rows
+    for (int r = 0; r < (BANKS / 2) * ROWS && pair_at < 0; r++) begin
+      int lower = (r / ROWS) * 2 * ROWS + r % ROWS;
+      if (m_state[lower] == DNB_ST_FREE && m_state[lower+ROWS] == DNB_ST_FREE) pair_at = lower;
+    end
+    if (!found(pair_at, "pair move: no free row pair")) return;
+    for (int w = 0; w < 320; w += 32) begin
+      value[w+:32] = $urandom;
+      mask[w+:32]  = $urandom;
+    end
+    value = value & ~mask;
+    engine_shadow(pair_row(pair_at, 0), {1'b0, rule_id, 16'd9, mask[159:0], value[159:0]});
+    engine_shadow(pair_row(pair_at, 1), {1'b0, rule_id, 16'd9, mask[319:160], value[319:160]});
+    engine_run('{DNB_OP_WRITE, pair_at, 0, 1'b1, value, mask, 16'd9, rule_id, 1'b0,
+               DNB_ST_PENDING});
+    rt_in_use[rule_id]  = 1'b1;
+    rt_version[rule_id] = 1'b0;
+    engine_issue(DNB_OP_COMMIT, rule_id, 1'b0);
+
+    // Pair MOVE elsewhere, tried until it lands in time
+    landed = 1'b0;
+    for (int attempt = 0; attempt < 6 && !landed; attempt++) begin
+      int e;
+      int target = -1;
+      bit seen;
+      int latency;
+      for (int r = 0; r < (BANKS / 2) * ROWS && target < 0; r++) begin
+        int lower = (r / ROWS) * 2 * ROWS + r % ROWS;
+        if (m_state[lower] == DNB_ST_FREE && m_state[lower+ROWS] == DNB_ST_FREE) target = lower;
+      end
+      if (!found(target, "pair move: no free target pair")) return;
+      e = pick_row(DNB_ST_VALID);
+      if (!found(e, "pair move: no VALID row")) return;
+      if (e == pair_row(pair_at, 0) || e == pair_row(pair_at, 1)) continue;
+      engine_shadow(pair_row(target, 0), model_word(pair_row(pair_at, 0)));
+      engine_shadow(pair_row(target, 1), model_word(pair_row(pair_at, 1)));
+      flip(e, F_PRIORITY, 6);
+      wait_correction_queued(e, seen);
+      checks++;
+      if (!seen) fail("pair move: correction never queued");
+      engine_run('{DNB_OP_MOVE, pair_row(target, 1), pair_row(pair_at, 1), 1'b1, value, mask,
+                 16'd9, rule_id, 1'b0, DNB_ST_VALID});
+      check_correction_kept("pair move", e, landed);
+      if (!landed) wait_restored("pair move retry", e, cycle, latency);
+      for (int half = 0; half < 2; half++) begin
+        checks++;
+        if (!row_restored(pair_row(target, half))
+            || a_state[pair_row(target, half)] !== DNB_ST_VALID
+            || a_state[pair_row(pair_at, half)] !== DNB_ST_FREE)
+          fail($sformatf("pair move: half %0d not as written", half));
+      end
+      pair_at = target;
+    end
+    checks++;
+    if (!landed) fail("pair move: never landed while a correction was queued");
+    rt_in_use[rule_id] = 1'b0;
+    engine_issue(DNB_OP_RETIRE, rule_id, 1'b0);
+  endtask
+
   // A host row write that lands on a row under correction wins
   task automatic test_write_during_correction();
     int e = pick_row(DNB_ST_VALID);
@@ -1624,6 +1815,7 @@ module tb_sc_bench #(
       test_commit_during_correction();
       test_write_during_correction();
       test_moves();
+      test_moves_beside_correction();
       test_broadcast_waits();
       test_delete_during_correction();
       test_rule_check();
