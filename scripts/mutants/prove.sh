@@ -12,6 +12,8 @@
 # With -m, the two copies are named MODULE_gold and MODULE_gate and the miter
 # file's module of the same base name compares them with its own assertions,
 # proved unbounded by SymbiYosys (abc pdr). Its covers must all be reached too.
+# A Yosys script beside the miter with the same base name and .ys ending is
+# run on each copy before it is flattened, for example to cut out a RAM.
 set -euo pipefail
 
 usage="usage: prove.sh [-m MITER] ID MODULE [FILE..]"
@@ -49,6 +51,11 @@ done
 
 if [[ -n $miter ]]; then
   top=$(basename "$miter" .sv)
+  # Commands for each copy before it is flattened, from MITER.ys if present
+  prepare=""
+  if [[ -f $root/${miter%.sv}.ys ]]; then
+    prepare=$'\n'$(cat "$root/${miter%.sv}.ys")
+  fi
   names=""
   files=""
   for extra in "$@"; do
@@ -72,11 +79,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_verilog -I$root/rtl/include gold.v$names
+read_verilog -I$root/rtl/include gold.v$names$prepare
 prep -flatten -top $module
 rename $module ${module}_gold
 design -stash gold
-read_verilog -I$root/rtl/include gate.v$names
+read_verilog -I$root/rtl/include gate.v$names$prepare
 prep -flatten -top $module
 rename $module ${module}_gate
 design -stash gate
