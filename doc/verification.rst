@@ -194,7 +194,7 @@ the 40 inserts ended in NO_SLOT while their rounds still deleted a rule, the
 occupancy fell below 90% during the rounds, so the figure was not measured at
 a steady 90%.
 
-2.1 Hit counters, scrubber and error queue
+2.2 Hit counters, scrubber and error queue
 ------------------------------------------
 
 These tests run at the top level with rules written by direct access, and
@@ -296,9 +296,11 @@ count that its test prints and requires to be nonzero.
 4 Planned Tests
 ===============
 
-The tests below wait for units that are not built. Tests marked with a
-review finding check the rule that settles it in the Danube-ACL Rule
-Management Specification or the Danube-ACL Design Review.
+The top-level tests below are not written yet. The re-encode tests wait for
+the sequencer, which is not built, and the others are planned for the units
+of this release. Tests marked with a review finding check the rule that
+settles it in the Danube-ACL Rule Management Specification or the Danube-ACL
+Design Review.
 
 .. csv-table::
    :header: Test, Units, Checks
@@ -310,13 +312,12 @@ Management Specification or the Danube-ACL Design Review.
    move_chain_bank, Engine, "Move chains that cross each bank boundary of a profile, with lookups on the moved entries in every cycle."
    reencode_random, Sequencer, "(R3, R4, R9) Random REENCODE commands under traffic, with lists that repeat, omit or misstate rules, and with too few free rows. Results must equal the old or the new answer, and a rejected command leaves the phase and table unchanged."
    reencode_layers, "Sequencer", "(R6) A coded field that names a layer the profile's key does not carry is MALFORMED in REENCODE. INSERT and MODIFY are checked in review_r6."
-   scrub_period, Scrubber, "Every row checked within 98,304 cycles under full load, and a single-bit upset in any row, code table entry or SRAM word corrected within 2 ms. Includes the mask upset that turns an entry all don't-care."
    scrub_races, "Scrubber, engine, counters", "(R1, R7) COMMIT and RETIRE between a scrub read and its correction, an engine write to a shadow word between its scrub read and write-back, and counter scrubs under increments. Includes the delete that lands on a row under correction."
-   counters, Counters, "Back-to-back increments of one rule with collision forwarding, and read-and-clear under traffic with no increment lost or counted twice."
 
-The first two invariants are also proved with SymbiYosys at 8 entries and
-8-bit fields once the engine exists, and each proved property is written as
-concurrent SVA for the simulator as well.
+The first two invariants are to be proved with SymbiYosys at 8 entries and
+8-bit fields, where the engine already elaborates, and each proved property
+is written as concurrent SVA for the simulator as well. No proof has been run
+yet.
 
 5 Regression
 ============
