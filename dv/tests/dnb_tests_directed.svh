@@ -804,7 +804,8 @@ task automatic row_flip(int position, int field, int bit_index);
   #0;
 endtask
 
-int unsigned upset_flagged_seen;
+int unsigned upset_flagged_seen = 0;
+bit          upset_used[int];
 
 task automatic upset_int_check(int bit_index, bit expected, string what);
   bit [31:0] status;
@@ -813,6 +814,21 @@ task automatic upset_int_check(int bit_index, bit expected, string what);
                                                  what, status, bit_index, expected));
   apb.write_ok(DNB_REG_INT_STATUS, 32'h3f);
 endtask
+
+// A rule not yet upset that wins a key built from it
+function automatic int upset_fresh_winner(dnb_stimulus stim, dnb_rule_t rules[$],
+                                          bit used[int]);
+  for (int attempt = 0; attempt < 400; attempt++) begin
+    int index;
+    dnb_packet_t p;
+    index = stim.pick(rules.size());
+    if (used.exists(index)) continue;
+    p = stim.packet_from_rule(rules[index], 1'b0);
+    if (stress_answer(p).handle == rules[index].handle) return index;
+  end
+  check(0, "no rule left that wins a key of its own");
+  return 0;
+endfunction
 
 task automatic test_upsets();
   dnb_stimulus stim;
@@ -831,18 +847,17 @@ task automatic test_upsets();
   send_mixed(stim, rules, 300, 3'b101, 100);
   upset_int_check(DNB_INT_ROW_ERROR, 1'b0, "no row error before upsets");
 
-  // Each row field of a winning row
+  // Each row field of a winning row, a different row each time
   for (int field = UPSET_VALUE; field <= UPSET_STATE; field++) begin
     int index;
     int bit_index;
+    int flagged;
     int flagged_before;
-    dnb_rule_t r;
     dnb_entry_t entry;
-    dnb_rule_t hits[$];
     if (field == UPSET_MASK) continue;
-    index = winning_rule(stim, rules);
-    r = rules[index];
-    entry = only_entry(r);
+    index = upset_fresh_winner(stim, rules, upset_used);
+    upset_used[index] = 1'b1;
+    entry = only_entry(rules[index]);
     case (field)
       UPSET_VALUE: begin
         do bit_index = stim.pick(DNB_KEY_W); while (!entry.mask[bit_index]);
@@ -852,83 +867,35 @@ task automatic test_upsets();
       UPSET_STATE:    bit_index = stim.pick(3);
       default:        bit_index = 0;
     endcase
-    row_flip(index, field, bit_index);
+    row_field_upset(stim, rules, index, index, 0, field, bit_index, 3'b101,
+                    {field_names[field], " upset"}, flagged);
+    upset_flagged_seen += flagged;
 
-    // The stored rule ID is reported, so the model gets the upset ID
-    if (field == UPSET_RULE_ID) begin
-      dnb_rule_t upset;
-      upset = r;
-      upset.rule_id[bit_index] = ~upset.rule_id[bit_index];
-      dnb_model_rule_remove(r.handle);
-      upset.handle = model_add_rule(upset);
-      dnb_model_rule_fault(upset.handle, FAULT_ROW);
-      r = upset;
-    end else begin
-      dnb_model_rule_fault(r.handle, FAULT_ROW);
-    end
-    upset_read_row(index, entry, field, bit_index, field_names[field]);
-
-    flagged_before = sb.flagged;
-    hits.push_back(r);
-    send_mixed(stim, hits, 150, 3'b001, 100);
-    send_mixed(stim, rules, 150, 3'b101, 100);
-    check(sb.flagged > flagged_before, $sformatf("%s upset: no flagged result", field_names[field]));
-    upset_int_check(DNB_INT_ROW_ERROR, sb.flagged > flagged_before,
-                    {field_names[field], " upset"});
-
-    // Restore
-    row_flip(index, field, bit_index);
-    if (field == UPSET_RULE_ID) begin
-      dnb_model_rule_remove(r.handle);
-      rules[index].handle = model_add_rule(rules[index]);
-    end else begin
-      dnb_model_rule_fault(r.handle, FAULT_NONE);
-    end
     flagged_before = sb.flagged;
     send_mixed(stim, rules, 100, 3'b101, 100);
-    check(sb.flagged == flagged_before, {field_names[field], " restored: flagged results"});
+    check(sb.flagged == flagged_before, {field_names[field], " repaired: flagged results"});
   end
+  $display("upsets: %0d results flagged by row upsets before their repair", upset_flagged_seen);
+  check(upset_flagged_seen > 0, "no row upset was seen by a lookup before its repair");
 
   upset_mask_all_dont_care(stim, rules);
   upset_action(stim, rules);
   upset_code_table(stim, rules);
 endtask
 
-// READ_ROW of the upset row reports the parity check and the raw state
-task automatic upset_read_row(int index, dnb_entry_t entry, int field, int bit_index,
-                              string what);
-  row_image_t image;
-  bit [2:0] code;
-  image.value = entry.value[159:0];
-  image.mask  = entry.mask[159:0];
-  image.meta  = dnb_entry_writer::meta_word(entry.prio, entry.rule_id, entry.version, 1'b0,
-                                            DNB_SW_VALID);
-  code = DNB_ST_VALID;
-  case (field)
-    UPSET_VALUE:    image.value[bit_index] = ~image.value[bit_index];
-    UPSET_PRIORITY: image.meta[DNB_META_PRIORITY+bit_index] = ~image.meta[DNB_META_PRIORITY+bit_index];
-    UPSET_RULE_ID:  image.meta[DNB_META_RULE_ID+bit_index] = ~image.meta[DNB_META_RULE_ID+bit_index];
-    UPSET_VERSION:  image.meta[DNB_META_VERSION] = ~image.meta[DNB_META_VERSION];
-    UPSET_POISON:   image.meta[DNB_META_POISON] = 1'b1;
-    UPSET_STATE: begin
-      code[bit_index] = ~code[bit_index];
-      image.meta[DNB_META_STATE+:2] = DNB_SW_ILLEGAL;
-    end
-    default: ;
-  endcase
-  expect_row(index, image, field != UPSET_STATE, code, {what, " upset"});
-endtask
-
 // A one-care-bit entry whose care bit is upset matches every key, so it wins
-// every key that no earlier entry takes, and each such result is flagged.
+// every key that no earlier entry takes, and each such result is flagged
+// until the repair.
 task automatic upset_mask_all_dont_care(dnb_stimulus stim, ref dnb_rule_t rules[$]);
   dnb_rule_t one_bit;
   dnb_rule_t anything;
   dnb_rule_t set[$];
   dnb_packet_t packets[$];
+  dnb_expect_t repaired[$];
+  dnb_expect_t unrepaired[$];
   int position;
+  int flagged;
   int flagged_before;
-  int results_before;
   int care_bit;
   int prio;
   int winner_prios[$];
@@ -979,28 +946,24 @@ task automatic upset_mask_all_dont_care(dnb_stimulus stim, ref dnb_rule_t rules[
   one_bit = set[position];
   send_mixed(stim, set, 200, 3'b001, 100);
 
-  row_flip(position, UPSET_MASK, care_bit);
+  // The upset entry matches every key without SYN that no earlier entry takes
   anything = one_bit;
   anything.flags_mask = 6'h3f;
+  row_answers(packets, repaired);
   dnb_model_rule_remove(one_bit.handle);
   anything.handle = model_add_rule(anything);
   dnb_model_rule_fault(anything.handle, FAULT_ROW);
-
-  flagged_before = sb.flagged;
-  results_before = sb.results;
-  drv.drive(packets, 100, 1, 0);
-  drain();
-  check(sb.flagged > flagged_before, "all-don't-care entry: no flagged result");
-  $display("upsets: all-don't-care entry at position %0d flagged %0d of %0d keys without SYN",
-           position, sb.flagged - flagged_before, sb.results - results_before);
-  upset_int_check(DNB_INT_ROW_ERROR, 1'b1, "mask upset");
-
-  row_flip(position, UPSET_MASK, care_bit);
+  row_answers(packets, unrepaired);
   dnb_model_rule_remove(anything.handle);
   one_bit.handle = model_add_rule(one_bit);
   set[position] = one_bit;
   rules = set;
+  row_upset_window(position, UPSET_MASK, care_bit, row_entry_image(only_entry(one_bit), 0, 1'b0),
+                   packets, repaired, unrepaired, "mask upset", flagged);
+  $display("upsets: all-don't-care entry at position %0d flagged %0d of %0d keys without SYN",
+           position, flagged, packets.size());
+
   flagged_before = sb.flagged;
   send_mixed(stim, rules, 200, 3'b001, 100);
-  check(sb.flagged == flagged_before, "mask restored: flagged results");
+  check(sb.flagged == flagged_before, "mask repaired: flagged results");
 endtask

@@ -639,6 +639,25 @@ function automatic bit errq_logs(bit [3:0] source, bit [1:0] kind, bit [15:0] lo
   return 1'b1;
 endfunction
 
+// Records as the queue delivered them, by source. A record must not equal
+// one of the last four of its source, which would have been a repeat.
+bit [17:0] errq_logged[7][$];
+
+function automatic void errq_repeat_check(errq_record_t record, string what);
+  bit [17:0] key;
+  bit [17:0] logged[$];
+  if (record.source >= 7) return;
+  key = {record.kind, record.location};
+  logged = errq_logged[record.source];
+  foreach (logged[i])
+    check(logged[i] != key, $sformatf(
+          "%s: record source %0d kind %0d location 0x%04h info 0x%04h repeats one of the last %0d of its source",
+          what, record.source, record.kind, record.location, record.info, ERRQ_FILTER));
+  logged.push_back(key);
+  if (logged.size() > ERRQ_FILTER) void'(logged.pop_front());
+  errq_logged[record.source] = logged;
+endfunction
+
 // Every record, oldest first, each popped after it was read
 task automatic errq_drain(output errq_record_t records[$], input string what);
   bit [31:0] status;
@@ -663,6 +682,7 @@ task automatic errq_drain(output errq_record_t records[$], input string what);
     record.info     = word1[DNB_EQREC_INFO+:16];
     record.stamp    = word1[DNB_EQREC_TIME+:16];
     records.push_back(record);
+    errq_repeat_check(record, what);
     apb.write_ok(DNB_REG_ERRQ_POP, 32'h1 << DNB_EQPOP_POP);
   end
   check(records.size() >= count, $sformatf("%s: ERRQ_STATUS.COUNT %0d, %0d records popped", what,
@@ -705,6 +725,20 @@ task automatic errq_expect(ref errq_record_t records[$], input bit [3:0] source,
         "%s: record TIME %0d outside the edges %0d to %0d", what, record.stamp, upset_cycle,
         kif.cycle));
 endtask
+
+// Further records of one source, kind and location, taken out of the list
+function automatic void errq_take(ref errq_record_t records[$], input bit [3:0] source,
+                                  input bit [1:0] kind, input bit [15:0] location,
+                                  ref errq_record_t taken[$]);
+  errq_record_t rest[$];
+  taken.delete();
+  foreach (records[i])
+    if (records[i].source == source && records[i].kind == kind &&
+        records[i].location == location)
+      taken.push_back(records[i]);
+    else rest.push_back(records[i]);
+  records = rest;
+endfunction
 
 task automatic errq_none(errq_record_t records[$], string what);
   foreach (records[i])
@@ -921,6 +955,218 @@ task automatic code_upset_window(dnb_stimulus stim, dnb_rule_t rules[$], int fie
   check(!parity_err_now && lo_now == lo && hi_now == hi && valid_now == valid, $sformatf(
         "%s: entry after the repair reads [%0d, %0d] valid %0b parity error %0b", what, lo_now,
         hi_now, valid_now, parity_err_now));
+endtask
+
+// -----------------------------------------------------------------------------
+// Array row upsets
+// -----------------------------------------------------------------------------
+// A row with a parity error or an illegal state is repaired in the next slot
+// of the scrubber once the row in progress is done. That row can still need
+// its read and its correction, and the scrubber is granted at least one slot
+// in twelve frames, so three such shares bound the repair. Each direct access
+// made meanwhile adds a frame.
+localparam int ROW_REPAIR_SHARES = 3;
+localparam int ROW_WINDOW_MARGIN = 256;
+
+function automatic longint row_repair_bound(int accesses);
+  return longint'(ROW_REPAIR_SHARES * DNB_SCRUB_PERIOD * DNB_FRAME) +
+      longint'(DNB_FRAME) * accesses + REPAIR_SLACK;
+endfunction
+
+// Image, parity check and state code that READ_ROW gives for a row of the
+// image with one bit upset. Parity covers every field but the state.
+function automatic row_image_t row_upset_image(row_image_t image, int field, int bit_index,
+                                              output bit parity_err, output bit [2:0] code);
+  row_image_t upset;
+  upset = image;
+  parity_err = field != UPSET_STATE;
+  code = state_code(image.meta[DNB_META_STATE+:2]);
+  case (field)
+    UPSET_VALUE:    upset.value[bit_index] = ~upset.value[bit_index];
+    UPSET_MASK:     upset.mask[bit_index] = ~upset.mask[bit_index];
+    UPSET_PRIORITY: upset.meta[DNB_META_PRIORITY+bit_index] = ~upset.meta[DNB_META_PRIORITY+bit_index];
+    UPSET_RULE_ID:  upset.meta[DNB_META_RULE_ID+bit_index] = ~upset.meta[DNB_META_RULE_ID+bit_index];
+    UPSET_VERSION:  upset.meta[DNB_META_VERSION] = ~upset.meta[DNB_META_VERSION];
+    UPSET_POISON:   upset.meta[DNB_META_POISON] = ~upset.meta[DNB_META_POISON];
+    UPSET_STATE: begin
+      code[bit_index] = ~code[bit_index];
+      upset.meta[DNB_META_STATE+:2] = DNB_SW_ILLEGAL;
+    end
+    default: ;
+  endcase
+  return upset;
+endfunction
+
+function automatic row_image_t row_entry_image(dnb_entry_t e, int half, bit poison);
+  row_image_t image;
+  image.value = e.value[160*half+:160];
+  image.mask  = e.mask[160*half+:160];
+  image.meta  = dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version, poison, DNB_SW_VALID);
+  return image;
+endfunction
+
+// READ_ROW that may see either of two images. The edges bound the command.
+task automatic row_read_either(int position, row_image_t first, bit first_parity,
+                               bit [2:0] first_code, row_image_t second, bit second_parity,
+                               bit [2:0] second_code, string what, output bit saw_first,
+                               output longint start_edge, output longint end_edge);
+  bit [159:0] value;
+  bit [159:0] mask;
+  bit [31:0] meta;
+  bit [31:0] status;
+  bit [31:0] noise;
+  bit is_first;
+  bit is_second;
+  clobber_staging(noise);
+  start_edge = kif.cycle;
+  entry_command(position, DNB_ECMD_READ_ROW, 1'b0, {what, " READ_ROW"});
+  end_edge = kif.cycle;
+  read_staging(value, mask, meta);
+  apb.read_ok(DNB_REG_ENTRY_STATUS, status);
+  is_first = value == first.value && mask == first.mask && meta == first.meta &&
+      status[DNB_ESTAT_PARITY_ERR] == first_parity && status[DNB_ESTAT_STATE_CODE+:3] == first_code;
+  is_second = value == second.value && mask == second.mask && meta == second.meta &&
+      status[DNB_ESTAT_PARITY_ERR] == second_parity &&
+      status[DNB_ESTAT_STATE_CODE+:3] == second_code;
+  check(is_first || is_second, $sformatf(
+        "%s: row %0d reads meta 0x%08h status 0x%08h value %0s mask %0s, expected meta 0x%08h or 0x%08h",
+        what, position, meta, status, value == first.value ? "as upset" :
+        value == second.value ? "as repaired" : "neither", mask == first.mask ? "as upset" :
+        mask == second.mask ? "as repaired" : "neither", first.meta, second.meta));
+  check(status[DNB_ESTAT_ECC_CORRECTED] == 1'b0 && status[DNB_ESTAT_ECC_UNCORRECTABLE] == 1'b0,
+        $sformatf("%s: row %0d READ_ROW sets ECC bits, ENTRY_STATUS 0x%08h", what, position,
+                  status));
+  saw_first = is_first && !is_second;
+endtask
+
+// One bit of a row inverted while keys run. repair_watch takes the answer
+// with the upset row (flagged where the row wins) until the first key is
+// answered from the repaired table, which is the table before the upset.
+// A READ_ROW made at once may see the upset only before the repair. The
+// repair is logged as a corrected row and must land within the bound.
+task automatic row_upset_window(int position, int field, int bit_index, row_image_t image,
+                                dnb_packet_t packets[$], dnb_expect_t repaired[$],
+                                dnb_expect_t unrepaired[$], string what,
+                                output int flagged);
+  errq_record_t records[$];
+  errq_record_t record;
+  row_image_t upset;
+  bit parity_err;
+  bit [2:0] code;
+  bit saw_upset;
+  bit found;
+  int using_row;
+  longint upset_cycle;
+  longint read_start;
+  longint read_end;
+  longint bound;
+  longint repair_edge;
+
+  using_row = 0;
+  foreach (packets[n]) if (!stress_same(repaired[n], unrepaired[n])) using_row++;
+  upset = row_upset_image(image, field, bit_index, parity_err, code);
+  bound = row_repair_bound(1);
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+
+  row_flip(position, field, bit_index);
+  upset_cycle = kif.cycle;
+  fork
+    repair_drive(packets, repaired, unrepaired, upset_cycle + bound + ROW_WINDOW_MARGIN);
+    row_read_either(position, upset, parity_err, code, image, 1'b0,
+                    state_code(image.meta[DNB_META_STATE+:2]), what, saw_upset, read_start,
+                    read_end);
+  join
+  flagged = int'(repair_flagged);
+  $display("%s: row %0d bit %0d, READ_ROW %0s, %0d keys use the row, %0d flagged and %0d repaired results, last flagged key %0d edges after the upset",
+           what, position, bit_index, saw_upset ? "upset" : "repaired", using_row,
+           repair_flagged, repair_clean, repair_flagged > 0 ? repair_last_flagged - upset_cycle : -1);
+
+  check(repair_order_errors == 0, $sformatf("%s: %0d flagged results after a repaired one", what,
+                                            repair_order_errors));
+  if (using_row > 0)
+    check(repair_clean > 0, $sformatf("%s: no result from the repaired row", what));
+  if (repair_flagged > 0)
+    check(repair_last_flagged - upset_cycle <= bound, $sformatf(
+          "%s: key accepted %0d edges after the upset still flagged, bound %0d", what,
+          repair_last_flagged - upset_cycle, bound));
+  repair_int_check((32'h1 << DNB_INT_ROW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
+                   32'(repair_flagged > 0) << DNB_INT_ROW_ERROR, what);
+
+  errq_drain(records, what);
+  errq_expect(records, DNB_ES_ARRAY, DNB_EK_CORRECTED, 16'(position), upset_cycle, what, found,
+              record);
+  if (found) begin
+    repair_edge = longint'(record.stamp) * 8;
+    check(repair_edge - upset_cycle <= bound, $sformatf(
+          "%s: row repaired %0d edges after the upset (TIME %0d), bound %0d", what,
+          repair_edge - upset_cycle, record.stamp, bound));
+    if (saw_upset)
+      check(read_start <= repair_edge + ERRQ_TIME_SLACK, $sformatf(
+            "%s: READ_ROW from edge %0d saw the upset after the repair (TIME %0d)", what,
+            read_start, record.stamp));
+    else
+      check(repair_edge <= read_end, $sformatf(
+            "%s: READ_ROW ending on edge %0d saw the row repaired before the record (TIME %0d)",
+            what, read_end, record.stamp));
+  end
+  errq_none(records, what);
+
+  row_read_either(position, image, 1'b0, state_code(image.meta[DNB_META_STATE+:2]), image, 1'b0,
+                  state_code(image.meta[DNB_META_STATE+:2]), {what, ", repaired"}, saw_upset,
+                  read_start, read_end);
+endtask
+
+// Answers of the keys under the model as it stands
+function automatic void row_answers(dnb_packet_t packets[$], ref dnb_expect_t answers[$]);
+  answers.delete();
+  foreach (packets[n]) answers.push_back(stress_answer(packets[n]));
+endfunction
+
+// Keys of a rule and of the whole table, in random order
+function automatic void row_window_keys(dnb_stimulus stim, dnb_rule_t winner, dnb_rule_t rules[$],
+                                        bit [2:0] profiles, ref dnb_packet_t packets[$]);
+  packets.delete();
+  for (int n = 0; n < 200; n++) packets.push_back(stim.packet_from_rule(winner, 1'b0));
+  stim.mixed_keys(rules, 200, profiles, packets);
+  packets.shuffle();
+endfunction
+
+// A single-bit upset of one field of a winning single-entry rule's row. The
+// model holds the upset row as a faulty rule while the unrepaired answers
+// are taken. A rule ID upset makes the row report the upset ID.
+task automatic row_field_upset(dnb_stimulus stim, ref dnb_rule_t rules[$], input int index,
+                               input int position, input int half, input int field,
+                               input int bit_index, input bit [2:0] profiles, input string what,
+                               output int flagged);
+  dnb_rule_t r;
+  dnb_rule_t upset;
+  dnb_packet_t packets[$];
+  dnb_expect_t repaired[$];
+  dnb_expect_t unrepaired[$];
+  int using_row;
+  r = rules[index];
+  row_window_keys(stim, r, rules, profiles, packets);
+  row_answers(packets, repaired);
+  if (field == UPSET_RULE_ID) begin
+    upset = r;
+    upset.rule_id[bit_index] = ~upset.rule_id[bit_index];
+    dnb_model_rule_remove(r.handle);
+    upset.handle = model_add_rule(upset);
+    dnb_model_rule_fault(upset.handle, FAULT_ROW);
+    row_answers(packets, unrepaired);
+    dnb_model_rule_remove(upset.handle);
+    r.handle = model_add_rule(r);
+    rules[index] = r;
+  end else begin
+    dnb_model_rule_fault(r.handle, FAULT_ROW);
+    row_answers(packets, unrepaired);
+    dnb_model_rule_fault(r.handle, FAULT_NONE);
+  end
+  using_row = 0;
+  foreach (packets[n]) if (!stress_same(repaired[n], unrepaired[n])) using_row++;
+  check(using_row > 0, $sformatf("%s: no key is won by the upset row", what));
+  row_upset_window(position, field, bit_index, row_entry_image(only_entry(r), half, 1'b0),
+                   packets, repaired, unrepaired, what, flagged);
 endtask
 
 // =============================================================================
@@ -1170,6 +1416,9 @@ task automatic shadow_expect(int row, bit [DNB_CONTENT_W-1:0] expected, bit corr
         got_corrected, got_uncorrectable, corrected, uncorrectable));
 endtask
 
+// Results flagged by the row upsets of upsets_more before their repair
+int unsigned more_row_flagged = 0;
+
 task automatic test_upsets_more();
   dnb_stimulus stim;
   dnb_rule_t rules4[$];
@@ -1258,6 +1507,9 @@ task automatic test_upsets_more();
   more_illegal_loser(stim, rules4, rules6);
   more_pair_parity(stim, rules6, all_rules);
   more_poison(stim, rules4, all_rules);
+  $display("upsets_more: %0d results flagged by row upsets before their repair",
+           more_row_flagged);
+  check(more_row_flagged > 0, "no row upset was seen by a lookup before its repair");
   $display("upsets_more: ended on edge %0d", kif.cycle);
 endtask
 
@@ -1354,16 +1606,21 @@ task automatic shadow_single_batch(shadow_upset_t words[$], ref int upsets_read)
   repair_int_check((32'h1 << DNB_INT_SHADOW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
                    32'(error_seen) << DNB_INT_SHADOW_ERROR, "single-bit shadow upsets");
 
-  // One record per word. A word whose first read was clean was found by the
-  // scrub before that read.
+  // A record per word. A word whose first read was clean was found by a
+  // scrubber before that read. The array scrubber reads the word as well, and
+  // a further record of it is allowed where the repeat memory lets it through.
   errq_drain(records, "single-bit shadow upsets");
   foreach (words[k]) begin
+    errq_record_t more[$];
     what = $sformatf("lane %0d single-bit upset 0x%016h", words[k].lane, words[k].bits);
     errq_expect(records, DNB_ES_SHADOW, DNB_EK_CORRECTED, 16'(words[k].row), upset_cycle, what,
                 found, record);
     if (!found) continue;
-    check(record.info == 16'(1 << words[k].lane), $sformatf("%s: record INFO 0x%04h", what,
-                                                            record.info));
+    errq_take(records, DNB_ES_SHADOW, DNB_EK_CORRECTED, 16'(words[k].row), more);
+    more.push_front(record);
+    foreach (more[i])
+      check(more[i].info == 16'(1 << words[k].lane), $sformatf("%s: record INFO 0x%04h", what,
+                                                               more[i].info));
     if (first_clean[k])
       check(longint'(record.stamp) * 8 <= first_read[k], $sformatf(
             "%s: row %0d read clean on edge %0d before the scrub found it (TIME %0d)", what,
@@ -1372,49 +1629,106 @@ task automatic shadow_single_batch(shadow_upset_t words[$], ref int upsets_read)
   errq_none(records, "single-bit shadow upsets");
 endtask
 
-// Double-bit upsets stay through a scrub pass, since the scrub leaves them to
-// software, and a direct WRITE of the row repairs them
+// Double-bit upsets of words whose rows are VALID with good parity. The
+// shadow scrub leaves them, and the array scrubber rebuilds each word from
+// its row within its pass, so every word reads uncorrectable until then and
+// clean with its written contents afterwards. A direct WRITE of the row
+// leaves the word clean as well.
+localparam int ARRAY_PASS_IDLE = 8192;
+
 task automatic shadow_double_batch(shadow_upset_t words[$], ref int upsets_read);
   errq_record_t records[$];
-  errq_record_t record;
+  errq_record_t more[$];
   longint upset_cycle;
-  bit found;
+  longint clean_cycle[$];
+  longint last_error[$];
+  longint bound;
+  bit error_seen;
+  bit waiting;
   int accesses;
-  int reads;
   string what;
 
   foreach (words[k]) shadow_upset(words[k].lane, words[k].row, words[k].bits);
   upset_cycle = kif.cycle;
   accesses = 0;
-  reads = 0;
+  error_seen = 1'b0;
+  foreach (words[k]) begin
+    clean_cycle.push_back(-1);
+    last_error.push_back(-1);
+  end
+
+  // Direct reads until every word reads clean
   do begin
     foreach (words[k]) begin
+      bit corrected;
+      bit uncorrectable;
+      longint start;
       what = $sformatf("lane %0d double-bit upset 0x%016h", words[k].lane, words[k].bits);
-      shadow_expect(words[k].row, words[k].content, 1'b0, 1'b1, words[k].lane, what);
+      start = kif.cycle;
+      shadow_read(words[k].row, words[k].content, uncorrectable_lane(clean_cycle[k], words[k].lane),
+                  what, corrected, uncorrectable);
       accesses++;
+      check(!corrected, $sformatf("%s: row %0d read as corrected", what, words[k].row));
+      if (clean_cycle[k] >= 0)
+        check(!uncorrectable, $sformatf("%s: row %0d in error again after a clean read", what,
+                                        words[k].row));
+      else if (!uncorrectable) clean_cycle[k] = kif.cycle;
+      else last_error[k] = start;
+      error_seen |= uncorrectable;
     end
-    reads++;
-    repeat (2048) @(posedge clk);
-  end while (kif.cycle - upset_cycle <= repair_bound(SHADOW_PASS_CYCLES, accesses) + 64);
+    waiting = 1'b0;
+    foreach (clean_cycle[k]) if (clean_cycle[k] < 0) waiting = 1'b1;
+    if (!waiting) break;
+    repeat (SHADOW_POLL) @(posedge clk);
+    bound = repair_bound(ARRAY_PASS_IDLE, accesses + words.size());
+  end while (kif.cycle - upset_cycle <= bound + 1024);
+  bound = repair_bound(ARRAY_PASS_IDLE, accesses + words.size());
+
   foreach (words[k]) begin
     what = $sformatf("lane %0d double-bit upset 0x%016h", words[k].lane, words[k].bits);
-    shadow_expect(words[k].row, words[k].content, 1'b0, 1'b1, words[k].lane, what);
+    check(clean_cycle[k] >= 0, $sformatf("%s: row %0d not rebuilt from its row", what,
+                                         words[k].row));
+    check(last_error[k] - upset_cycle <= bound, $sformatf(
+          "%s: row %0d still in error %0d edges after the upset, bound %0d", what, words[k].row,
+          last_error[k] - upset_cycle, bound));
+    $display("upsets_more: %s of row %0d, last seen %0d and gone %0d edges after the upset",
+             what, words[k].row, last_error[k] < 0 ? -1 : last_error[k] - upset_cycle,
+             clean_cycle[k] < 0 ? -1 : clean_cycle[k] - upset_cycle);
   end
-  $display("upsets_more: %0d double-bit shadow upsets read %0d times over %0d edges",
-           words.size(), reads + 1, kif.cycle - upset_cycle);
   repair_int_check((32'h1 << DNB_INT_SHADOW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
-                   (32'h1 << DNB_INT_SHADOW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE),
-                   "double-bit shadow upsets");
+                   (32'(error_seen) << DNB_INT_SHADOW_ERROR) |
+                   (32'h1 << DNB_INT_ERR_UNCORRECTABLE), "double-bit shadow upsets");
+
+  // Each word is logged uncorrectable by the read that found it, repeats
+  // aside, and corrected once by its rebuild
   errq_drain(records, "double-bit shadow upsets");
   foreach (words[k]) begin
     what = $sformatf("lane %0d double-bit upset 0x%016h", words[k].lane, words[k].bits);
-    errq_expect(records, DNB_ES_SHADOW, DNB_EK_UNCORRECTABLE, 16'(words[k].row), upset_cycle,
-                what, found, record);
-    if (found)
-      check(record.info == 16'(1 << words[k].lane), $sformatf("%s: record INFO 0x%04h", what,
-                                                              record.info));
+    errq_take(records, DNB_ES_SHADOW, DNB_EK_UNCORRECTABLE, 16'(words[k].row), more);
+    check(more.size() > 0, $sformatf("%s: row %0d has no uncorrectable record", what,
+                                     words[k].row));
+    foreach (more[i]) begin
+      check(more[i].info == 16'(1 << words[k].lane), $sformatf(
+            "%s: uncorrectable record INFO 0x%04h", what, more[i].info));
+      check(longint'(more[i].stamp) * 8 + ERRQ_TIME_SLACK >= upset_cycle, $sformatf(
+            "%s: uncorrectable record TIME %0d before the upset", what, more[i].stamp));
+    end
+    errq_take(records, DNB_ES_SHADOW, DNB_EK_CORRECTED, 16'(words[k].row), more);
+    check(more.size() == 1, $sformatf("%s: row %0d has %0d corrected records, expected one",
+                                      what, words[k].row, more.size()));
+    foreach (more[i]) begin
+      check(more[i].info == 16'(1 << words[k].lane), $sformatf(
+            "%s: rebuild record INFO 0x%04h", what, more[i].info));
+      check(longint'(more[i].stamp) * 8 - upset_cycle <= bound &&
+            longint'(more[i].stamp) * 8 <= clean_cycle[k], $sformatf(
+            "%s: rebuild record TIME %0d, upset on edge %0d and clean read on edge %0d", what,
+            more[i].stamp, upset_cycle, clean_cycle[k]));
+    end
   end
   errq_none(records, "double-bit shadow upsets");
+  foreach (words[k])
+    shadow_expect(words[k].row, words[k].content, 1'b0, 1'b0, -1, "rebuilt shadow");
+  repair_int_check(32'h1 << DNB_INT_SHADOW_ERROR, 32'h0, "rebuilt shadow");
 
   // Rewritten by software
   foreach (words[k]) begin
@@ -1427,6 +1741,11 @@ task automatic shadow_double_batch(shadow_upset_t words[$], ref int upsets_read)
   errq_drain(records, "rewritten shadow");
   errq_none(records, "rewritten shadow");
 endtask
+
+// Lane whose data is not compared: the upset lane until the word reads clean
+function automatic int uncorrectable_lane(longint clean_cycle, int lane);
+  return clean_cycle < 0 ? lane : -1;
+endfunction
 
 // Single-bit upsets in every lane are corrected and scrubbed, two bits in one
 // lane are not
@@ -1618,12 +1937,14 @@ task automatic more_illegal_loser(dnb_stimulus stim, ref dnb_rule_t rules4[$],
   dnb_rule_t set[$];
   dnb_entry_t e;
   dnb_packet_t packets[$];
-  row_image_t image;
+  dnb_expect_t repaired[$];
+  dnb_expect_t unrepaired[$];
   int position_outer;
   int position_inner;
   int written;
   int covered;
   int state_bit;
+  int flagged;
   int flagged_before;
 
   // Inner is contained in outer and comes after it
@@ -1658,28 +1979,8 @@ task automatic more_illegal_loser(dnb_stimulus stim, ref dnb_rule_t rules4[$],
   outer = set[position_outer];
   inner = set[position_inner];
 
-  // Illegal state on the inner row
-  state_bit = stim.pick(3);
-  row_flip(position_inner, UPSET_STATE, state_bit);
-  dnb_model_rule_fault(inner.handle, FAULT_ROW);
-  e = only_entry(inner);
-  image.value = e.value[159:0];
-  image.mask  = e.mask[159:0];
-  image.meta  = dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version, 1'b0, DNB_SW_ILLEGAL);
-  begin
-    bit [159:0] value;
-    bit [159:0] mask;
-    bit [31:0] meta;
-    bit [31:0] status;
-    // Whether parity covers the state code is not specified, so PARITY_ERR
-    // is not compared here
-    writer.read_row(position_inner / DNB_ROWS, position_inner % DNB_ROWS, value, mask, meta,
-                    status);
-    check(value == image.value && mask == image.mask && meta == image.meta &&
-          status[DNB_ESTAT_STATE_CODE+:3] == (DNB_ST_VALID ^ (3'b001 << state_bit)),
-          $sformatf("illegal losing row reads back meta 0x%08h status 0x%08h", meta, status));
-  end
-
+  // Illegal state on the inner row, which every key of it loses to the outer
+  // one, so no answer changes while it is upset
   covered = 0;
   for (int n = 0; n < 200; n++) begin
     dnb_packet_t p;
@@ -1691,28 +1992,32 @@ task automatic more_illegal_loser(dnb_stimulus stim, ref dnb_rule_t rules4[$],
                                   covered));
   stress_profile_keys(stim, rules4, DNB_PROF_IPV4, 200, packets);
   packets.shuffle();
-  flagged_before = sb.flagged;
-  stress_send(packets);
-  check(sb.flagged == flagged_before, $sformatf("illegal losing row: %0d results flagged",
-                                                sb.flagged - flagged_before));
-  stress_int_check(DNB_INT_ROW_ERROR, 1'b0, "illegal losing row");
+  row_answers(packets, repaired);
+  dnb_model_rule_fault(inner.handle, FAULT_ROW);
+  row_answers(packets, unrepaired);
+  dnb_model_rule_fault(inner.handle, FAULT_NONE);
+  foreach (packets[n])
+    check(stress_same(repaired[n], unrepaired[n]), "a key of the losing row changes its answer");
+  state_bit = stim.pick(3);
+  row_upset_window(position_inner, UPSET_STATE, state_bit, row_entry_image(only_entry(inner), 0,
+                   1'b0), packets, repaired, unrepaired, "illegal losing row", flagged);
+  check(flagged == 0, $sformatf("illegal losing row: %0d results flagged", flagged));
 
-  // Control: with the outer row FREE the illegal row wins and is flagged
+  // Control: with the outer row FREE the inner row wins and is flagged until
+  // its repair
   e = only_entry(outer);
   writer.write_row(position_outer / DNB_ROWS, position_outer % DNB_ROWS, e.value[159:0],
                    e.mask[159:0], dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version,
                                                               1'b0, DNB_SW_FREE));
   dnb_model_rule_remove(outer.handle);
-  packets.delete();
-  for (int n = 0; n < 100; n++) packets.push_back(stim.packet_from_rule(inner, 1'b0));
-  flagged_before = sb.flagged;
-  stress_send(packets);
-  check(sb.flagged > flagged_before, "illegal row flagged once it wins");
-  stress_int_check(DNB_INT_ROW_ERROR, 1'b1, "illegal row winning");
+  outer.handle = -1;
+  rules4[position_outer] = outer;
+  state_bit = stim.pick(3);
+  row_field_upset(stim, rules4, position_inner, position_inner, 0, UPSET_STATE, state_bit, 3'b001,
+                  "illegal row winning", flagged);
+  more_row_flagged += flagged;
 
   // Restore
-  row_flip(position_inner, UPSET_STATE, state_bit);
-  dnb_model_rule_fault(inner.handle, FAULT_NONE);
   writer.write_row(position_outer / DNB_ROWS, position_outer % DNB_ROWS, e.value[159:0],
                    e.mask[159:0], dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version,
                                                               1'b0, DNB_SW_VALID));
@@ -1724,20 +2029,19 @@ task automatic more_illegal_loser(dnb_stimulus stim, ref dnb_rule_t rules4[$],
 endtask
 
 // A parity upset in the odd row of a winning IPv6 pair
-task automatic more_pair_parity(dnb_stimulus stim, dnb_rule_t rules6[$], dnb_rule_t all_rules[$]);
-  dnb_rule_t w;
-  dnb_rule_t hits[$];
+task automatic more_pair_parity(dnb_stimulus stim, ref dnb_rule_t rules6[$],
+                                input dnb_rule_t all_rules[$]);
   dnb_entry_t e;
-  row_image_t image;
   int index;
   int position;
   int value_bit;
   int upset_field;
+  int flagged;
   int flagged_before;
+  bit used[int];
 
-  index = winning_rule(stim, rules6);
-  w = rules6[index];
-  e = only_entry(w);
+  index = upset_fresh_winner(stim, rules6, used);
+  e = only_entry(rules6[index]);
   position = 5 * DNB_ROWS + index;
   // A don't-care value bit keeps the match, and the parity bit serves when
   // the odd row has none
@@ -1745,45 +2049,35 @@ task automatic more_pair_parity(dnb_stimulus stim, dnb_rule_t rules6[$], dnb_rul
   value_bit = 0;
   if (upset_field == UPSET_VALUE)
     do value_bit = stim.pick(DNB_KEY_W); while (!e.mask[DNB_KEY_W+value_bit]);
-  row_flip(position, upset_field, value_bit);
-  dnb_model_rule_fault(w.handle, FAULT_ROW);
-  image.value = e.value[319:160];
-  if (upset_field == UPSET_VALUE) image.value[value_bit] = ~image.value[value_bit];
-  image.mask  = e.mask[319:160];
-  image.meta  = dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version, 1'b0, DNB_SW_VALID);
-  expect_row(position, image, 1'b1, DNB_ST_VALID, "odd row of an IPv6 pair");
+  row_field_upset(stim, rules6, index, position, 1, upset_field, value_bit, 3'b010,
+                  "odd row of an IPv6 pair", flagged);
+  more_row_flagged += flagged;
 
-  hits.push_back(w);
-  flagged_before = sb.flagged;
-  send_mixed(stim, hits, 200, 3'b010, 100);
-  check(sb.flagged > flagged_before, "odd-row parity upset: no flagged result");
-  stress_int_check(DNB_INT_ROW_ERROR, 1'b1, "odd-row parity upset");
-  $display("upsets_more: odd row %0d, upset field %0d bit %0d of rule %0d, flagged %0d results",
-           position, upset_field, value_bit, w.rule_id, sb.flagged - flagged_before);
-
-  row_flip(position, upset_field, value_bit);
-  dnb_model_rule_fault(w.handle, FAULT_NONE);
   flagged_before = sb.flagged;
   send_mixed(stim, all_rules, 200, 3'b011, 100);
-  check(sb.flagged == flagged_before, "odd row restored: flagged results");
+  check(sb.flagged == flagged_before, "odd row repaired: flagged results");
 endtask
 
-// POISON written by a direct WRITE on a winning row
-task automatic more_poison(dnb_stimulus stim, dnb_rule_t rules4[$], dnb_rule_t all_rules[$]);
+// POISON written by a direct WRITE on a winning row stays, and an upset of
+// the poison bit is repaired
+task automatic more_poison(dnb_stimulus stim, ref dnb_rule_t rules4[$],
+                           input dnb_rule_t all_rules[$]);
   dnb_rule_t w;
   dnb_rule_t hits[$];
   dnb_entry_t e;
   row_image_t image;
   int index;
+  int other;
+  int flagged;
   int flagged_before;
   int results_before;
+  bit used[int];
 
-  index = winning_rule(stim, rules4);
+  index = upset_fresh_winner(stim, rules4, used);
+  used[index] = 1'b1;
   w = rules4[index];
   e = only_entry(w);
-  image.value = e.value[159:0];
-  image.mask  = e.mask[159:0];
-  image.meta  = dnb_entry_writer::meta_word(e.prio, e.rule_id, e.version, 1'b1, DNB_SW_VALID);
+  image = row_entry_image(e, 0, 1'b1);
   writer.write_row(index / DNB_ROWS, index % DNB_ROWS, image.value, image.mask, image.meta);
   dnb_model_rule_fault(w.handle, FAULT_ROW);
   expect_row(index, image, 1'b0, DNB_ST_VALID, "poisoned row");
@@ -1803,6 +2097,127 @@ task automatic more_poison(dnb_stimulus stim, dnb_rule_t rules4[$], dnb_rule_t a
   flagged_before = sb.flagged;
   send_mixed(stim, all_rules, 200, 3'b011, 100);
   check(sb.flagged == flagged_before, "poison cleared: flagged results");
+  expect_row(index, image, 1'b0, DNB_ST_VALID, "poison cleared");
+
+  // Poison bit upset on another winning row
+  other = upset_fresh_winner(stim, rules4, used);
+  used[other] = 1'b1;
+  row_field_upset(stim, rules4, other, other, 0, UPSET_POISON, 0, 3'b001, "poison upset",
+                  flagged);
+  more_row_flagged += flagged;
+  flagged_before = sb.flagged;
+  send_mixed(stim, all_rules, 200, 3'b011, 100);
+  check(sb.flagged == flagged_before, "poison upset repaired: flagged results");
+
+  more_poisoning(stim, rules4, all_rules, used);
+endtask
+
+// A parity upset on a winning row whose shadow word has a double-bit error at
+// the same moment. The row is poisoned with its present contents, which the
+// parity upset leaves as written, and the shadow word is rebuilt from them.
+// Every key that the row wins is flagged from the upset on, also after a
+// full pass of the scrubber, until software writes the row again.
+task automatic more_poisoning(dnb_stimulus stim, dnb_rule_t rules4[$], dnb_rule_t all_rules[$],
+                              bit used[int]);
+  dnb_rule_t w;
+  dnb_entry_t e;
+  dnb_packet_t packets[$];
+  errq_record_t records[$];
+  errq_record_t record;
+  row_image_t image;
+  row_image_t poisoned;
+  bit [DNB_CONTENT_W-1:0] content;
+  bit [63:0] bits;
+  bit saw_upset;
+  bit found;
+  int index;
+  int lane;
+  int bit_a;
+  int bit_b;
+  int flagged_before;
+  longint upset_cycle;
+  longint read_start;
+  longint read_end;
+  longint bound;
+  string what;
+
+  what = "row poisoned for an uncorrectable shadow word";
+  index = upset_fresh_winner(stim, rules4, used);
+  w = rules4[index];
+  e = only_entry(w);
+  image = row_entry_image(e, 0, 1'b0);
+  poisoned = row_entry_image(e, 0, 1'b1);
+  content = shadow_content(image.value, image.mask, image.meta);
+  lane = stim.pick(DNB_SHADOW_LANES);
+  bit_a = stim.pick(DNB_SHADOW_LANE_W);
+  do bit_b = stim.pick(DNB_SHADOW_LANE_W); while (bit_b == bit_a);
+  bits = (64'h1 << bit_a) | (64'h1 << bit_b);
+  row_window_keys(stim, w, rules4, 3'b001, packets);
+  bound = row_repair_bound(1);
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+
+  dnb_model_rule_fault(w.handle, FAULT_ROW);
+  shadow_upset(lane, index, bits);
+  row_flip(index, UPSET_PARITY, 0);
+  upset_cycle = kif.cycle;
+  flagged_before = sb.flagged;
+  fork
+    stress_send(packets);
+    row_read_either(index, image, 1'b1, DNB_ST_VALID, poisoned, 1'b0, DNB_ST_VALID, what,
+                    saw_upset, read_start, read_end);
+  join
+  $display("upsets_more: %s, row %0d lane %0d bits 0x%016h, READ_ROW %0s, %0d results flagged",
+           what, index, lane, bits, saw_upset ? "upset" : "poisoned", sb.flagged - flagged_before);
+  check(sb.flagged > flagged_before, {what, ": no flagged result"});
+  repair_int_check((32'h1 << DNB_INT_ROW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE) |
+                   (32'h1 << DNB_INT_SHADOW_ERROR),
+                   (32'h1 << DNB_INT_ROW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE), what);
+
+  errq_drain(records, what);
+  errq_expect(records, DNB_ES_SHADOW, DNB_EK_UNCORRECTABLE, 16'(index), upset_cycle, what, found,
+              record);
+  if (found)
+    check(record.info == 16'(1 << lane), $sformatf("%s: shadow record INFO 0x%04h", what,
+                                                  record.info));
+  errq_expect(records, DNB_ES_ARRAY, DNB_EK_POISONED, 16'(index), upset_cycle, what, found,
+              record);
+  if (found) begin
+    check(longint'(record.stamp) * 8 - upset_cycle <= bound, $sformatf(
+          "%s: row poisoned %0d edges after the upset (TIME %0d), bound %0d", what,
+          longint'(record.stamp) * 8 - upset_cycle, record.stamp, bound));
+    if (saw_upset)
+      check(read_start <= longint'(record.stamp) * 8 + ERRQ_TIME_SLACK, $sformatf(
+            "%s: READ_ROW from edge %0d saw the upset after the poisoning (TIME %0d)", what,
+            read_start, record.stamp));
+  end
+  errq_none(records, what);
+  expect_row(index, poisoned, 1'b0, DNB_ST_VALID, {what, ", poisoned"});
+  shadow_expect(index, content, 1'b0, 1'b0, -1, {what, ", rebuilt shadow"});
+
+  // Still poisoned after a full pass, with no further record
+  repeat (ARRAY_PASS_IDLE + 512) @(posedge clk);
+  flagged_before = sb.flagged;
+  stress_send(packets);
+  check(sb.flagged > flagged_before, {what, ": no flagged result after a scrub pass"});
+  expect_row(index, poisoned, 1'b0, DNB_ST_VALID, {what, ", after a scrub pass"});
+  repair_int_check((32'h1 << DNB_INT_ROW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE) |
+                   (32'h1 << DNB_INT_SHADOW_ERROR), 32'h1 << DNB_INT_ROW_ERROR,
+                   {what, ", after a scrub pass"});
+  errq_drain(records, {what, ", after a scrub pass"});
+  errq_none(records, {what, ", after a scrub pass"});
+
+  // Written again by software
+  writer.write_row(index / DNB_ROWS, index % DNB_ROWS, image.value, image.mask, image.meta);
+  dnb_model_rule_fault(w.handle, FAULT_NONE);
+  flagged_before = sb.flagged;
+  send_mixed(stim, all_rules, 300, 3'b011, 100);
+  check(sb.flagged == flagged_before, {what, ", rewritten: flagged results"});
+  expect_row(index, image, 1'b0, DNB_ST_VALID, {what, ", rewritten"});
+  shadow_expect(index, content, 1'b0, 1'b0, -1, {what, ", rewritten"});
+  repair_int_check((32'h1 << DNB_INT_ROW_ERROR) | (32'h1 << DNB_INT_ERR_UNCORRECTABLE) |
+                   (32'h1 << DNB_INT_SHADOW_ERROR), 32'h0, {what, ", rewritten"});
+  errq_drain(records, {what, ", rewritten"});
+  errq_none(records, {what, ", rewritten"});
 endtask
 
 // =============================================================================
