@@ -159,8 +159,8 @@ testbenches they make up ``make test``, which reports their results.
    sweep_access, dv/tests, "Writes to each command register and to BANK_BIND made during the initialization sweep hold apb_pready low until the sweep ends, then execute, and their effect is still present afterwards. Other registers answer at once during the sweep. A key and an APB access in the first cycle after the sweep are served."
    reset_mid, dv/tests, "rst_n asserted in mid traffic and while an APB command waits. Outputs stay quiet through the reset and the synchronizer cycles, registers return to their reset values, the sweep runs again, no result of a key in flight appears, and a key and an APB access in the first cycle after the sweep are served."
    random_init, dv/tests, "Every flip-flop starts from random values before reset, then random traffic runs against the model, which shows that no behaviour relies on initial values."
-   upsets, dv/tests, "Single-bit flips forced on each row field, and a mask upset that turns an entry all don't-care. A result whose winning row is corrupt must carry res_error with the profile's fail-safe action, and any other result must equal the answer of the row mirror. An action word with one bit upset gives corrected, unflagged results, reads back CORRECTED until the scrub rewrites it and clean from then on, and leaves one CORRECTED record in the error queue. With two bits upset it flags every lookup of the word, stays UNCORRECTABLE through a scrub pass with one record, and is repaired by a direct write. A code table upset in the active bank flags the IPv4 lookups until the entry is rewritten from its copy, and no lookup after the first unflagged one may be flagged again. A repair must come within the pass of its store given in the Interface Specification, section 4.7, plus one frame for each direct access made meanwhile, and never later than 2 ms. INT_STATUS, ENTRY_STATUS, ACTION_STATUS, CODE_STATUS and the source, kind, location, INFO and TIME of every record are checked, and the error queue must hold no other record."
-   upsets_more, dv/tests, "Single-bit upsets of shadow words in every lane, at most four words at a time, read back by READ_SHADOW as corrected until the scrub rewrites them and clean afterwards, each with one record naming its row and lane. Double-bit upsets stay UNCORRECTABLE through a scrub pass, are logged once and are repaired by a direct WRITE. A code table upset in layer 0 flags IPv6 and IPv4 lookups, and one in layer 1 IPv4 lookups only, until the entry is rewritten from its copy. An idle bank entry that is bad in both copies flags nothing, is left by the compare with an UNCORRECTABLE record, and makes a flip fail until software writes it again. An illegal state on a losing row flags nothing. A parity upset on the odd row of a winning IPv6 pair and a poison bit on a winning row flag their results. Bounds and checks are those of upsets."
+   upsets, dv/tests, "Single-bit upsets of the value, priority, rule ID, version, poison, parity and state of a winning row, a different row each time, and a mask upset that turns an entry all don't-care, each forced while a key is offered in every cycle. Until the first key is answered as the model gives for the repaired row, a key may instead take the model's answer for the upset row, which is flagged with the profile's fail-safe action where that row wins, and no key may do so afterwards. The last such key, the corrected array record of the row and the repair must come within the bound of Interface Specification section 4.6, taken as three of the scrubber's guaranteed shares of one slot in twelve frames (288 cycles) plus a frame for each direct access made meanwhile. A READ_ROW issued at the upset may see the upset only before the record of the repair, and the row then reads back as written. At least one of the upsets must be seen flagged by a lookup. An action word with one bit upset gives corrected, unflagged results, reads back CORRECTED until the scrub rewrites it and clean from then on, and leaves one CORRECTED record in the error queue. With two bits upset it flags every lookup of the word, stays UNCORRECTABLE through a scrub pass with one record, and is repaired by a direct write. A code table upset in the active bank flags the IPv4 lookups until the entry is rewritten from its copy, and no lookup after the first unflagged one may be flagged again. A repair must come within the pass of its store given in the Interface Specification, section 4.7, plus one frame for each direct access made meanwhile, and never later than 2 ms. INT_STATUS, ENTRY_STATUS, ACTION_STATUS, CODE_STATUS and the source, kind, location, INFO and TIME of every record are checked, and the error queue must hold no other record."
+   upsets_more, dv/tests, "Single-bit upsets of shadow words in every lane, at most four words at a time, read back by READ_SHADOW as corrected until a scrubber rewrites them and clean afterwards within the shadow scrub pass. Each is logged with its row and lane, and logged again only where the repeat memory of its source allows. Double-bit upsets in the shadow words of VALID rows read uncorrectable until the array scrubber rebuilds them from their rows within its pass of 8,192 cycles, plus a frame per direct access and per rebuild. Each is logged as uncorrectable and once as corrected, both naming its lane, and reads clean with the written contents afterwards and after a direct WRITE. A code table upset in layer 0 flags IPv6 and IPv4 lookups, and one in layer 1 IPv4 lookups only, until the entry is rewritten from its copy. An idle bank entry that is bad in both copies flags nothing, is left by the compare with an UNCORRECTABLE record, and makes a flip fail until software writes it again. An illegal state on a losing row flags nothing and is repaired, and the same upset flags the row's keys once the row wins, until the repair. A value or parity upset on the odd row of a winning IPv6 pair and a poison bit upset are judged as the row upsets of upsets. A poison bit written by direct WRITE flags every key that its row wins until the row is written again. A parity upset on a winning row whose shadow word takes a double-bit upset at the same moment must leave the row poisoned with good parity within the row bound, logged once as an uncorrectable shadow word and once as a poisoned row, with its shadow word rebuilt. The row must flag every key it wins, also after a full scrub pass, until software writes it again. Every record drained is checked against the repeat memory of its source. Other bounds and checks are those of upsets."
    flip_traffic, dv/tests, "Two code sets from the model's layering, rules with coded fields pinned to a phase where their codes differ, and six flips while a key is offered in every cycle. Keys accepted before a flip write get the old answer, keys after its completion the new one, and no key after a new answer gets an old one. A flip to a malformed bank under traffic is refused and changes nothing."
    bank_order, dv/tests, "The IPv4 profile on three non-adjacent banks with the other profiles on the rest, entries placed so that only bank order picks the right winner. Every result must equal the model's, and no other profile's bank may answer."
    sweep_check, dv/tests, "After power-on and after a reset in mid run, every array row reads FREE and zero with good parity, every shadow and action word reads zero with no ECC error, both code banks are invalid, and keys miss with the miss action."
