@@ -815,19 +815,23 @@ task automatic upset_int_check(int bit_index, bit expected, string what);
   apb.write_ok(DNB_REG_INT_STATUS, 32'h3f);
 endtask
 
-// A rule not yet upset that wins a key built from it
+// A rule that wins a key built from it, one not yet upset where there is one.
+// A row upset again may have its record taken as a repeat.
 function automatic int upset_fresh_winner(dnb_stimulus stim, dnb_rule_t rules[$],
                                           bit used[int]);
+  int fallback;
+  fallback = -1;
   for (int attempt = 0; attempt < 400; attempt++) begin
     int index;
     dnb_packet_t p;
     index = stim.pick(rules.size());
-    if (used.exists(index)) continue;
     p = stim.packet_from_rule(rules[index], 1'b0);
-    if (stress_answer(p).handle == rules[index].handle) return index;
+    if (stress_answer(p).handle != rules[index].handle) continue;
+    if (!used.exists(index)) return index;
+    fallback = index;
   end
-  check(0, "no rule left that wins a key of its own");
-  return 0;
+  check(fallback >= 0, "no rule wins a key of its own");
+  return fallback < 0 ? 0 : fallback;
 endfunction
 
 task automatic test_upsets();
