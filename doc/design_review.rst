@@ -50,8 +50,7 @@ the Danube-ACL Architecture that the review worked against.
 1.3 Units in this release
 -------------------------
 
-This release contains the lookup path and direct host access. The state of
-each unit is given below.
+The state of each unit in this release is given below.
 
 .. csv-table::
    :header: Unit, State
@@ -60,11 +59,11 @@ each unit is given below.
    Maintenance scheduler and initialization sweep, Built
    "Host unit (APB4 registers, direct entry, action and code table access)", Built
    Shadow rule store, Built
-   Update engine and rule table, Not built
+   "Command and completion rings, DMA over AXI4", Built
+   Update engine and rule table, Built
+   Hit counters, Built
+   "Scrubber and error manager, code table backing copy", Built
    Re-encode sequencer, Not built
-   "Scrubber and error manager, code table backing copy", Not built
-   Hit counters, Not built
-   "Command and completion rings, DMA over AXI4", Not built
 
 2 Review
 ========
@@ -81,8 +80,8 @@ further cases through the rule-management units and the reset sweep, and
 gave findings R10 to R14. Nothing was simulated in either review.
 
 Findings R10 to R13 are settled as rules in the Danube-ACL Rule Management
-Specification, which binds the units that are not built yet. Finding R14 is
-settled in the Danube-ACL Interface Specification, section 5.3.
+Specification, which binds the rule-management units. Finding R14 is settled
+in the Danube-ACL Interface Specification, section 5.3.
 
 Severity is graded as below.
 
@@ -98,7 +97,9 @@ Severity is graded as below.
 The last column of each table names the test that checks the fix. A name
 stands only where that test, as written, checks the failing case. "Planned
 in" marks a test of this release whose check of the case is still to be
-confirmed. "No test yet" means that the unit holding the fix is not built.
+confirmed. "No test yet" means that no test checks the case as written,
+either because the unit holding the fix is not built or because the test is
+still planned.
 The tests are described in the Danube-ACL Verification Plan.
 
 3 Findings on the Architecture
@@ -111,8 +112,8 @@ listed below.
    :header: No., Severity, Failing case, Fix, Covered by
    :widths: 5, 8, 32, 32, 23
 
-   R1, High, "A COMMIT turns a rule's rows VALID in one slot while their shadow words still hold PENDING. A scrub compare then writes PENDING back and the rule loses an entry for good. After a RETIRE the same race brings a deleted entry back.", "Row state is kept only in flip-flops. The scrubber holds a mirror of every row state that the same operation updates in the same cycle. A queued correction is dropped by any write to its row and by any broadcast that matches the rule ID read with it.", "No test yet (scrubber not built). The shadow word of this release has no state field."
-   R2, High, "An upset turns a don't-care bit of rule X into a cared bit. The overlap search for a new higher-priority rule Y misses X and places Y after X. Once X is scrubbed, X hides Y with no flag.", "An overlap search also reports any row of its scope with a parity error or an illegal state (ta_ovl_err). The engine has those rows repaired and searches again before it places the entry.", "tb_ta checks ta_ovl_err against its row model under random upsets. The repair and repeated search have no test yet (engine not built)."
+   R1, High, "A COMMIT turns a rule's rows VALID in one slot while their shadow words still hold PENDING. A scrub compare then writes PENDING back and the rule loses an entry for good. After a RETIRE the same race brings a deleted entry back.", "Row state is kept only in flip-flops. The scrubber holds a mirror of every row state that the same operation updates in the same cycle. A queued correction is dropped by any write to its row and by any broadcast that matches the rule ID read with it.", "unit/sc queues corrections of rows and lands a COMMIT and a RETIRE on them before the correction, and checks that the broadcast's state stands. The shadow word of this release has no state field."
+   R2, High, "An upset turns a don't-care bit of rule X into a cared bit. The overlap search for a new higher-priority rule Y misses X and places Y after X. Once X is scrubbed, X hides Y with no flag.", "An overlap search also reports any row of its scope with a parity error or an illegal state (ta_ovl_err). The engine has those rows repaired and searches again before it places the entry.", "tb_ta checks ta_ovl_err against its row model under random upsets. unit/ue places an entry whose overlap search meets a row in error and checks that the search is repeated after the repair."
    R3, High, "A REENCODE list names rule A twice and leaves out coded rule B. A count of rewrites still reaches the number of coded rules, the phase flips, and B never matches again under an OK completion. An AXI error halfway leaves rules committed under both versions.", "A 1,024-bit vector marks the listed rules. A repeated, unknown or wrongly coded entry is MALFORMED. The phase flips only when the marked set equals the set of changed rules, and a failure before the flip rolls back from the vector.", "No test yet (sequencer not built)."
    R4, High, "REENCODE commits the new entries of a rule under its other version, where no action was written. The first hit reads the word left by an earlier modify or by a deleted rule.", "The action word is copied to the other version before the commit, and the new version is recorded in the rule table.", "No test yet (sequencer not built)."
    R5, High, "One upset in a bound of the active code bank flags every IPv4 lookup with the fail-safe verdict. The only repair, a REENCODE, fails for lack of free rows. Traffic is then denied indefinitely and the error queue fills with one record per lookup.", "Both code banks get a SECDED backing copy in SRAM, which the scrubber compares with the flip-flop tables to rewrite bad entries. A location already waiting for repair is logged once. The idle bank is checked again before a flip.", "upsets and upsets_more check that a code table parity error flags exactly the lookups that use its layer, and upsets_more that a flip to a bank with a parity error is refused. errq upsets an entry of the active bank under full IPv4 traffic and checks that it is recorded once however many lookups it flags, and that the scrubber rewrites it from the backing copy within 2 ms, after which no lookup is flagged."
@@ -131,8 +132,8 @@ listed below.
    :header: No., Severity, Failing case, Fix, Covered by
    :widths: 5, 8, 32, 32, 23
 
-   R10, High, "An upset changes the rule ID of a row of rule 5 to 4. DELETE 5 then retires nothing in that row, and the scrubber restores it as rule 5 VALID. The deleted rule is back. Deleting rule 4 instead frees a row of rule 5, and a COMMIT that misses an upset row leaves that prefix PENDING for good.", "No broadcast is issued while ta_err_any is high. The rows in error are first repaired from the shadow store and the state mirror. A broadcast in whose slot ta_err_any rises is repeated after the repair, which is safe because COMMIT, RETIRE and SWAP are idempotent. Rule Management Specification, section 2.", "tb_ta checks ta_err_any against its row model under random upsets. scrub_rows checks that single-bit rule ID and version upsets of a VALID row are restored from the shadow word, and that a two-bit rule ID upset, which parity misses, leaves the row FREE when the rule table does not hold the shadow's rule. The broadcast hold with DELETE and COMMIT has no test yet (engine not built)."
+   R10, High, "An upset changes the rule ID of a row of rule 5 to 4. DELETE 5 then retires nothing in that row, and the scrubber restores it as rule 5 VALID. The deleted rule is back. Deleting rule 4 instead frees a row of rule 5, and a COMMIT that misses an upset row leaves that prefix PENDING for good.", "No broadcast is issued while ta_err_any is high. The rows in error are first repaired from the shadow store and the state mirror. A broadcast in whose slot ta_err_any rises is repeated after the repair, which is safe because COMMIT, RETIRE and SWAP are idempotent. Rule Management Specification, section 2.", "tb_ta checks ta_err_any against its row model under random upsets. scrub_rows checks that single-bit rule ID and version upsets of a VALID row are restored from the shadow word, and that a two-bit rule ID upset, which parity misses, leaves the row FREE when the rule table does not hold the shadow's rule. unit/ue holds a COMMIT while a row is in error and repeats a COMMIT in whose slot an error rises. The DELETE cases of the failing case have no top-level test yet (delete_counters and broadcast_upset are planned)."
    R11, High, "Placing a rule one prefix at a time moves the same blocking entries again for each prefix. At 90% occupancy a rule that overlaps three entries takes 60 moves, and an insert with its delete needs 182 slots against the 146 available, which breaks both the move limit and the insert rate.", "Only entries that overlap the new rule are moved, each at most once per command. Destinations are chosen from the number of prefixes still to be placed. One pass then makes room for all of them. A placement that would break either limit ends in NO_SLOT. Rule Management Specification, section 3.", "move_limit counts the MOVE operations of each command at the array and requires them to equal MOVES and to stay within the existing entries that the rule overlaps. That a row moves at most once is not checked, because the test sees the operation but not its rows. The insert rate is measured by traffic_target."
    R12, High, "After the phase flip the sequencer still reads the list in system memory to finish the rule table and retire old entries. An AXI error there strands the re-encode with the old entries in place and a rule table that names the old version. A later DELETE then retires the stale version and leaves the live entries matching.", "Step 4 stores the new version and encoding of each listed rule in pending fields of its rule table word. The steps after the flip use on-chip state only and issue no AXI read. Rule Management Specification, section 4.", "No test yet (sequencer and rings not built)."
-   R13, Medium, "DELETE clears the rule's counters after the drain, and hits that the host has not yet read are lost.", "DELETE keeps the counters and completes only after the last increment of a lookup that matched the rule. INSERT clears the counters of its rule ID before its COMMIT. Rule Management Specification, section 5.", "No test yet (counters not built)."
+   R13, Medium, "DELETE clears the rule's counters after the drain, and hits that the host has not yet read are lost.", "DELETE keeps the counters and completes only after the last increment of a lookup that matched the rule. INSERT clears the counters of its rule ID before its COMMIT. Rule Management Specification, section 5.", "No test yet. The engine keeps the counters on DELETE and clears them before the COMMIT of an INSERT, and delete_counters is planned."
    R14, High, "A direct entry write accepted while the reset sweep runs is erased when the sweep reaches its row. The entry is then missing with no error reported.", "The command registers and BANK_BIND hold apb_pready low until the sweep ends, and the command then executes (Interface Specification, section 5.3).", "sweep_access, and sweep_check for the sweep itself"
