@@ -12,6 +12,7 @@
 `include "dnb_tests_scrub.svh"
 `include "dnb_tests_rules.svh"
 `include "dnb_tests_ring.svh"
+`include "dnb_tests_update2.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -51,6 +52,8 @@ task automatic run_test(string name, output bit found);
     "ring_errors":    test_ring_errors();
     "ring_wrap":      test_ring_wrap();
     "reset_cmd":      test_reset_cmd();
+    "delete_counters": test_delete_counters();
+    "move_chain_bank": test_move_chain_bank();
     default:        found = 1'b0;
   endcase
 endtask
