@@ -172,6 +172,8 @@ testbenches they make up ``make test``, which reports their results.
    ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
+   delete_counters, dv/tests, "(R13) A rule R of four entries takes about half of the keys, offered in every cycle, while it is read and cleared, deleted, refused with MALFORMED and EXISTS, and inserted again, twice. Counts are checked against a ledger built from the model's answer for each key under the first table of its window that gives its result. Right after each DELETE completes, R must read the counts of every lookup that matched it, those accepted inside the DELETE's window included, and a MALFORMED INSERT must leave them. An INSERT over unread counts reads zero before the first hit, and reads under traffic must be a prefix of the ledger. Some counted results of R must be accepted inside the first DELETE's window."
+   move_chain_bank, dv/tests, "A profile of three banks whose first two are filled in row order with single-entry rules. The last rows of each full bank hold rules that only a new rule of 4 or 30 entries overlaps, after a rule that precedes it, so each entry of the new rule takes one down move into bank 2. Both inserts run with a key offered in every cycle, must be OK with MOVES equal to the entry count and to the MOVE operations seen on ms_ta_op, and must leave every row where Rule Management Specification section 3.2 places it. Keys of every moved rule must then return the new rule."
 
 2.1 Measured update figures
 ---------------------------
@@ -308,8 +310,6 @@ Design Review.
 
    broadcast_upset, "Engine, scrubber", "(R10) The rule ID of one row of rule 5 is upset to 4 before DELETE 5, before DELETE 4, and before the COMMIT of an INSERT. Each command must act on exactly its own rows, the repair must come before the broadcast, and no deleted rule may match again. A variant forces the upset in the broadcast slot itself. A checker asserts that no COMMIT, RETIRE or SWAP is granted while ta_err_any is high."
    reencode_axi_error, "Sequencer, rings", "(R12) AXI error responses on each read of the REENCODE buffer before the flip (rolled back, phase unchanged) and on the completion write after it (sequence ends, old entries retired, rule table current). A checker asserts that no AXI read is issued between the flip and the end of the sequence. A DELETE of each listed rule afterwards must remove it."
-   delete_counters, "Counters, engine", "(R13) Traffic hits a rule, DELETE completes, and a read-and-clear must return the model's count of matching lookups, those in flight at the RETIRE included. Inserting the ID again gives zero counts before its first hit, and a rejected INSERT leaves them unchanged."
-   move_chain_bank, Engine, "Move chains that cross each bank boundary of a profile, with lookups on the moved entries in every cycle."
    reencode_random, Sequencer, "(R3, R4, R9) Random REENCODE commands under traffic, with lists that repeat, omit or misstate rules, and with too few free rows. Results must equal the old or the new answer, and a rejected command leaves the phase and table unchanged."
    reencode_layers, "Sequencer", "(R6) A coded field that names a layer the profile's key does not carry is MALFORMED in REENCODE. INSERT and MODIFY are checked in review_r6."
    scrub_races, "Scrubber, engine, counters", "(R1, R7) COMMIT and RETIRE between a scrub read and its correction, an engine write to a shadow word between its scrub read and write-back, and counter scrubs under increments. Includes the delete that lands on a row under correction."
