@@ -420,7 +420,7 @@ task automatic test_move_chain_bank();
       r.dst_addr = {96'h0, 8'd20 + 8'(filler / 256), 8'(filler % 256), 16'h0};
       r.dst_len = 16;
       ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
-      if (ring.outstanding() >= 4) ring.collect(ring.completed + 1);
+      if (ring.outstanding() >= 8) ring.collect(ring.completed + 1);
       filler++;
       placed++;
     end
@@ -435,7 +435,7 @@ task automatic test_move_chain_bank();
       ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
       rules_known[int'(r.rule_id)] = r;
       group[g].push_back(r);
-      if (ring.outstanding() >= 4) ring.collect(ring.completed + 1);
+      if (ring.outstanding() >= 8) ring.collect(ring.completed + 1);
       placed++;
     end
   end
