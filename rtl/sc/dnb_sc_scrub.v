@@ -65,6 +65,7 @@ module dnb_sc_scrub #(
     input  wire [                 346:0] ss_sc_rdata,
     input  wire                          ss_sc_corrected,
     input  wire                          ss_sc_uncorrectable,
+    input  wire [                   6:0] ss_rd_lanes,
 
     // Shadow writes of the other ports
     input wire                          ss_ue_ack,
@@ -95,7 +96,8 @@ module dnb_sc_scrub #(
     output reg        sc_err_valid,
     output reg [ 3:0] sc_err_source,
     output reg [ 1:0] sc_err_kind,
-    output reg [15:0] sc_err_location
+    output reg [15:0] sc_err_location,
+    output reg [15:0] sc_err_info
 );
 
   // Shared constants, only a few of them used here
@@ -259,6 +261,7 @@ module dnb_sc_scrub #(
   reg [DNB_CONTENT_W-1:0] shadow_word;
   reg shadow_corrected;
   reg shadow_uncorrectable;
+  reg [DNB_SHADOW_LANES-1:0] shadow_lanes;
   reg shadow_done;
 
   // Correction
@@ -589,10 +592,12 @@ module dnb_sc_scrub #(
       shadow_word          <= {DNB_CONTENT_W{1'b0}};
       shadow_corrected     <= 1'b0;
       shadow_uncorrectable <= 1'b0;
+      shadow_lanes         <= {DNB_SHADOW_LANES{1'b0}};
     end else if (seq_state == SEQ_READ && ss_read_track[1] && ss_sc_rvalid) begin
       shadow_word          <= ss_sc_rdata;
       shadow_corrected     <= ss_sc_corrected;
       shadow_uncorrectable <= ss_sc_uncorrectable;
+      shadow_lanes         <= ss_rd_lanes;
     end
   end
 
@@ -670,18 +675,26 @@ module dnb_sc_scrub #(
   // ===========================================================================
   // Error events
   // ===========================================================================
+  // The shadow store logs every error that a read of it finds, this one's
+  // included, so a shadow write-back adds a record only where it rebuilds an
+  // uncorrectable word from a row with good parity.
+  wire shadow_rebuilt = shadow_written & fix_from_row & ~fix_poisons;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sc_err_valid    <= 1'b0;
       sc_err_source   <= DNB_ES_ARRAY;
       sc_err_kind     <= DNB_EK_CORRECTED;
       sc_err_location <= 16'd0;
+      sc_err_info     <= 16'd0;
     end else begin
-      sc_err_valid <= sequencer_event | mr_repair;
-      if (shadow_written) begin
+      sc_err_valid <= shadow_rebuilt | row_granted | hard_found | mr_repair;
+      sc_err_info  <= 16'd0;
+      if (shadow_rebuilt) begin
         sc_err_source   <= DNB_ES_SHADOW;
-        sc_err_kind     <= fix_poisons ? DNB_EK_UNCORRECTABLE : DNB_EK_CORRECTED;
+        sc_err_kind     <= DNB_EK_CORRECTED;
         sc_err_location <= {{LOCATION_PAD{1'b0}}, item_row};
+        sc_err_info     <= {{(16 - DNB_SHADOW_LANES) {1'b0}}, shadow_lanes};
       end else if (row_granted) begin
         sc_err_source   <= DNB_ES_ARRAY;
         sc_err_kind     <= fix_poisons ? DNB_EK_POISONED : DNB_EK_CORRECTED;

@@ -331,6 +331,8 @@ module dnb_acl_top (
   wire [3:0]                        sc_err_source;
   wire [1:0]                        sc_err_kind;
   wire [15:0]                       sc_err_location;
+  wire [15:0]                       sc_err_info;
+  wire [DNB_SHADOW_LANES-1:0]       ss_rd_lanes;
 
   // Rule table
   wire                              rt_init_done;
@@ -684,7 +686,8 @@ module dnb_acl_top (
       .ss_err_valid        (ss_err_valid),
       .ss_err_uncorrectable (ss_err_uncorrectable),
       .ss_err_addr         (ss_err_addr),
-      .ss_err_lanes        (ss_err_lanes)
+      .ss_err_lanes        (ss_err_lanes),
+      .ss_rd_lanes         (ss_rd_lanes)
   );
 
   // ===========================================================================
@@ -705,7 +708,7 @@ module dnb_acl_top (
       .sc_err_source        (sc_err_source),
       .sc_err_kind          (sc_err_kind),
       .sc_err_location      (sc_err_location),
-      .sc_err_info          (16'h0000),
+      .sc_err_info          (sc_err_info),
       .rt_err_valid         (rt_err_valid),
       .rt_err_uncorrectable (rt_err_uncorrectable),
       .rt_err_addr          (rt_err_addr),
@@ -810,6 +813,7 @@ module dnb_acl_top (
       .ss_sc_rdata         (ss_sc_rdata),
       .ss_sc_corrected     (ss_sc_corrected),
       .ss_sc_uncorrectable (ss_sc_uncorrectable),
+      .ss_rd_lanes         (ss_rd_lanes),
       .ss_ue_ack           (ss_ue_ack),
       .ue_ss_we            (ue_ss_we),
       .ue_ss_addr          (ue_ss_addr),
@@ -829,7 +833,8 @@ module dnb_acl_top (
       .sc_err_valid        (sc_err_valid),
       .sc_err_source       (sc_err_source),
       .sc_err_kind         (sc_err_kind),
-      .sc_err_location     (sc_err_location)
+      .sc_err_location     (sc_err_location),
+      .sc_err_info         (sc_err_info)
   );
 
   // ===========================================================================

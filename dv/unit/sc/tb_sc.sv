@@ -176,6 +176,8 @@ module tb_sc_bench #(
   logic [3:0] sc_err_source;
   logic [1:0] sc_err_kind;
   logic [15:0] sc_err_location;
+  logic [15:0] sc_err_info;
+  logic [DNB_SHADOW_LANES-1:0] ss_rd_lanes;
 
   dnb_ms_sched #(
       .BANKS(BANKS),
@@ -332,7 +334,8 @@ module tb_sc_bench #(
       .ss_err_valid       (),
       .ss_err_uncorrectable(),
       .ss_err_addr        (),
-      .ss_err_lanes       ()
+      .ss_err_lanes       (),
+      .ss_rd_lanes        (ss_rd_lanes)
   );
 
   dnb_sc_scrub #(
@@ -387,6 +390,7 @@ module tb_sc_bench #(
       .ss_sc_rdata        (ss_sc_rdata),
       .ss_sc_corrected    (ss_sc_corrected),
       .ss_sc_uncorrectable(ss_sc_uncorrectable),
+      .ss_rd_lanes        (ss_rd_lanes),
       .ss_ue_ack          (ss_ue_ack),
       .ue_ss_we           (ue_ss_we),
       .ue_ss_addr         (ue_ss_addr[AW-1:0]),
@@ -406,7 +410,8 @@ module tb_sc_bench #(
       .sc_err_valid       (sc_err_valid),
       .sc_err_source      (sc_err_source),
       .sc_err_kind        (sc_err_kind),
-      .sc_err_location    (sc_err_location)
+      .sc_err_location    (sc_err_location),
+      .sc_err_info        (sc_err_info)
   );
 
   // ===========================================================================
@@ -1043,7 +1048,9 @@ module tb_sc_bench #(
         if (latency < 0) fail($sformatf("shadow word %0d lane %0d not restored", e, lane));
         else if (latency > max_latency) max_latency = latency;
         wait_cycles(200);
-        expect_events("shadow upset", e, DNB_ES_SHADOW, DNB_EK_CORRECTED, start, 1);
+        // The shadow store logs a single-bit error itself, so only the
+        // rebuild of an uncorrectable word is the scrubber's record.
+        expect_events("shadow upset", e, DNB_ES_SHADOW, DNB_EK_CORRECTED, start, (kind == 1) ? 1 : 0);
         checks++;
         if (!row_restored(e)) fail("row changed by a shadow repair");
       end
