@@ -12,6 +12,7 @@
 `include "dnb_tests_scrub.svh"
 `include "dnb_tests_rules.svh"
 `include "dnb_tests_ring.svh"
+`include "dnb_tests_broadcast.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -51,6 +52,7 @@ task automatic run_test(string name, output bit found);
     "ring_errors":    test_ring_errors();
     "ring_wrap":      test_ring_wrap();
     "reset_cmd":      test_reset_cmd();
+    "broadcast_upset": test_broadcast_upset();
     default:        found = 1'b0;
   endcase
 endtask
