@@ -172,6 +172,7 @@ testbenches they make up ``make test``, which reports their results.
    ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
+   broadcast_upset, dv/tests, "(R10) Rules 4 and 5 overlap on two IPv4 banks with a key offered in every cycle. A single-bit upset turns a row of rule 5 into one that claims rule 4 under the same version, forced after the fetch of DELETE 5 has started and again, on another row, after that of DELETE 4, while the record is still arriving. After DELETE 5 no row of rule 5 is left and no key matches it over a full scrub pass of 100,000 cycles, while rule 4 keeps all its rows and wins keys. After DELETE 4 rule 5 keeps all 30 rows. In three rounds a row of rule 5 is upset to rule 7 at 16 to 43 cycles before the expected completion of INSERT 7, and every entry of rule 7 must be VALID with rule 5 whole. Each completion must be OK, each upset row must have a corrected ARRAY record, and the error queue may hold no other record. Rows are read by READ_ROW with the engine paused. Inside a command window a result may also be flagged with the fail-safe action when it names the rule ID of the upset row. The time of the COMMIT or RETIRE is not visible, so the test does not show that an upset came before the broadcast."
 
 2.1 Measured update figures
 ---------------------------
@@ -306,7 +307,7 @@ Design Review.
    :header: Test, Units, Checks
    :widths: 16, 16, 68
 
-   broadcast_upset, "Engine, scrubber", "(R10) The rule ID of one row of rule 5 is upset to 4 before DELETE 5, before DELETE 4, and before the COMMIT of an INSERT. Each command must act on exactly its own rows, the repair must come before the broadcast, and no deleted rule may match again. A variant forces the upset in the broadcast slot itself. A checker asserts that no COMMIT, RETIRE or SWAP is granted while ta_err_any is high."
+   broadcast_slot, "Engine, scrubber", "(R10) The rule ID upset of broadcast_upset forced in the slot of the broadcast itself, which must be repaired and the broadcast repeated. A checker asserts that no COMMIT, RETIRE or SWAP is granted while ta_err_any is high."
    reencode_axi_error, "Sequencer, rings", "(R12) AXI error responses on each read of the REENCODE buffer before the flip (rolled back, phase unchanged) and on the completion write after it (sequence ends, old entries retired, rule table current). A checker asserts that no AXI read is issued between the flip and the end of the sequence. A DELETE of each listed rule afterwards must remove it."
    delete_counters, "Counters, engine", "(R13) Traffic hits a rule, DELETE completes, and a read-and-clear must return the model's count of matching lookups, those in flight at the RETIRE included. Inserting the ID again gives zero counts before its first hit, and a rejected INSERT leaves them unchanged."
    move_chain_bank, Engine, "Move chains that cross each bank boundary of a profile, with lookups on the moved entries in every cycle."
