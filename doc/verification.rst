@@ -174,6 +174,7 @@ testbenches they make up ``make test``, which reports their results.
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
    delete_counters, dv/tests, "(R13) A rule R of four entries takes about half of the keys, offered in every cycle, while it is read and cleared, deleted, refused with MALFORMED and EXISTS, and inserted again, twice. Counts are checked against a ledger built from the model's answer for each key under the first table of its window that gives its result. Right after each DELETE completes, R must read the counts of every lookup that matched it, those accepted inside the DELETE's window included, and a MALFORMED INSERT must leave them. An INSERT over unread counts reads zero before the first hit, and reads under traffic must be a prefix of the ledger. Some counted results of R must be accepted inside the first DELETE's window."
    move_chain_bank, dv/tests, "A profile of three banks whose first two are filled in row order with single-entry rules. The last rows of each full bank hold rules that only a new rule of 4 or 30 entries overlaps, after a rule that precedes it, so each entry of the new rule takes one down move into bank 2. Both inserts run with a key offered in every cycle, must be OK with MOVES equal to the entry count and to the MOVE operations seen on ms_ta_op, and must leave every row where Rule Management Specification section 3.2 places it. Keys of every moved rule must then return the new rule."
+   broadcast_upset, dv/tests, "(R10) Rules 4 and 5 overlap on two IPv4 banks with a key offered in every cycle. A single-bit upset turns a row of rule 5 into one that claims rule 4 under the same version, forced after the fetch of DELETE 5 has started and again, on another row, after that of DELETE 4, while the record is still arriving. After DELETE 5 no row of rule 5 is left and no key matches it over a full scrub pass of 100,000 cycles, while rule 4 keeps all its rows and wins keys. After DELETE 4 rule 5 keeps all 30 rows. In three rounds a row of rule 5 is upset to rule 7 at 16 to 43 cycles before the expected completion of INSERT 7, and every entry of rule 7 must be VALID with rule 5 whole. Each completion must be OK, each upset row must have a corrected ARRAY record, and the error queue may hold no other record. Rows are read by READ_ROW with the engine paused. Inside a command window a result may also be flagged with the fail-safe action when it names the rule ID of the upset row. The time of the COMMIT or RETIRE is not visible, so the test does not show that an upset came before the broadcast."
 
 2.1 Measured update figures
 ---------------------------
@@ -308,7 +309,7 @@ Design Review.
    :header: Test, Units, Checks
    :widths: 16, 16, 68
 
-   broadcast_upset, "Engine, scrubber", "(R10) The rule ID of one row of rule 5 is upset to 4 before DELETE 5, before DELETE 4, and before the COMMIT of an INSERT. Each command must act on exactly its own rows, the repair must come before the broadcast, and no deleted rule may match again. A variant forces the upset in the broadcast slot itself. A checker asserts that no COMMIT, RETIRE or SWAP is granted while ta_err_any is high."
+   broadcast_slot, "Engine, scrubber", "(R10) The rule ID upset of broadcast_upset forced in the slot of the broadcast itself, which must be repaired and the broadcast repeated. A checker asserts that no COMMIT, RETIRE or SWAP is granted while ta_err_any is high."
    reencode_axi_error, "Sequencer, rings", "(R12) AXI error responses on each read of the REENCODE buffer before the flip (rolled back, phase unchanged) and on the completion write after it (sequence ends, old entries retired, rule table current). A checker asserts that no AXI read is issued between the flip and the end of the sequence. A DELETE of each listed rule afterwards must remove it."
    reencode_random, Sequencer, "(R3, R4, R9) Random REENCODE commands under traffic, with lists that repeat, omit or misstate rules, and with too few free rows. Results must equal the old or the new answer, and a rejected command leaves the phase and table unchanged."
    reencode_layers, "Sequencer", "(R6) A coded field that names a layer the profile's key does not carry is MALFORMED in REENCODE. INSERT and MODIFY are checked in review_r6."

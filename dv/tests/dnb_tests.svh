@@ -13,6 +13,7 @@
 `include "dnb_tests_rules.svh"
 `include "dnb_tests_ring.svh"
 `include "dnb_tests_update2.svh"
+`include "dnb_tests_broadcast.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -54,6 +55,7 @@ task automatic run_test(string name, output bit found);
     "reset_cmd":      test_reset_cmd();
     "delete_counters": test_delete_counters();
     "move_chain_bank": test_move_chain_bank();
+    "broadcast_upset": test_broadcast_upset();
     default:        found = 1'b0;
   endcase
 endtask
