@@ -176,8 +176,8 @@ Parameters BANKS and ROWS.
 ---------------------
 
 Three identical ports with prefixes ``ue_ss_`` (update engine), ``sc_ss_``
-(scrubber) and ``hu_ss_`` (host). The engine and scrubber ports are tied off
-in this release.
+(array scrubber) and ``hu_ss_`` (host). ``ss_rd_lanes`` gives the lanes in
+error of the read whose data is on ``ss_xx_rdata``.
 
 .. csv-table::
    :header: Port, Dir, Width, Description
@@ -646,11 +646,10 @@ The bound checkers ``dnb_errq_chk``, ``dnb_sram_scrub_chk`` and
 three blocks against bench models (``make test-one TEST=unit/errq``,
 ``unit/srscrub`` and ``unit/rebacking``).
 
-In this release the top level holds ``sc_scrub_en`` low and ties the window
-bus and the events of the array scrubber, rule table and counters to zero,
-because the top-level upset tests expect a forced upset to stay until they
-restore it themselves, and because those units are not yet connected. The
-unit testbenches run with the scrub on.
+The top level ties ``sc_scrub_en`` high, so the scrubs run whenever the
+initialization sweep has ended. The unit testbenches of the engine and the
+array scrubber turn them off, to keep their own checks free of scrub
+traffic.
 
 5 Engine Building Blocks
 ========================

@@ -10,8 +10,8 @@ Danube-ACL Rule Management Specification
 ============
 
 Rules are managed on chip by the update engine, the re-encode sequencer, the
-scrubber and error manager, and the hit counters. These units are not part of
-this release, and they must be built to the rules given here. The engine
+scrubber and error manager, and the hit counters, which are built to the
+rules given here. The re-encode sequencer is not part of this release. The engine
 executes rule commands one at a time and in ring order, and every array
 operation it needs takes one maintenance slot.
 
