@@ -42,8 +42,9 @@ mkdir -p "$outdir/base"
 # Baselines
 # -----------------------------------------------------------------------------
 # Every test named by a selected row must pass on the unmodified copy, and its
-# time there, ten times over and at least two minutes, sets the wall-clock
-# limit of its mutants, because they run side by side.
+# time there, twenty times over and at least five minutes, sets the wall-clock
+# limit of its mutants, because they run side by side and a mutant that fails
+# every lookup runs slower than the baseline.
 declare -A limit
 baseline_failed=0
 for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
@@ -51,7 +52,7 @@ for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
   start=$(date +%s)
   if make -C "$outdir/base" --no-print-directory test-one TEST="$test" BUILD="$outdir/base/build" > "$log" 2>&1; then
     seconds=$(( $(date +%s) - start ))
-    limit[$test]=$(( seconds * 10 > 120 ? seconds * 10 : 120 ))
+    limit[$test]=$(( seconds * 20 > 300 ? seconds * 20 : 300 ))
     echo "baseline $test: passed in ${seconds}s"
   else
     echo "baseline $test: FAILED, its mutants cannot run (see $log)"
