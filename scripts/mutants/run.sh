@@ -16,6 +16,9 @@ root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/mutants.tsv}
 waivers=$here/waivers.tsv
 jobs=${MUTANT_JOBS:-$(nproc)}
+
+# The mutants run side by side, so each test runs its seeds one after another
+export TEST_JOBS=1
 max_waived=2
 
 mkdir -p "$outdir"
