@@ -96,7 +96,9 @@ module m35_miter (
   wire [AW-1:0] gold_addr_p2, gate_addr_p2;
   wire [LEN_W-1:0] gold_len_p2, gate_len_p2;
   wire gold_clear_p2, gate_clear_p2;
-  wire [DNB_HC_WORD_W-1:0] gold_word_p2, gate_word_p2;
+  wire [DNB_HC_DATA_W-1:0] gold_ram_data_p2, gate_ram_data_p2;
+  wire gold_ram_single_p2, gate_ram_single_p2;
+  wire gold_ram_double_p2, gate_ram_double_p2;
   wire [3-1:0] gold_match_p2, gate_match_p2;
   wire gold_we_p3, gate_we_p3;
   wire [AW-1:0] gold_addr_p3, gate_addr_p3;
@@ -158,7 +160,9 @@ module m35_miter (
       .addr_p2              (gold_addr_p2),
       .len_p2               (gold_len_p2),
       .clear_p2             (gold_clear_p2),
-      .word_p2              (gold_word_p2),
+      .ram_data_p2          (gold_ram_data_p2),
+      .ram_single_p2        (gold_ram_single_p2),
+      .ram_double_p2        (gold_ram_double_p2),
       .match_p2             (gold_match_p2),
       .we_p3                (gold_we_p3),
       .addr_p3              (gold_addr_p3),
@@ -228,7 +232,9 @@ module m35_miter (
       .addr_p2              (gate_addr_p2),
       .len_p2               (gate_len_p2),
       .clear_p2             (gate_clear_p2),
-      .word_p2              (gate_word_p2),
+      .ram_data_p2          (gate_ram_data_p2),
+      .ram_single_p2        (gate_ram_single_p2),
+      .ram_double_p2        (gate_ram_double_p2),
       .match_p2             (gate_match_p2),
       .we_p3                (gate_we_p3),
       .addr_p3              (gate_addr_p3),
@@ -300,7 +306,7 @@ module m35_miter (
                        gold_scrub_pending, gold_scrub_timer, gold_scrub_addr, gold_rr_last,
                        gold_valid_p1, gold_op_p1, gold_addr_p1, gold_len_p1, gold_clear_p1,
                        gold_valid_p2, gold_op_p2, gold_addr_p2, gold_len_p2, gold_clear_p2,
-                       gold_word_p2, gold_we_p3, gold_addr_p3, gold_we_p4, gold_addr_p4,
+                       gold_ram_data_p2, gold_ram_single_p2, gold_ram_double_p2, gold_we_p3, gold_addr_p3, gold_we_p4, gold_addr_p4,
                        gold_cnt_pkt, gold_cnt_byte, gold_cnt_corrected, gold_cnt_uncorrectable,
                        gold_op_clear_p3}
                     == {gate_sweep_addr, gate_cmd_open, gate_cmd_strobe_ok, gate_cmd_rule_id,
@@ -308,7 +314,7 @@ module m35_miter (
                        gate_scrub_pending, gate_scrub_timer, gate_scrub_addr, gate_rr_last,
                        gate_valid_p1, gate_op_p1, gate_addr_p1, gate_len_p1, gate_clear_p1,
                        gate_valid_p2, gate_op_p2, gate_addr_p2, gate_len_p2, gate_clear_p2,
-                       gate_word_p2, gate_we_p3, gate_addr_p3, gate_we_p4, gate_addr_p4,
+                       gate_ram_data_p2, gate_ram_single_p2, gate_ram_double_p2, gate_we_p3, gate_addr_p3, gate_we_p4, gate_addr_p4,
                        gate_cnt_pkt, gate_cnt_byte, gate_cnt_corrected, gate_cnt_uncorrectable,
                        gate_op_clear_p3};
 
