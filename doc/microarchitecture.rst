@@ -176,8 +176,9 @@ Parameters BANKS and ROWS.
 ---------------------
 
 Three identical ports with prefixes ``ue_ss_`` (update engine), ``sc_ss_``
-(array scrubber) and ``hu_ss_`` (host). ``ss_rd_lanes`` gives the lanes in
-error of the read whose data is on ``ss_xx_rdata``.
+(array scrubber) and ``hu_ss_`` (host). ``ss_err_lanes`` gives the lanes in
+error of the read whose result pulse is on ``ss_xx_rvalid`` in the same
+cycle, and the array scrubber takes them from there.
 
 .. csv-table::
    :header: Port, Dir, Width, Description

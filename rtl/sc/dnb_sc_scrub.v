@@ -65,7 +65,7 @@ module dnb_sc_scrub #(
     input  wire [                 346:0] ss_sc_rdata,
     input  wire                          ss_sc_corrected,
     input  wire                          ss_sc_uncorrectable,
-    input  wire [                   6:0] ss_rd_lanes,
+    input  wire [                   6:0] ss_err_lanes,
 
     // Shadow writes of the other ports
     input wire                          ss_ue_ack,
@@ -597,7 +597,7 @@ module dnb_sc_scrub #(
       shadow_word          <= ss_sc_rdata;
       shadow_corrected     <= ss_sc_corrected;
       shadow_uncorrectable <= ss_sc_uncorrectable;
-      shadow_lanes         <= ss_rd_lanes;
+      shadow_lanes         <= ss_err_lanes;
     end
   end
 

@@ -39,8 +39,7 @@ module dnb_ss_store #(
     ss_err_valid,
     ss_err_uncorrectable,
     ss_err_addr,
-    ss_err_lanes,
-    ss_rd_lanes
+    ss_err_lanes
 );
 
   `include "dnb_params.vh"
@@ -98,7 +97,6 @@ module dnb_ss_store #(
   output reg ss_err_uncorrectable;
   output reg [DNB_ENTRY_AW-1:0] ss_err_addr;
   output reg [DNB_SHADOW_LANES-1:0] ss_err_lanes;
-  output reg [DNB_SHADOW_LANES-1:0] ss_rd_lanes;
 
   // ===========================================================================
   // Initialization sweep
@@ -255,11 +253,9 @@ module dnb_ss_store #(
     if (!rst_n) begin
       corrected_s2     <= 1'b0;
       uncorrectable_s2 <= 1'b0;
-      ss_rd_lanes      <= {LANES{1'b0}};
     end else if (read_s1) begin
       corrected_s2     <= |lane_single;
       uncorrectable_s2 <= (|lane_double) || pad_error;
-      ss_rd_lanes      <= lane_single | lane_double;
     end
   end
 

@@ -332,7 +332,6 @@ module dnb_acl_top (
   wire [1:0]                        sc_err_kind;
   wire [15:0]                       sc_err_location;
   wire [15:0]                       sc_err_info;
-  wire [DNB_SHADOW_LANES-1:0]       ss_rd_lanes;
 
   // Rule table
   wire                              rt_init_done;
@@ -686,8 +685,7 @@ module dnb_acl_top (
       .ss_err_valid        (ss_err_valid),
       .ss_err_uncorrectable (ss_err_uncorrectable),
       .ss_err_addr         (ss_err_addr),
-      .ss_err_lanes        (ss_err_lanes),
-      .ss_rd_lanes         (ss_rd_lanes)
+      .ss_err_lanes        (ss_err_lanes)
   );
 
   // ===========================================================================
@@ -813,7 +811,7 @@ module dnb_acl_top (
       .ss_sc_rdata         (ss_sc_rdata),
       .ss_sc_corrected     (ss_sc_corrected),
       .ss_sc_uncorrectable (ss_sc_uncorrectable),
-      .ss_rd_lanes         (ss_rd_lanes),
+      .ss_err_lanes        (ss_err_lanes),
       .ss_ue_ack           (ss_ue_ack),
       .ue_ss_we            (ue_ss_we),
       .ue_ss_addr          (ue_ss_addr),

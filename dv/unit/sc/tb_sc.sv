@@ -177,7 +177,7 @@ module tb_sc_bench #(
   logic [1:0] sc_err_kind;
   logic [15:0] sc_err_location;
   logic [15:0] sc_err_info;
-  logic [DNB_SHADOW_LANES-1:0] ss_rd_lanes;
+  logic [DNB_SHADOW_LANES-1:0] ss_err_lanes;
 
   dnb_ms_sched #(
       .BANKS(BANKS),
@@ -334,8 +334,7 @@ module tb_sc_bench #(
       .ss_err_valid       (),
       .ss_err_uncorrectable(),
       .ss_err_addr        (),
-      .ss_err_lanes       (),
-      .ss_rd_lanes        (ss_rd_lanes)
+      .ss_err_lanes       (ss_err_lanes)
   );
 
   dnb_sc_scrub #(
@@ -390,7 +389,7 @@ module tb_sc_bench #(
       .ss_sc_rdata        (ss_sc_rdata),
       .ss_sc_corrected    (ss_sc_corrected),
       .ss_sc_uncorrectable(ss_sc_uncorrectable),
-      .ss_rd_lanes        (ss_rd_lanes),
+      .ss_err_lanes       (ss_err_lanes),
       .ss_ue_ack          (ss_ue_ack),
       .ue_ss_we           (ue_ss_we),
       .ue_ss_addr         (ue_ss_addr[AW-1:0]),

@@ -393,8 +393,7 @@ module tb_ue;
       .ss_err_valid       (),
       .ss_err_uncorrectable(),
       .ss_err_addr        (),
-      .ss_err_lanes       (),
-      .ss_rd_lanes        ()
+      .ss_err_lanes       ()
   );
 
   dnb_as_store u_as (
