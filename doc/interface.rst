@@ -359,7 +359,7 @@ is the one checked (section 8.1).
    0x230, CPL_CONS, RW, 0, "Completion consumer index, written by the host, bits 9:0"
    0x240, RING_STATUS, RO, 0, "Bit 0 HALTED, bit 1 FETCHING, bit 2 CPL_WAIT"
    0x244, RING_CTRL, WO, \-, "Bit 0 RESTART: leave the halted state"
-   0x248, RING_ERR_INFO, RO, 0, "Last AXI error: bit 0 CHANNEL (0 fetch, 1 completion), bits 3:2 RESP, bits 25:16 ring index"
+   0x248, RING_ERR_INFO, RO, 0, "Last AXI error: bits 1:0 CHANNEL (0 fetch, 1 completion, 2 re-encode buffer), bits 3:2 RESP, bits 25:16 ring index"
    0x24C, RING_ERR_ADDR_LO, RO, 0, "Start address of the failed burst, bits 31:0"
    0x250, RING_ERR_ADDR_HI, RO, 0, "Start address of the failed burst, bits 39:32 in bits 7:0"
    0x300, CNT_CMD, WO, \-, "Counter read, RULE_ID in bits 9:0, bit 16 CLEAR"
@@ -814,7 +814,7 @@ the record is bit n mod 64 of word n / 64. The fields are listed below.
 .. csv-table::
    :header: Bits, Field, Description
 
-   3:0, OPCODE, "1 INSERT, 2 DELETE, 3 MODIFY. Every other value is refused"
+   3:0, OPCODE, "1 INSERT, 2 DELETE, 3 MODIFY, 4 REENCODE (section 8.7). Every other value is refused"
    9:8, PROFILE, "0 IPv4, 1 IPv6, 2 egress. Ignored by DELETE"
    25:16, RULE_ID, "Rule ID, 0 to 1,023"
    47:32, PRIORITY, "Priority, 0 highest. Ignored by DELETE"
@@ -865,7 +865,7 @@ placement failed, which are kept.
 .. csv-table::
    :header: Order, Check, Status, REASON
 
-   1, "OPCODE is not INSERT, DELETE or MODIFY", MALFORMED, "1 OPCODE"
+   1, "OPCODE is not INSERT, DELETE, MODIFY or REENCODE", MALFORMED, "1 OPCODE"
    2, "A reserved bit of W0 is set", MALFORMED, "2 RESERVED"
    3, "PROFILE is 3 (INSERT, MODIFY)", MALFORMED, "3 PROFILE"
    4, "Any other reserved bit is set (INSERT, MODIFY)", MALFORMED, "2 RESERVED"
@@ -923,7 +923,7 @@ every other bit is zero.
 
    15:0, TAG, "TAG of the command"
    25:16, INDEX, "Command ring index of the command"
-   35:32, STATUS, "0 OK, 1 MALFORMED, 2 TABLE_FULL, 3 NO_SLOT, 4 NOT_FOUND, 5 EXISTS, 6 UNCORRECTABLE"
+   35:32, STATUS, "0 OK, 1 MALFORMED, 2 TABLE_FULL, 3 NO_SLOT, 4 NOT_FOUND, 5 EXISTS, 6 UNCORRECTABLE, 7 BUS_ERROR"
    47:40, REASON, "MALFORMED reason, otherwise 0"
    73:64, RULE_ID, "RULE_ID of the command"
    89:80, ENTRIES, "Entries written (row pairs for IPv6), 0 for DELETE and refused commands"
@@ -958,3 +958,99 @@ for it completes with UNCORRECTABLE and halts the rings in the same way, with
 CHANNEL and RESP zero and the command's index. The rings halt on the edge
 that accepts that completion's OKAY response, and RING_ERR_ADDR holds the
 address of the command record (CMD_BASE + 128 x INDEX).
+
+8.7 Re-encode command
+---------------------
+
+A REENCODE command replaces both code banks' contents as seen by lookups,
+while lookups run at full rate. It loads new code tables into the idle bank,
+rewrites the entries of the rules whose encoding changes under the opposite
+phase, flips the phase and then removes the old entries. Each key is
+classified either entirely by the old tables and rules or entirely by the new
+ones, and once a key has used the new tables no later key uses the old ones.
+Rules that are not listed keep their entries, which match in both phases.
+The layering (for example MSIS) is computed by host software.
+
+The command record holds the fields below. Every other bit of the record is
+reserved and must be zero, including PROFILE, RULE_ID and PRIORITY of W0.
+
+.. csv-table::
+   :header: Bits, Field, Description
+
+   3:0, OPCODE, "4 REENCODE"
+   63:48, TAG, "Returned in the completion"
+   103:64, BUF_ADDR, "Byte address of the buffer, bits 6:0 zero"
+   134:128, COUNT_SRC0, "Ranges in source layer 0, 0 to 64"
+   142:136, COUNT_SRC1, "Ranges in source layer 1"
+   150:144, COUNT_DST0, "Ranges in destination layer 0"
+   158:152, COUNT_DST1, "Ranges in destination layer 1"
+   170:160, LIST_LEN, "Entries in the list of changed rules, 0 to 1,024"
+
+The buffer starts with the four code tables, each 64 slots of 32 bits in the
+order source layer 0, source layer 1, destination layer 0, destination layer
+1, which is 1,024 bytes. A slot word holds LO in bits 15:0 and HI in bits
+31:16. Slot j of a layer is loaded valid with its bounds when j is below the
+layer's count, and loaded invalid with zero bounds otherwise, whatever its
+word holds. The list follows at byte 1,024, LIST_LEN entries of 32 bytes in
+four 64-bit words. E0 holds the RULE_ID in bits 9:0, E1 and E2 the new source
+and destination port fields in the format of section 8.3, and E3 is zero.
+Unused bits of E0 are reserved. Entries past LIST_LEN in the last 128-byte
+record of the list are ignored. The block reads the buffer in 128-byte
+bursts, the list twice (once to check it and once to write the entries), and
+the buffer must stay unchanged until the completion has been posted.
+
+A rule must be listed when one of its fields is CODED and the range of its
+code in the new tables differs from the range in the active bank (an entry
+that turns invalid differs as well). Any rule in use may be listed, also one
+whose fields change between ANY, RANGE and CODED, or one that does not change.
+A listed rule keeps its rule ID, profile, priority, action, counters and the
+rest of its entry value and mask, and takes the new port fields.
+
+The command is checked in the order below, and the first failing check gives
+its status. Checks 1 to 9 are made for each list entry in list order, before
+check 10. A command refused by check 1 changes nothing. Check 2 is made
+while the tables are loaded, so a command refused by checks 2 to 11 leaves
+the new tables in the idle bank, which no lookup uses, and changes nothing
+else.
+
+.. csv-table::
+   :header: Order, Check, Status, REASON
+
+   1, "A reserved bit of the record is set", MALFORMED, "2 RESERVED"
+   1, "A layer count is above 64 or LIST_LEN above 1,024", MALFORMED, "11 SIZE"
+   2, "A layer's valid slots are not ascending and disjoint (LO above HI in a slot, or LO not above the previous slot's HI)", MALFORMED, "12 TABLE_ORDER"
+   3, "A reserved bit of a list entry or of its port fields is set", MALFORMED, "2 RESERVED"
+   4, "The rule table word of the listed RULE_ID is uncorrectable", UNCORRECTABLE, 0
+   5, "The listed RULE_ID is not in use", MALFORMED, "13 LIST_UNKNOWN"
+   6, "The RULE_ID was listed before", MALFORMED, "14 LIST_REPEAT"
+   7, "A field's MODE is 3, or a RANGE or CODED field has LO above HI", MALFORMED, "4 FIELD_MODE or 5 RANGE_ORDER"
+   8, "A CODED field names layer 1 in the IPv6 profile, or its CODE is 0 or above 64", MALFORMED, "6 LAYER or 7 CODE"
+   9, "A CODED field's entry in the new tables is not valid or not [LO, HI]", MALFORMED, "9 CODE_TABLE"
+   10, "A rule that must be listed is not (its rule table word being uncorrectable gives UNCORRECTABLE)", MALFORMED, "15 LIST_MISSING"
+   11, "The new entries of the listed rules of a profile are more than its free rows (row pairs for IPv6)", TABLE_FULL, 0
+   12, "An entry cannot be placed (section 8.5)", NO_SLOT, 0
+   13, "A buffer read before the flip ends with an error response", BUS_ERROR, 0
+   14, "An uncorrectable word of a listed rule, or a parity error in the idle bank at the flip", UNCORRECTABLE, 0
+
+Checks 7 to 9 are those of INSERT in section 8.4 and give the same reasons in
+the same order. A failure of checks 12 to 14 comes after entries have been
+written. The command is then rolled back before the flip: the new entries
+are removed, the old entries match as before and the phase is unchanged. The
+completion reports ENTRIES as zero and MOVES as the moves made, which are
+kept. A buffer read that fails halts the rings as in section 8.6, with
+CHANNEL 2, the index of the REENCODE and the address of the failed burst, and
+the completion waits for the restart.
+
+Once STATUS.PHASE has toggled, the command runs to its end and reads nothing
+more over AXI4. An uncorrectable rule table word or shadow word found then is
+logged, the command ends as far as the on-chip state allows, and the
+completion reports UNCORRECTABLE with the phase flipped. An OK completion
+reports ENTRIES as the new entries written (row pairs for IPv6) and MOVES as
+the entries moved to make room for them. The completion is posted once every
+key accepted before the old entries were removed has left the pipeline.
+
+While a REENCODE runs STATUS.PAUSED stays clear, so CODE_CMD and PHASE_CTRL
+writes are refused (section 4.2), and the block starts no other command. A
+manual flip through PHASE_CTRL and a REENCODE therefore never meet. A REENCODE
+command with LIST_LEN zero reloads the tables and flips the phase when no
+rule needs to be listed.

@@ -57,6 +57,7 @@ localparam [3:0] DNB_CS_NO_SLOT       = 4'd3;
 localparam [3:0] DNB_CS_NOT_FOUND     = 4'd4;
 localparam [3:0] DNB_CS_EXISTS        = 4'd5;
 localparam [3:0] DNB_CS_UNCORRECTABLE = 4'd6;
+localparam [3:0] DNB_CS_BUS_ERROR     = 4'd7;   // re-encode buffer read failed
 
 // MALFORMED reasons, W0[47:40]
 localparam [7:0] DNB_CR_NONE          = 8'd0;
@@ -70,6 +71,11 @@ localparam [7:0] DNB_CR_CODE          = 8'd7;
 localparam [7:0] DNB_CR_VALUE_MASK    = 8'd8;
 localparam [7:0] DNB_CR_CODE_TABLE    = 8'd9;
 localparam [7:0] DNB_CR_PROFILE_CHANGE = 8'd10;
+localparam [7:0] DNB_CR_SIZE          = 8'd11;  // re-encode layer count or list length
+localparam [7:0] DNB_CR_TABLE_ORDER   = 8'd12;
+localparam [7:0] DNB_CR_LIST_UNKNOWN  = 8'd13;
+localparam [7:0] DNB_CR_LIST_REPEAT   = 8'd14;
+localparam [7:0] DNB_CR_LIST_MISSING  = 8'd15;
 
 // Completion record, bit positions in the 128-bit record
 localparam DNB_CPLF_TAG           = 0;      // 16 bits
@@ -81,7 +87,9 @@ localparam DNB_CPLF_ENTRIES       = 80;     // 10 bits
 localparam DNB_CPLF_MOVES         = 96;     // 16 bits
 localparam DNB_CPLF_PHASE         = 127;
 
-// Rule table word, 120 data bits and 8 check bits
+// Rule table word, 120 data bits and 8 check bits. A port field is kept as
+// its encoding {code, layer, mode}; the range of a coded field is the entry
+// that its code names in the active bank.
 localparam DNB_RT_DATA_W          = 120;
 localparam DNB_RT_CHECK_W         = 8;
 localparam DNB_RT_WORD_W          = 128;
@@ -89,20 +97,43 @@ localparam DNB_RT_IN_USE          = 0;
 localparam DNB_RT_VERSION         = 1;
 localparam DNB_RT_PROFILE         = 2;      // 2 bits
 localparam DNB_RT_ENTRIES         = 4;      // 10 bits, entries (pairs for IPv6)
-localparam DNB_RT_SRC             = 14;     // 42 bits, port field encoding
-localparam DNB_RT_DST             = 56;     // 42 bits
-localparam DNB_RT_PEND_VERSION    = 98;
-localparam DNB_RT_PEND_SRC        = 99;     // 10 bits, mode, layer, code
-localparam DNB_RT_PEND_DST        = 109;    // 10 bits
+localparam DNB_RT_SRC             = 14;     // 10 bits, port field encoding
+localparam DNB_RT_DST             = 24;     // 10 bits
+localparam DNB_RT_PEND_VERSION    = 34;
+localparam DNB_RT_PEND_SRC        = 35;     // 10 bits
+localparam DNB_RT_PEND_DST        = 45;     // 10 bits
+localparam DNB_RT_PEND_ENTRIES    = 55;     // 10 bits
+localparam DNB_RT_USED_W          = 65;     // bits 119:65 are zero
 
 // Port field encoding inside a rule table word
-localparam DNB_RTF_LO             = 0;      // 16 bits
-localparam DNB_RTF_HI             = 16;     // 16 bits
-localparam DNB_RTF_MODE           = 32;     // 2 bits
-localparam DNB_RTF_LAYER          = 34;
-localparam DNB_RTF_CODE           = 35;     // 7 bits
-localparam DNB_RTF_W              = 42;
-localparam DNB_RTF_ENC_W          = 10;     // mode, layer, code
+localparam DNB_RTF_MODE           = 0;      // 2 bits
+localparam DNB_RTF_LAYER          = 2;
+localparam DNB_RTF_CODE           = 3;      // 7 bits
+localparam DNB_RTF_W              = 10;
+
+// Re-encode record: W0 holds OPCODE and TAG only, W3 to W15 are zero
+localparam DNB_CMDF_RE_BUF        = 64;     // W1[39:0], byte address
+localparam DNB_RE_BUF_W           = 40;
+localparam DNB_RE_BUF_ALIGN       = 7;      // 128-byte aligned
+localparam DNB_CMDF_RE_COUNT      = 128;    // W2, four 8-bit layer counts
+localparam DNB_RE_COUNT_W         = 7;      // 0 to 64, at 8-bit pitch
+localparam DNB_CMDF_RE_LIST_LEN   = 160;    // W2[42:32], 0 to 1,024
+localparam DNB_RE_LIST_LEN_W      = 11;
+localparam [63:0] DNB_RE_W0_RSVD  = 64'h0000_FFFF_FFFF_FFF0;
+localparam [63:0] DNB_RE_W1_RSVD  = 64'hFFFF_FF00_0000_007F;
+localparam [63:0] DNB_RE_W2_RSVD  = 64'hFFFF_F800_8080_8080;
+
+// Re-encode buffer: code tables in records 0 to 7, then the list, four
+// 32-byte entries to a record
+localparam DNB_RE_TABLE_RECORDS   = 8;
+localparam DNB_RE_TABLES          = 4;      // source L0, L1, destination L0, L1
+localparam DNB_RE_SLOT_BITS       = 32;     // LO 15:0, HI 31:16
+localparam DNB_RE_LIST_PER_RECORD = 4;
+localparam DNB_RE_ENTRY_W         = 256;
+localparam DNB_REL_RULE_ID        = 0;      // E0[9:0]
+localparam DNB_REL_SRC            = 64;     // E1, port field word
+localparam DNB_REL_DST            = 128;    // E2, port field word
+localparam [63:0] DNB_REL_E0_RSVD = 64'hFFFF_FFFF_FFFF_FC00;
 
 // Counter word, 88 data bits and 8 check bits
 localparam DNB_HC_PKT_W           = 40;

@@ -139,7 +139,7 @@ localparam DNB_RSTAT_HALTED              = 0;
 localparam DNB_RSTAT_FETCHING            = 1;
 localparam DNB_RSTAT_CPL_WAIT            = 2;    // completion ring full
 localparam DNB_RCTRL_RESTART             = 0;
-localparam DNB_RERR_CHANNEL              = 0;    // 0 fetch (R), 1 completion (B)
+localparam DNB_RERR_CHANNEL              = 0;    // 2 bits: 0 fetch (R), 1 completion (B), 2 re-encode buffer (R)
 localparam DNB_RERR_RESP                 = 2;    // 2 bits
 localparam DNB_RERR_INDEX                = 16;   // 10 bits
 

@@ -673,8 +673,8 @@ module dnb_ue_engine #(
   // ===========================================================================
   // Rule table, action and counter requests
   // ===========================================================================
-  wire [DNB_RTF_W-1:0] src_encoding = {src_code, src_layer, src_mode, src_hi, src_lo};
-  wire [DNB_RTF_W-1:0] dst_encoding = {dst_code, dst_layer, dst_mode, dst_hi, dst_lo};
+  wire [DNB_RTF_W-1:0] src_encoding = {src_code, src_layer, src_mode};
+  wire [DNB_RTF_W-1:0] dst_encoding = {dst_code, dst_layer, dst_mode};
 
   reg [DNB_RT_DATA_W-1:0] table_word;
 
