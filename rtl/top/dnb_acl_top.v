@@ -396,6 +396,81 @@ module dnb_acl_top (
   wire                              ue_sc_cmd_active;
   wire [DNB_RID_W-1:0]              ue_sc_cmd_rule_id;
   wire                              ue_sc_cmd_version;
+  wire                               ue_rs_done;
+  wire [3:0]                         ue_rs_status;
+  wire                               ue_rs_hard_fault;
+  wire [DNB_ENTRY_AW-1:0]            ue_rs_entries;
+  wire [15:0]                        ue_rs_moves;
+  wire [DNB_ENTRY_AW:0]              ue_rs_free_ipv4;
+  wire [DNB_ENTRY_AW:0]              ue_rs_free_ipv6;
+  wire [DNB_ENTRY_AW:0]              ue_rs_free_egress;
+  wire                               ue_rs_rule_upd;
+  wire [DNB_RID_W-1:0]               ue_rs_rule_upd_id;
+  wire                               ue_rs_rule_upd_coded;
+
+  // Re-encode sequencer
+  wire                               rs_hu_cmd_ready;
+  wire                               rs_hu_cpl_valid;
+  wire [3:0]                         rs_hu_cpl_status;
+  wire [7:0]                         rs_hu_cpl_reason;
+  wire [DNB_ENTRY_AW-1:0]            rs_hu_cpl_entries;
+  wire [15:0]                        rs_hu_cpl_moves;
+  wire                               rs_hu_hard_fault;
+  wire                               rs_hu_idle;
+  wire                               rs_hu_rd_req;
+  wire [DNB_RE_BUF_W-1:0]            rs_hu_rd_addr;
+  wire                               hu_rs_rd_done;
+  wire [DNB_CMD_W-1:0]               hu_rs_rd_data;
+  wire                               hu_rs_rd_err;
+  wire                               rs_re_req;
+  wire                               rs_re_we;
+  wire                               rs_re_active;
+  wire                               rs_re_field;
+  wire                               rs_re_layer;
+  wire [DNB_SLOT_AW-1:0]             rs_re_slot;
+  wire [DNB_PORT_W-1:0]              rs_re_lo;
+  wire [DNB_PORT_W-1:0]              rs_re_hi;
+  wire                               rs_re_valid;
+  wire                               rs_re_flip_req;
+  wire                               rs_rt_req;
+  wire [DNB_RID_W-1:0]               rs_rt_addr;
+  wire                               rs_ue_req;
+  wire [1:0]                         rs_ue_op;
+  wire [DNB_RID_W-1:0]               rs_ue_rule_id;
+  wire                               rs_ue_version;
+  wire                               rs_ue_phase;
+  wire [63:0]                        rs_ue_src;
+  wire [63:0]                        rs_ue_dst;
+  wire [DNB_RID_W-1:0]               sc_rs_rule_id;
+  wire                               rs_sc_listed;
+  wire                               rs_sc_version;
+
+  // Dispatch and shared ports
+  wire                               top_cmd_ready;
+  wire                               top_ue_cmd_valid;
+  wire                               top_rs_cmd_valid;
+  wire                               top_idle;
+  wire                               top_cpl_valid;
+  wire [3:0]                         top_cpl_status;
+  wire [7:0]                         top_cpl_reason;
+  wire [DNB_RID_W-1:0]               top_cpl_rule_id;
+  wire [DNB_ENTRY_AW-1:0]            top_cpl_entries;
+  wire [15:0]                        top_cpl_moves;
+  wire                               top_hard_fault;
+  wire                               top_rt_req;
+  wire                               top_rt_we;
+  wire [DNB_RID_W-1:0]               top_rt_addr;
+  wire [DNB_RT_DATA_W-1:0]           top_rt_wdata;
+  wire                               top_re_req;
+  wire                               top_re_we;
+  wire                               top_re_active;
+  wire                               top_re_field;
+  wire                               top_re_layer;
+  wire [DNB_SLOT_AW-1:0]             top_re_slot;
+  wire [DNB_PORT_W-1:0]              top_re_lo;
+  wire [DNB_PORT_W-1:0]              top_re_hi;
+  wire                               top_re_valid;
+  wire                               top_re_flip_req;
 
   // ===========================================================================
   // Key builder
@@ -457,21 +532,21 @@ module dnb_acl_top (
       .re_dst_code0_s2_d (re_dst_code0_s2_d),
       .re_dst_code1_s2_d (re_dst_code1_s2_d),
       .re_layer_err_s1   (re_layer_err_s1),
-      .hu_re_req         (hu_re_req),
-      .hu_re_we          (hu_re_we),
-      .hu_re_active      (hu_re_active),
-      .hu_re_field       (hu_re_field),
-      .hu_re_layer       (hu_re_layer),
-      .hu_re_slot        (hu_re_slot),
-      .hu_re_lo          (hu_re_lo),
-      .hu_re_hi          (hu_re_hi),
-      .hu_re_valid       (hu_re_valid),
+      .hu_re_req         (top_re_req),
+      .hu_re_we          (top_re_we),
+      .hu_re_active      (top_re_active),
+      .hu_re_field       (top_re_field),
+      .hu_re_layer       (top_re_layer),
+      .hu_re_slot        (top_re_slot),
+      .hu_re_lo          (top_re_lo),
+      .hu_re_hi          (top_re_hi),
+      .hu_re_valid       (top_re_valid),
       .re_hu_ack         (re_hu_ack),
       .re_hu_lo          (re_hu_lo),
       .re_hu_hi          (re_hu_hi),
       .re_hu_valid       (re_hu_valid),
       .re_hu_parity_err  (re_hu_parity_err),
-      .hu_re_flip_req    (hu_re_flip_req),
+      .hu_re_flip_req    (top_re_flip_req),
       .re_hu_flip_done   (re_hu_flip_done),
       .re_hu_flip_ok     (re_hu_flip_ok),
       .sc_scrub_en       (sc_scrub_en),
@@ -735,10 +810,10 @@ module dnb_acl_top (
   dnb_ue_rtab u_rt (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .ue_rt_req            (ue_rt_req),
-      .ue_rt_we             (ue_rt_we),
-      .ue_rt_addr           (ue_rt_addr),
-      .ue_rt_wdata          (ue_rt_wdata),
+      .ue_rt_req            (top_rt_req),
+      .ue_rt_we             (top_rt_we),
+      .ue_rt_addr           (top_rt_addr),
+      .ue_rt_wdata          (top_rt_wdata),
       .rt_ue_ack            (rt_ue_ack),
       .rt_ue_rvalid         (rt_ue_rvalid),
       .rt_ue_rdata          (rt_ue_rdata),
@@ -827,6 +902,9 @@ module dnb_acl_top (
       .ue_sc_cmd_active    (ue_sc_cmd_active),
       .ue_sc_cmd_rule_id   (ue_sc_cmd_rule_id),
       .ue_sc_cmd_version   (ue_sc_cmd_version),
+      .sc_rs_rule_id       (sc_rs_rule_id),
+      .rs_sc_listed        (rs_sc_listed),
+      .rs_sc_version       (rs_sc_version),
       .sc_ue_hard_fault    (sc_ue_hard_fault),
       .sc_err_valid        (sc_err_valid),
       .sc_err_source       (sc_err_source),
@@ -1001,7 +1079,7 @@ module dnb_acl_top (
       .sc_evt_overflow          (sc_evt_overflow),
       .hu_pause                 (hu_pause),
       .hu_paused                (hu_paused),
-      .ue_hu_idle               (ue_hu_idle),
+      .ue_hu_idle               (top_idle),
       .ring_hu_idle             (ring_hu_idle),
       .hu_rb_ring_valid         (hu_rb_ring_valid),
       .hu_rb_cnt_valid          (hu_rb_cnt_valid),
@@ -1074,15 +1152,167 @@ module dnb_acl_top (
       .ring_evt_error   (ring_evt_error),
       .hu_ue_cmd_valid  (hu_ue_cmd_valid),
       .hu_ue_cmd        (hu_ue_cmd),
-      .ue_hu_cmd_ready  (ue_hu_cmd_ready),
-      .ue_hu_cpl_valid  (ue_hu_cpl_valid),
-      .ue_hu_cpl_status (ue_hu_cpl_status),
-      .ue_hu_cpl_reason (ue_hu_cpl_reason),
-      .ue_hu_cpl_rule_id(ue_hu_cpl_rule_id),
-      .ue_hu_cpl_entries(ue_hu_cpl_entries),
-      .ue_hu_cpl_moves  (ue_hu_cpl_moves),
+      .ue_hu_cmd_ready  (top_cmd_ready),
+      .ue_hu_cpl_valid  (top_cpl_valid),
+      .ue_hu_cpl_status (top_cpl_status),
+      .ue_hu_cpl_reason (top_cpl_reason),
+      .ue_hu_cpl_rule_id(top_cpl_rule_id),
+      .ue_hu_cpl_entries(top_cpl_entries),
+      .ue_hu_cpl_moves  (top_cpl_moves),
       .hu_ue_cpl_ready  (hu_ue_cpl_ready),
-      .ue_hu_hard_fault (ue_hu_hard_fault)
+      .ue_hu_hard_fault (top_hard_fault),
+      .rs_hu_rd_req     (rs_hu_rd_req),
+      .rs_hu_rd_addr    (rs_hu_rd_addr),
+      .hu_rs_rd_done    (hu_rs_rd_done),
+      .hu_rs_rd_data    (hu_rs_rd_data),
+      .hu_rs_rd_err     (hu_rs_rd_err)
+  );
+
+  // ===========================================================================
+  // Command dispatch and shared ports
+  // ===========================================================================
+  dnb_top_arb u_arb (
+      .hu_ue_cmd_valid   (hu_ue_cmd_valid),
+      .hu_ue_cmd_opcode  (hu_ue_cmd[DNB_CMDF_OPCODE+),
+      .top_cmd_ready     (top_cmd_ready),
+      .top_ue_cmd_valid  (top_ue_cmd_valid),
+      .ue_hu_cmd_ready   (ue_hu_cmd_ready),
+      .top_rs_cmd_valid  (top_rs_cmd_valid),
+      .rs_hu_cmd_ready   (rs_hu_cmd_ready),
+      .ue_hu_idle        (ue_hu_idle),
+      .rs_hu_idle        (rs_hu_idle),
+      .top_idle          (top_idle),
+      .ue_hu_cpl_valid   (ue_hu_cpl_valid),
+      .ue_hu_cpl_status  (ue_hu_cpl_status),
+      .ue_hu_cpl_reason  (ue_hu_cpl_reason),
+      .ue_hu_cpl_rule_id (ue_hu_cpl_rule_id),
+      .ue_hu_cpl_entries (ue_hu_cpl_entries),
+      .ue_hu_cpl_moves   (ue_hu_cpl_moves),
+      .ue_hu_hard_fault  (ue_hu_hard_fault),
+      .rs_hu_cpl_valid   (rs_hu_cpl_valid),
+      .rs_hu_cpl_status  (rs_hu_cpl_status),
+      .rs_hu_cpl_reason  (rs_hu_cpl_reason),
+      .rs_hu_cpl_entries (rs_hu_cpl_entries),
+      .rs_hu_cpl_moves   (rs_hu_cpl_moves),
+      .rs_hu_hard_fault  (rs_hu_hard_fault),
+      .top_cpl_valid     (top_cpl_valid),
+      .top_cpl_status    (top_cpl_status),
+      .top_cpl_reason    (top_cpl_reason),
+      .top_cpl_rule_id   (top_cpl_rule_id),
+      .top_cpl_entries   (top_cpl_entries),
+      .top_cpl_moves     (top_cpl_moves),
+      .top_hard_fault    (top_hard_fault),
+      .ue_rt_req         (ue_rt_req),
+      .ue_rt_we          (ue_rt_we),
+      .ue_rt_addr        (ue_rt_addr),
+      .ue_rt_wdata       (ue_rt_wdata),
+      .rs_rt_req         (rs_rt_req),
+      .rs_rt_addr        (rs_rt_addr),
+      .top_rt_req        (top_rt_req),
+      .top_rt_we         (top_rt_we),
+      .top_rt_addr       (top_rt_addr),
+      .top_rt_wdata      (top_rt_wdata),
+      .hu_re_req         (hu_re_req),
+      .hu_re_we          (hu_re_we),
+      .hu_re_active      (hu_re_active),
+      .hu_re_field       (hu_re_field),
+      .hu_re_layer       (hu_re_layer),
+      .hu_re_slot        (hu_re_slot),
+      .hu_re_lo          (hu_re_lo),
+      .hu_re_hi          (hu_re_hi),
+      .hu_re_valid       (hu_re_valid),
+      .hu_re_flip_req    (hu_re_flip_req),
+      .rs_re_req         (rs_re_req),
+      .rs_re_we          (rs_re_we),
+      .rs_re_active      (rs_re_active),
+      .rs_re_field       (rs_re_field),
+      .rs_re_layer       (rs_re_layer),
+      .rs_re_slot        (rs_re_slot),
+      .rs_re_lo          (rs_re_lo),
+      .rs_re_hi          (rs_re_hi),
+      .rs_re_valid       (rs_re_valid),
+      .rs_re_flip_req    (rs_re_flip_req),
+      .top_re_req        (top_re_req),
+      .top_re_we         (top_re_we),
+      .top_re_active     (top_re_active),
+      .top_re_field      (top_re_field),
+      .top_re_layer      (top_re_layer),
+      .top_re_slot       (top_re_slot),
+      .top_re_lo         (top_re_lo),
+      .top_re_hi         (top_re_hi),
+      .top_re_valid      (top_re_valid),
+      .top_re_flip_req   (top_re_flip_req)
+  );
+
+  // ===========================================================================
+  // Re-encode sequencer
+  // ===========================================================================
+  dnb_rs_seq u_rs (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .ms_init_done         (ms_init_done),
+      .hu_bank_bind         (hu_bank_bind),
+      .re_phase             (re_phase),
+      .hu_rs_cmd_valid      (top_rs_cmd_valid),
+      .hu_ue_cmd            (hu_ue_cmd),
+      .rs_hu_cmd_ready      (rs_hu_cmd_ready),
+      .rs_hu_cpl_valid      (rs_hu_cpl_valid),
+      .rs_hu_cpl_status     (rs_hu_cpl_status),
+      .rs_hu_cpl_reason     (rs_hu_cpl_reason),
+      .rs_hu_cpl_entries    (rs_hu_cpl_entries),
+      .rs_hu_cpl_moves      (rs_hu_cpl_moves),
+      .hu_ue_cpl_ready      (hu_ue_cpl_ready),
+      .rs_hu_hard_fault     (rs_hu_hard_fault),
+      .rs_hu_idle           (rs_hu_idle),
+      .rs_hu_rd_req         (rs_hu_rd_req),
+      .rs_hu_rd_addr        (rs_hu_rd_addr),
+      .hu_rs_rd_done        (hu_rs_rd_done),
+      .hu_rs_rd_data        (hu_rs_rd_data),
+      .hu_rs_rd_err         (hu_rs_rd_err),
+      .rs_re_req            (rs_re_req),
+      .rs_re_we             (rs_re_we),
+      .rs_re_active         (rs_re_active),
+      .rs_re_field          (rs_re_field),
+      .rs_re_layer          (rs_re_layer),
+      .rs_re_slot           (rs_re_slot),
+      .rs_re_lo             (rs_re_lo),
+      .rs_re_hi             (rs_re_hi),
+      .rs_re_valid          (rs_re_valid),
+      .re_hu_ack            (re_hu_ack),
+      .re_hu_lo             (re_hu_lo),
+      .re_hu_hi             (re_hu_hi),
+      .re_hu_valid          (re_hu_valid),
+      .re_hu_parity_err     (re_hu_parity_err),
+      .rs_re_flip_req       (rs_re_flip_req),
+      .re_hu_flip_done      (re_hu_flip_done),
+      .re_hu_flip_ok        (re_hu_flip_ok),
+      .rs_rt_req            (rs_rt_req),
+      .rs_rt_addr           (rs_rt_addr),
+      .rt_ue_ack            (rt_ue_ack),
+      .rt_ue_rvalid         (rt_ue_rvalid),
+      .rt_ue_rdata          (rt_ue_rdata),
+      .rt_ue_uncorrectable  (rt_ue_uncorrectable),
+      .rs_ue_req            (rs_ue_req),
+      .rs_ue_op             (rs_ue_op),
+      .rs_ue_rule_id        (rs_ue_rule_id),
+      .rs_ue_version        (rs_ue_version),
+      .rs_ue_phase          (rs_ue_phase),
+      .rs_ue_src            (rs_ue_src),
+      .rs_ue_dst            (rs_ue_dst),
+      .ue_rs_done           (ue_rs_done),
+      .ue_rs_status         (ue_rs_status),
+      .ue_rs_hard_fault     (ue_rs_hard_fault),
+      .ue_rs_entries        (ue_rs_entries),
+      .ue_rs_moves          (ue_rs_moves),
+      .ue_rs_free_ipv4      (ue_rs_free_ipv4),
+      .ue_rs_free_ipv6      (ue_rs_free_ipv6),
+      .ue_rs_free_egress    (ue_rs_free_egress),
+      .ue_rs_rule_upd       (ue_rs_rule_upd),
+      .ue_rs_rule_upd_id    (ue_rs_rule_upd_id),
+      .ue_rs_rule_upd_coded (ue_rs_rule_upd_coded),
+      .sc_rs_rule_id        (sc_rs_rule_id),
+      .rs_sc_listed         (rs_sc_listed),
+      .rs_sc_version        (rs_sc_version)
   );
 
   // ===========================================================================
@@ -1097,7 +1327,7 @@ module dnb_acl_top (
       .rst_n               (rst_sync_n),
       .ms_init_done        (ms_init_done),
       .hu_bank_bind        (hu_bank_bind),
-      .hu_ue_cmd_valid     (hu_ue_cmd_valid),
+      .hu_ue_cmd_valid     (top_ue_cmd_valid),
       .hu_ue_cmd           (hu_ue_cmd),
       .ue_hu_cmd_ready     (ue_hu_cmd_ready),
       .ue_hu_cpl_valid     (ue_hu_cpl_valid),
@@ -1130,6 +1360,7 @@ module dnb_acl_top (
       .ta_err_any          (ta_err_any),
       .ta_row_free         (ta_row_free),
       .ta_row_rule_id      (ta_row_rule_id),
+      .ta_row_version      (ta_row_version),
       .ta_row_error        (ta_row_error),
       .ue_ss_req           (ue_ss_req),
       .ue_ss_we            (ue_ss_we),
@@ -1171,7 +1402,25 @@ module dnb_acl_top (
       .ue_sc_cmd_active    (ue_sc_cmd_active),
       .ue_sc_cmd_rule_id   (ue_sc_cmd_rule_id),
       .ue_sc_cmd_version   (ue_sc_cmd_version),
-      .sc_ue_hard_fault    (sc_ue_hard_fault)
+      .sc_ue_hard_fault    (sc_ue_hard_fault),
+      .rs_ue_req           (rs_ue_req),
+      .rs_ue_op            (rs_ue_op),
+      .rs_ue_rule_id       (rs_ue_rule_id),
+      .rs_ue_version       (rs_ue_version),
+      .rs_ue_phase         (rs_ue_phase),
+      .rs_ue_src           (rs_ue_src),
+      .rs_ue_dst           (rs_ue_dst),
+      .ue_rs_done          (ue_rs_done),
+      .ue_rs_status        (ue_rs_status),
+      .ue_rs_hard_fault    (ue_rs_hard_fault),
+      .ue_rs_entries       (ue_rs_entries),
+      .ue_rs_moves         (ue_rs_moves),
+      .ue_rs_free_ipv4     (ue_rs_free_ipv4),
+      .ue_rs_free_ipv6     (ue_rs_free_ipv6),
+      .ue_rs_free_egress   (ue_rs_free_egress),
+      .ue_rs_rule_upd      (ue_rs_rule_upd),
+      .ue_rs_rule_upd_id   (ue_rs_rule_upd_id),
+      .ue_rs_rule_upd_coded(ue_rs_rule_upd_coded)
   );
 
 endmodule
