@@ -50,11 +50,33 @@ mkdir -p "$outdir/base"
 # every lookup runs slower than the baseline.
 declare -A limit
 baseline_failed=0
+
+run_baseline() {
+  local test=$1
+  local log=$outdir/baseline.${test//\//_}.log
+  local start=$(date +%s)
+  if make -C "$outdir/base" --no-print-directory test-one TEST="$test" \
+      BUILD="$outdir/base/build/${test//\//_}" > "$log" 2>&1; then
+    echo $(( $(date +%s) - start )) > "$log.seconds"
+  fi
+}
+
+# The baselines share nothing but the read-only copy, so they run side by side
+running=0
+for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
+  run_baseline "$test" &
+  running=$(( running + 1 ))
+  if (( running >= jobs )); then
+    wait -n || true
+    running=$(( running - 1 ))
+  fi
+done
+wait
+
 for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
   log=$outdir/baseline.${test//\//_}.log
-  start=$(date +%s)
-  if make -C "$outdir/base" --no-print-directory test-one TEST="$test" BUILD="$outdir/base/build" > "$log" 2>&1; then
-    seconds=$(( $(date +%s) - start ))
+  if [[ -f $log.seconds ]]; then
+    seconds=$(cat "$log.seconds")
     limit[$test]=$(( seconds * 20 > 300 ? seconds * 20 : 300 ))
     echo "baseline $test: passed in ${seconds}s"
   else
