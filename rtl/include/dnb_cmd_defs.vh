@@ -135,6 +135,12 @@ localparam DNB_REL_SRC            = 64;     // E1, port field word
 localparam DNB_REL_DST            = 128;    // E2, port field word
 localparam [63:0] DNB_REL_E0_RSVD = 64'hFFFF_FFFF_FFFF_FC00;
 
+// Re-encode service operations of the update engine
+localparam [1:0] DNB_RS_OP_PLACE  = 2'd0;
+localparam [1:0] DNB_RS_OP_RETIRE = 2'd1;
+localparam [1:0] DNB_RS_OP_UNPIN  = 2'd2;
+localparam [1:0] DNB_RS_OP_SETTLE = 2'd3;
+
 // Counter word, 88 data bits and 8 check bits
 localparam DNB_HC_PKT_W           = 40;
 localparam DNB_HC_BYTE_W          = 48;
