@@ -118,10 +118,11 @@ module dnb_rs_seq (
   localparam [4:0] ST_CPL = 5'd27;
 
   // Steps, which decide where a shared read or request state returns to
-  localparam [1:0] STEP_LOAD = 2'd0;
-  localparam [1:0] STEP_CHECK = 2'd1;
-  localparam [1:0] STEP_SWEEP = 2'd2;
-  localparam [1:0] STEP_PLACE = 2'd3;
+  localparam [2:0] STEP_LOAD = 3'd0;
+  localparam [2:0] STEP_CHECK = 3'd1;
+  localparam [2:0] STEP_SWEEP = 3'd2;
+  localparam [2:0] STEP_PLACE = 3'd3;
+  localparam [2:0] STEP_PASS = 3'd4;
 
   // Passes over the vectors after the flip and in a rollback
   localparam [1:0] PASS_RETIRE_OLD = 2'd0;
@@ -232,7 +233,7 @@ module dnb_rs_seq (
   // Registers
   // ===========================================================================
   reg [4:0] state;
-  reg [1:0] step;
+  reg [2:0] step;
   reg [1:0] pass;
 
   // Command
@@ -840,6 +841,7 @@ module dnb_rs_seq (
 
         ST_DRAIN: begin
           if (drain == {DRAIN_W{1'b0}}) begin
+            step  <= STEP_PASS;
             pass  <= PASS_RETIRE_OLD;
             state <= ST_PASS_LOAD;
           end
@@ -880,6 +882,7 @@ module dnb_rs_seq (
         // A failure before the flip rolls back what step 4 placed
         ST_END: begin
           if (placing) begin
+            step  <= STEP_PASS;
             pass  <= PASS_RETIRE_NEW;
             state <= ST_PASS_LOAD;
           end else begin

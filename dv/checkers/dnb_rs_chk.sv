@@ -1,0 +1,253 @@
+// =============================================================================
+// dnb_rs_chk.sv : re-encode sequencer handshake and sequence checks
+// =============================================================================
+
+module dnb_rs_chk #(
+    parameter int RULES = 1024
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              hu_rs_cmd_valid,
+    input logic              rs_hu_cmd_ready,
+    input logic              rs_hu_cpl_valid,
+    input logic              hu_ue_cpl_ready,
+    input logic [       3:0] rs_hu_cpl_status,
+    input logic [       7:0] rs_hu_cpl_reason,
+    input logic [       9:0] rs_hu_cpl_entries,
+    input logic [      15:0] rs_hu_cpl_moves,
+    input logic              rs_hu_hard_fault,
+    input logic              rs_hu_idle,
+    input logic              rs_ue_req,
+    input logic [       1:0] rs_ue_op,
+    input logic [       9:0] rs_ue_rule_id,
+    input logic              rs_ue_version,
+    input logic              rs_ue_phase,
+    input logic [      63:0] rs_ue_src,
+    input logic [      63:0] rs_ue_dst,
+    input logic              ue_rs_done,
+    input logic              rs_hu_rd_req,
+    input logic [      39:0] rs_hu_rd_addr,
+    input logic              hu_rs_rd_done,
+    input logic              rs_re_req,
+    input logic              rs_re_we,
+    input logic              rs_re_active,
+    input logic              rs_re_field,
+    input logic              rs_re_layer,
+    input logic [       5:0] rs_re_slot,
+    input logic [      15:0] rs_re_lo,
+    input logic [      15:0] rs_re_hi,
+    input logic              rs_re_valid,
+    input logic              re_hu_ack,
+    input logic              rs_re_flip_req,
+    input logic              re_hu_flip_done,
+    input logic              re_hu_flip_ok,
+    input logic              rs_rt_req,
+    input logic [       9:0] rs_rt_addr,
+    input logic              rt_ue_ack,
+    input logic [RULES-1:0]  rs_listed,
+    input logic [RULES-1:0]  rs_version,
+    input logic [RULES-1:0]  rs_placed,
+    input logic [RULES-1:0]  rs_committed
+);
+
+  `include "dnb_cmd_defs.vh"
+
+  wire posted = rs_hu_cpl_valid && hu_ue_cpl_ready;
+  wire flip_good = rs_re_flip_req && re_hu_flip_done && re_hu_flip_ok;
+
+  // Phase flipped by the command in execution
+  logic flipped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flipped <= 1'b0;
+    end else if (posted) begin
+      flipped <= 1'b0;
+    end else if (flip_good) begin
+      flipped <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  a_ue_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_ue_req && !ue_rs_done |=>
+      rs_ue_req && $stable(
+      {rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src, rs_ue_dst}
+  ))
+  else $error("engine operation dropped or changed before it was done");
+
+  a_ue_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_rs_done |-> rs_ue_req)
+  else $error("engine operation done without a request");
+
+  a_ue_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_rs_done |=> !rs_ue_req)
+  else $error("engine operation requested in the cycle after the previous one was done");
+
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_rd_req && !hu_rs_rd_done |=>
+      rs_hu_rd_req && $stable(
+      rs_hu_rd_addr
+  ))
+  else $error("buffer read dropped or changed before it was done");
+
+  a_rd_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) hu_rs_rd_done |=> !rs_hu_rd_req)
+  else $error("buffer read requested in the cycle after the previous one was done");
+
+  a_rd_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_rd_req |->
+      rs_hu_rd_addr[DNB_RE_BUF_ALIGN-1:0] == '0)
+  else $error("buffer read address not aligned to a record");
+
+  a_re_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_re_req && !re_hu_ack |=>
+      rs_re_req && $stable(
+      {rs_re_we, rs_re_active, rs_re_field, rs_re_layer, rs_re_slot, rs_re_lo, rs_re_hi, rs_re_valid}
+  ))
+  else $error("code table access dropped or changed before its ack");
+
+  a_flip_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_re_flip_req && !re_hu_flip_done |=>
+      rs_re_flip_req)
+  else $error("flip request dropped before it was done");
+
+  a_flip_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) re_hu_flip_done |=> !rs_re_flip_req)
+  else $error("flip requested again in the cycle after it was done");
+
+  a_rt_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_rt_req && !rt_ue_ack |=>
+      rs_rt_req && $stable(
+      rs_rt_addr
+  ))
+  else $error("rule table read dropped or changed before its ack");
+
+  a_cpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_cpl_valid && !hu_ue_cpl_ready |=>
+      rs_hu_cpl_valid && $stable(
+      {rs_hu_cpl_status, rs_hu_cpl_reason, rs_hu_cpl_entries, rs_hu_cpl_moves}
+  ))
+  else $error("completion dropped or changed before it was taken");
+
+  a_hard_fault_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_hard_fault |->
+      posted && rs_hu_cpl_status == DNB_CS_UNCORRECTABLE)
+  else $error("hard fault pulse outside an UNCORRECTABLE completion");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rs_hu_cmd_ready, rs_hu_cpl_valid, rs_hu_idle, rs_ue_req, rs_hu_rd_req, rs_re_req,
+       rs_re_flip_req, rs_rt_req, rs_hu_hard_fault}
+  ))
+  else $error("sequencer request or status unknown");
+
+  // ===========================================================================
+  // One operation at a time
+  // ===========================================================================
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {rs_ue_req, rs_hu_rd_req, rs_re_req, rs_re_flip_req, rs_rt_req, rs_hu_cpl_valid}
+  ))
+  else $error("more than one request of the sequencer at once");
+
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_cmd_ready |-> rs_hu_idle)
+  else $error("sequencer ready for a command while one is in execution");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_idle |->
+      !rs_ue_req && !rs_hu_rd_req && !rs_re_req && !rs_re_flip_req && !rs_rt_req && !rs_hu_cpl_valid)
+  else $error("idle sequencer requests a unit");
+
+  // ===========================================================================
+  // After the flip
+  // ===========================================================================
+  a_after_flip_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) flipped && rs_ue_req |->
+      rs_ue_op inside {DNB_RS_OP_RETIRE, DNB_RS_OP_UNPIN, DNB_RS_OP_SETTLE})
+  else $error("engine operation %0d after the flip", rs_ue_op);
+
+  a_no_read_after_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) flipped |-> !rs_hu_rd_req)
+  else $error("buffer read after the flip");
+
+  a_no_table_after_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) flipped |-> !rs_re_req && !rs_re_flip_req)
+  else $error("code table access or second flip after the flip");
+
+  a_ok_flipped :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_cpl_valid &&
+      rs_hu_cpl_status == DNB_CS_OK |-> flipped)
+  else $error("OK completion without a flip");
+
+  a_refused_unflipped :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_cpl_valid && !flipped |->
+      rs_hu_cpl_entries == '0)
+  else $error("completion of a refused or rolled back command reports entries");
+
+  // ===========================================================================
+  // Vectors
+  // ===========================================================================
+  a_vectors_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_cpl_valid || rs_hu_idle |->
+      rs_listed == '0 && rs_version == '0 && rs_placed == '0 && rs_committed == '0)
+  else $error("rule vectors not cleared at the completion");
+
+  a_committed_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) (rs_committed & ~rs_placed) == '0)
+  else $error("a rule committed whose PLACE never started");
+
+  a_placed_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) (rs_placed & ~rs_listed) == '0)
+  else $error("a rule placed that is not listed");
+
+endmodule
+
+bind dnb_rs_seq dnb_rs_chk u_rs_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .hu_rs_cmd_valid  (hu_rs_cmd_valid),
+    .rs_hu_cmd_ready  (rs_hu_cmd_ready),
+    .rs_hu_cpl_valid  (rs_hu_cpl_valid),
+    .hu_ue_cpl_ready  (hu_ue_cpl_ready),
+    .rs_hu_cpl_status (rs_hu_cpl_status),
+    .rs_hu_cpl_reason (rs_hu_cpl_reason),
+    .rs_hu_cpl_entries(rs_hu_cpl_entries),
+    .rs_hu_cpl_moves  (rs_hu_cpl_moves),
+    .rs_hu_hard_fault (rs_hu_hard_fault),
+    .rs_hu_idle       (rs_hu_idle),
+    .rs_ue_req        (rs_ue_req),
+    .rs_ue_op         (rs_ue_op),
+    .rs_ue_rule_id    (rs_ue_rule_id),
+    .rs_ue_version    (rs_ue_version),
+    .rs_ue_phase      (rs_ue_phase),
+    .rs_ue_src        (rs_ue_src),
+    .rs_ue_dst        (rs_ue_dst),
+    .ue_rs_done       (ue_rs_done),
+    .rs_hu_rd_req     (rs_hu_rd_req),
+    .rs_hu_rd_addr    (rs_hu_rd_addr),
+    .hu_rs_rd_done    (hu_rs_rd_done),
+    .rs_re_req        (rs_re_req),
+    .rs_re_we         (rs_re_we),
+    .rs_re_active     (rs_re_active),
+    .rs_re_field      (rs_re_field),
+    .rs_re_layer      (rs_re_layer),
+    .rs_re_slot       (rs_re_slot),
+    .rs_re_lo         (rs_re_lo),
+    .rs_re_hi         (rs_re_hi),
+    .rs_re_valid      (rs_re_valid),
+    .re_hu_ack        (re_hu_ack),
+    .rs_re_flip_req   (rs_re_flip_req),
+    .re_hu_flip_done  (re_hu_flip_done),
+    .re_hu_flip_ok    (re_hu_flip_ok),
+    .rs_rt_req        (rs_rt_req),
+    .rs_rt_addr       (rs_rt_addr),
+    .rt_ue_ack        (rt_ue_ack),
+    .rs_listed        (u_vec.rs_listed),
+    .rs_version       (u_vec.rs_version),
+    .rs_placed        (u_vec.rs_placed),
+    .rs_committed     (u_vec.rs_committed)
+);
