@@ -12,6 +12,14 @@
 `ifndef DNB_RULES_FREE
 `define DNB_RULES_FREE u_ue.u_free
 `endif
+`ifndef DNB_RULES_RS
+`define DNB_RULES_RS u_rs
+`endif
+
+// The checker's own unit testbench has no re-encode sequencer
+`ifdef DNB_RULES_CHK_UNIT
+`define DNB_RULES_NO_RS
+`endif
 
 module dnb_rules_chk #(
     parameter int BANKS        = 8,
@@ -358,14 +366,42 @@ module dnb_rules_chk #(
   endfunction
 
   int   rows_live  [RULES];
+  int   rows_pend  [RULES];
   int   rows_other [RULES];
   int   error_rows;
   logic idle_q;
+  logic rs_idle_q;
+  logic rs_idle;
+
+  // Listed rules of a re-encode in execution and their new versions
+  logic [RULES-1:0] rs_listed;
+  logic [RULES-1:0] rs_version;
+
+`ifdef DNB_RULES_NO_RS
+  assign rs_listed  = '0;
+  assign rs_version = '0;
+  assign rs_idle    = 1'b1;
+`else
+  assign rs_listed  = `DNB_RULES_RS.u_vec.rs_listed;
+  assign rs_version = `DNB_RULES_RS.u_vec.rs_version;
+  assign rs_idle    = `DNB_RULES_RS.rs_hu_idle;
+`endif
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) idle_q <= 1'b1;
-    else idle_q <= ue_hu_idle;
+    if (!rst_n) begin
+      idle_q    <= 1'b1;
+      rs_idle_q <= 1'b1;
+    end else begin
+      idle_q    <= ue_hu_idle;
+      rs_idle_q <= rs_idle;
+    end
   end
+
+  // Rows of a rule within the rows in error: never more than the count, and
+  // short of it by no more than the rows that could not be counted
+  function automatic bit holds(input int rows, input int want);
+    return rows <= want && rows + error_rows >= want;
+  endfunction
 
   task automatic check_counts();
     logic  [DNB_RT_DATA_W-1:0] word;
@@ -374,6 +410,7 @@ module dnb_rules_chk #(
     string                     message;
     foreach (rows_live[rule]) begin
       rows_live[rule]  = 0;
+      rows_pend[rule]  = 0;
       rows_other[rule] = 0;
       good[rule]       = decode_rule(`DNB_RULES_RT_MEM[rule], words[rule]);
     end
@@ -386,33 +423,64 @@ module dnb_rules_chk #(
       end
       word = words[rule_of(entry)];
       if (!word[DNB_RT_IN_USE]) continue;
-      if (state_of(entry) == DNB_ST_VALID && ta_row_version[entry] == word[DNB_RT_VERSION]) begin
+      if (state_of(entry) != DNB_ST_VALID) begin
+        rows_other[rule_of(entry)]++;
+      end else if (ta_row_version[entry] == word[DNB_RT_VERSION]) begin
         rows_live[rule_of(entry)]++;
       end else begin
-        rows_other[rule_of(entry)]++;
+        rows_pend[rule_of(entry)]++;
       end
     end
     for (int rule = 0; rule < RULES; rule++) begin
-      int want;
+      int  want;
+      int  pend_want;
+      bit  unsettled;
       word = words[rule];
       if (!good[rule] || !word[DNB_RT_IN_USE]) continue;
       want = int'(word[DNB_RT_ENTRIES+:10]);
       checks[K_COUNT]++;
-      if (rows_live[rule] > want || rows_live[rule] + error_rows < want) begin
-        message = $sformatf("rule %0d holds %0d VALID entries, expansion count %0d", rule,
-                            rows_live[rule], want);
-        report(K_COUNT, message);
+
+      // A listed rule whose rule table word does not yet name its new version
+      // holds its live entries, until they are retired after the flip, and
+      // PEND_ENTRIES of the new version once its PLACE has committed.
+      unsettled = rs_listed[rule] && rs_version[rule] != word[DNB_RT_VERSION];
+      if (unsettled) begin
+        pend_want = (word[DNB_RT_PEND_VERSION] == rs_version[rule]) ?
+            int'(word[DNB_RT_PEND_ENTRIES+:10]) : 0;
+        if (!holds(rows_pend[rule], 0) && !holds(rows_pend[rule], pend_want)) begin
+          message = $sformatf("listed rule %0d holds %0d entries of version %0d, PEND_ENTRIES %0d",
+                              rule, rows_pend[rule], rs_version[rule], pend_want);
+          report(K_COUNT, message);
+        end
+        if (!holds(rows_live[rule], want) &&
+            !(rows_live[rule] == 0 && pend_want != 0 && holds(rows_pend[rule], pend_want))) begin
+          message = $sformatf("listed rule %0d holds %0d live entries, expansion count %0d",
+                              rule, rows_live[rule], want);
+          report(K_COUNT, message);
+        end
+      end else begin
+        if (!holds(rows_live[rule], want)) begin
+          message = $sformatf("rule %0d holds %0d VALID entries, expansion count %0d", rule,
+                              rows_live[rule], want);
+          report(K_COUNT, message);
+        end
+        if (rows_pend[rule] != 0) begin
+          message = $sformatf("rule %0d holds %0d entries not VALID in its live version", rule,
+                              rows_pend[rule]);
+          report(K_COUNT, message);
+        end
       end
       if (rows_other[rule] != 0) begin
-        message = $sformatf("rule %0d holds %0d entries not VALID in its live version", rule,
-                            rows_other[rule]);
+        message = $sformatf("rule %0d holds %0d entries not VALID", rule, rows_other[rule]);
         report(K_COUNT, message);
       end
     end
   endtask
 
+  // Checked when the engine ends a command or a service operation, and when
+  // the sequencer ends a re-encode
   always @(posedge clk) begin
-    if (rst_n && ue_hu_idle && !idle_q) check_counts();
+    if (rst_n && ue_hu_idle && (!idle_q || (rs_idle && !rs_idle_q))) check_counts();
   end
 
 `endif
