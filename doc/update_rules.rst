@@ -11,9 +11,10 @@ Danube-ACL Rule Management Specification
 
 Rules are managed on chip by the update engine, the re-encode sequencer, the
 scrubber and error manager, and the hit counters, which are built to the
-rules given here. The re-encode sequencer is not part of this release. The engine
-executes rule commands one at a time and in ring order, and every array
-operation it needs takes one maintenance slot.
+rules given here. The engine executes rule commands one at a time and in
+ring order, and every array operation it needs takes one maintenance slot.
+The re-encode sequencer executes REENCODE commands in the same order and has
+the engine carry out each array operation that it needs (section 4).
 
 A rule is held in the stores below.
 
@@ -88,11 +89,14 @@ repair, which it applies whether a broadcast waits or not.
    if that word has IN_USE set and the shadow's version as its live
    version, or if ``ue_sc_cmd_active`` names the shadow's rule ID and
    version. Otherwise it writes the row FREE with the shadow contents. An
-   uncorrectable rule table word poisons the row instead. A tag upset of two
-   bits, which parity cannot see, then cannot bring back a deleted rule.
-   The engine must clear IN_USE no later than the slot of a delete's RETIRE,
-   and the sequencer must drive ``ue_sc_cmd_*`` for every rule that it writes
-   under its pending version.
+   uncorrectable rule table word poisons the row instead. The correction
+   also keeps the row's state when the sequencer reports the shadow's rule
+   ID as listed (``rs_sc_listed``) with the shadow's version as its new
+   version (``rs_sc_version``). A tag upset of two bits, which parity cannot
+   see, then cannot bring back a deleted rule. The engine must clear IN_USE
+   no later than the slot of a delete's RETIRE, and must drive
+   ``ue_sc_cmd_*`` for every rule that it writes under its pending version,
+   the PLACE of a re-encode included.
 8. The engine and direct access have a row's shadow word written no later
    than the grant of the row write or MOVE that fills the row. A correction
    is made only from reads taken after the last change of its row. Any write, state write or MOVE of the row by another requester, any
@@ -191,38 +195,121 @@ that do not overlap. Entries that all overlap one another and sit in
 adjacent rows cannot be separated by single moves, and an insert between
 them ends with NO_SLOT even when the profile has free rows elsewhere.
 
-4 Re-encoding After the Phase Flip
-==================================
+4 Re-encoding
+=============
 
 4.1 Host view
 -------------
 
-Once STATUS.PHASE has toggled, a REENCODE always runs to its end, whatever
-happens on the AXI4 port, and the block takes no other command before that
-end. An error before the flip rolls the command back and leaves the phase
-unchanged, as in the Danube-ACL Architecture, section 7. The command buffer
-must stay unchanged until the completion is posted. If the completion write
-itself fails, the rings halt with the interrupt raised as for any AXI error,
-the re-encode still ends, and STATUS.PHASE shows that the flip took place.
+A REENCODE command loads new code tables into the idle bank and rewrites
+the entries of the rules that it lists under the opposite phase, flips the
+phase and then removes the old entries, as the Danube-ACL Interface
+Specification gives in section 8.7. Lookups run at full rate throughout, and
+rules that are not listed keep their entries.
 
-4.2 Design rules
+Once STATUS.PHASE has toggled, a REENCODE always runs to its end, whatever
+happens on the AXI4 port. An error before the flip rolls the command back
+and leaves the phase unchanged. The command buffer must stay unchanged until
+the completion is posted. If the completion write itself fails, the rings
+halt with the interrupt raised as for any AXI error, the re-encode still
+ends, and STATUS.PHASE shows that the flip took place.
+
+A REENCODE excludes every other change of the tables. The block starts a
+command only while both the engine and the sequencer are idle, so no rule
+command runs beside a REENCODE. STATUS.PAUSED stays clear while a REENCODE
+runs, so CODE_CMD and PHASE_CTRL writes are refused and a manual flip never
+meets a re-encode.
+
+4.2 Sequence
+------------
+
+The sequencer runs the six steps below in order. The checks are made in the
+order of the Danube-ACL Interface Specification, section 8.7, and the first
+one that fails ends the command with its status.
+
+1. The eight table records of the buffer are read, and all 256 slots are
+   written to the idle bank and its SECDED backing copy through the code
+   table port. A valid slot is checked against the previous valid slot
+   of its layer before it is written (TABLE_ORDER).
+2. The list is read one record at a time. For each entry the reserved bits
+   are checked, the rule table word of its rule ID is read, and the fields
+   are checked against the rule's profile. The entry of each coded field is
+   read back from the idle bank and must equal the field's range. The
+   rule's expansion count is added to the sum of its profile, and the rule
+   is marked in ``listed`` with its new version in ``version``. Every rule
+   of ``coded`` that is not listed is then read. The entries of its coded
+   fields in the active bank and in the idle bank must be equal in valid,
+   LO and HI, or the command ends with LIST_MISSING.
+3. Each profile's sum is compared with the engine's free count of that
+   profile (row pairs for IPv6), and a larger sum ends the command with
+   TABLE_FULL. Nothing has been written to the array yet.
+4. The list is read again and one PLACE is issued for each entry in list
+   order. PLACE pins the rule's entries to the active phase, writes the new
+   entries under the opposite phase and the rule's other version, copies
+   the action word, writes the pending fields of the rule table word and
+   commits the new version.
+5. The flip is requested from the range encoder, which checks the idle bank
+   first. The sequencer then waits 16 cycles (DNB_DRAIN_CYCLES), so that
+   every key of the old phase has left the lookup pipeline.
+6. Pass A issues a RETIRE of the old version of every listed rule. Pass B
+   then issues an UNPIN of the new version and a SETTLE for every listed
+   rule. The vectors are cleared, and the completion is posted no earlier
+   than 16 cycles after the last RETIRE.
+
+The engine serves one of these operations at a time. The request is held
+until the engine answers it, and a new request starts only in a later cycle.
+
+4.3 Vectors
+-----------
+
+The sequencer keeps five 1,024-bit vectors in flip-flops, one bit per rule
+ID. The rules of a vector are walked in ascending rule ID with a two-stage
+priority encoder, and no list or table in RAM is searched. The vectors are
+listed below.
+
+.. csv-table::
+   :header: Vector, Set, Cleared
+
+   ``listed``, "Step 2, when an entry passes its checks", "At the completion"
+   ``version``, "Step 2, with the opposite of the rule's live version", "At the completion"
+   ``placed``, "Step 4, when the rule's PLACE is requested", "At the completion"
+   ``committed``, "Step 4, when the rule's PLACE ends with OK", "At the completion"
+   ``coded``, "Every rule table write of the engine, to whether the rule is in use with a CODED field", "The same write, and reset"
+
+4.4 Design rules
 ----------------
 
 1. Each rule table word has pending fields for the new version and the new
    encoding of both port fields. They have meaning only while the rule's
-   bit is set in the 1,024-bit vector of listed rules. A rollback therefore
-   needs no clean-up of them.
+   bit is set in ``listed``. A rollback therefore needs no clean-up of them.
 2. Step 4 writes the pending fields of a listed rule together with its new
    entries, before its commit. The new version of each listed rule is also
-   kept in a second 1,024-bit flip-flop vector.
-3. After the flip the sequencer reads only on-chip state (the two vectors,
-   the rule table, the shadow store and the array) and issues no AXI read.
-   Step 6 retires the version opposite to the one in the version vector,
-   copies the pending fields into the live fields of the rule table word,
-   and unpins the new entries in place from their shadow words.
-4. An uncorrectable rule table word found after the flip is logged, the
-   retire and unpin of that rule still run from the vectors, and the
-   completion reports UNCORRECTABLE.
+   kept in ``version``.
+3. After the flip the sequencer reads only on-chip state (the vectors, the
+   rule table, the shadow store and the array) and issues no AXI read.
+   Step 6 retires the version opposite to the one in ``version``, copies
+   the pending fields into the live fields of the rule table word, and
+   unpins the new entries in place from their shadow words.
+4. An uncorrectable rule table word or shadow word found after the flip is
+   logged, the operations of the other rules and of that rule still run from
+   the vectors, and the completion reports UNCORRECTABLE with the phase
+   flipped and ENTRIES as the new entries written.
+5. Every old entry is retired before the first new entry is unpinned. A new
+   entry was placed while it was pinned to the opposite phase, where it
+   overlaps no pinned old entry of another listed rule, so its position
+   says nothing of its order against those entries. Once unpinned, it would
+   overlap them, possibly in the wrong order. Retiring all old entries in
+   pass A leaves none of them when pass B starts.
+6. A failure before the flip rolls back in two passes for the same reason.
+   Pass A retires the new version of every rule in ``committed``. Pass B
+   then unpins the old version of every rule in ``placed``, because a PLACE
+   that failed may already have pinned the old entries of its rule. The
+   completion reports ENTRIES as zero and MOVES as the moves made, which
+   are kept. A failed flip check counts as such a failure and gives
+   UNCORRECTABLE.
+7. A failure of steps 1 to 3 leaves nothing in the array to roll back, and
+   the vectors are cleared at its completion. Tables already written to the
+   idle bank stay there, where no lookup uses them.
 
 5 Counters of a Deleted Rule
 ============================
