@@ -8,9 +8,9 @@
 -f rtl/common/dnb_hums_common.f
 
 // Units
-// The lists of the action store, counters, shadow store and resolver also
-// name shared files for their unit testbenches, so their own sources are
-// listed here to keep every file named once.
+// The lists of the action store, counters, shadow store, resolver and
+// re-encode sequencer also name shared files for their unit testbenches, so
+// their own sources are listed here to keep every file named once.
 -f rtl/kb/dnb_kb.f
 -f rtl/re/dnb_re.f
 -f rtl/ta/dnb_ta.f
@@ -23,6 +23,9 @@ rtl/ss/dnb_ss_store.v
 -f rtl/sc/dnb_sc_errq.f
 -f rtl/sc/dnb_sc_scrub.f
 -f rtl/ue/dnb_ue.f
+rtl/rs/dnb_rs_check.v
+rtl/rs/dnb_rs_vec.v
+rtl/rs/dnb_rs_seq.v
 
 // Top level
 -f rtl/top/dnb_top.f

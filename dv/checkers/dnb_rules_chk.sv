@@ -12,14 +12,9 @@
 `ifndef DNB_RULES_FREE
 `define DNB_RULES_FREE u_ue.u_free
 `endif
-`ifndef DNB_RULES_RS
-`define DNB_RULES_RS u_rs
-`endif
-
-// The checker's own unit testbench has no re-encode sequencer
-`ifdef DNB_RULES_CHK_UNIT
-`define DNB_RULES_NO_RS
-`endif
+// A build with the re-encode sequencer names its instance in DNB_RULES_RS
+// (u_rs at the top level). Without it no rule counts as listed, so a
+// re-encode in execution fails the count check rather than passing it.
 
 module dnb_rules_chk #(
     parameter int BANKS        = 8,
@@ -377,14 +372,14 @@ module dnb_rules_chk #(
   logic [RULES-1:0] rs_listed;
   logic [RULES-1:0] rs_version;
 
-`ifdef DNB_RULES_NO_RS
-  assign rs_listed  = '0;
-  assign rs_version = '0;
-  assign rs_idle    = 1'b1;
-`else
+`ifdef DNB_RULES_RS
   assign rs_listed  = `DNB_RULES_RS.u_vec.rs_listed;
   assign rs_version = `DNB_RULES_RS.u_vec.rs_version;
   assign rs_idle    = `DNB_RULES_RS.rs_hu_idle;
+`else
+  assign rs_listed  = '0;
+  assign rs_version = '0;
+  assign rs_idle    = 1'b1;
 `endif
 
   always @(posedge clk or negedge rst_n) begin
