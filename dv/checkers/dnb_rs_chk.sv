@@ -5,55 +5,55 @@
 module dnb_rs_chk #(
     parameter int RULES = 1024
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              hu_rs_cmd_valid,
-    input logic              rs_hu_cmd_ready,
-    input logic              rs_hu_cpl_valid,
-    input logic              hu_ue_cpl_ready,
-    input logic [       3:0] rs_hu_cpl_status,
-    input logic [       7:0] rs_hu_cpl_reason,
-    input logic [       9:0] rs_hu_cpl_entries,
-    input logic [      15:0] rs_hu_cpl_moves,
-    input logic              rs_hu_hard_fault,
-    input logic              rs_hu_idle,
-    input logic              rs_ue_req,
-    input logic [       1:0] rs_ue_op,
-    input logic [       9:0] rs_ue_rule_id,
-    input logic              rs_ue_version,
-    input logic              rs_ue_phase,
-    input logic [      63:0] rs_ue_src,
-    input logic [      63:0] rs_ue_dst,
-    input logic              ue_rs_done,
-    input logic              rs_hu_rd_req,
-    input logic [      39:0] rs_hu_rd_addr,
-    input logic              hu_rs_rd_done,
-    input logic              rs_re_req,
-    input logic              rs_re_we,
-    input logic              rs_re_active,
-    input logic              rs_re_field,
-    input logic              rs_re_layer,
-    input logic [       5:0] rs_re_slot,
-    input logic [      15:0] rs_re_lo,
-    input logic [      15:0] rs_re_hi,
-    input logic              rs_re_valid,
-    input logic              re_hu_ack,
-    input logic              rs_re_flip_req,
-    input logic              re_hu_flip_done,
-    input logic              re_hu_flip_ok,
-    input logic              rs_rt_req,
-    input logic [       9:0] rs_rt_addr,
-    input logic              rt_ue_ack,
-    input logic [RULES-1:0]  rs_listed,
-    input logic [RULES-1:0]  rs_version,
-    input logic [RULES-1:0]  rs_placed,
-    input logic [RULES-1:0]  rs_committed
+    input logic             clk,
+    input logic             rst_n,
+    input logic             hu_rs_cmd_valid,
+    input logic             rs_hu_cmd_ready,
+    input logic             rs_hu_cpl_valid,
+    input logic             hu_ue_cpl_ready,
+    input logic [      3:0] rs_hu_cpl_status,
+    input logic [      7:0] rs_hu_cpl_reason,
+    input logic [      9:0] rs_hu_cpl_entries,
+    input logic [     15:0] rs_hu_cpl_moves,
+    input logic             rs_hu_hard_fault,
+    input logic             rs_hu_idle,
+    input logic             rs_ue_req,
+    input logic [      1:0] rs_ue_op,
+    input logic [      9:0] rs_ue_rule_id,
+    input logic             rs_ue_version,
+    input logic             rs_ue_phase,
+    input logic [     63:0] rs_ue_src,
+    input logic [     63:0] rs_ue_dst,
+    input logic             ue_rs_done,
+    input logic             rs_hu_rd_req,
+    input logic [     39:0] rs_hu_rd_addr,
+    input logic             hu_rs_rd_done,
+    input logic             rs_re_req,
+    input logic             rs_re_we,
+    input logic             rs_re_active,
+    input logic             rs_re_field,
+    input logic             rs_re_layer,
+    input logic [      5:0] rs_re_slot,
+    input logic [     15:0] rs_re_lo,
+    input logic [     15:0] rs_re_hi,
+    input logic             rs_re_valid,
+    input logic             re_hu_ack,
+    input logic             rs_re_flip_req,
+    input logic             re_hu_flip_done,
+    input logic             re_hu_flip_ok,
+    input logic             rs_rt_req,
+    input logic [      9:0] rs_rt_addr,
+    input logic             rt_ue_ack,
+    input logic [RULES-1:0] rs_listed,
+    input logic [RULES-1:0] rs_version,
+    input logic [RULES-1:0] rs_placed,
+    input logic [RULES-1:0] rs_committed
 );
 
   `include "dnb_cmd_defs.vh"
 
-  wire posted = rs_hu_cpl_valid && hu_ue_cpl_ready;
-  wire flip_good = rs_re_flip_req && re_hu_flip_done && re_hu_flip_ok;
+  wire  posted = rs_hu_cpl_valid && hu_ue_cpl_ready;
+  wire  flip_good = rs_re_flip_req && re_hu_flip_done && re_hu_flip_ok;
 
   // Phase flipped by the command in execution
   logic flipped;
@@ -139,8 +139,17 @@ module dnb_rs_chk #(
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {rs_hu_cmd_ready, rs_hu_cpl_valid, rs_hu_idle, rs_ue_req, rs_hu_rd_req, rs_re_req,
-       rs_re_flip_req, rs_rt_req, rs_hu_hard_fault}
+      {
+        rs_hu_cmd_ready,
+        rs_hu_cpl_valid,
+        rs_hu_idle,
+        rs_ue_req,
+        rs_hu_rd_req,
+        rs_re_req,
+        rs_re_flip_req,
+        rs_rt_req,
+        rs_hu_hard_fault
+      }
   ))
   else $error("sequencer request or status unknown");
 

@@ -360,10 +360,10 @@ module dnb_rules_chk #(
     return 1'b1;
   endfunction
 
-  int   rows_live  [RULES];
-  int   rows_pend  [RULES];
-  int   rows_other [RULES];
-  int   error_rows;
+  int rows_live[RULES];
+  int rows_pend[RULES];
+  int rows_other[RULES];
+  int error_rows;
   logic idle_q;
   logic rs_idle_q;
   logic rs_idle;
@@ -427,9 +427,10 @@ module dnb_rules_chk #(
       end
     end
     for (int rule = 0; rule < RULES; rule++) begin
-      int  want;
-      int  pend_want;
-      bit  unsettled;
+      int want;
+      int pend_want;
+      bit unsettled;
+      bit live_ok;
       word = words[rule];
       if (!good[rule] || !word[DNB_RT_IN_USE]) continue;
       want = int'(word[DNB_RT_ENTRIES+:10]);
@@ -443,14 +444,24 @@ module dnb_rules_chk #(
         pend_want = (word[DNB_RT_PEND_VERSION] == rs_version[rule]) ?
             int'(word[DNB_RT_PEND_ENTRIES+:10]) : 0;
         if (!holds(rows_pend[rule], 0) && !holds(rows_pend[rule], pend_want)) begin
-          message = $sformatf("listed rule %0d holds %0d entries of version %0d, PEND_ENTRIES %0d",
-                              rule, rows_pend[rule], rs_version[rule], pend_want);
+          message = $sformatf(
+              "listed rule %0d holds %0d entries of version %0d, PEND_ENTRIES %0d",
+              rule,
+              rows_pend[rule],
+              rs_version[rule],
+              pend_want
+          );
           report(K_COUNT, message);
         end
-        if (!holds(rows_live[rule], want) &&
-            !(rows_live[rule] == 0 && pend_want != 0 && holds(rows_pend[rule], pend_want))) begin
-          message = $sformatf("listed rule %0d holds %0d live entries, expansion count %0d",
-                              rule, rows_live[rule], want);
+        live_ok = holds(rows_live[rule], want) ||
+            (rows_live[rule] == 0 && pend_want != 0 && holds(rows_pend[rule], pend_want));
+        if (!live_ok) begin
+          message = $sformatf(
+              "listed rule %0d holds %0d live entries, expansion count %0d",
+              rule,
+              rows_live[rule],
+              want
+          );
           report(K_COUNT, message);
         end
       end else begin

@@ -283,6 +283,12 @@ module dnb_rs_seq (
   // Record checks and the list entry in work
   // ===========================================================================
   wire [7:0] cmd_reason;
+  wire [4*DNB_RE_COUNT_W-1:0] cmd_counts = {
+    hu_ue_cmd[DNB_CMDF_RE_COUNT+24+:DNB_RE_COUNT_W],
+    hu_ue_cmd[DNB_CMDF_RE_COUNT+16+:DNB_RE_COUNT_W],
+    hu_ue_cmd[DNB_CMDF_RE_COUNT+8+:DNB_RE_COUNT_W],
+    hu_ue_cmd[DNB_CMDF_RE_COUNT+:DNB_RE_COUNT_W]
+  };
   wire [DNB_RE_ENTRY_W-1:0] entry = record_data[entry_sel*DNB_RE_ENTRY_W+:DNB_RE_ENTRY_W];
   wire [63:0] entry_src = entry[DNB_REL_SRC+:64];
   wire [63:0] entry_dst = entry[DNB_REL_DST+:64];
@@ -457,8 +463,7 @@ module dnb_rs_seq (
   assign rs_re_field = loading ? slot_table[1] : field_sel;
   assign rs_re_layer = loading ? slot_table[0] :
       (sweeping ? word_field[DNB_RTF_LAYER] : entry_field[DNB_PF_LAYER]);
-  assign rs_re_slot = loading ? slot_number :
-      (sweeping ? word_slot : entry_slot);
+  assign rs_re_slot = loading ? slot_number : (sweeping ? word_slot : entry_slot);
   assign rs_re_lo = slot_lo;
   assign rs_re_hi = slot_hi;
   assign rs_re_valid = slot_valid;
@@ -542,10 +547,7 @@ module dnb_rs_seq (
             state        <= ST_RECORD;
             step         <= STEP_LOAD;
             buf_addr     <= hu_ue_cmd[DNB_CMDF_RE_BUF+:DNB_RE_BUF_W];
-            layer_counts <= {hu_ue_cmd[DNB_CMDF_RE_COUNT+24+:DNB_RE_COUNT_W],
-                             hu_ue_cmd[DNB_CMDF_RE_COUNT+16+:DNB_RE_COUNT_W],
-                             hu_ue_cmd[DNB_CMDF_RE_COUNT+8+:DNB_RE_COUNT_W],
-                             hu_ue_cmd[DNB_CMDF_RE_COUNT+:DNB_RE_COUNT_W]};
+            layer_counts <= cmd_counts;
             list_len     <= hu_ue_cmd[DNB_CMDF_RE_LIST_LEN+:DNB_RE_LIST_LEN_W];
             status       <= (cmd_reason == DNB_CR_NONE) ? DNB_CS_OK : DNB_CS_MALFORMED;
             reason       <= cmd_reason;

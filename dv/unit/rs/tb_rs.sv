@@ -21,69 +21,69 @@ module tb_rs;
 
   always #5 clk = ~clk;
 
-  logic            ms_init_done;
-  logic [    15:0] hu_bank_bind;
-  logic            re_phase;
-  logic            hu_rs_cmd_valid;
-  logic [  1023:0] hu_ue_cmd;
-  logic            rs_hu_cmd_ready;
-  logic            rs_hu_cpl_valid;
-  logic            hu_ue_cpl_ready;
-  logic [     3:0] rs_hu_cpl_status;
-  logic [     7:0] rs_hu_cpl_reason;
-  logic [     9:0] rs_hu_cpl_entries;
-  logic [    15:0] rs_hu_cpl_moves;
-  logic            rs_hu_hard_fault;
-  logic            rs_hu_idle;
-  logic            rs_ue_req;
-  logic [     1:0] rs_ue_op;
-  logic [     9:0] rs_ue_rule_id;
-  logic            rs_ue_version;
-  logic            rs_ue_phase;
-  logic [    63:0] rs_ue_src;
-  logic [    63:0] rs_ue_dst;
-  logic            ue_rs_done;
-  logic [     3:0] ue_rs_status;
-  logic            ue_rs_hard_fault;
-  logic [     9:0] ue_rs_entries;
-  logic [    15:0] ue_rs_moves;
-  logic [    10:0] ue_rs_free_ipv4;
-  logic [    10:0] ue_rs_free_ipv6;
-  logic [    10:0] ue_rs_free_egress;
-  logic            ue_rs_rule_upd;
-  logic [     9:0] ue_rs_rule_upd_id;
-  logic            ue_rs_rule_upd_coded;
-  logic            rs_hu_rd_req;
-  logic [    39:0] rs_hu_rd_addr;
-  logic            hu_rs_rd_done;
-  logic [  1023:0] hu_rs_rd_data;
-  logic            hu_rs_rd_err;
-  logic            rs_re_req;
-  logic            rs_re_we;
-  logic            rs_re_active;
-  logic            rs_re_field;
-  logic            rs_re_layer;
-  logic [     5:0] rs_re_slot;
-  logic [    15:0] rs_re_lo;
-  logic [    15:0] rs_re_hi;
-  logic            rs_re_valid;
-  logic            re_hu_ack;
-  logic [    15:0] re_hu_lo;
-  logic [    15:0] re_hu_hi;
-  logic            re_hu_valid;
-  logic            re_hu_parity_err;
-  logic            rs_re_flip_req;
-  logic            re_hu_flip_done;
-  logic            re_hu_flip_ok;
-  logic            rs_rt_req;
-  logic [     9:0] rs_rt_addr;
-  logic            rt_ue_ack;
-  logic            rt_ue_rvalid;
-  logic [   119:0] rt_ue_rdata;
-  logic            rt_ue_uncorrectable;
-  logic [     9:0] sc_rs_rule_id;
-  logic            rs_sc_listed;
-  logic            rs_sc_version;
+  logic          ms_init_done;
+  logic [  15:0] hu_bank_bind;
+  logic          re_phase;
+  logic          hu_rs_cmd_valid;
+  logic [1023:0] hu_ue_cmd;
+  logic          rs_hu_cmd_ready;
+  logic          rs_hu_cpl_valid;
+  logic          hu_ue_cpl_ready;
+  logic [   3:0] rs_hu_cpl_status;
+  logic [   7:0] rs_hu_cpl_reason;
+  logic [   9:0] rs_hu_cpl_entries;
+  logic [  15:0] rs_hu_cpl_moves;
+  logic          rs_hu_hard_fault;
+  logic          rs_hu_idle;
+  logic          rs_ue_req;
+  logic [   1:0] rs_ue_op;
+  logic [   9:0] rs_ue_rule_id;
+  logic          rs_ue_version;
+  logic          rs_ue_phase;
+  logic [  63:0] rs_ue_src;
+  logic [  63:0] rs_ue_dst;
+  logic          ue_rs_done;
+  logic [   3:0] ue_rs_status;
+  logic          ue_rs_hard_fault;
+  logic [   9:0] ue_rs_entries;
+  logic [  15:0] ue_rs_moves;
+  logic [  10:0] ue_rs_free_ipv4;
+  logic [  10:0] ue_rs_free_ipv6;
+  logic [  10:0] ue_rs_free_egress;
+  logic          ue_rs_rule_upd;
+  logic [   9:0] ue_rs_rule_upd_id;
+  logic          ue_rs_rule_upd_coded;
+  logic          rs_hu_rd_req;
+  logic [  39:0] rs_hu_rd_addr;
+  logic          hu_rs_rd_done;
+  logic [1023:0] hu_rs_rd_data;
+  logic          hu_rs_rd_err;
+  logic          rs_re_req;
+  logic          rs_re_we;
+  logic          rs_re_active;
+  logic          rs_re_field;
+  logic          rs_re_layer;
+  logic [   5:0] rs_re_slot;
+  logic [  15:0] rs_re_lo;
+  logic [  15:0] rs_re_hi;
+  logic          rs_re_valid;
+  logic          re_hu_ack;
+  logic [  15:0] re_hu_lo;
+  logic [  15:0] re_hu_hi;
+  logic          re_hu_valid;
+  logic          re_hu_parity_err;
+  logic          rs_re_flip_req;
+  logic          re_hu_flip_done;
+  logic          re_hu_flip_ok;
+  logic          rs_rt_req;
+  logic [   9:0] rs_rt_addr;
+  logic          rt_ue_ack;
+  logic          rt_ue_rvalid;
+  logic [ 119:0] rt_ue_rdata;
+  logic          rt_ue_uncorrectable;
+  logic [   9:0] sc_rs_rule_id;
+  logic          rs_sc_listed;
+  logic          rs_sc_version;
 
   dnb_rs_seq u_dut (
       .clk                 (clk),
@@ -222,8 +222,11 @@ module tb_rs;
     node_hi = node_lo + (64'd1 << node_bits) - 1;
     if (node_hi < lo || node_lo > hi) return 0;
     if (node_lo >= lo && node_hi <= hi) return 1;
-    return prefixes(lo, hi, node_lo, node_bits - 1) +
-        prefixes(lo, hi, node_lo + (64'd1 << (node_bits - 1)), node_bits - 1);
+    return prefixes(
+        lo, hi, node_lo, node_bits - 1
+    ) + prefixes(
+        lo, hi, node_lo + (64'd1 << (node_bits - 1)), node_bits - 1
+    );
   endfunction
 
   function automatic int field_count(input logic [63:0] field);
@@ -292,11 +295,11 @@ module tb_rs;
       flip_wait        <= 0;
       model_phase      <= 1'b0;
     end else begin
-      int table_id;
+      int   table_id;
       logic bank;
       re_stall  <= ($urandom_range(0, 3) == 0);
       re_hu_ack <= 1'b0;
-      table_id  = {rs_re_field, rs_re_layer};
+      table_id = {rs_re_field, rs_re_layer};
       if (rs_re_req && !re_hu_ack && !re_stall) begin
         re_hu_ack <= 1'b1;
         if (rs_re_we) begin
@@ -358,7 +361,8 @@ module tb_rs;
         end else begin
           bit error;
           read_count[rd_addr_q] = read_count.exists(rd_addr_q) ? read_count[rd_addr_q] + 1 : 1;
-          error = read_fail_at.exists(rd_addr_q) && read_fail_at[rd_addr_q] == read_count[rd_addr_q];
+          error = read_fail_at.exists(rd_addr_q) &&
+              read_fail_at[rd_addr_q] == read_count[rd_addr_q];
           rd_busy       <= 1'b0;
           hu_rs_rd_done <= 1'b1;
           hu_rs_rd_err  <= error;
@@ -371,19 +375,19 @@ module tb_rs;
   // ===========================================================================
   // Engine service port model
   // ===========================================================================
-  logic       eng_busy;
-  int         eng_wait;
-  logic [1:0] eng_op;
-  logic [9:0] eng_rule;
-  logic       eng_version;
+  logic        eng_busy;
+  int          eng_wait;
+  logic [ 1:0] eng_op;
+  logic [ 9:0] eng_rule;
+  logic        eng_version;
   logic [63:0] eng_src;
   logic [63:0] eng_dst;
-  logic       eng_upd;
-  logic [9:0] eng_upd_id;
-  logic       eng_upd_coded;
-  logic       setup_upd = 1'b0;
-  logic [9:0] setup_upd_id = '0;
-  logic       setup_upd_coded = 1'b0;
+  logic        eng_upd;
+  logic [ 9:0] eng_upd_id;
+  logic        eng_upd_coded;
+  logic        setup_upd = 1'b0;
+  logic [ 9:0] setup_upd_id = '0;
+  logic        setup_upd_coded = 1'b0;
 
   assign ue_rs_rule_upd       = eng_upd | setup_upd;
   assign ue_rs_rule_upd_id    = setup_upd ? setup_upd_id : eng_upd_id;
@@ -402,8 +406,7 @@ module tb_rs;
                                     input bit phase, input logic [63:0] src,
                                     input logic [63:0] dst);
     case (op)
-      DNB_RS_OP_PLACE:
-      return $sformatf("PLACE %0d phase %0d src %h dst %h", rule, phase, src, dst);
+      DNB_RS_OP_PLACE: return $sformatf("PLACE %0d phase %0d src %h dst %h", rule, phase, src, dst);
       DNB_RS_OP_SETTLE: return $sformatf("SETTLE %0d", rule);
       default: return $sformatf("%s %0d v%0d", op_name(op), rule, version);
     endcase
@@ -438,11 +441,15 @@ module tb_rs;
         eng_version <= rs_ue_version;
         eng_src     <= rs_ue_src;
         eng_dst     <= rs_ue_dst;
-        oplog.push_back(op_text(rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src,
-                                rs_ue_dst));
+        oplog.push_back(op_text(
+                        rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src, rs_ue_dst));
         if (rs_ue_op == DNB_RS_OP_PLACE && rs_ue_phase !== model_phase) begin
-          fail($sformatf("PLACE of rule %0d pins to phase %0d, active phase %0d", rs_ue_rule_id,
-                         rs_ue_phase, model_phase));
+          fail($sformatf(
+               "PLACE of rule %0d pins to phase %0d, active phase %0d",
+               rs_ue_rule_id,
+               rs_ue_phase,
+               model_phase
+               ));
         end
       end else if (eng_busy) begin
         if (eng_wait > 1) begin
@@ -480,9 +487,9 @@ module tb_rs;
             DNB_RS_OP_SETTLE: begin
               if (rt_bad[eng_rule]) status = DNB_CS_UNCORRECTABLE;
               if (status == DNB_CS_OK) begin
-                word[DNB_RT_VERSION]  = word[DNB_RT_PEND_VERSION];
-                word[DNB_RT_SRC+:10]  = word[DNB_RT_PEND_SRC+:10];
-                word[DNB_RT_DST+:10]  = word[DNB_RT_PEND_DST+:10];
+                word[DNB_RT_VERSION] = word[DNB_RT_PEND_VERSION];
+                word[DNB_RT_SRC+:10] = word[DNB_RT_PEND_SRC+:10];
+                word[DNB_RT_DST+:10] = word[DNB_RT_PEND_DST+:10];
                 word[DNB_RT_ENTRIES+:10] = word[DNB_RT_PEND_ENTRIES+:10];
                 word[DNB_RT_PEND_VERSION] = 1'b0;
                 word[DNB_RT_PEND_SRC+:10] = '0;
@@ -514,7 +521,7 @@ module tb_rs;
   int sc_ids[$];
 
   always @(posedge clk) begin
-    if (sc_ids.size() > 0) sc_rs_rule_id <= 10'(sc_ids[$urandom_range(0, sc_ids.size() - 1)]);
+    if (sc_ids.size() > 0) sc_rs_rule_id <= 10'(sc_ids[$urandom_range(0, sc_ids.size()-1)]);
     else sc_rs_rule_id <= 10'($urandom_range(0, RULES - 1));
   end
 
@@ -525,11 +532,15 @@ module tb_rs;
       rule   = sc_rs_rule_id;
       listed = expect_listed.exists(rule);
       if (rs_sc_listed !== listed) begin
-        fail($sformatf("scrubber read of rule %0d: listed %b, expected %b", rule, rs_sc_listed,
-                       listed));
+        fail($sformatf(
+             "scrubber read of rule %0d: listed %b, expected %b", rule, rs_sc_listed, listed));
       end else if (listed && rs_sc_version !== expect_version[rule]) begin
-        fail($sformatf("scrubber read of rule %0d: version %b, expected %b", rule, rs_sc_version,
-                       expect_version[rule]));
+        fail($sformatf(
+             "scrubber read of rule %0d: version %b, expected %b",
+             rule,
+             rs_sc_version,
+             expect_version[rule]
+             ));
       end
     end
   end
@@ -669,12 +680,12 @@ module tb_rs;
       address = BUF_BASE + 1024 + 128 * (index / 4);
       if (!mem.exists(address)) mem[address] = '0;
       if (index < list.size()) begin
-        record = mem[address];
-        record[256*(index%4)+:64]       = list[index].e0 | 64'(list[index].rule);
-        record[256*(index%4)+64+:64]    = list[index].src;
-        record[256*(index%4)+128+:64]   = list[index].dst;
-        record[256*(index%4)+192+:64]   = list[index].e3;
-        mem[address] = record;
+        record                        = mem[address];
+        record[256*(index%4)+:64]     = list[index].e0 | 64'(list[index].rule);
+        record[256*(index%4)+64+:64]  = list[index].src;
+        record[256*(index%4)+128+:64] = list[index].dst;
+        record[256*(index%4)+192+:64] = list[index].e3;
+        mem[address]                  = record;
       end else begin
         // Entries past LIST_LEN in the last record are ignored
         record = mem[address];
@@ -786,10 +797,10 @@ module tb_rs;
         int table_slot;
         logic [31:0] word;
         bit valid;
-        table_id   = record_index / 2;
-        table_slot = (record_index % 2) * 32 + slot;
-        word       = mem[address][32*slot+:32];
-        valid      = table_slot < cmd[DNB_CMDF_RE_COUNT+8*table_id+:7];
+        table_id                         = record_index / 2;
+        table_slot                       = (record_index % 2) * 32 + slot;
+        word                             = mem[address][32*slot+:32];
+        valid                            = table_slot < cmd[DNB_CMDF_RE_COUNT+8*table_id+:7];
         load_valid[table_id][table_slot] = valid;
         load_lo[table_id][table_slot]    = valid ? word[15:0] : '0;
         load_hi[table_id][table_slot]    = valid ? word[31:16] : '0;
@@ -888,7 +899,7 @@ module tb_rs;
         logic [9:0] code;
         int table_id;
         int slot;
-        code = word[(side ? DNB_RT_DST : DNB_RT_SRC)+:10];
+        code = word[(side?DNB_RT_DST : DNB_RT_SRC)+:10];
         if (code[1:0] != DNB_PM_CODED) continue;
         table_id = 2 * side + code[DNB_RTF_LAYER];
         slot     = code[DNB_RTF_CODE+:7] - 1;
@@ -925,8 +936,8 @@ module tb_rs;
       rule = item[9:0];
       places++;
       placed[rule] = 1'b1;
-      result.ops.push_back(op_text(DNB_RS_OP_PLACE, rule, 1'b0, model_phase, item[64+:64],
-                                   item[128+:64]));
+      result.ops.push_back(op_text(
+                           DNB_RS_OP_PLACE, rule, 1'b0, model_phase, item[64+:64], item[128+:64]));
       result.moves += moves_of(rule);
       key = $sformatf("PLACE %0d", rule);
       status = op_fail.exists(key) ? op_fail[key] : DNB_CS_OK;
@@ -970,8 +981,11 @@ module tb_rs;
       foreach (listed[rule]) begin
         result.ops.push_back(op_text(DNB_RS_OP_UNPIN, rule, new_version[rule], 0, 0, 0));
         result.ops.push_back(op_text(DNB_RS_OP_SETTLE, rule, 0, 0, 0, 0));
-        if (op_fail.exists($sformatf("UNPIN %0d", rule)) ||
-            op_fail.exists($sformatf("SETTLE %0d", rule)) || rt_bad[rule]) begin
+        if (op_fail.exists(
+                $sformatf("UNPIN %0d", rule)
+            ) || op_fail.exists(
+                $sformatf("SETTLE %0d", rule)
+            ) || rt_bad[rule]) begin
           result.status = DNB_CS_UNCORRECTABLE;
         end
       end
@@ -1010,7 +1024,7 @@ module tb_rs;
         string first;
         string rule;
         int space;
-        item = ops[index];
+        item  = ops[index];
         space = 0;
         while (space < item.len() && item[space] != " ") space++;
         first = item.substr(0, space - 1);
@@ -1114,19 +1128,31 @@ module tb_rs;
     sc_check_en = 1'b0;
 
     if (seen_status !== want.status || seen_reason !== want.reason) begin
-      fail($sformatf("%s: status %0d reason %0d, expected %0d reason %0d", name, seen_status,
-                     seen_reason, want.status, want.reason));
+      fail($sformatf(
+           "%s: status %0d reason %0d, expected %0d reason %0d",
+           name,
+           seen_status,
+           seen_reason,
+           want.status,
+           want.reason
+           ));
     end
     if (seen_entries != want.entries || seen_moves != want.moves) begin
-      fail($sformatf("%s: entries %0d moves %0d, expected %0d and %0d", name, seen_entries,
-                     seen_moves, want.entries, want.moves));
+      fail($sformatf(
+           "%s: entries %0d moves %0d, expected %0d and %0d",
+           name,
+           seen_entries,
+           seen_moves,
+           want.entries,
+           want.moves
+           ));
     end
     if (seen_hard != want.hard) begin
       fail($sformatf("%s: hard fault %0d, expected %0d", name, seen_hard, want.hard));
     end
     if (model_phase !== (start_phase ^ want.flipped)) begin
-      fail($sformatf("%s: phase %0d after the command, started in %0d", name, model_phase,
-                     start_phase));
+      fail($sformatf(
+           "%s: phase %0d after the command, started in %0d", name, model_phase, start_phase));
     end
 
     normalize(want.ops, want_ops);
@@ -1154,14 +1180,18 @@ module tb_rs;
     if (want.status == DNB_CS_MALFORMED &&
         (want.reason == DNB_CR_RESERVED || want.reason == DNB_CR_SIZE) && !want.loaded) begin
       if (reads.size() != 0 || table_writes != 0) begin
-        fail($sformatf("%s: refused record read %0d records and wrote %0d slots", name,
-                       reads.size(), table_writes));
+        fail($sformatf(
+             "%s: refused record read %0d records and wrote %0d slots",
+             name,
+             reads.size(),
+             table_writes
+             ));
       end
     end
 
     $display("%s: %s, status %0d reason %0d entries %0d moves %0d, %0d operations", name,
-             errors == errors_before ? "passed" : "FAILED", seen_status, seen_reason,
-             seen_entries, seen_moves, oplog.size());
+             errors == errors_before ? "passed" : "FAILED", seen_status, seen_reason, seen_entries,
+             seen_moves, oplog.size());
   endtask
 
   // ===========================================================================
@@ -1449,8 +1479,15 @@ module tb_rs;
     complete();
     sc_check_en = 1'b0;
     if (seen_status !== want.status || seen_entries != want.entries || seen_moves != want.moves) begin
-      fail($sformatf("reset: status %0d entries %0d moves %0d, expected %0d, %0d and %0d",
-                     seen_status, seen_entries, seen_moves, want.status, want.entries, want.moves));
+      fail($sformatf(
+           "reset: status %0d entries %0d moves %0d, expected %0d, %0d and %0d",
+           seen_status,
+           seen_entries,
+           seen_moves,
+           want.status,
+           want.entries,
+           want.moves
+           ));
     end else begin
       $display("reset_mid_place: passed, status %0d entries %0d moves %0d", seen_status,
                seen_entries, seen_moves);
