@@ -1,5 +1,5 @@
 // =============================================================================
-// dnb_ue_engine.v : rule command decode, checks and sequencing
+// dnb_ue_engine.v : rule commands and re-encode service operations
 // =============================================================================
 
 module dnb_ue_engine #(
@@ -34,6 +34,24 @@ module dnb_ue_engine #(
     hu_ue_cpl_ready,
     ue_hu_hard_fault,
     ue_hu_idle,
+    rs_ue_req,
+    rs_ue_op,
+    rs_ue_rule_id,
+    rs_ue_version,
+    rs_ue_phase,
+    rs_ue_src,
+    rs_ue_dst,
+    ue_rs_done,
+    ue_rs_status,
+    ue_rs_hard_fault,
+    ue_rs_entries,
+    ue_rs_moves,
+    ue_rs_free_ipv4,
+    ue_rs_free_ipv6,
+    ue_rs_free_egress,
+    ue_rs_rule_upd,
+    ue_rs_rule_upd_id,
+    ue_rs_rule_upd_coded,
     ue_ms_req,
     ue_ms_op,
     ue_ms_row,
@@ -55,6 +73,8 @@ module dnb_ue_engine #(
     ta_err_any,
     ta_row_free,
     ta_row_rule_id,
+    ta_row_version,
+    ta_row_state,
     ta_row_error,
     ue_ss_req,
     ue_ss_we,
@@ -112,13 +132,23 @@ module dnb_ue_engine #(
   localparam COUNT_W = 10;
   localparam DRAIN_W = $clog2(DNB_DRAIN_CYCLES + 1);
   localparam [DRAIN_W-1:0] DRAIN_LAST = DNB_DRAIN_CYCLES - 1;
-  localparam [6:0] CODE_MAX = DNB_SLOTS;
+
+  // Service operations of the re-encode sequencer
+  localparam [1:0] SVC_PLACE = 2'd0;
+  localparam [1:0] SVC_RETIRE = 2'd1;
+  localparam [1:0] SVC_UNPIN = 2'd2;
+  localparam [1:0] SVC_SETTLE = 2'd3;
 
   // Placement results
   localparam [1:0] PL_OK = 2'd0;
   localparam [1:0] PL_NO_SLOT = 2'd1;
   localparam [1:0] PL_BAD_SHADOW = 2'd2;
   localparam [1:0] PL_HARD_FAULT = 2'd3;
+
+  // Pin results
+  localparam [1:0] PN_OK = 2'd0;
+  localparam [1:0] PN_BAD_SHADOW = 2'd1;
+  localparam [1:0] PN_HARD_FAULT = 2'd2;
 
   // Command states
   localparam [4:0] ST_IDLE = 5'd0;
@@ -139,10 +169,16 @@ module dnb_ue_engine #(
   localparam [4:0] ST_CPL = 5'd15;
   localparam [4:0] ST_PURGE = 5'd16;
   localparam [4:0] ST_PURGE_WAIT = 5'd17;
+  localparam [4:0] ST_PIN = 5'd18;
+  localparam [4:0] ST_PIN_WAIT = 5'd19;
+  localparam [4:0] ST_EXPAND = 5'd20;
+  localparam [4:0] ST_COPY = 5'd21;
+  localparam [4:0] ST_PEND_WRITE = 5'd22;
 
   // What follows a broadcast
   localparam [1:0] THEN_CPL = 2'd0;
   localparam [1:0] THEN_TABLE = 2'd1;
+  localparam [1:0] THEN_PLACED = 2'd2;
 
   // ===========================================================================
   // Ports
@@ -157,14 +193,34 @@ module dnb_ue_engine #(
   input wire [DNB_CMD_W-1:0] hu_ue_cmd;
   output wire ue_hu_cmd_ready;
   output wire ue_hu_cpl_valid;
-  output reg [3:0] ue_hu_cpl_status;
-  output reg [7:0] ue_hu_cpl_reason;
+  output wire [3:0] ue_hu_cpl_status;
+  output wire [7:0] ue_hu_cpl_reason;
   output reg [DNB_RID_W-1:0] ue_hu_cpl_rule_id;
-  output reg [COUNT_W-1:0] ue_hu_cpl_entries;
+  output wire [COUNT_W-1:0] ue_hu_cpl_entries;
   output wire [15:0] ue_hu_cpl_moves;
   input wire hu_ue_cpl_ready;
   output wire ue_hu_hard_fault;
   output wire ue_hu_idle;
+
+  // Re-encode sequencer
+  input wire rs_ue_req;
+  input wire [1:0] rs_ue_op;
+  input wire [DNB_RID_W-1:0] rs_ue_rule_id;
+  input wire rs_ue_version;
+  input wire rs_ue_phase;
+  input wire [63:0] rs_ue_src;
+  input wire [63:0] rs_ue_dst;
+  output wire ue_rs_done;
+  output wire [3:0] ue_rs_status;
+  output wire ue_rs_hard_fault;
+  output wire [COUNT_W-1:0] ue_rs_entries;
+  output wire [15:0] ue_rs_moves;
+  output wire [FREE_W-1:0] ue_rs_free_ipv4;
+  output wire [FREE_W-1:0] ue_rs_free_ipv6;
+  output wire [FREE_W-1:0] ue_rs_free_egress;
+  output reg ue_rs_rule_upd;
+  output reg [DNB_RID_W-1:0] ue_rs_rule_upd_id;
+  output reg ue_rs_rule_upd_coded;
 
   // Scheduler
   output wire ue_ms_req;
@@ -190,6 +246,8 @@ module dnb_ue_engine #(
   input wire ta_err_any;
   input wire [ENTRIES-1:0] ta_row_free;
   input wire [ENTRIES*DNB_RID_W-1:0] ta_row_rule_id;
+  input wire [ENTRIES-1:0] ta_row_version;
+  input wire [ENTRIES*DNB_STATE_W-1:0] ta_row_state;
   input wire [ENTRIES-1:0] ta_row_error;
 
   // Shadow store
@@ -206,17 +264,17 @@ module dnb_ue_engine #(
   // verilator lint_on UNUSEDSIGNAL
   input wire ss_ue_uncorrectable;
 
-  // Action store, written only
+  // Action store
   output reg ue_as_req;
   output wire ue_as_we;
   output wire [DNB_ACT_AW-1:0] ue_as_addr;
   output wire [DNB_ACT_W-1:0] ue_as_wdata;
   input wire as_ue_ack;
-  // verilator lint_off UNUSEDSIGNAL
   input wire [DNB_ACT_W-1:0] as_ue_rdata;
+  // verilator lint_off UNUSEDSIGNAL
   input wire as_ue_corrected;
-  input wire as_ue_uncorrectable;
   // verilator lint_on UNUSEDSIGNAL
+  input wire as_ue_uncorrectable;
 
   // Active code bank
   output wire ue_re_field;
@@ -253,78 +311,19 @@ module dnb_ue_engine #(
   input wire sc_ue_hard_fault;
 
   // ===========================================================================
-  // Reserved bits of the entry fields
-  // ===========================================================================
-  // Bits that the block fills in (phase, ports, codes) must be zero in
-  // VALUE and MASK and are written don't-care.
-  wire [VALUE_W-1:0] fill4;
-  wire [VALUE_W-1:0] fill6;
-  wire [VALUE_W-1:0] rsvd4;
-
-  genvar bit_index;
-  generate
-    for (bit_index = 0; bit_index < VALUE_W; bit_index = bit_index + 1) begin : g_fill
-      localparam I = bit_index;
-      assign fill4[I] = (I < KEY_W) && ((I == 0)
-          || (I >= K4_SRC_PORT && I < K4_SRC_PORT + PORT_W)
-          || (I >= K4_DST_PORT && I < K4_DST_PORT + PORT_W)
-          || (I >= K4_SRC_CODE0 && I < K4_SRC_CODE0 + DNB_CODE_W)
-          || (I >= K4_SRC_CODE1 && I < K4_SRC_CODE1 + DNB_CODE_W)
-          || (I >= K4_DST_CODE0 && I < K4_DST_CODE0 + DNB_CODE_W)
-          || (I >= K4_DST_CODE1 && I < K4_DST_CODE1 + DNB_CODE_W));
-      assign fill6[I] = (I == 0)
-          || (I >= K6_SRC_PORT && I < K6_SRC_PORT + PORT_W)
-          || (I >= K6_DST_PORT && I < K6_DST_PORT + PORT_W)
-          || (I >= K6_SRC_CODE0 && I < K6_SRC_CODE0 + DNB_CODE_W)
-          || (I >= K6_DST_CODE0 && I < K6_DST_CODE0 + DNB_CODE_W);
-      assign rsvd4[I] = fill4[I] || (I >= KEY_W);
-    end
-  endgenerate
-
-  // ===========================================================================
-  // Command intake
+  // Command and service intake
   // ===========================================================================
   reg [4:0] state;
 
-  wire [3:0] cmd_opcode = hu_ue_cmd[DNB_CMDF_OPCODE+:4];
-  wire [1:0] cmd_profile = hu_ue_cmd[DNB_CMDF_PROFILE+:2];
-  wire [63:0] cmd_w0 = hu_ue_cmd[63:0];
-  wire [63:0] cmd_src = hu_ue_cmd[DNB_CMDF_SRC_FIELD+:64];
-  wire [63:0] cmd_dst = hu_ue_cmd[DNB_CMDF_DST_FIELD+:64];
-  wire [VALUE_W-1:0] cmd_value = hu_ue_cmd[DNB_CMDF_VALUE+:VALUE_W];
-  wire [VALUE_W-1:0] cmd_mask = hu_ue_cmd[DNB_CMDF_MASK+:VALUE_W];
-  wire [VALUE_W-1:0] cmd_rsvd_fields = (cmd_profile == DNB_PROF_IPV6) ? fill6 : rsvd4;
-
-  // Record bits outside every field, and port bounds wider than the port
-  wire [DNB_CMD_W-1:0] tail_mask;
-  wire [63:0] bound_rsvd;
-
-  genvar record_bit;
-  generate
-    for (record_bit = 0; record_bit < DNB_CMD_W; record_bit = record_bit + 1) begin : g_tail
-      localparam N = record_bit;
-      assign tail_mask[N] = (N >= DNB_CMDF_RSVD_TAIL)
-          || (N >= DNB_CMDF_VALUE + VALUE_W && N < DNB_CMDF_MASK)
-          || (N >= DNB_CMDF_MASK + VALUE_W && N < DNB_CMDF_RSVD_TAIL);
-    end
-
-    if (PORT_W < 16) begin : g_short_port
-      localparam SPARE = 16 - PORT_W;
-      assign bound_rsvd = {{(64 - 4 * SPARE) {1'b0}},
-                           cmd_dst[DNB_PF_HI+PORT_W+:SPARE], cmd_dst[DNB_PF_LO+PORT_W+:SPARE],
-                           cmd_src[DNB_PF_HI+PORT_W+:SPARE], cmd_src[DNB_PF_LO+PORT_W+:SPARE]};
-    end else begin : g_full_port
-      assign bound_rsvd = 64'd0;
-    end
-  endgenerate
-
+  // A ring command goes first. The sequencer only asks while a REENCODE is
+  // in execution, when no ring command is offered.
   wire take = hu_ue_cmd_valid && ue_hu_cmd_ready;
-  wire take_rsvd_w0 = |(cmd_w0 & DNB_CMD_W0_RSVD);
-  wire take_rsvd_other = |hu_ue_cmd[DNB_CMDF_ACTION+32+:32]
-                       | |(cmd_src & DNB_PF_RSVD) | |(cmd_dst & DNB_PF_RSVD)
-                       | |(hu_ue_cmd & tail_mask) | |bound_rsvd
-                       | |(cmd_value & cmd_rsvd_fields) | |(cmd_mask & cmd_rsvd_fields);
+  wire svc_take = ms_init_done && (state == ST_IDLE) && rs_ue_req && !hu_ue_cmd_valid;
 
+  reg svc_q;
+  reg [1:0] svc_op_q;
+  reg svc_version_q;
+  reg phase_q;
   reg [3:0] opcode_q;
   reg [1:0] profile_q;
   reg [DNB_RID_W-1:0] rule_id_q;
@@ -336,42 +335,122 @@ module dnb_ue_engine #(
   reg [VALUE_W-1:0] mask_q;
   reg rsvd_w0_q;
   reg rsvd_other_q;
+  reg copy_read_q;
+  reg value_seen_q;
 
+  wire is_insert = !svc_q && (opcode_q == DNB_CMD_INSERT);
+  wire is_delete = !svc_q && (opcode_q == DNB_CMD_DELETE);
+  wire is_modify = !svc_q && (opcode_q == DNB_CMD_MODIFY);
+  wire is_place = svc_q && (svc_op_q == SVC_PLACE);
+  wire is_retire = svc_q && (svc_op_q == SVC_RETIRE);
+  wire is_unpin = svc_q && (svc_op_q == SVC_UNPIN);
+  wire is_settle = svc_q && (svc_op_q == SVC_SETTLE);
+  wire is_ipv6 = (profile_q == DNB_PROF_IPV6);
+
+  // Rule table word, checks 11 to 14
+  reg [DNB_RT_DATA_W-1:0] table_q;
+  reg table_bad_q;
+
+  wire table_in_use = table_q[DNB_RT_IN_USE];
+  wire table_version = table_q[DNB_RT_VERSION];
+  wire [1:0] table_profile = table_q[DNB_RT_PROFILE+:2];
+  wire place_read = (state == ST_TABLE_CHECK) && is_place && !table_bad_q;
+
+  wire [VALUE_W-1:0] fill4;
+  wire [VALUE_W-1:0] fill6;
+  wire take_rsvd_w0;
+  wire take_rsvd_other;
+  wire pn_base_take;
+  wire [VALUE_W-1:0] pn_base_value;
+  wire [VALUE_W-1:0] pn_base_mask;
+  wire [DNB_PRI_W-1:0] pn_base_priority;
+  wire [VALUE_W-1:0] base_fill = is_ipv6 ? fill6 : (fill4 | {{KEY_W{1'b1}}, {KEY_W{1'b0}}});
+
+  // A PLACE takes the rule's value, mask and priority from its first
+  // shadow word, with the bits that the block fills in cleared.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      opcode_q     <= 4'd0;
-      profile_q    <= 2'd0;
-      rule_id_q    <= {DNB_RID_W{1'b0}};
-      priority_q   <= {DNB_PRI_W{1'b0}};
-      action_q     <= {DNB_ACT_W{1'b0}};
-      src_q        <= 64'd0;
-      dst_q        <= 64'd0;
-      value_q      <= {VALUE_W{1'b0}};
-      mask_q       <= {VALUE_W{1'b0}};
-      rsvd_w0_q    <= 1'b0;
-      rsvd_other_q <= 1'b0;
+      svc_q         <= 1'b0;
+      svc_op_q      <= SVC_PLACE;
+      svc_version_q <= 1'b0;
+      phase_q       <= 1'b0;
+      opcode_q      <= 4'd0;
+      profile_q     <= 2'd0;
+      rule_id_q     <= {DNB_RID_W{1'b0}};
+      priority_q    <= {DNB_PRI_W{1'b0}};
+      action_q      <= {DNB_ACT_W{1'b0}};
+      src_q         <= 64'd0;
+      dst_q         <= 64'd0;
+      value_q       <= {VALUE_W{1'b0}};
+      mask_q        <= {VALUE_W{1'b0}};
+      rsvd_w0_q     <= 1'b0;
+      rsvd_other_q  <= 1'b0;
+      value_seen_q  <= 1'b0;
     end else if (take) begin
-      opcode_q     <= cmd_opcode;
-      profile_q    <= cmd_profile;
+      svc_q        <= 1'b0;
+      opcode_q     <= hu_ue_cmd[DNB_CMDF_OPCODE+:4];
+      profile_q    <= hu_ue_cmd[DNB_CMDF_PROFILE+:2];
       rule_id_q    <= hu_ue_cmd[DNB_CMDF_RULE_ID+:DNB_RID_W];
       priority_q   <= hu_ue_cmd[DNB_CMDF_PRIORITY+:DNB_PRI_W];
       action_q     <= hu_ue_cmd[DNB_CMDF_ACTION+:DNB_ACT_W];
-      src_q        <= cmd_src;
-      dst_q        <= cmd_dst;
-      value_q      <= cmd_value;
-      mask_q       <= cmd_mask;
+      src_q        <= hu_ue_cmd[DNB_CMDF_SRC_FIELD+:64];
+      dst_q        <= hu_ue_cmd[DNB_CMDF_DST_FIELD+:64];
+      value_q      <= hu_ue_cmd[DNB_CMDF_VALUE+:VALUE_W];
+      mask_q       <= hu_ue_cmd[DNB_CMDF_MASK+:VALUE_W];
       rsvd_w0_q    <= take_rsvd_w0;
       rsvd_other_q <= take_rsvd_other;
+    end else if (svc_take) begin
+      svc_q         <= 1'b1;
+      svc_op_q      <= rs_ue_op;
+      svc_version_q <= rs_ue_version;
+      phase_q       <= rs_ue_phase;
+      opcode_q      <= DNB_CMD_NOP;
+      rule_id_q     <= rs_ue_rule_id;
+      src_q         <= rs_ue_src;
+      dst_q         <= rs_ue_dst;
+      rsvd_w0_q     <= 1'b0;
+      rsvd_other_q  <= 1'b0;
+      value_seen_q  <= 1'b0;
+    end else begin
+      if (place_read) begin
+        profile_q <= table_profile;
+      end
+      if (pn_base_take) begin
+        value_q      <= pn_base_value & ~base_fill;
+        mask_q       <= pn_base_mask & ~base_fill;
+        priority_q   <= pn_base_priority;
+        value_seen_q <= 1'b1;
+      end
+      if (ue_as_req && as_ue_ack && copy_read_q) begin
+        action_q <= as_ue_rdata;
+      end
     end
   end
 
   // ===========================================================================
-  // Field decode and checks 1 to 9
+  // Checks 1 to 9
   // ===========================================================================
-  wire is_insert = (opcode_q == DNB_CMD_INSERT);
-  wire is_delete = (opcode_q == DNB_CMD_DELETE);
-  wire is_modify = (opcode_q == DNB_CMD_MODIFY);
-  wire is_ipv6 = (profile_q == DNB_PROF_IPV6);
+  wire [7:0] check_reason;
+
+  dnb_ue_check #(
+      .KEY_W (KEY_W),
+      .PORT_W(PORT_W)
+  ) u_check (
+      .fill4            (fill4),
+      .fill6            (fill6),
+      .record           (hu_ue_cmd),
+      .record_rsvd_w0   (take_rsvd_w0),
+      .record_rsvd_other(take_rsvd_other),
+      .opcode           (opcode_q),
+      .profile          (profile_q),
+      .src              (src_q),
+      .dst              (dst_q),
+      .value            (value_q),
+      .mask             (mask_q),
+      .rsvd_w0          (rsvd_w0_q),
+      .rsvd_other       (rsvd_other_q),
+      .reason           (check_reason)
+  );
 
   wire [15:0] src_lo = src_q[DNB_PF_LO+:16];
   wire [15:0] src_hi = src_q[DNB_PF_HI+:16];
@@ -386,43 +465,6 @@ module dnb_ue_engine #(
 
   wire src_coded = (src_mode == DNB_PM_CODED);
   wire dst_coded = (dst_mode == DNB_PM_CODED);
-  wire src_bounded = (src_mode == DNB_PM_RANGE) || src_coded;
-  wire dst_bounded = (dst_mode == DNB_PM_RANGE) || dst_coded;
-
-  wire bad_mode = (src_mode == DNB_PM_BAD) || (dst_mode == DNB_PM_BAD);
-  wire bad_order = (src_bounded && src_lo > src_hi) || (dst_bounded && dst_lo > dst_hi);
-  wire bad_layer = is_ipv6 && ((src_coded && src_layer) || (dst_coded && dst_layer));
-  wire bad_code = (src_coded && (src_code == 7'd0 || src_code > CODE_MAX))
-                || (dst_coded && (dst_code == 7'd0 || dst_code > CODE_MAX));
-  wire bad_value_mask = |(value_q & mask_q);
-
-  reg [7:0] check_reason;
-
-  always @(*) begin
-    if (!is_insert && !is_delete && !is_modify) begin
-      check_reason = DNB_CR_OPCODE;
-    end else if (rsvd_w0_q) begin
-      check_reason = DNB_CR_RESERVED;
-    end else if (is_delete) begin
-      check_reason = DNB_CR_NONE;
-    end else if (profile_q == 2'd3) begin
-      check_reason = DNB_CR_PROFILE;
-    end else if (rsvd_other_q) begin
-      check_reason = DNB_CR_RESERVED;
-    end else if (bad_mode) begin
-      check_reason = DNB_CR_FIELD_MODE;
-    end else if (bad_order) begin
-      check_reason = DNB_CR_RANGE_ORDER;
-    end else if (bad_layer) begin
-      check_reason = DNB_CR_LAYER;
-    end else if (bad_code) begin
-      check_reason = DNB_CR_CODE;
-    end else if (bad_value_mask) begin
-      check_reason = DNB_CR_VALUE_MASK;
-    end else begin
-      check_reason = DNB_CR_NONE;
-    end
-  end
 
   // ===========================================================================
   // Code table entries, check 10
@@ -439,19 +481,10 @@ module dnb_ue_engine #(
                      && re_ue_hi == (code_dst ? dst_hi : src_hi);
 
   // ===========================================================================
-  // Rule table word, checks 11 to 14
-  // ===========================================================================
-  reg [DNB_RT_DATA_W-1:0] table_q;
-  reg table_bad_q;
-
-  wire table_in_use = table_q[DNB_RT_IN_USE];
-  wire table_version = table_q[DNB_RT_VERSION];
-  wire [1:0] table_profile = table_q[DNB_RT_PROFILE+:2];
-
-  // ===========================================================================
   // Expansion and free rows, check 15
   // ===========================================================================
-  wire expand_start = (state == ST_CHECK) && (check_reason == DNB_CR_NONE) && !is_delete;
+  wire expand_start = ((state == ST_CHECK) && (check_reason == DNB_CR_NONE) && !is_delete)
+                    || (state == ST_EXPAND);
   wire count_valid;
   // Only the product of the two counts is used
   // verilator lint_off UNUSEDSIGNAL
@@ -509,9 +542,14 @@ module dnb_ue_engine #(
       .free_egress (free_egress)
   );
 
+  assign ue_rs_free_ipv4   = free_ipv4;
+  assign ue_rs_free_ipv6   = free_ipv6;
+  assign ue_rs_free_egress = free_egress;
+
+  // The sequencer has compared its sums with the free counts before a PLACE
   wire [FREE_W-1:0] free_rows = is_ipv6 ? free_ipv6
                               : (profile_q == DNB_PROF_EGRESS) ? free_egress : free_ipv4;
-  wire table_full = {{(FREE_W - COUNT_W) {1'b0}}, expand_count} > free_rows;
+  wire table_full = !svc_q && ({{(FREE_W - COUNT_W) {1'b0}}, expand_count} > free_rows);
 
   // Banks of the profile, IPv6 only where both banks of a pair are bound
   wire [BANKS-1:0] profile_banks;
@@ -536,58 +574,43 @@ module dnb_ue_engine #(
   // ===========================================================================
   // Entry assembly
   // ===========================================================================
-  reg [VALUE_W-1:0] entry_value;
-  reg [VALUE_W-1:0] entry_mask;
+  wire [VALUE_W-1:0] entry_value;
+  wire [VALUE_W-1:0] entry_mask;
 
-  always @(*) begin
-    entry_value = value_q;
-    entry_mask  = mask_q | (is_ipv6 ? fill6 : fill4);
-    if (is_ipv6) begin
-      if (src_mode == DNB_PM_RANGE) begin
-        entry_value[K6_SRC_PORT+:PORT_W] = pfx_src_value;
-        entry_mask[K6_SRC_PORT+:PORT_W]  = pfx_src_mask;
-      end
-      if (dst_mode == DNB_PM_RANGE) begin
-        entry_value[K6_DST_PORT+:PORT_W] = pfx_dst_value;
-        entry_mask[K6_DST_PORT+:PORT_W]  = pfx_dst_mask;
-      end
-      if (src_coded) begin
-        entry_value[K6_SRC_CODE0+:DNB_CODE_W] = src_code;
-        entry_mask[K6_SRC_CODE0+:DNB_CODE_W]  = {DNB_CODE_W{1'b0}};
-      end
-      if (dst_coded) begin
-        entry_value[K6_DST_CODE0+:DNB_CODE_W] = dst_code;
-        entry_mask[K6_DST_CODE0+:DNB_CODE_W]  = {DNB_CODE_W{1'b0}};
-      end
-    end else begin
-      if (src_mode == DNB_PM_RANGE) begin
-        entry_value[K4_SRC_PORT+:PORT_W] = pfx_src_value;
-        entry_mask[K4_SRC_PORT+:PORT_W]  = pfx_src_mask;
-      end
-      if (dst_mode == DNB_PM_RANGE) begin
-        entry_value[K4_DST_PORT+:PORT_W] = pfx_dst_value;
-        entry_mask[K4_DST_PORT+:PORT_W]  = pfx_dst_mask;
-      end
-      if (src_coded && !src_layer) begin
-        entry_value[K4_SRC_CODE0+:DNB_CODE_W] = src_code;
-        entry_mask[K4_SRC_CODE0+:DNB_CODE_W]  = {DNB_CODE_W{1'b0}};
-      end
-      if (src_coded && src_layer) begin
-        entry_value[K4_SRC_CODE1+:DNB_CODE_W] = src_code;
-        entry_mask[K4_SRC_CODE1+:DNB_CODE_W]  = {DNB_CODE_W{1'b0}};
-      end
-      if (dst_coded && !dst_layer) begin
-        entry_value[K4_DST_CODE0+:DNB_CODE_W] = dst_code;
-        entry_mask[K4_DST_CODE0+:DNB_CODE_W]  = {DNB_CODE_W{1'b0}};
-      end
-      if (dst_coded && dst_layer) begin
-        entry_value[K4_DST_CODE1+:DNB_CODE_W] = dst_code;
-        entry_mask[K4_DST_CODE1+:DNB_CODE_W]  = {DNB_CODE_W{1'b0}};
-      end
-      entry_mask[VALUE_W-1:KEY_W] = {KEY_W{1'b0}};
-    end
-    entry_value = entry_value & ~entry_mask;
-  end
+  dnb_ue_entry #(
+      .KEY_W       (KEY_W),
+      .PORT_W      (PORT_W),
+      .K4_SRC_PORT (K4_SRC_PORT),
+      .K4_DST_PORT (K4_DST_PORT),
+      .K4_SRC_CODE0(K4_SRC_CODE0),
+      .K4_SRC_CODE1(K4_SRC_CODE1),
+      .K4_DST_CODE0(K4_DST_CODE0),
+      .K4_DST_CODE1(K4_DST_CODE1),
+      .K6_SRC_PORT (K6_SRC_PORT),
+      .K6_DST_PORT (K6_DST_PORT),
+      .K6_SRC_CODE0(K6_SRC_CODE0),
+      .K6_DST_CODE0(K6_DST_CODE0)
+  ) u_entry (
+      .ipv6         (is_ipv6),
+      .value        (value_q),
+      .mask         (mask_q),
+      .src_mode     (src_mode),
+      .src_layer    (src_layer),
+      .src_code     (src_code),
+      .dst_mode     (dst_mode),
+      .dst_layer    (dst_layer),
+      .dst_code     (dst_code),
+      .pfx_src_value(pfx_src_value),
+      .pfx_src_mask (pfx_src_mask),
+      .pfx_dst_value(pfx_dst_value),
+      .pfx_dst_mask (pfx_dst_mask),
+      .phase_pin    (is_place),
+      .phase_value  (~phase_q),
+      .fill4        (fill4),
+      .fill6        (fill6),
+      .entry_value  (entry_value),
+      .entry_mask   (entry_mask)
+  );
 
   // ===========================================================================
   // Placement and broadcasts
@@ -604,11 +627,31 @@ module dnb_ue_engine #(
 
   wire pl_done;
   wire [1:0] pl_status;
+  wire [15:0] pl_moves;
   wire pl_idle;
-  wire pl_clear = take;
+  wire pl_clear = take || svc_take;
   wire pl_place = (state == ST_PLACE) && pl_idle;
   wire pl_bcast = (state == ST_BCAST) && pl_idle;
   wire pl_purge = (state == ST_PURGE) && pl_idle;
+  wire pl_repair_wait;
+
+  wire pl_ms_req;
+  wire [DNB_OP_W-1:0] pl_ms_op;
+  wire [ENTRY_AW-1:0] pl_ms_row;
+  wire [ENTRY_AW-1:0] pl_ms_src_row;
+  wire [VALUE_W-1:0] pl_ms_value;
+  wire [VALUE_W-1:0] pl_ms_mask;
+  wire [DNB_PRI_W-1:0] pl_ms_priority;
+  wire [DNB_RID_W-1:0] pl_ms_rule_id;
+  wire pl_ms_version;
+  wire pl_ms_poison;
+  wire [DNB_STATE_W-1:0] pl_ms_state;
+  wire [BANKS-1:0] pl_ms_bank_en;
+  wire pl_ms_pair;
+  wire pl_ss_req;
+  wire pl_ss_we;
+  wire [ENTRY_AW-1:0] pl_ss_addr;
+  wire [CONTENT_W-1:0] pl_ss_wdata;
 
   dnb_ue_place #(
       .BANKS(BANKS),
@@ -632,9 +675,9 @@ module dnb_ue_engine #(
       .pl_bank_en         (bank_en_q),
       .pl_done            (pl_done),
       .pl_status          (pl_status),
-      .pl_moves           (ue_hu_cpl_moves),
+      .pl_moves           (pl_moves),
       .pl_idle            (pl_idle),
-      .ue_sc_repair_wait  (ue_sc_repair_wait),
+      .ue_sc_repair_wait  (pl_repair_wait),
       .sc_ue_hard_fault   (sc_ue_hard_fault),
       .ta_ovl_hit         (ta_ovl_hit),
       .ta_ovl_prec        (ta_ovl_prec),
@@ -643,25 +686,25 @@ module dnb_ue_engine #(
       .ta_row_free        (ta_row_free),
       .ta_row_rule_id     (ta_row_rule_id),
       .ta_row_error       (ta_row_error),
-      .ue_ms_req          (ue_ms_req),
-      .ue_ms_op           (ue_ms_op),
-      .ue_ms_row          (ue_ms_row),
-      .ue_ms_src_row      (ue_ms_src_row),
-      .ue_ms_value        (ue_ms_value),
-      .ue_ms_mask         (ue_ms_mask),
-      .ue_ms_priority     (ue_ms_priority),
-      .ue_ms_rule_id      (ue_ms_rule_id),
-      .ue_ms_version      (ue_ms_version),
-      .ue_ms_poison       (ue_ms_poison),
-      .ue_ms_state        (ue_ms_state),
-      .ue_ms_bank_en      (ue_ms_bank_en),
-      .ue_ms_pair         (ue_ms_pair),
+      .ue_ms_req          (pl_ms_req),
+      .ue_ms_op           (pl_ms_op),
+      .ue_ms_row          (pl_ms_row),
+      .ue_ms_src_row      (pl_ms_src_row),
+      .ue_ms_value        (pl_ms_value),
+      .ue_ms_mask         (pl_ms_mask),
+      .ue_ms_priority     (pl_ms_priority),
+      .ue_ms_rule_id      (pl_ms_rule_id),
+      .ue_ms_version      (pl_ms_version),
+      .ue_ms_poison       (pl_ms_poison),
+      .ue_ms_state        (pl_ms_state),
+      .ue_ms_bank_en      (pl_ms_bank_en),
+      .ue_ms_pair         (pl_ms_pair),
       .ms_ue_gnt          (ms_ue_gnt),
       .ms_ue_rsp_valid    (ms_ue_rsp_valid),
-      .ue_ss_req          (ue_ss_req),
-      .ue_ss_we           (ue_ss_we),
-      .ue_ss_addr         (ue_ss_addr),
-      .ue_ss_wdata        (ue_ss_wdata),
+      .ue_ss_req          (pl_ss_req),
+      .ue_ss_we           (pl_ss_we),
+      .ue_ss_addr         (pl_ss_addr),
+      .ue_ss_wdata        (pl_ss_wdata),
       .ss_ue_ack          (ss_ue_ack),
       .ss_ue_rvalid       (ss_ue_rvalid),
       .ss_ue_rdata        (ss_ue_rdata),
@@ -671,14 +714,118 @@ module dnb_ue_engine #(
   assign pfx_next = (state == ST_NEXT) && pfx_valid;
 
   // ===========================================================================
-  // Rule table, action and counter requests
+  // Phase pin and unpin in place
+  // ===========================================================================
+  wire pn_done;
+  wire [1:0] pn_status;
+  wire pn_idle;
+  wire pn_start = (state == ST_PIN) && pn_idle;
+  wire pn_repair_wait;
+
+  wire pn_ms_req;
+  wire [ENTRY_AW-1:0] pn_ms_row;
+  wire [VALUE_W-1:0] pn_ms_value;
+  wire [VALUE_W-1:0] pn_ms_mask;
+  wire [DNB_PRI_W-1:0] pn_ms_priority;
+  wire [DNB_RID_W-1:0] pn_ms_rule_id;
+  wire pn_ms_version;
+  wire pn_ms_poison;
+  wire [DNB_STATE_W-1:0] pn_ms_state;
+  wire pn_ms_pair;
+  wire pn_ss_req;
+  wire pn_ss_we;
+  wire [ENTRY_AW-1:0] pn_ss_addr;
+  wire [CONTENT_W-1:0] pn_ss_wdata;
+
+  // A PLACE pins the live version, an UNPIN frees the version it names
+  dnb_ue_pin #(
+      .BANKS(BANKS),
+      .ROWS (ROWS),
+      .KEY_W(KEY_W)
+  ) u_pin (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pn_start           (pn_start),
+      .pn_set             (is_place),
+      .pn_phase           (phase_q),
+      .pn_rule_id         (rule_id_q),
+      .pn_version         (is_place ? ~version_q : svc_version_q),
+      .pn_done            (pn_done),
+      .pn_status          (pn_status),
+      .pn_idle            (pn_idle),
+      .pn_repair_wait     (pn_repair_wait),
+      .pn_base_take       (pn_base_take),
+      .pn_base_value      (pn_base_value),
+      .pn_base_mask       (pn_base_mask),
+      .pn_base_priority   (pn_base_priority),
+      .hu_bank_bind       (hu_bank_bind),
+      .ta_err_any         (ta_err_any),
+      .ta_row_free        (ta_row_free),
+      .ta_row_rule_id     (ta_row_rule_id),
+      .ta_row_version     (ta_row_version),
+      .ta_row_state       (ta_row_state),
+      .ta_row_error       (ta_row_error),
+      .sc_ue_hard_fault   (sc_ue_hard_fault),
+      .pn_ms_req          (pn_ms_req),
+      .pn_ms_row          (pn_ms_row),
+      .pn_ms_value        (pn_ms_value),
+      .pn_ms_mask         (pn_ms_mask),
+      .pn_ms_priority     (pn_ms_priority),
+      .pn_ms_rule_id      (pn_ms_rule_id),
+      .pn_ms_version      (pn_ms_version),
+      .pn_ms_poison       (pn_ms_poison),
+      .pn_ms_state        (pn_ms_state),
+      .pn_ms_pair         (pn_ms_pair),
+      .ms_ue_gnt          (ms_ue_gnt),
+      .pn_ss_req          (pn_ss_req),
+      .pn_ss_we           (pn_ss_we),
+      .pn_ss_addr         (pn_ss_addr),
+      .pn_ss_wdata        (pn_ss_wdata),
+      .ss_ue_ack          (ss_ue_ack),
+      .ss_ue_rvalid       (ss_ue_rvalid),
+      .ss_ue_rdata        (ss_ue_rdata),
+      .ss_ue_uncorrectable(ss_ue_uncorrectable)
+  );
+
+  // ===========================================================================
+  // Scheduler and shadow store ports
+  // ===========================================================================
+  // The pin unit and the placement unit never work at the same time.
+  wire pin_owns = !pn_idle;
+
+  assign ue_ms_req      = pin_owns ? pn_ms_req : pl_ms_req;
+  assign ue_ms_op       = pin_owns ? DNB_OP_WRITE : pl_ms_op;
+  assign ue_ms_row      = pin_owns ? pn_ms_row : pl_ms_row;
+  assign ue_ms_src_row  = pin_owns ? {ENTRY_AW{1'b0}} : pl_ms_src_row;
+  assign ue_ms_value    = pin_owns ? pn_ms_value : pl_ms_value;
+  assign ue_ms_mask     = pin_owns ? pn_ms_mask : pl_ms_mask;
+  assign ue_ms_priority = pin_owns ? pn_ms_priority : pl_ms_priority;
+  assign ue_ms_rule_id  = pin_owns ? pn_ms_rule_id : pl_ms_rule_id;
+  assign ue_ms_version  = pin_owns ? pn_ms_version : pl_ms_version;
+  assign ue_ms_poison   = pin_owns ? pn_ms_poison : pl_ms_poison;
+  assign ue_ms_state    = pin_owns ? pn_ms_state : pl_ms_state;
+  assign ue_ms_bank_en  = pin_owns ? {BANKS{1'b0}} : pl_ms_bank_en;
+  assign ue_ms_pair     = pin_owns ? pn_ms_pair : pl_ms_pair;
+
+  assign ue_ss_req   = pin_owns ? pn_ss_req : pl_ss_req;
+  assign ue_ss_we    = pin_owns ? pn_ss_we : pl_ss_we;
+  assign ue_ss_addr  = pin_owns ? pn_ss_addr : pl_ss_addr;
+  assign ue_ss_wdata = pin_owns ? pn_ss_wdata : pl_ss_wdata;
+
+  assign ue_sc_repair_wait = pl_repair_wait || pn_repair_wait;
+
+  // ===========================================================================
+  // Rule table words
   // ===========================================================================
   wire [DNB_RTF_W-1:0] src_encoding = {src_code, src_layer, src_mode};
   wire [DNB_RTF_W-1:0] dst_encoding = {dst_code, dst_layer, dst_mode};
 
   reg [DNB_RT_DATA_W-1:0] table_word;
+  reg [DNB_RT_DATA_W-1:0] pend_word;
+  reg [DNB_RT_DATA_W-1:0] settle_word;
 
   always @(*) begin
+    // INSERT and MODIFY
     table_word = {DNB_RT_DATA_W{1'b0}};
     table_word[DNB_RT_IN_USE] = 1'b1;
     table_word[DNB_RT_VERSION] = version_q;
@@ -686,31 +833,88 @@ module dnb_ue_engine #(
     table_word[DNB_RT_ENTRIES+:COUNT_W] = count_q;
     table_word[DNB_RT_SRC+:DNB_RTF_W] = src_encoding;
     table_word[DNB_RT_DST+:DNB_RTF_W] = dst_encoding;
+
+    // PLACE, live fields as read
+    pend_word = table_q;
+    pend_word[DNB_RT_PEND_VERSION] = version_q;
+    pend_word[DNB_RT_PEND_SRC+:DNB_RTF_W] = src_encoding;
+    pend_word[DNB_RT_PEND_DST+:DNB_RTF_W] = dst_encoding;
+    pend_word[DNB_RT_PEND_ENTRIES+:COUNT_W] = count_q;
+
+    // SETTLE
+    settle_word = table_q;
+    settle_word[DNB_RT_VERSION] = table_q[DNB_RT_PEND_VERSION];
+    settle_word[DNB_RT_SRC+:DNB_RTF_W] = table_q[DNB_RT_PEND_SRC+:DNB_RTF_W];
+    settle_word[DNB_RT_DST+:DNB_RTF_W] = table_q[DNB_RT_PEND_DST+:DNB_RTF_W];
+    settle_word[DNB_RT_ENTRIES+:COUNT_W] = table_q[DNB_RT_PEND_ENTRIES+:COUNT_W];
+    settle_word[DNB_RT_PEND_VERSION] = 1'b0;
+    settle_word[DNB_RT_PEND_SRC+:DNB_RTF_W] = {DNB_RTF_W{1'b0}};
+    settle_word[DNB_RT_PEND_DST+:DNB_RTF_W] = {DNB_RTF_W{1'b0}};
+    settle_word[DNB_RT_PEND_ENTRIES+:COUNT_W] = {COUNT_W{1'b0}};
   end
 
+  // ===========================================================================
+  // Action, counter and rule table requests
+  // ===========================================================================
   reg as_done_q;
+  reg as_bad_q;
   reg hc_done_q;
   reg rt_done_q;
+  reg live_write_q;
 
+  // A PLACE reads the live action word and writes it under the new version
   assign ue_rt_addr     = rule_id_q;
-  assign ue_as_we       = 1'b1;
-  assign ue_as_addr     = {version_q, rule_id_q};
+  assign ue_as_we       = !copy_read_q;
+  assign ue_as_addr     = {version_q ^ copy_read_q, rule_id_q};
   assign ue_as_wdata    = action_q;
   assign ue_hc_clear_id = rule_id_q;
 
   assign ue_sc_cmd_rule_id = rule_id_q;
   assign ue_sc_cmd_version = version_q;
 
+  // Rule table writes that set live fields, reported to the sequencer
+  wire rt_written = ue_rt_req && rt_ue_ack && ue_rt_we;
+  wire [1:0] upd_src_mode = ue_rt_wdata[DNB_RT_SRC+DNB_RTF_MODE+:2];
+  wire [1:0] upd_dst_mode = ue_rt_wdata[DNB_RT_DST+DNB_RTF_MODE+:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ue_rs_rule_upd       <= 1'b0;
+      ue_rs_rule_upd_id    <= {DNB_RID_W{1'b0}};
+      ue_rs_rule_upd_coded <= 1'b0;
+    end else begin
+      ue_rs_rule_upd <= rt_written && live_write_q;
+      if (rt_written && live_write_q) begin
+        ue_rs_rule_upd_id    <= rule_id_q;
+        ue_rs_rule_upd_coded <= ue_rt_wdata[DNB_RT_IN_USE]
+                              && (upd_src_mode == DNB_PM_CODED || upd_dst_mode == DNB_PM_CODED);
+      end
+    end
+  end
+
   // ===========================================================================
   // Completion
   // ===========================================================================
+  reg [3:0] status_q;
+  reg [7:0] reason_q;
+  reg [COUNT_W-1:0] entries_q;
   reg hard_fault_q;
   reg [DRAIN_W-1:0] drain_q;
 
-  assign ue_hu_cmd_ready  = ms_init_done && (state == ST_IDLE);
-  assign ue_hu_cpl_valid  = (state == ST_CPL);
-  assign ue_hu_hard_fault = ue_hu_cpl_valid && hu_ue_cpl_ready && hard_fault_q;
-  assign ue_hu_idle       = (state == ST_IDLE);
+  assign ue_hu_cmd_ready   = ms_init_done && (state == ST_IDLE);
+  assign ue_hu_cpl_valid   = (state == ST_CPL) && !svc_q;
+  assign ue_hu_cpl_status  = status_q;
+  assign ue_hu_cpl_reason  = reason_q;
+  assign ue_hu_cpl_entries = entries_q;
+  assign ue_hu_cpl_moves   = pl_moves;
+  assign ue_hu_hard_fault  = ue_hu_cpl_valid && hu_ue_cpl_ready && hard_fault_q;
+  assign ue_hu_idle        = (state == ST_IDLE);
+
+  assign ue_rs_done       = (state == ST_CPL) && svc_q;
+  assign ue_rs_status     = status_q;
+  assign ue_rs_hard_fault = ue_rs_done && hard_fault_q;
+  assign ue_rs_entries    = entries_q;
+  assign ue_rs_moves      = pl_moves;
 
   // ===========================================================================
   // Command sequence
@@ -732,16 +936,19 @@ module dnb_ue_engine #(
       ue_rt_req         <= 1'b0;
       ue_rt_we          <= 1'b0;
       ue_rt_wdata       <= {DNB_RT_DATA_W{1'b0}};
+      live_write_q      <= 1'b0;
       ue_as_req         <= 1'b0;
+      copy_read_q       <= 1'b0;
       ue_hc_clear_req   <= 1'b0;
       as_done_q         <= 1'b0;
+      as_bad_q          <= 1'b0;
       hc_done_q         <= 1'b0;
       rt_done_q         <= 1'b0;
       ue_sc_cmd_active  <= 1'b0;
-      ue_hu_cpl_status  <= DNB_CS_OK;
-      ue_hu_cpl_reason  <= DNB_CR_NONE;
+      status_q          <= DNB_CS_OK;
+      reason_q          <= DNB_CR_NONE;
       ue_hu_cpl_rule_id <= {DNB_RID_W{1'b0}};
-      ue_hu_cpl_entries <= {COUNT_W{1'b0}};
+      entries_q         <= {COUNT_W{1'b0}};
       hard_fault_q      <= 1'b0;
       drain_q           <= {DRAIN_W{1'b0}};
     end else begin
@@ -753,6 +960,7 @@ module dnb_ue_engine #(
       if (ue_as_req && as_ue_ack) begin
         ue_as_req <= 1'b0;
         as_done_q <= 1'b1;
+        as_bad_q  <= copy_read_q && as_ue_uncorrectable;
       end
       if (ue_hc_clear_req && hc_ue_clear_ack) begin
         ue_hc_clear_req <= 1'b0;
@@ -764,19 +972,39 @@ module dnb_ue_engine #(
           if (take) begin
             state             <= ST_CHECK;
             ue_hu_cpl_rule_id <= hu_ue_cmd[DNB_CMDF_RULE_ID+:DNB_RID_W];
-            ue_hu_cpl_status  <= DNB_CS_OK;
-            ue_hu_cpl_reason  <= DNB_CR_NONE;
-            ue_hu_cpl_entries <= {COUNT_W{1'b0}};
+            status_q          <= DNB_CS_OK;
+            reason_q          <= DNB_CR_NONE;
+            entries_q         <= {COUNT_W{1'b0}};
             hard_fault_q      <= 1'b0;
+          end else if (svc_take) begin
+            status_q     <= DNB_CS_OK;
+            reason_q     <= DNB_CR_NONE;
+            entries_q    <= {COUNT_W{1'b0}};
+            hard_fault_q <= 1'b0;
+            count_q      <= {COUNT_W{1'b0}};
+            case (rs_ue_op)
+              SVC_RETIRE: begin
+                state           <= ST_BCAST;
+                bcast_op_q      <= DNB_OP_RETIRE;
+                bcast_version_q <= rs_ue_version;
+                bcast_then_q    <= THEN_CPL;
+              end
+              SVC_UNPIN: begin
+                state <= ST_PIN;
+              end
+              default: begin
+                state <= ST_TABLE_READ;
+              end
+            endcase
           end
         end
 
         // Checks 1 to 9 on the registered record
         ST_CHECK: begin
           if (check_reason != DNB_CR_NONE) begin
-            state            <= ST_CPL;
-            ue_hu_cpl_status <= DNB_CS_MALFORMED;
-            ue_hu_cpl_reason <= check_reason;
+            state    <= ST_CPL;
+            status_q <= DNB_CS_MALFORMED;
+            reason_q <= check_reason;
           end else if (is_delete) begin
             state <= ST_TABLE_READ;
           end else begin
@@ -786,9 +1014,9 @@ module dnb_ue_engine #(
 
         ST_CODE_SRC: begin
           if (src_coded && !code_entry_ok) begin
-            state            <= ST_CPL;
-            ue_hu_cpl_status <= DNB_CS_MALFORMED;
-            ue_hu_cpl_reason <= DNB_CR_CODE_TABLE;
+            state    <= ST_CPL;
+            status_q <= DNB_CS_MALFORMED;
+            reason_q <= DNB_CR_CODE_TABLE;
           end else begin
             state <= ST_CODE_DST;
           end
@@ -796,9 +1024,9 @@ module dnb_ue_engine #(
 
         ST_CODE_DST: begin
           if (dst_coded && !code_entry_ok) begin
-            state            <= ST_CPL;
-            ue_hu_cpl_status <= DNB_CS_MALFORMED;
-            ue_hu_cpl_reason <= DNB_CR_CODE_TABLE;
+            state    <= ST_CPL;
+            status_q <= DNB_CS_MALFORMED;
+            reason_q <= DNB_CR_CODE_TABLE;
           end else begin
             state <= ST_TABLE_READ;
           end
@@ -820,18 +1048,28 @@ module dnb_ue_engine #(
 
         ST_TABLE_CHECK: begin
           if (table_bad_q) begin
-            state            <= ST_CPL;
-            ue_hu_cpl_status <= DNB_CS_UNCORRECTABLE;
+            state    <= ST_CPL;
+            status_q <= DNB_CS_UNCORRECTABLE;
+          end else if (is_settle) begin
+            state        <= ST_TABLE_WRITE;
+            ue_rt_req    <= 1'b1;
+            ue_rt_we     <= 1'b1;
+            ue_rt_wdata  <= settle_word;
+            live_write_q <= 1'b1;
+            rt_done_q    <= 1'b0;
+          end else if (is_place) begin
+            state     <= ST_PIN;
+            version_q <= ~table_version;
           end else if (is_insert && table_in_use) begin
-            state            <= ST_CPL;
-            ue_hu_cpl_status <= DNB_CS_EXISTS;
+            state    <= ST_CPL;
+            status_q <= DNB_CS_EXISTS;
           end else if (!is_insert && !table_in_use) begin
-            state            <= ST_CPL;
-            ue_hu_cpl_status <= DNB_CS_NOT_FOUND;
+            state    <= ST_CPL;
+            status_q <= DNB_CS_NOT_FOUND;
           end else if (is_modify && table_profile != profile_q) begin
-            state            <= ST_CPL;
-            ue_hu_cpl_status <= DNB_CS_MALFORMED;
-            ue_hu_cpl_reason <= DNB_CR_PROFILE_CHANGE;
+            state    <= ST_CPL;
+            status_q <= DNB_CS_MALFORMED;
+            reason_q <= DNB_CR_PROFILE_CHANGE;
           end else if (is_delete) begin
             state           <= ST_BCAST;
             version_q       <= table_version;
@@ -845,13 +1083,47 @@ module dnb_ue_engine #(
           end
         end
 
+        // Old rows of a PLACE pinned, or the rows of an UNPIN released
+        ST_PIN: begin
+          if (pn_idle) begin
+            state <= ST_PIN_WAIT;
+          end
+        end
+
+        ST_PIN_WAIT: begin
+          if (pn_done) begin
+            if (pn_status == PN_HARD_FAULT) begin
+              state        <= ST_CPL;
+              status_q     <= DNB_CS_UNCORRECTABLE;
+              hard_fault_q <= 1'b1;
+            end else if (is_unpin) begin
+              state    <= ST_CPL;
+              status_q <= (pn_status == PN_BAD_SHADOW) ? DNB_CS_UNCORRECTABLE : DNB_CS_OK;
+            end else if (pn_status == PN_OK && value_seen_q) begin
+              state <= ST_EXPAND;
+            end else begin
+              // No usable shadow word, nothing of the new version written
+              state           <= ST_BCAST;
+              status_q        <= DNB_CS_UNCORRECTABLE;
+              bcast_op_q      <= DNB_OP_RETIRE;
+              bcast_version_q <= version_q;
+              bcast_then_q    <= THEN_CPL;
+            end
+          end
+        end
+
+        ST_EXPAND: begin
+          state     <= ST_COUNT;
+          bank_en_q <= profile_banks;
+        end
+
         // Check 15, the free counts have settled since the last slot
         ST_COUNT: begin
           if (count_valid) begin
             count_q <= expand_count;
             if (table_full) begin
-              state            <= ST_CPL;
-              ue_hu_cpl_status <= DNB_CS_TABLE_FULL;
+              state    <= ST_CPL;
+              status_q <= DNB_CS_TABLE_FULL;
             end else begin
               state            <= ST_NEXT;
               ue_sc_cmd_active <= 1'b1;
@@ -879,8 +1151,9 @@ module dnb_ue_engine #(
             case (pl_status)
               PL_OK: begin
                 if (ent_last_q) begin
-                  state           <= ST_FINISH;
+                  state           <= is_place ? ST_COPY : ST_FINISH;
                   ue_as_req       <= 1'b1;
+                  copy_read_q     <= is_place;
                   ue_hc_clear_req <= is_insert;
                   as_done_q       <= 1'b0;
                   hc_done_q       <= !is_insert;
@@ -889,17 +1162,17 @@ module dnb_ue_engine #(
                 end
               end
               PL_HARD_FAULT: begin
-                state            <= ST_PURGE;
-                ue_hu_cpl_status <= DNB_CS_UNCORRECTABLE;
-                hard_fault_q     <= 1'b1;
+                state        <= ST_PURGE;
+                status_q     <= DNB_CS_UNCORRECTABLE;
+                hard_fault_q <= 1'b1;
               end
               PL_NO_SLOT, PL_BAD_SHADOW: begin
                 // Rollback of the rule's own entries
-                state            <= ST_BCAST;
-                bcast_op_q       <= DNB_OP_RETIRE;
-                bcast_version_q  <= version_q;
-                bcast_then_q     <= THEN_CPL;
-                ue_hu_cpl_status <= (pl_status == PL_NO_SLOT) ? DNB_CS_NO_SLOT : DNB_CS_UNCORRECTABLE;
+                state           <= ST_BCAST;
+                bcast_op_q      <= DNB_OP_RETIRE;
+                bcast_version_q <= version_q;
+                bcast_then_q    <= THEN_CPL;
+                status_q        <= (pl_status == PL_NO_SLOT) ? DNB_CS_NO_SLOT : DNB_CS_UNCORRECTABLE;
               end
               default: begin
                 state <= ST_CPL;
@@ -908,13 +1181,50 @@ module dnb_ue_engine #(
           end
         end
 
+        // Live action word read, then written under the new version
+        ST_COPY: begin
+          if (as_done_q) begin
+            if (as_bad_q) begin
+              state           <= ST_BCAST;
+              status_q        <= DNB_CS_UNCORRECTABLE;
+              bcast_op_q      <= DNB_OP_RETIRE;
+              bcast_version_q <= version_q;
+              bcast_then_q    <= THEN_CPL;
+            end else begin
+              state       <= ST_FINISH;
+              ue_as_req   <= 1'b1;
+              copy_read_q <= 1'b0;
+              as_done_q   <= 1'b0;
+            end
+          end
+        end
+
         // Action word and counter clear before the commit
         ST_FINISH: begin
           if (as_done_q && hc_done_q) begin
+            if (is_place) begin
+              state        <= ST_PEND_WRITE;
+              ue_rt_req    <= 1'b1;
+              ue_rt_we     <= 1'b1;
+              ue_rt_wdata  <= pend_word;
+              live_write_q <= 1'b0;
+              rt_done_q    <= 1'b0;
+            end else begin
+              state           <= ST_BCAST;
+              bcast_op_q      <= is_insert ? DNB_OP_COMMIT : DNB_OP_SWAP;
+              bcast_version_q <= version_q;
+              bcast_then_q    <= THEN_TABLE;
+            end
+          end
+        end
+
+        // Pending fields of a PLACE, written before its commit
+        ST_PEND_WRITE: begin
+          if (rt_done_q) begin
             state           <= ST_BCAST;
-            bcast_op_q      <= is_insert ? DNB_OP_COMMIT : DNB_OP_SWAP;
+            bcast_op_q      <= DNB_OP_COMMIT;
             bcast_version_q <= version_q;
-            bcast_then_q    <= THEN_TABLE;
+            bcast_then_q    <= THEN_PLACED;
           end
         end
 
@@ -927,20 +1237,25 @@ module dnb_ue_engine #(
         ST_BCAST_WAIT: begin
           if (pl_done) begin
             if (pl_status == PL_HARD_FAULT) begin
-              // A DELETE that did not retire leaves the rule as it was. The
-              // entries of an INSERT or MODIFY are freed row by row.
-              state            <= is_delete ? ST_CPL : ST_PURGE;
-              ue_hu_cpl_status <= DNB_CS_UNCORRECTABLE;
-              hard_fault_q     <= 1'b1;
+              // A DELETE or RETIRE that did not retire leaves the rows as
+              // they were. The entries written by the command are freed row
+              // by row.
+              state        <= (is_delete || is_retire) ? ST_CPL : ST_PURGE;
+              status_q     <= DNB_CS_UNCORRECTABLE;
+              hard_fault_q <= 1'b1;
             end else if (bcast_then_q == THEN_TABLE) begin
-              state       <= ST_TABLE_WRITE;
-              ue_rt_req   <= 1'b1;
-              ue_rt_we    <= 1'b1;
-              ue_rt_wdata <= is_delete ? {{(DNB_RT_DATA_W - 2) {1'b0}}, version_q, 1'b0} : table_word;
-              rt_done_q   <= 1'b0;
-              drain_q     <= {DRAIN_W{1'b0}};
+              state        <= ST_TABLE_WRITE;
+              ue_rt_req    <= 1'b1;
+              ue_rt_we     <= 1'b1;
+              ue_rt_wdata  <= is_delete ? {{(DNB_RT_DATA_W - 2) {1'b0}}, version_q, 1'b0} : table_word;
+              live_write_q <= 1'b1;
+              rt_done_q    <= 1'b0;
+              drain_q      <= {DRAIN_W{1'b0}};
             end else begin
               state <= ST_CPL;
+              if (bcast_then_q == THEN_PLACED) begin
+                entries_q <= count_q;
+              end
             end
           end
         end
@@ -952,8 +1267,8 @@ module dnb_ue_engine #(
             drain_q <= drain_q + 1'b1;
           end
           if (rt_done_q && (!is_delete || drain_q == DRAIN_LAST)) begin
-            state             <= ST_CPL;
-            ue_hu_cpl_entries <= is_delete ? {COUNT_W{1'b0}} : count_q;
+            state     <= ST_CPL;
+            entries_q <= (is_delete || svc_q) ? {COUNT_W{1'b0}} : count_q;
           end
         end
 
@@ -969,8 +1284,9 @@ module dnb_ue_engine #(
           end
         end
 
+        // A service operation ends with the one-cycle done
         ST_CPL: begin
-          if (hu_ue_cpl_ready) begin
+          if (svc_q || hu_ue_cpl_ready) begin
             state            <= ST_IDLE;
             ue_sc_cmd_active <= 1'b0;
           end
