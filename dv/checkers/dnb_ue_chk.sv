@@ -20,6 +20,13 @@ module dnb_ue_chk #(
     input logic                            hu_ue_cpl_ready,
     input logic                            ue_hu_hard_fault,
     input logic                            ue_hu_idle,
+    input logic                            rs_ue_req,
+    input logic                            svc_take,
+    input logic                            ue_rs_done,
+    input logic [                     3:0] ue_rs_status,
+    input logic                            ue_rs_hard_fault,
+    input logic                            ue_rs_rule_upd,
+    input logic [                     9:0] ue_rs_rule_upd_id,
     input logic                            ue_ms_req,
     input logic [                     3:0] ue_ms_op,
     input logic [$clog2(BANKS*ROWS)-1:0]   ue_ms_row,
@@ -33,6 +40,9 @@ module dnb_ue_chk #(
     input logic [             BANKS-1:0]   ue_ms_bank_en,
     input logic                            ue_ms_pair,
     input logic                            ms_ue_gnt,
+    input logic                            pin_owns,
+    input logic [         BANKS*ROWS-1:0]  ta_row_error,
+    input logic [       BANKS*ROWS*3-1:0]  ta_row_state,
     input logic                            ta_err_any,
     input logic                            ue_ss_req,
     input logic                            ue_ss_we,
@@ -63,8 +73,10 @@ module dnb_ue_chk #(
   wire bcast_op = (ue_ms_op == DNB_OP_COMMIT) || (ue_ms_op == DNB_OP_RETIRE) || (ue_ms_op == DNB_OP_SWAP);
   wire row_op = (ue_ms_op == DNB_OP_WRITE) || (ue_ms_op == DNB_OP_MOVE);
 
-  // Command in execution, from its hand-over to its completion
+  // Command in execution, from its hand-over to its completion, and
+  // service operation from its start to its done
   logic busy;
+  logic svc_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,6 +87,31 @@ module dnb_ue_chk #(
       busy <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      svc_busy <= 1'b0;
+    end else if (svc_take) begin
+      svc_busy <= 1'b1;
+    end else if (ue_rs_done) begin
+      svc_busy <= 1'b0;
+    end
+  end
+
+  // Last shadow word written, including a write accepted in this cycle
+  localparam int AW = $clog2(BANKS * ROWS);
+  logic [AW-1:0] shadow_last;
+  logic [AW-1:0] shadow_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_last <= '0;
+    end else if (ue_ss_req && ue_ss_we && ss_ue_ack) begin
+      shadow_last <= ue_ss_addr;
+    end
+  end
+
+  assign shadow_now = (ue_ss_req && ue_ss_we && ss_ue_ack) ? ue_ss_addr : shadow_last;
 
   // ===========================================================================
   // Command ring
@@ -104,9 +141,43 @@ module dnb_ue_chk #(
   else $error("engine reports idle while it holds a command");
 
   a_quiet_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |->
+  assert property (@(posedge clk) disable iff (!rst_n) !busy && !svc_busy |->
       !ue_ms_req && !ue_as_req && !ue_rt_req && !ue_hc_clear_req && !ue_sc_cmd_active)
-  else $error("engine requests a unit without a command");
+  else $error("engine requests a unit without a command or service operation");
+
+  // ===========================================================================
+  // Service port
+  // ===========================================================================
+  a_svc_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) svc_take |-> !busy && !svc_busy && rs_ue_req)
+  else $error("service operation started beside a command or another operation");
+
+  a_svc_no_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) svc_busy |-> !ue_hu_cmd_ready && !ue_hu_cpl_valid)
+  else $error("ring command port active during a service operation");
+
+  a_svc_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) svc_busy && !ue_rs_done |-> rs_ue_req)
+  else $error("service request dropped before its done");
+
+  a_done_in_op :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_rs_done |-> svc_busy)
+  else $error("done without a service operation");
+
+  a_done_status :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_rs_done |->
+      ue_rs_status inside {DNB_CS_OK, DNB_CS_NO_SLOT, DNB_CS_UNCORRECTABLE})
+  else $error("service operation ended with status %0d", ue_rs_status);
+
+  a_svc_hard_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_rs_hard_fault |->
+      ue_rs_done && ue_rs_status == DNB_CS_UNCORRECTABLE)
+  else $error("hard fault outside an UNCORRECTABLE done");
+
+  a_rule_upd :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_rs_rule_upd |->
+      $past(ue_rt_req && rt_ue_ack && ue_rt_we) && ue_rs_rule_upd_id == $past(ue_rt_addr))
+  else $error("rule update reported without its rule table write");
 
   // ===========================================================================
   // Scheduler port
@@ -153,6 +224,19 @@ module dnb_ue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ms_ue_gnt && row_op |->
       !(ue_ss_req && ue_ss_we && !ss_ue_ack))
   else $error("row write granted before its shadow word was written");
+
+  // The last shadow word written belongs to the row (pair) being written
+  a_shadow_of_row :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ue_gnt && row_op |->
+      shadow_now == ue_ms_row || (ue_ms_pair && shadow_now == ue_ms_row + AW'(ROWS)))
+  else $error("row %0d granted, last shadow word written is %0d", ue_ms_row, shadow_now);
+
+  // An in-place rewrite keeps the row's state, unless the row is in error
+  a_pin_state :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ue_gnt && pin_owns |->
+      ue_ms_op == DNB_OP_WRITE
+      && (ta_row_error[ue_ms_row] || ue_ms_state == ta_row_state[ue_ms_row*3+:3]))
+  else $error("in-place rewrite of row %0d changes its state", ue_ms_row);
 
   // ===========================================================================
   // Store, table and counter ports
@@ -205,6 +289,13 @@ bind dnb_ue_engine dnb_ue_chk #(
     .hu_ue_cpl_ready  (hu_ue_cpl_ready),
     .ue_hu_hard_fault (ue_hu_hard_fault),
     .ue_hu_idle       (ue_hu_idle),
+    .rs_ue_req        (rs_ue_req),
+    .svc_take         (svc_take),
+    .ue_rs_done       (ue_rs_done),
+    .ue_rs_status     (ue_rs_status),
+    .ue_rs_hard_fault (ue_rs_hard_fault),
+    .ue_rs_rule_upd   (ue_rs_rule_upd),
+    .ue_rs_rule_upd_id(ue_rs_rule_upd_id),
     .ue_ms_req        (ue_ms_req),
     .ue_ms_op         (ue_ms_op),
     .ue_ms_row        (ue_ms_row),
@@ -218,6 +309,9 @@ bind dnb_ue_engine dnb_ue_chk #(
     .ue_ms_bank_en    (ue_ms_bank_en),
     .ue_ms_pair       (ue_ms_pair),
     .ms_ue_gnt        (ms_ue_gnt),
+    .pin_owns         (pin_owns),
+    .ta_row_error     (ta_row_error),
+    .ta_row_state     (ta_row_state),
     .ta_err_any       (ta_err_any),
     .ue_ss_req        (ue_ss_req),
     .ue_ss_we         (ue_ss_we),
