@@ -28,7 +28,7 @@ accepting edge is stage 0.
    Host unit, hu\_, "dnb_hu_regs, dnb_hu_direct", "APB4 registers, direct access sequencing, interrupt, register windows"
    Ring unit, hu\_, "dnb_hu_ring, dnb_hu_ring_fetch, dnb_hu_ring_cpl", "Ring registers, command fetch and completion write over AXI4"
    Hit counters, hc\_, dnb_hc_counters, "1,024 packet and byte counters, read-modify-write pipeline, read-and-clear"
-   Update engine, ue\_, "dnb_ue_engine, dnb_ue_place, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback"
+   Update engine, ue\_, "dnb_ue_engine, dnb_ue_check, dnb_ue_entry, dnb_ue_place, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
    Rule table, rt\_, dnb_ue_rtab, "1,024 x 128 SRAM with SECDED, initialization sweep, background scrub"
    Array scrubber, sc\_, "dnb_sc_scrub, dnb_sc_mirror, dnb_sc_scrub_find", "Row state mirror, row check against the shadow store, repair, poisoning"
    Error manager, sc\_, "dnb_sc_errq, dnb_sc_sram_scrub, dnb_re_backing", "Error queue, action and shadow store scrub, code table backing copy"
@@ -440,38 +440,106 @@ scrubber gets one slot in twelve, except in the second line.
 ------------------
 
 The update engine ``dnb_ue_engine`` executes the rule commands of the
-interface specification, section 8, one at a time. It takes a record from the
-ring unit, makes checks 1 to 15 of section 8.4 in their order, and then
-writes the rule through the scheduler's ``ue_ms_`` port, the shadow store,
-the action store, the hit counters and the rule table ``dnb_ue_rtab``. It
-contains the range expander ``dnb_ue_expand``, the free row counts
-``dnb_ue_free`` and the placement unit ``dnb_ue_place``, which owns the
-scheduler and shadow store ports and runs the placement of the Danube-ACL
-Rule Management Specification, section 3.2, and every broadcast.
+interface specification, section 8, and the service operations of the
+re-encode sequencer, one at a time. It takes a record from the ring unit,
+makes checks 1 to 15 of section 8.4 in their order, and then writes the rule
+through the scheduler's ``ue_ms_`` port, the shadow store, the action store,
+the hit counters and the rule table ``dnb_ue_rtab``. It contains the command
+checks ``dnb_ue_check``, the range expander ``dnb_ue_expand``, the entry
+assembly ``dnb_ue_entry``, the free row counts ``dnb_ue_free``, the placement
+unit ``dnb_ue_place``, which runs the placement of the Danube-ACL Rule
+Management Specification, section 3.2, and every broadcast, and the in-place
+rewrite unit ``dnb_ue_pin``. The scheduler and shadow store ports belong to
+the rewrite unit while it is busy and to the placement unit otherwise, and
+the two are never busy together.
 
-A command passes the states below.
+A command or service operation passes the states below.
 
 .. csv-table::
    :header: State, Work
 
    CHECK, "Checks 1 to 9 on the registered record, reserved bits reduced on the accepting edge"
    "CODE_SRC, CODE_DST", "Check 10, one cycle a field on the combinational read port of the active code bank"
-   "TABLE_READ, TABLE_WAIT, TABLE_CHECK", "Rule table word read, checks 11 to 14. DELETE continues with its RETIRE"
-   COUNT, "Check 15 once the expansion count is known. The expander was started in CHECK"
+   "TABLE_READ, TABLE_WAIT, TABLE_CHECK", "Rule table word read, checks 11 to 14. DELETE continues with its RETIRE, PLACE with PIN, SETTLE with TABLE_WRITE"
+   "PIN, PIN_WAIT", "In-place rewrite of a rule's rows, for PLACE and UNPIN"
+   EXPAND, "PLACE only, the expander started on the new port fields"
+   COUNT, "Check 15 once the expansion count is known (not for PLACE). The expander was started in CHECK"
    "NEXT, PLACE, PLACE_WAIT", "One prefix pair a placement, the entry assembled from the record and the pair"
+   COPY, "PLACE only, the live action word read"
    FINISH, "Action word and counter clear (INSERT only), in parallel"
-   "BCAST, BCAST_WAIT", "COMMIT, SWAP or RETIRE, also the RETIRE of a rollback"
+   PEND_WRITE, "PLACE only, the rule table word with the pending fields, before the COMMIT"
+   "BCAST, BCAST_WAIT", "COMMIT, SWAP or RETIRE, also the RETIRE of a rollback and of the RETIRE operation"
    TABLE_WRITE, "Rule table word. A DELETE then waits DNB_DRAIN_CYCLES after its RETIRE"
    "PURGE, PURGE_WAIT", "After a hard fault, every row that the command wrote is set FREE by a single-row state write"
-   CPL, "Completion held until the ring unit takes it"
+   CPL, "Completion held until the ring unit takes it, or the one-cycle ``ue_rs_done``"
 
-The rule table word is written after the broadcast, so a command that ends
-with a hard fault leaves it unchanged. A hard fault forbids the RETIRE of a
-rollback, so the rows written by the command are kept in a 1,024-bit vector
-and freed one slot each by a state write, which is allowed while rows are in
-error. The scrubber's rule 7 of the Danube-ACL Rule Management Specification
-sees the rule and version being written on ``ue_sc_cmd_*`` until the
-completion.
+The rule table word of a command is written after the broadcast, so a
+command that ends with a hard fault leaves it unchanged. A hard fault forbids
+the RETIRE of a rollback, so the rows written by the command are kept in a
+1,024-bit vector and freed one slot each by a state write, which is allowed
+while rows are in error. The scrubber's rule 7 of the Danube-ACL Rule
+Management Specification sees the rule and version being written on
+``ue_sc_cmd_*`` from the first entry to the completion.
+
+The engine reports every rule table write that sets live fields (INSERT,
+MODIFY, DELETE and SETTLE) on ``ue_rs_rule_upd`` in the cycle after the
+write is acknowledged. ``ue_rs_rule_upd_coded`` is high when the word written
+has IN_USE set and a CODED port field. The sequencer keeps its vector of
+coded rules from these reports.
+
+3.12.1 Service operations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The re-encode sequencer holds ``rs_ue_req`` and the operation's fields until
+the one-cycle ``ue_rs_done``. An operation is taken only in the idle state
+and only while no ring record is offered, and the engine takes no ring record
+until the operation is done. The four operations are listed below.
+
+.. csv-table::
+   :header: Operation, Steps, Status
+
+   PLACE, "Rule table word read. The rows of the live version are pinned to ``rs_ue_phase`` in place, and the first usable shadow word gives value, mask and priority, with every bit that the block fills in made don't-care. The new port fields are expanded and placed as for an INSERT, each entry pinned to the opposite phase, PENDING under the other version. The live action word is copied to the new version, the pending fields are written and the new version is committed", "OK with ENTRIES and MOVES. NO_SLOT or UNCORRECTABLE after a RETIRE of the new version, with the live rows left pinned"
+   RETIRE, "One RETIRE broadcast of ``rs_ue_rule_id`` and ``rs_ue_version``", "OK, or UNCORRECTABLE at a hard fault"
+   UNPIN, "The rows of ``rs_ue_rule_id`` and ``rs_ue_version`` rewritten in place with the phase bit don't-care", "OK, or UNCORRECTABLE when a row's shadow word was unusable (that row is skipped) or at a hard fault"
+   SETTLE, "Rule table word read and written back with the pending fields as live fields and the pending fields zero", "OK, or UNCORRECTABLE for an uncorrectable word, which is left as it is"
+
+An uncorrectable rule table word ends a PLACE before any row is changed. An
+uncorrectable action word ends it after its entries are placed, with the
+RETIRE of the new version. A PLACE changes no hit counter. The RETIRE
+operation does not wait for the pipeline to drain, which the sequencer does
+after the flip.
+
+3.12.2 In-place rewrite
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dnb_ue_pin`` finds the rows of a rule and version in the per-row exports
+of the array. A row is taken when its rule ID and version match and it is
+not FREE. In an IPv6 bank pair only the even bank's rows are taken, and the
+pair is read and written as one. The rows are registered in a 1,024-bit
+vector at the start and taken one at a time through a ``dnb_ue_find``
+encoder. Each row goes through the steps below.
+
+1. Its shadow word (both words of a pair) is read. A word that is
+   uncorrectable, or whose rule ID or version differs from the operation's,
+   is unusable. A PLACE then ends, an UNPIN skips the row.
+2. The low word is written back with the phase bit (key bit 0) changed: value
+   ``rs_ue_phase`` and mask 0 for a PLACE, value 0 and mask 1 for an UNPIN.
+   The high word of a pair does not change.
+3. The unit waits until ``ta_err_any`` is low, with ``ue_sc_repair_wait``
+   high, and ends with a hard fault when ``sc_ue_hard_fault`` rises.
+4. The row (pair) is written with OP WRITE from the shadow words, with the
+   state read from ``ta_row_state`` and the poison bit from ``ta_row_error``
+   in that cycle. Because no row has a fault then, a row error can only be
+   poison, which the rewrite keeps.
+
+The shadow word is written before the row write is requested, as rule 8 of
+the Danube-ACL Rule Management Specification requires. A scrubber check
+between the two writes finds the row's contents differing from the new word
+and rewrites the row from it with the mirror's state, which is the same
+rewrite. Each row takes one maintenance slot.
+
+3.12.3 Placement timing and ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Placement works on row vectors in flip-flops and on two-stage encoders
 ``dnb_ue_find`` (groups of 32 rows, then 32 groups), built from the
@@ -501,19 +569,25 @@ interface specification, section 3.2.
 
    "ms_init_done, hu_bank_bind", in, "1, 2 x BANKS", "No command before the sweep ends. Bank binding, read at the start of a command"
    "hu_ue_cmd_valid, hu_ue_cmd", in, "1, 1,024", "Command record from the ring unit"
-   ue_hu_cmd_ready, out, 1, "High only while no command is held"
+   ue_hu_cmd_ready, out, 1, "High only while no command or operation is held"
    "ue_hu_cpl_valid, ue_hu_cpl_status, ue_hu_cpl_reason, ue_hu_cpl_rule_id, ue_hu_cpl_entries, ue_hu_cpl_moves", out, "1, 4, 8, 10, 10, 16", "Completion, held until hu_ue_cpl_ready"
    hu_ue_cpl_ready, in, 1, "Ring unit takes the completion"
    ue_hu_hard_fault, out, 1, "Pulse with an UNCORRECTABLE completion caused by a hard row fault"
-   ue_hu_idle, out, 1, "No command held"
+   ue_hu_idle, out, 1, "No command or operation held"
+   "rs_ue_req, rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase", in, "1, 2, 10, 1, 1", "Service operation (0 PLACE, 1 RETIRE, 2 UNPIN, 3 SETTLE), held until ue_rs_done. The version is that of RETIRE and UNPIN, the phase that of PLACE"
+   "rs_ue_src, rs_ue_dst", in, "64 each", "New port fields of a PLACE, in the format of the interface specification, section 8.3, already checked"
+   "ue_rs_done, ue_rs_status, ue_rs_hard_fault", out, "1, 4, 1", "Operation finished, its status (OK, NO_SLOT or UNCORRECTABLE) and hard fault, for one cycle"
+   "ue_rs_entries, ue_rs_moves", out, "10, 16", "New entries (pairs for IPv6) and moves of a PLACE, with ue_rs_done"
+   "ue_rs_free_ipv4, ue_rs_free_ipv6, ue_rs_free_egress", out, "11 each", "Free rows of each profile (row pairs for IPv6), from dnb_ue_free"
+   "ue_rs_rule_upd, ue_rs_rule_upd_id, ue_rs_rule_upd_coded", out, "1, 10, 1", "A rule table write that set live fields, its rule ID and whether the rule now has a CODED field"
    "ue_ms_req .. ue_ms_pair", out, "as section 3.7", "Scheduler request, held until ms_ue_gnt. A broadcast is withdrawn while ta_err_any is high"
    "ms_ue_gnt, ms_ue_rsp_valid", in, 1 each, "Grant and response"
    "ta_ovl_hit, ta_ovl_prec, ta_ovl_err", in, "ENTRIES, ENTRIES, 1", "Overlap result"
-   "ta_err_any, ta_row_free, ta_row_rule_id, ta_row_error", in, "1, ENTRIES, 10 x ENTRIES, ENTRIES", "Array state. ta_row_error keeps poisoned and faulty rows from being moved"
+   "ta_err_any, ta_row_free, ta_row_rule_id, ta_row_version, ta_row_state, ta_row_error", in, "1, ENTRIES, 10 x ENTRIES, ENTRIES, 3 x ENTRIES, ENTRIES", "Array state. ta_row_error keeps poisoned and faulty rows from being moved"
    "ue_ss_req, ue_ss_we, ue_ss_addr, ue_ss_wdata", out, "1, 1, AW, 2 x KEY_W + 27", "Shadow store, first claim on the store"
    "ss_ue_ack, ss_ue_rvalid, ss_ue_rdata, ss_ue_corrected, ss_ue_uncorrectable", in, , "Shadow store response"
-   "ue_as_req, ue_as_we, ue_as_addr, ue_as_wdata", out, "1, 1, 11, 32", "Action word at {version, rule ID}, held until ack"
-   "as_ue_ack, as_ue_rdata, as_ue_corrected, as_ue_uncorrectable", in, "1, 32, 1, 1", "Action store response, read data unused"
+   "ue_as_req, ue_as_we, ue_as_addr, ue_as_wdata", out, "1, 1, 11, 32", "Action word at {version, rule ID}, held until ack. A PLACE reads the live word and writes it under the new version"
+   "as_ue_ack, as_ue_rdata, as_ue_corrected, as_ue_uncorrectable", in, "1, 32, 1, 1", "Action store response"
    "ue_re_field, ue_re_layer, ue_re_slot", out, "1, 1, 6", "Entry of the active code bank"
    "re_ue_lo, re_ue_hi, re_ue_valid, re_ue_parity_err", in, "16, 16, 1, 1", "Combinational answer"
    "ue_rt_req, ue_rt_we, ue_rt_addr, ue_rt_wdata", out, "1, 1, 10, 120", "Rule table word, held until ack"
@@ -524,7 +598,7 @@ interface specification, section 3.2.
    "ue_sc_cmd_active, ue_sc_cmd_rule_id, ue_sc_cmd_version", out, "1, 10, 1", "Rule and version being written, from the first placement to the completion"
    sc_ue_hard_fault, in, 1, "Every row still in error is a known hard fault"
 
-The action store takes the engine's write in the bubble's S7 cycle when the
+The action store takes the engine's access in the bubble's S7 cycle when the
 host does not request it, so a host access is never delayed by the engine.
 
 4 Error Queue, SRAM Scrub and Code Table Copy
