@@ -737,7 +737,7 @@ module dnb_ue_engine #(
   wire [ENTRY_AW-1:0] pn_ss_addr;
   wire [CONTENT_W-1:0] pn_ss_wdata;
 
-  // A PLACE pins the live version, an UNPIN frees the version it names
+  // A PLACE pins the live version, an UNPIN releases the version it names
   dnb_ue_pin #(
       .BANKS(BANKS),
       .ROWS (ROWS),
