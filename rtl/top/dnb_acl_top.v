@@ -1361,6 +1361,7 @@ module dnb_acl_top (
       .ta_row_free         (ta_row_free),
       .ta_row_rule_id      (ta_row_rule_id),
       .ta_row_version      (ta_row_version),
+      .ta_row_state        (ta_row_state),
       .ta_row_error        (ta_row_error),
       .ue_ss_req           (ue_ss_req),
       .ue_ss_we            (ue_ss_we),

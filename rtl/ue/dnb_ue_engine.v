@@ -133,12 +133,6 @@ module dnb_ue_engine #(
   localparam DRAIN_W = $clog2(DNB_DRAIN_CYCLES + 1);
   localparam [DRAIN_W-1:0] DRAIN_LAST = DNB_DRAIN_CYCLES - 1;
 
-  // Service operations of the re-encode sequencer
-  localparam [1:0] SVC_PLACE = 2'd0;
-  localparam [1:0] SVC_RETIRE = 2'd1;
-  localparam [1:0] SVC_UNPIN = 2'd2;
-  localparam [1:0] SVC_SETTLE = 2'd3;
-
   // Placement results
   localparam [1:0] PL_OK = 2'd0;
   localparam [1:0] PL_NO_SLOT = 2'd1;
@@ -341,10 +335,10 @@ module dnb_ue_engine #(
   wire is_insert = !svc_q && (opcode_q == DNB_CMD_INSERT);
   wire is_delete = !svc_q && (opcode_q == DNB_CMD_DELETE);
   wire is_modify = !svc_q && (opcode_q == DNB_CMD_MODIFY);
-  wire is_place = svc_q && (svc_op_q == SVC_PLACE);
-  wire is_retire = svc_q && (svc_op_q == SVC_RETIRE);
-  wire is_unpin = svc_q && (svc_op_q == SVC_UNPIN);
-  wire is_settle = svc_q && (svc_op_q == SVC_SETTLE);
+  wire is_place = svc_q && (svc_op_q == DNB_RS_OP_PLACE);
+  wire is_retire = svc_q && (svc_op_q == DNB_RS_OP_RETIRE);
+  wire is_unpin = svc_q && (svc_op_q == DNB_RS_OP_UNPIN);
+  wire is_settle = svc_q && (svc_op_q == DNB_RS_OP_SETTLE);
   wire is_ipv6 = (profile_q == DNB_PROF_IPV6);
 
   // Rule table word, checks 11 to 14
@@ -371,7 +365,7 @@ module dnb_ue_engine #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       svc_q         <= 1'b0;
-      svc_op_q      <= SVC_PLACE;
+      svc_op_q      <= DNB_RS_OP_PLACE;
       svc_version_q <= 1'b0;
       phase_q       <= 1'b0;
       opcode_q      <= 4'd0;
@@ -983,13 +977,13 @@ module dnb_ue_engine #(
             hard_fault_q <= 1'b0;
             count_q      <= {COUNT_W{1'b0}};
             case (rs_ue_op)
-              SVC_RETIRE: begin
+              DNB_RS_OP_RETIRE: begin
                 state           <= ST_BCAST;
                 bcast_op_q      <= DNB_OP_RETIRE;
                 bcast_version_q <= rs_ue_version;
                 bcast_then_q    <= THEN_CPL;
               end
-              SVC_UNPIN: begin
+              DNB_RS_OP_UNPIN: begin
                 state <= ST_PIN;
               end
               default: begin
