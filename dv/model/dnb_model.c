@@ -83,7 +83,18 @@ typedef struct {
 static dnb_table_t      snapshot[DNB_MODEL_SNAPSHOTS];
 static int              tip_seq;
 static int              last_version[DNB_MODEL_RULE_IDS];
-static dnb_code_entry_t code_table[2][DNB_MODEL_LAYERS][DNB_MODEL_SLOTS];
+static dnb_code_entry_t code_bank[2][2][DNB_MODEL_LAYERS][DNB_MODEL_SLOTS];
+static int              active_phase;
+static int              idle_known;
+static int              rt_fault[DNB_MODEL_RULE_IDS];
+
+/* Re-encode buffer image in 32-bit words: four code tables of 64 slots,
+ * then the list at word 256, eight words to an entry */
+#define RE_TABLE_WORDS 256
+#define RE_ENTRY_WORDS 8
+#define RE_BUF_WORDS   (RE_TABLE_WORDS + DNB_MODEL_RULE_IDS * RE_ENTRY_WORDS)
+
+static uint32_t re_buf[RE_BUF_WORDS];
 
 #define MODE_ANY   0
 #define MODE_RANGE 1
@@ -108,7 +119,11 @@ void dnb_model_reset(void)
         miss_action[p] = 1;
     memset(snapshot, 0, sizeof(snapshot));
     memset(last_version, 0, sizeof(last_version));
-    memset(code_table, 0, sizeof(code_table));
+    memset(code_bank, 0, sizeof(code_bank));
+    memset(rt_fault, 0, sizeof(rt_fault));
+    memset(re_buf, 0, sizeof(re_buf));
+    active_phase = 0;
+    idle_known   = 1;
     tip_seq = 0;
 }
 
@@ -741,7 +756,7 @@ static const dnb_cmd_rule_t *table_winner(const dnb_table_t *table, const dnb_pa
 /* The testbench reports every entry of the active bank after a flip */
 void dnb_model_code_entry(int field, int layer, int slot, int valid, int lo, int hi)
 {
-    dnb_code_entry_t *e = &code_table[field & 1][layer & 1][slot & (DNB_MODEL_SLOTS - 1)];
+    dnb_code_entry_t *e = &code_bank[active_phase][field & 1][layer & 1][slot & (DNB_MODEL_SLOTS - 1)];
 
     e->valid = valid != 0;
     e->lo    = lo & 0xffff;
@@ -899,13 +914,17 @@ static int cmd_check(const svBitVecVal *rec, const dnb_table_t *t, int *reason,
             const dnb_code_entry_t *e;
             if (field[f].mode != MODE_CODED)
                 continue;
-            e = &code_table[f][field[f].layer][field[f].code - 1];
+            e = &code_bank[active_phase][f][field[f].layer][field[f].code - 1];
             if (!e->valid || e->lo != field[f].lo || e->hi != field[f].hi) {
                 *reason = DNB_RSN_CODE_TABLE;
                 return DNB_ST_MALFORMED;
             }
         }
     }
+
+    /* Check 11 */
+    if (rt_fault[rule_id])
+        return DNB_ST_UNCORRECTABLE;
 
     /* Checks 12 to 14 against the rule table */
     if (opcode == DNB_CMD_OP_INSERT && t->rule[rule_id].in_use)
@@ -945,6 +964,8 @@ static int cmd_check(const svBitVecVal *rec, const dnb_table_t *t, int *reason,
 /* Status that the record would get now, nothing changed */
 int dnb_model_cmd_check(const svBitVecVal *record, int *reason, int *entries)
 {
+    if (rec_bits(record, 0, 4) == DNB_CMD_OP_REENCODE)
+        return dnb_model_reencode_check(record, reason, entries);
     return cmd_check(record, &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS], reason, entries, NULL);
 }
 
@@ -961,6 +982,9 @@ int dnb_model_cmd_apply(const svBitVecVal *record, int no_slot, int *status, int
     int opcode  = (int)rec_bits(record, 0, 4);
     int rule_id = (int)rec_bits(record, 16, 10);
 
+    if (opcode == DNB_CMD_OP_REENCODE)
+        return dnb_model_reencode_apply(record, no_slot ? DNB_ST_NO_SLOT : DNB_ST_OK, status,
+                                        reason, entries);
     *status = cmd_check(record, tip, reason, entries, &rule);
     if (next != tip)
         memcpy(next, tip, sizeof(*next));
@@ -1084,6 +1108,8 @@ int dnb_model_cmd_overlaps(const svBitVecVal *record)
     int id;
     int total = 0;
 
+    if (rec_bits(record, 0, 4) == DNB_CMD_OP_REENCODE)
+        return dnb_model_reencode_overlaps(record);
     if (cmd_check(record, tip, &reason, &entries, &rule) != DNB_ST_OK || entries == 0)
         return 0;
     fresh = rule_entries(&rule, new_value, new_mask);
@@ -1102,5 +1128,489 @@ int dnb_model_cmd_overlaps(const svBitVecVal *record)
                     break;
                 }
     }
+    return total;
+}
+
+/* =============================================================================
+ * Re-encode
+ * ============================================================================= */
+
+/* Outcome of the last re-encode check, kept for its apply */
+typedef struct {
+    int              count[4];
+    int              list_len;
+    int              listed[DNB_MODEL_RULE_IDS];
+    dnb_port_field_t field[DNB_MODEL_RULE_IDS][2];
+    int              entries[DNB_MODEL_RULE_IDS];
+} dnb_re_plan_t;
+
+static dnb_re_plan_t re_plan;
+
+void dnb_model_re_buffer(int index, const svBitVecVal *word)
+{
+    if (index < 0 || 2 * index + 1 >= RE_BUF_WORDS)
+        return;
+    re_buf[2 * index]     = word[0];
+    re_buf[2 * index + 1] = word[1];
+}
+
+void dnb_model_rule_table_fault(int rule_id, int on)
+{
+    rt_fault[rule_id & 0x3ff] = on != 0;
+}
+
+int dnb_model_phase(void)
+{
+    return active_phase;
+}
+
+/* A direct PHASE_CTRL flip that the testbench saw succeed */
+void dnb_model_code_flip(void)
+{
+    active_phase ^= 1;
+}
+
+/* Slot of table t (source layer 0, source layer 1, destination layer 0,
+ * destination layer 1) as loaded from the buffer */
+static void re_slot(const dnb_re_plan_t *plan, int t, int slot, dnb_code_entry_t *e)
+{
+    uint32_t word = re_buf[t * DNB_MODEL_SLOTS + slot];
+
+    e->valid = slot < plan->count[t];
+    e->lo    = e->valid ? (int)(word & 0xffff) : 0;
+    e->hi    = e->valid ? (int)(word >> 16) : 0;
+}
+
+static void re_entry_field(int entry, int f, dnb_port_field_t *pf, uint32_t *lo_word,
+                           uint32_t *hi_word)
+{
+    const uint32_t *e = &re_buf[RE_TABLE_WORDS + entry * RE_ENTRY_WORDS + 2 + 2 * f];
+
+    *lo_word  = e[0];
+    *hi_word  = e[1];
+    pf->lo    = (int)(e[0] & 0xffff);
+    pf->hi    = (int)(e[0] >> 16);
+    pf->mode  = (int)(e[1] & 3);
+    pf->layer = (int)((e[1] >> 4) & 1);
+    pf->code  = (int)((e[1] >> 8) & 0x7f);
+}
+
+/* A live rule must be listed when a CODED field's code names another range,
+ * or no valid slot, in the new tables */
+static int re_must_list(const dnb_re_plan_t *plan, const dnb_cmd_rule_t *r)
+{
+    int f;
+
+    for (f = 0; f < 2; f++) {
+        const dnb_port_field_t *p = &r->port[f];
+        dnb_code_entry_t e;
+        if (p->mode != MODE_CODED)
+            continue;
+        re_slot(plan, 2 * f + p->layer, p->code - 1, &e);
+        if (!e.valid || e.lo != p->lo || e.hi != p->hi)
+            return 1;
+    }
+    return 0;
+}
+
+static int rule_is_coded(const dnb_cmd_rule_t *r)
+{
+    return r->port[0].mode == MODE_CODED || r->port[1].mode == MODE_CODED;
+}
+
+/* Status of a REENCODE record and the buffer image against a table, by the
+ * checks of the specification in their order. loaded tells whether the new
+ * tables reached the idle bank (every status after check 1). */
+static int re_check(const svBitVecVal *rec, const dnb_table_t *t, dnb_re_plan_t *plan,
+                    int *reason, int *entries, int *loaded)
+{
+    const uint32_t *words = (const uint32_t *)rec;
+    int need[DNB_MODEL_PROFILES] = {0, 0, 0};
+    int i;
+    int f;
+    int id;
+    int p;
+
+    *reason  = DNB_RSN_NONE;
+    *entries = 0;
+    *loaded  = 0;
+    memset(plan, 0, sizeof(*plan));
+
+    /* Check 1 */
+    if ((words[0] & 0xfffffff0u) != 0 || (words[1] & 0x0000ffffu) != 0 ||
+        (words[2] & 0x0000007fu) != 0 || (words[3] & 0xffffff00u) != 0 ||
+        (words[4] & 0x80808080u) != 0 || (words[5] & 0xfffff800u) != 0) {
+        *reason = DNB_RSN_RESERVED;
+        return DNB_ST_MALFORMED;
+    }
+    for (i = 6; i < DNB_MODEL_CMD_WORDS; i++)
+        if (words[i] != 0) {
+            *reason = DNB_RSN_RESERVED;
+            return DNB_ST_MALFORMED;
+        }
+    for (i = 0; i < 4; i++)
+        plan->count[i] = (int)((words[4] >> (8 * i)) & 0x7f);
+    plan->list_len = (int)(words[5] & 0x7ff);
+    for (i = 0; i < 4; i++)
+        if (plan->count[i] > DNB_MODEL_SLOTS) {
+            *reason = DNB_RSN_SIZE;
+            return DNB_ST_MALFORMED;
+        }
+    if (plan->list_len > DNB_MODEL_RULE_IDS) {
+        *reason = DNB_RSN_SIZE;
+        return DNB_ST_MALFORMED;
+    }
+    *loaded = 1;
+
+    /* Check 2 */
+    for (i = 0; i < 4; i++) {
+        int j;
+        for (j = 0; j < plan->count[i]; j++) {
+            dnb_code_entry_t e;
+            dnb_code_entry_t prev;
+            re_slot(plan, i, j, &e);
+            if (e.lo > e.hi) {
+                *reason = DNB_RSN_TABLE_ORDER;
+                return DNB_ST_MALFORMED;
+            }
+            if (j > 0) {
+                re_slot(plan, i, j - 1, &prev);
+                if (e.lo <= prev.hi) {
+                    *reason = DNB_RSN_TABLE_ORDER;
+                    return DNB_ST_MALFORMED;
+                }
+            }
+        }
+    }
+
+    /* Checks 3 to 9 for each list entry */
+    for (i = 0; i < plan->list_len; i++) {
+        const uint32_t *e = &re_buf[RE_TABLE_WORDS + i * RE_ENTRY_WORDS];
+        dnb_port_field_t pf[2];
+        uint32_t lo_word[2];
+        uint32_t hi_word[2];
+        const dnb_cmd_rule_t *r;
+
+        id = (int)(e[0] & 0x3ff);
+        for (f = 0; f < 2; f++)
+            re_entry_field(i, f, &pf[f], &lo_word[f], &hi_word[f]);
+
+        /* Check 3, fields that a mode requires to be zero included */
+        if ((e[0] & 0xfffffc00u) != 0 || e[1] != 0 || e[6] != 0 || e[7] != 0) {
+            *reason = DNB_RSN_RESERVED;
+            return DNB_ST_MALFORMED;
+        }
+        for (f = 0; f < 2; f++) {
+            if ((hi_word[f] & 0xffff80ecu) != 0 ||
+                (pf[f].mode == MODE_ANY && (pf[f].lo | pf[f].hi | pf[f].layer | pf[f].code) != 0) ||
+                (pf[f].mode == MODE_RANGE && (pf[f].layer | pf[f].code) != 0)) {
+                *reason = DNB_RSN_RESERVED;
+                return DNB_ST_MALFORMED;
+            }
+        }
+
+        /* Checks 4 to 6 */
+        if (rt_fault[id])
+            return DNB_ST_UNCORRECTABLE;
+        r = &t->rule[id];
+        if (!r->in_use) {
+            *reason = DNB_RSN_LIST_UNKNOWN;
+            return DNB_ST_MALFORMED;
+        }
+        if (plan->listed[id]) {
+            *reason = DNB_RSN_LIST_REPEAT;
+            return DNB_ST_MALFORMED;
+        }
+
+        /* Checks 7 to 9, those of INSERT in the same order */
+        for (f = 0; f < 2; f++)
+            if (pf[f].mode == MODE_BAD) {
+                *reason = DNB_RSN_FIELD_MODE;
+                return DNB_ST_MALFORMED;
+            }
+        for (f = 0; f < 2; f++)
+            if (pf[f].mode != MODE_ANY && pf[f].lo > pf[f].hi) {
+                *reason = DNB_RSN_RANGE_ORDER;
+                return DNB_ST_MALFORMED;
+            }
+        for (f = 0; f < 2; f++)
+            if (pf[f].mode == MODE_CODED && pf[f].layer == 1 &&
+                r->profile == DNB_MODEL_PROF_IPV6) {
+                *reason = DNB_RSN_LAYER;
+                return DNB_ST_MALFORMED;
+            }
+        for (f = 0; f < 2; f++)
+            if (pf[f].mode == MODE_CODED && (pf[f].code == 0 || pf[f].code > 64)) {
+                *reason = DNB_RSN_CODE;
+                return DNB_ST_MALFORMED;
+            }
+        for (f = 0; f < 2; f++) {
+            dnb_code_entry_t slot;
+            if (pf[f].mode != MODE_CODED)
+                continue;
+            re_slot(plan, 2 * f + pf[f].layer, pf[f].code - 1, &slot);
+            if (!slot.valid || slot.lo != pf[f].lo || slot.hi != pf[f].hi) {
+                *reason = DNB_RSN_CODE_TABLE;
+                return DNB_ST_MALFORMED;
+            }
+        }
+
+        plan->listed[id]   = 1;
+        plan->field[id][0] = pf[0];
+        plan->field[id][1] = pf[1];
+        plan->entries[id]  = field_count(&pf[0]) * field_count(&pf[1]);
+    }
+
+    /* Check 10, in rule ID order. A coded rule left out whose rule table
+     * word is uncorrectable cannot be shown to be unchanged. */
+    for (id = 0; id < DNB_MODEL_RULE_IDS; id++) {
+        const dnb_cmd_rule_t *r = &t->rule[id];
+        if (!r->in_use || plan->listed[id] || !rule_is_coded(r))
+            continue;
+        if (rt_fault[id])
+            return DNB_ST_UNCORRECTABLE;
+        if (re_must_list(plan, r)) {
+            *reason = DNB_RSN_LIST_MISSING;
+            return DNB_ST_MALFORMED;
+        }
+    }
+
+    /* Check 11 */
+    for (id = 0; id < DNB_MODEL_RULE_IDS; id++)
+        if (plan->listed[id])
+            need[t->rule[id].profile] += plan->entries[id];
+    for (p = 0; p < DNB_MODEL_PROFILES; p++)
+        if (need[p] > table_free_rows(t, p))
+            return DNB_ST_TABLE_FULL;
+
+    for (p = 0; p < DNB_MODEL_PROFILES; p++)
+        *entries += need[p];
+    return DNB_ST_OK;
+}
+
+int dnb_model_reencode_check(const svBitVecVal *record, int *reason, int *entries)
+{
+    int loaded;
+
+    return re_check(record, &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS], &re_plan, reason,
+                    entries, &loaded);
+}
+
+/* New tables into the idle bank */
+static void re_load_idle(const dnb_re_plan_t *plan)
+{
+    int t;
+    int j;
+
+    for (t = 0; t < 4; t++)
+        for (j = 0; j < DNB_MODEL_SLOTS; j++)
+            re_slot(plan, t, j, &code_bank[active_phase ^ 1][t / 2][t % 2][j]);
+    idle_known = 1;
+}
+
+/* Applies a completed REENCODE and returns the new sequence number. outcome
+ * holds the status seen in the completion in bits 3:0 and, in bit 4
+ * (DNB_RE_FLIPPED), whether STATUS.PHASE toggled. A command that the model
+ * accepts may still end in NO_SLOT, BUS_ERROR or UNCORRECTABLE, which rule
+ * semantics cannot foresee. Before the flip these leave the rules as they
+ * were, and after it the command takes effect with status UNCORRECTABLE.
+ * status gets the status that the model expects. */
+int dnb_model_reencode_apply(const svBitVecVal *record, int outcome, int *status, int *reason,
+                             int *entries)
+{
+    const dnb_table_t *tip = &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS];
+    dnb_table_t *next = &snapshot[(tip_seq + 1) % DNB_MODEL_SNAPSHOTS];
+    int seen    = outcome & 0xf;
+    int flipped = (outcome & DNB_RE_FLIPPED) != 0;
+    int loaded;
+    int apply;
+    int id;
+
+    *status = re_check(record, tip, &re_plan, reason, entries, &loaded);
+    if (next != tip)
+        memcpy(next, tip, sizeof(*next));
+    apply = 0;
+    if (*status != DNB_ST_OK) {
+        *entries = 0;
+    } else if (flipped) {
+        apply = 1;
+        if (seen == DNB_ST_UNCORRECTABLE)
+            *status = DNB_ST_UNCORRECTABLE;
+    } else if (seen == DNB_ST_NO_SLOT || seen == DNB_ST_BUS_ERROR ||
+               seen == DNB_ST_UNCORRECTABLE) {
+        *status  = seen;
+        *entries = 0;
+    } else {
+        apply = 1;
+    }
+
+    if (loaded)
+        re_load_idle(&re_plan);
+    if (loaded && seen == DNB_ST_BUS_ERROR && !apply)
+        idle_known = 0;
+
+    if (apply) {
+        for (id = 0; id < DNB_MODEL_RULE_IDS; id++) {
+            dnb_cmd_rule_t *r = &next->rule[id];
+            if (!re_plan.listed[id])
+                continue;
+            r->port[0] = re_plan.field[id][0];
+            r->port[1] = re_plan.field[id][1];
+            r->entries = re_plan.entries[id];
+            r->version = !r->version;
+            last_version[id] = r->version;
+        }
+        active_phase ^= 1;
+    }
+    tip_seq++;
+    return tip_seq;
+}
+
+/* Rule IDs that a buffer with the record's layer counts requires to be
+ * listed, against the tip. Returns their number. */
+int dnb_model_re_required(const svBitVecVal *record, int *rule_ids)
+{
+    const dnb_table_t *tip = &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS];
+    dnb_re_plan_t plan;
+    int n = 0;
+    int id;
+    int i;
+
+    memset(&plan, 0, sizeof(plan));
+    for (i = 0; i < 4; i++) {
+        plan.count[i] = (int)rec_bits(record, 128 + 8 * i, 7);
+        if (plan.count[i] > DNB_MODEL_SLOTS)
+            plan.count[i] = DNB_MODEL_SLOTS;
+    }
+    for (id = 0; id < DNB_MODEL_RULE_IDS; id++) {
+        const dnb_cmd_rule_t *r = &tip->rule[id];
+        if (r->in_use && re_must_list(&plan, r))
+            rule_ids[n++] = id;
+    }
+    return n;
+}
+
+/* MSIS layering of one port field over the ranges of the CODED fields of
+ * the live rules and the extra ranges given. table gets the slot words of
+ * both layers (layer 0 in 63:0, layer 1 in 127:64) and counts the ranges
+ * of each layer. Returns the number of ranges left without a layer. */
+int dnb_model_re_layering(int field, int extra, const int *extra_lo, const int *extra_hi,
+                          int *table, int *counts)
+{
+    const dnb_table_t *tip = &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS];
+    int lo[DNB_MODEL_MAX_RANGES];
+    int hi[DNB_MODEL_MAX_RANGES];
+    int layer[DNB_MODEL_MAX_RANGES];
+    int slot[DNB_MODEL_MAX_RANGES];
+    int n = 0;
+    int left = 0;
+    int id;
+    int i;
+
+    field &= 1;
+    for (id = 0; id < DNB_MODEL_RULE_IDS && n < DNB_MODEL_MAX_RANGES; id++) {
+        const dnb_cmd_rule_t *r = &tip->rule[id];
+        if (!r->in_use || r->port[field].mode != MODE_CODED)
+            continue;
+        lo[n] = r->port[field].lo;
+        hi[n] = r->port[field].hi;
+        n++;
+    }
+    for (i = 0; i < extra && n < DNB_MODEL_MAX_RANGES; i++) {
+        lo[n] = extra_lo[i] & 0xffff;
+        hi[n] = extra_hi[i] & 0xffff;
+        n++;
+    }
+    dnb_msis_layering(n, lo, hi, layer, slot);
+
+    memset(table, 0, 2 * DNB_MODEL_SLOTS * sizeof(int));
+    counts[0] = 0;
+    counts[1] = 0;
+    for (i = 0; i < n; i++) {
+        if (layer[i] < 0) {
+            left++;
+            continue;
+        }
+        table[layer[i] * DNB_MODEL_SLOTS + slot[i]] = (int)((uint32_t)lo[i] | ((uint32_t)hi[i] << 16));
+        if (slot[i] + 1 > counts[layer[i]])
+            counts[layer[i]] = slot[i] + 1;
+    }
+    return left;
+}
+
+/* Entries of other rules in the profile of a listed rule that share a
+ * point with one of the new entries of the listed rules, each counted
+ * once. Old entries of listed rules are pinned to the old phase and new
+ * entries to the new one, so they never overlap. This bounds the moves of
+ * an OK REENCODE. */
+static int re_overlaps(const dnb_table_t *t, const dnb_re_plan_t *plan)
+{
+    static uint32_t fresh_value[DNB_MODEL_RULE_IDS][DNB_MODEL_KEY_WORDS];
+    static uint32_t fresh_mask[DNB_MODEL_RULE_IDS][DNB_MODEL_KEY_WORDS];
+    static int      fresh_owner[DNB_MODEL_RULE_IDS];
+    int fresh = 0;
+    int total = 0;
+    int id;
+
+    /* New entries of every listed rule, at most the free rows */
+    for (id = 0; id < DNB_MODEL_RULE_IDS; id++) {
+        dnb_cmd_rule_t listed;
+        int n;
+        int i;
+        if (!plan->listed[id])
+            continue;
+        listed = t->rule[id];
+        listed.port[0] = plan->field[id][0];
+        listed.port[1] = plan->field[id][1];
+        n = rule_entries(&listed, new_value, new_mask);
+        for (i = 0; i < n && fresh < DNB_MODEL_RULE_IDS; i++, fresh++) {
+            memcpy(fresh_value[fresh], new_value[i], sizeof(fresh_value[0]));
+            memcpy(fresh_mask[fresh], new_mask[i], sizeof(fresh_mask[0]));
+            fresh_owner[fresh] = id;
+        }
+    }
+
+    /* Entries of other rules, the new ones of a listed rule */
+    for (id = 0; id < DNB_MODEL_RULE_IDS; id++) {
+        dnb_cmd_rule_t other;
+        int held;
+        int i;
+        int j;
+        if (!t->rule[id].in_use)
+            continue;
+        other = t->rule[id];
+        if (plan->listed[id]) {
+            other.port[0] = plan->field[id][0];
+            other.port[1] = plan->field[id][1];
+        }
+        held = rule_entries(&other, old_value, old_mask);
+        for (i = 0; i < held; i++) {
+            for (j = 0; j < fresh; j++) {
+                if (fresh_owner[j] == id || t->rule[fresh_owner[j]].profile != other.profile)
+                    continue;
+                if (entries_overlap(old_value[i], old_mask[i], fresh_value[j], fresh_mask[j])) {
+                    total++;
+                    break;
+                }
+            }
+        }
+    }
+    return total;
+}
+
+int dnb_model_reencode_overlaps(const svBitVecVal *record)
+{
+    const dnb_table_t *tip = &snapshot[tip_seq % DNB_MODEL_SNAPSHOTS];
+    dnb_re_plan_t *plan = (dnb_re_plan_t *)malloc(sizeof(dnb_re_plan_t));
+    int reason;
+    int entries;
+    int loaded;
+    int total = 0;
+
+    if (plan == NULL)
+        return 0;
+    if (re_check(record, tip, plan, &reason, &entries, &loaded) == DNB_ST_OK)
+        total = re_overlaps(tip, plan);
+    free(plan);
     return total;
 }

@@ -43,6 +43,7 @@
 #define DNB_CMD_OP_INSERT    1
 #define DNB_CMD_OP_DELETE    2
 #define DNB_CMD_OP_MODIFY    3
+#define DNB_CMD_OP_REENCODE  4
 
 #define DNB_ST_OK            0
 #define DNB_ST_MALFORMED     1
@@ -51,6 +52,7 @@
 #define DNB_ST_NOT_FOUND     4
 #define DNB_ST_EXISTS        5
 #define DNB_ST_UNCORRECTABLE 6
+#define DNB_ST_BUS_ERROR     7
 
 #define DNB_RSN_NONE         0
 #define DNB_RSN_OPCODE       1
@@ -63,6 +65,14 @@
 #define DNB_RSN_VALUE_MASK   8
 #define DNB_RSN_CODE_TABLE   9
 #define DNB_RSN_PROFILE_CHANGE 10
+#define DNB_RSN_SIZE         11
+#define DNB_RSN_TABLE_ORDER  12
+#define DNB_RSN_LIST_UNKNOWN 13
+#define DNB_RSN_LIST_REPEAT  14
+#define DNB_RSN_LIST_MISSING 15
+
+/* Re-encode outcome flag: STATUS.PHASE toggled */
+#define DNB_RE_FLIPPED       0x10
 
 /* Injected faults of a winning rule or an action word */
 #define DNB_FAULT_NONE       0
@@ -125,6 +135,21 @@ int  dnb_model_lookup_seq(int seq, int ip_version, int direction,
                           int vlan_id, int vlan_pri,
                           int *profile, int *hit, int *rule_id, int *action,
                           int *error);
+
+/* -----------------------------------------------------------------------------
+ * Re-encode
+ * ----------------------------------------------------------------------------- */
+void dnb_model_re_buffer(int index, const svBitVecVal *word);
+void dnb_model_rule_table_fault(int rule_id, int on);
+int  dnb_model_phase(void);
+void dnb_model_code_flip(void);
+int  dnb_model_reencode_check(const svBitVecVal *record, int *reason, int *entries);
+int  dnb_model_reencode_apply(const svBitVecVal *record, int outcome, int *status, int *reason,
+                              int *entries);
+int  dnb_model_reencode_overlaps(const svBitVecVal *record);
+int  dnb_model_re_required(const svBitVecVal *record, int *rule_ids);
+int  dnb_model_re_layering(int field, int extra, const int *extra_lo, const int *extra_hi,
+                           int *table, int *counts);
 
 /* -----------------------------------------------------------------------------
  * Range helpers

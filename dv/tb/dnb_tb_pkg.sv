@@ -66,6 +66,23 @@ package dnb_tb_pkg;
       input int tcp_flags, input int frag_flags, input int ingress_port, input int egress_port,
       input int vlan_id, input int vlan_pri, output int profile, output int hit,
       output int rule_id, output int action, output int error);
+  import "DPI-C" function void dnb_model_re_buffer(input int index, input bit [63:0] word);
+  import "DPI-C" function void dnb_model_rule_table_fault(input int rule_id, input int on);
+  import "DPI-C" function int dnb_model_phase();
+  import "DPI-C" function void dnb_model_code_flip();
+  import "DPI-C" function int dnb_model_reencode_check(input bit [1023:0] record,
+                                                       output int reason, output int entries);
+  import "DPI-C" function int dnb_model_reencode_apply(input bit [1023:0] record,
+                                                       input int outcome, output int status,
+                                                       output int reason, output int entries);
+  import "DPI-C" function int dnb_model_reencode_overlaps(input bit [1023:0] record);
+  import "DPI-C" function int dnb_model_re_required(input bit [1023:0] record,
+                                                    output int rule_ids[1024]);
+  import "DPI-C" function int dnb_model_re_layering(input int field, input int extra,
+                                                    input int extra_lo[256],
+                                                    input int extra_hi[256],
+                                                    output int table_words[128],
+                                                    output int counts[2]);
 
   // ===========================================================================
   // Constants
