@@ -756,12 +756,23 @@ package dnb_tb_pkg;
     longint ready_low_edges[$];
     longint first_accept;
     longint last_accept;
+    bit     log_accepts;
+    longint accept_log[$];
 
     function new(virtual dnb_key_if vif, dnb_scoreboard sb);
       this.vif = vif;
       this.sb = sb;
       next_tag = 16'h0;
       accepted = 0;
+      log_accepts = 1'b0;
+    endfunction
+
+    // Accepted keys between two edges, both included, from the log
+    function int accepted_between(longint first, longint last);
+      int n;
+      n = 0;
+      foreach (accept_log[i]) if (accept_log[i] >= first && accept_log[i] <= last) n++;
+      return n;
     endfunction
 
     function void idle();
@@ -839,6 +850,7 @@ package dnb_tb_pkg;
         end
         if (vif.valid === 1'b1 && vif.ready === 1'b1) begin
           sb.expect_key(p, vif.cycle);
+          if (log_accepts) accept_log.push_back(vif.cycle);
           if (first_accept < 0) first_accept = vif.cycle;
           last_accept = vif.cycle;
           accepted++;
@@ -1124,6 +1136,134 @@ package dnb_tb_pkg;
       128'h3ff << DNB_CPLF_ENTRIES | 128'hffff << DNB_CPLF_MOVES | 128'h1 << DNB_CPLF_PHASE);
 
   // ===========================================================================
+  // Re-encode buffer
+  // ===========================================================================
+  // New code tables and the list of changed rules of one REENCODE. Table t is
+  // source layer 0, source layer 1, destination layer 0, destination layer 1.
+  class dnb_reencode_plan;
+    bit [15:0] lo[4][DNB_SLOTS];
+    bit [15:0] hi[4][DNB_SLOTS];
+    int        count[4];
+    int        list_id[$];
+    bit [63:0] list_src[$];
+    bit [63:0] list_dst[$];
+    bit [39:0] buf_addr;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      for (int t = 0; t < 4; t++) begin
+        count[t] = 0;
+        for (int j = 0; j < DNB_SLOTS; j++) begin
+          lo[t][j] = '0;
+          hi[t][j] = '0;
+        end
+      end
+      list_id.delete();
+      list_src.delete();
+      list_dst.delete();
+      buf_addr = '0;
+    endfunction
+
+    // Both layers of one field from the model's layering, as slot words
+    function void set_field(int field, int table_words[128], int counts[2]);
+      for (int l = 0; l < 2; l++) begin
+        count[2*field+l] = counts[l];
+        for (int j = 0; j < DNB_SLOTS; j++) begin
+          lo[2*field+l][j] = table_words[64*l+j][15:0];
+          hi[2*field+l][j] = table_words[64*l+j][31:16];
+        end
+      end
+    endfunction
+
+    // Layer and code of a range in the new tables, layers up to max_layer
+    function bit find(int field, bit [15:0] range_lo, bit [15:0] range_hi, int max_layer,
+                      output int layer, output int code);
+      for (int l = 0; l <= max_layer; l++)
+        for (int j = 0; j < count[2*field+l]; j++)
+          if (lo[2*field+l][j] == range_lo && hi[2*field+l][j] == range_hi) begin
+            layer = l;
+            code = j + 1;
+            return 1'b1;
+          end
+      layer = -1;
+      code = 0;
+      return 1'b0;
+    endfunction
+
+    function dnb_reencode_plan copy();
+      dnb_reencode_plan c;
+      c = new();
+      for (int t = 0; t < 4; t++) begin
+        c.count[t] = count[t];
+        for (int j = 0; j < DNB_SLOTS; j++) begin
+          c.lo[t][j] = lo[t][j];
+          c.hi[t][j] = hi[t][j];
+        end
+      end
+      foreach (list_id[i]) c.add(list_id[i], list_src[i], list_dst[i]);
+      c.buf_addr = buf_addr;
+      return c;
+    endfunction
+
+    function void add(int rule_id, bit [63:0] src, bit [63:0] dst);
+      list_id.push_back(rule_id);
+      list_src.push_back(src);
+      list_dst.push_back(dst);
+    endfunction
+
+    function bit listed(int rule_id);
+      foreach (list_id[i]) if (list_id[i] == rule_id) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Tables, then the list in whole 128-byte records
+    function int bytes();
+      return DNB_RE_TABLE_RECORDS * DNB_CMD_BYTES +
+             DNB_CMD_BYTES * ((list_id.size() + DNB_RE_LIST_PER_RECORD - 1) / DNB_RE_LIST_PER_RECORD);
+    endfunction
+
+    function dnb_record_t record();
+      dnb_record_t rec;
+      rec = '0;
+      rec[DNB_CMDF_OPCODE+:4] = DNB_CMD_REENCODE;
+      rec[DNB_CMDF_RE_BUF+:DNB_RE_BUF_W] = buf_addr;
+      for (int t = 0; t < 4; t++) rec[DNB_CMDF_RE_COUNT+8*t+:DNB_RE_COUNT_W] = 7'(count[t]);
+      rec[DNB_CMDF_RE_LIST_LEN+:DNB_RE_LIST_LEN_W] = 11'(list_id.size());
+      return rec;
+    endfunction
+
+    // Slots past a layer's count and entries past the list's end hold
+    // random words, which the block must ignore
+    function void write(dnb_axi_store mem);
+      int records;
+      for (int t = 0; t < 4; t++)
+        for (int j = 0; j < DNB_SLOTS; j += 2) begin
+          bit [31:0] even;
+          bit [31:0] odd;
+          even = j < count[t] ? {hi[t][j], lo[t][j]} : $urandom;
+          odd  = j + 1 < count[t] ? {hi[t][j+1], lo[t][j+1]} : $urandom;
+          mem.write_word(buf_addr + 40'(256 * t + 4 * j), {odd, even});
+        end
+      records = (list_id.size() + DNB_RE_LIST_PER_RECORD - 1) / DNB_RE_LIST_PER_RECORD;
+      for (int i = 0; i < records * DNB_RE_LIST_PER_RECORD; i++) begin
+        bit [39:0] at;
+        at = buf_addr + 40'(DNB_RE_TABLE_RECORDS * DNB_CMD_BYTES + 32 * i);
+        if (i < list_id.size()) begin
+          mem.write_word(at, 64'(list_id[i]));
+          mem.write_word(at + 40'd8, list_src[i]);
+          mem.write_word(at + 40'd16, list_dst[i]);
+          mem.write_word(at + 40'd24, 64'h0);
+        end else begin
+          for (int w = 0; w < 4; w++) mem.write_word(at + 40'(8 * w), {$urandom, $urandom});
+        end
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Ring host
   // ===========================================================================
   // Plays the host software: rings over APB, records into the memory model,
@@ -1157,7 +1297,7 @@ package dnb_tb_pkg;
 
     // Statistics
     int unsigned status_count[8];
-    int unsigned ok_by_opcode[4];
+    int unsigned ok_by_opcode[8];
     int unsigned no_slot;
     int unsigned moves_total;
     int unsigned moves_probed;
@@ -1169,6 +1309,21 @@ package dnb_tb_pkg;
     longint      move_cycles[$];
     bit          check_moves;
     bit          usable;
+
+    // Re-encode buffers in memory, and what was read of them
+    bit [39:0]   buffer_first[$];
+    bit [39:0]   buffer_last[$];
+    int unsigned buffer_reads;
+    int unsigned buffer_read_errors;
+    longint      buffer_read_cycles[$];
+    int unsigned reencodes;
+    int unsigned reencode_flips;
+
+    // STATUS.PHASE when each REENCODE was posted, -1 where another REENCODE
+    // in flight could still flip it. The model's own phase is compared only
+    // once a test has told it of every direct flip (phase_tracked).
+    int          phase_at_post[$];
+    bit          phase_tracked;
 
     function new(virtual dnb_axi_mem bus, dnb_axi_store mem, dnb_apb_requester apb,
                  dnb_scoreboard sb);
@@ -1213,6 +1368,15 @@ package dnb_tb_pkg;
       mem.ar_log.delete();
       mem.done_log.delete();
       usable = 1'b0;
+      buffer_first.delete();
+      buffer_last.delete();
+      buffer_reads = 0;
+      buffer_read_errors = 0;
+      buffer_read_cycles.delete();
+      reencodes = 0;
+      reencode_flips = 0;
+      phase_at_post.delete();
+      phase_tracked = 1'b0;
     endfunction
 
     function void error(string what);
@@ -1306,6 +1470,7 @@ package dnb_tb_pkg;
       result.push_back('{default: 0});
       model_status.push_back(-1);
       overlap.push_back(0);
+      phase_at_post.push_back(-1);
       slot_cmd[cmd_prod] = cmd;
       sb.add_command();
       next_tag++;
@@ -1319,9 +1484,48 @@ package dnb_tb_pkg;
     endtask
 
     task post(dnb_record_t rec, output int cmd);
+      bit [31:0] data;
+      bit known;
+      known = 1'b0;
+      if (rec[DNB_CMDF_OPCODE+:4] == DNB_CMD_REENCODE && !later_reencode(completed - 1)) begin
+        apb.read_ok(DNB_REG_STATUS, data);
+        known = 1'b1;
+      end
       write_record(rec, cmd);
+      if (known && cmd >= 0) phase_at_post[cmd] = int'(data[DNB_STATUS_PHASE]);
       advance_prod();
     endtask
+
+    // A REENCODE: its buffer into memory, then its record into the ring
+    task post_reencode(dnb_reencode_plan plan, output int cmd);
+      plan.write(mem);
+      buffer_first.push_back(plan.buf_addr);
+      buffer_last.push_back(plan.buf_addr + 40'(plan.bytes() - 1));
+      post(plan.record(), cmd);
+    endtask
+
+    function bit in_buffer(bit [39:0] addr);
+      foreach (buffer_first[i]) if (addr >= buffer_first[i] && addr <= buffer_last[i]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The buffer image that the model checks a REENCODE against, read back
+    // from memory, which must not change until the completion
+    function void model_buffer(dnb_record_t rec);
+      bit [39:0] base;
+      int list_len;
+      base = rec[DNB_CMDF_RE_BUF+:DNB_RE_BUF_W];
+      list_len = int'(rec[DNB_CMDF_RE_LIST_LEN+:DNB_RE_LIST_LEN_W]);
+      if (list_len > DNB_ENTRIES) list_len = DNB_ENTRIES;
+      for (int i = 0; i < 128 + 4 * list_len; i++)
+        dnb_model_re_buffer(i, mem.read_word(base + 40'(8 * i)));
+    endfunction
+
+    function bit later_reencode(int cmd);
+      for (int n = cmd + 1; n < record.size(); n++)
+        if (record[n][DNB_CMDF_OPCODE+:4] == DNB_CMD_REENCODE) return 1'b1;
+      return 1'b0;
+    endfunction
 
     // -------------------------------------------------------------------------
     // Bus events
@@ -1336,6 +1540,12 @@ package dnb_tb_pkg;
         dnb_burst_t b;
         int slot;
         b = mem.ar_log.pop_front();
+        if (in_buffer(b.addr)) begin
+          buffer_reads++;
+          buffer_read_cycles.push_back(b.addr_cycle);
+          if (b.addr[6:0] != 0) error($sformatf("buffer read at 0x%010h not 128-byte aligned", b.addr));
+          continue;
+        end
         fetches++;
         if (cmd_size == 0 || b.addr < cmd_base || b.addr >= cmd_base + 40'(DNB_CMD_BYTES * cmd_size)) begin
           error($sformatf("fetch at 0x%010h outside the command ring", b.addr));
@@ -1353,7 +1563,8 @@ package dnb_tb_pkg;
         dnb_burst_t b;
         b = mem.done_log.pop_front();
         if (!b.write) begin
-          if (b.resp[1]) fetch_errors++;
+          if (b.resp[1] && in_buffer(b.addr)) buffer_read_errors++;
+          else if (b.resp[1]) fetch_errors++;
           continue;
         end
         cpl_writes++;
@@ -1436,8 +1647,12 @@ package dnb_tb_pkg;
                       index[cmd], opcode, rec[DNB_CMDF_RULE_ID+:10]);
 
       // Model outcome, overlaps counted on the table before the command
-      overlap[cmd] = dnb_model_cmd_overlaps(rec);
-      void'(dnb_model_cmd_apply(rec, c.status == DNB_CS_NO_SLOT, status, reason, entries));
+      if (opcode == DNB_CMD_REENCODE) begin
+        take_reencode(cmd, rec, c, status, reason, entries);
+      end else begin
+        overlap[cmd] = dnb_model_cmd_overlaps(rec);
+        void'(dnb_model_cmd_apply(rec, c.status == DNB_CS_NO_SLOT, status, reason, entries));
+      end
       model_status[cmd] = status;
       result[cmd] = c;
       sb.applied = cmd + 1;
@@ -1447,7 +1662,15 @@ package dnb_tb_pkg;
       if (c.index != 10'(index[cmd])) error($sformatf("%s: completion index %0d", who, c.index));
       if (c.rule_id != rec[DNB_CMDF_RULE_ID+:10]) error($sformatf("%s: completion rule %0d", who, c.rule_id));
       if (c.phase != phase) error($sformatf("%s: phase tag %0b", who, c.phase));
-      if (c.status == DNB_CS_NO_SLOT && status == DNB_CS_NO_SLOT) begin
+      if (opcode == DNB_CMD_REENCODE && c.status == status &&
+          (status == DNB_CS_BUS_ERROR || status == DNB_CS_UNCORRECTABLE) &&
+          32'(c.reason) == reason) begin
+        if (c.entries != 0 && dnb_model_phase() == reencode_phase_before)
+          error($sformatf("%s: status %0d before the flip with ENTRIES %0d", who, c.status, c.entries));
+        if (32'(c.moves) > overlap[cmd])
+          error($sformatf("%s: status %0d with %0d moves, %0d entries overlap", who, c.status,
+                          c.moves, overlap[cmd]));
+      end else if (c.status == DNB_CS_NO_SLOT && status == DNB_CS_NO_SLOT) begin
         no_slot++;
         if (c.entries != 0) error($sformatf("%s: NO_SLOT with ENTRIES %0d", who, c.entries));
         if (32'(c.moves) > overlap[cmd])
@@ -1466,7 +1689,7 @@ package dnb_tb_pkg;
         end
       end
       status_count[c.status[2:0]]++;
-      if (c.status == DNB_CS_OK) ok_by_opcode[opcode[1:0]]++;
+      if (c.status == DNB_CS_OK) ok_by_opcode[opcode[2:0]]++;
       moves_total += c.moves;
       if (check_moves && sb.cpl_aw_at[cmd] >= 0) begin
         int probed;
@@ -1485,6 +1708,42 @@ package dnb_tb_pkg;
       cpl_cons = (cpl_cons + 1) % cpl_size;
       if (cpl_cons == 0) phase = ~phase;
       if (auto_consume) apb.write_ok(DNB_REG_CPL_CONS, 32'(cpl_cons));
+    endtask
+
+    // A REENCODE completion. STATUS.PHASE tells whether the phase flipped,
+    // unless a later REENCODE may have flipped it again, in which case an OK
+    // completion is taken to have flipped it.
+    bit reencode_phase_before;
+
+    task take_reencode(int cmd, dnb_record_t rec, dnb_cpl_t c, output int status,
+                       output int reason, output int entries);
+      bit [31:0] data;
+      bit phase_known;
+      bit flipped;
+      bit model_flipped;
+      int outcome;
+      model_buffer(rec);
+      reencode_phase_before = 1'(dnb_model_phase());
+      phase_known = !later_reencode(cmd) && phase_at_post[cmd] >= 0;
+      if (phase_known) begin
+        apb.read_ok(DNB_REG_STATUS, data);
+        flipped = data[DNB_STATUS_PHASE] != 1'(phase_at_post[cmd]);
+      end else begin
+        flipped = c.status == DNB_CS_OK;
+      end
+      outcome = int'(c.status) | (flipped ? 32'h10 : 32'h0);
+      overlap[cmd] = dnb_model_reencode_overlaps(rec);
+      void'(dnb_model_reencode_apply(rec, outcome, status, reason, entries));
+      model_flipped = 1'(dnb_model_phase()) != reencode_phase_before;
+      reencodes++;
+      if (flipped) reencode_flips++;
+      if (phase_known && flipped != model_flipped)
+        error($sformatf("command %0d (REENCODE, tag 0x%04h): STATUS.PHASE %0s, the model %0s it",
+                        cmd, tag[cmd], flipped ? "toggled" : "did not toggle",
+                        model_flipped ? "toggles" : "keeps"));
+      if (phase_known && phase_tracked && data[DNB_STATUS_PHASE] != 1'(dnb_model_phase()))
+        error($sformatf("command %0d (REENCODE, tag 0x%04h): STATUS.PHASE %0b after the completion, model phase %0d",
+                        cmd, tag[cmd], data[DNB_STATUS_PHASE], dnb_model_phase()));
     endtask
 
     // Take completions until the given number of commands have completed.
@@ -1521,10 +1780,13 @@ package dnb_tb_pkg;
     endtask
 
     function void report(string name);
-      $display("%s: %0d commands, OK %0d MALFORMED %0d TABLE_FULL %0d NO_SLOT %0d NOT_FOUND %0d EXISTS %0d UNCORRECTABLE %0d, %0d moves, %0d fetches, %0d completion writes, %0d fetch errors, %0d write errors",
+      $display("%s: %0d commands, OK %0d MALFORMED %0d TABLE_FULL %0d NO_SLOT %0d NOT_FOUND %0d EXISTS %0d UNCORRECTABLE %0d BUS_ERROR %0d, %0d moves, %0d fetches, %0d completion writes, %0d fetch errors, %0d write errors",
                name, completed, status_count[0], status_count[1], status_count[2],
-               status_count[3], status_count[4], status_count[5], status_count[6], moves_total,
-               fetches, cpl_writes, fetch_errors, write_errors);
+               status_count[3], status_count[4], status_count[5], status_count[6],
+               status_count[7], moves_total, fetches, cpl_writes, fetch_errors, write_errors);
+      if (reencodes > 0)
+        $display("%s: %0d REENCODE completions, %0d phase flips, %0d buffer reads, %0d buffer read errors",
+                 name, reencodes, reencode_flips, buffer_reads, buffer_read_errors);
     endfunction
   endclass
 
