@@ -14,6 +14,7 @@
 `include "dnb_tests_ring.svh"
 `include "dnb_tests_update2.svh"
 `include "dnb_tests_broadcast.svh"
+`include "dnb_tests_reencode.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -56,6 +57,9 @@ task automatic run_test(string name, output bit found);
     "delete_counters": test_delete_counters();
     "move_chain_bank": test_move_chain_bank();
     "broadcast_upset": test_broadcast_upset();
+    "reencode_random":    test_reencode_random();
+    "reencode_flip_full": test_reencode_flip_full();
+    "review_r4":          test_review_r4();
     default:        found = 1'b0;
   endcase
 endtask
