@@ -402,6 +402,7 @@ task automatic test_reencode_random();
   int max_entries;
   int ok_rounds;
   int no_slot_rounds;
+  int variants;
   int cmd;
   longint packets_before[int];
   longint bytes_before[int];
@@ -439,6 +440,7 @@ task automatic test_reencode_random();
 
   ok_rounds = 0;
   no_slot_rounds = 0;
+  variants = stim.pick(4);
   for (int round = 0; round < rounds; round++) begin
     int status;
     int reason;
@@ -456,14 +458,16 @@ task automatic test_reencode_random();
              round, plan.list_id.size(), plan.count[0], plan.count[1], plan.count[2],
              plan.count[3], status, reason);
 
-    // A refused variant first: a required rule left out, a repeat or an
-    // unknown rule ID
-    if (stim.chance(40) && plan.list_id.size() > 0) begin
+    // A refused variant first: a required rule left out, a repeat, an
+    // unknown rule ID, or a listed rule given 900 entries, more than any
+    // profile has free rows
+    if (stim.chance(60) && plan.list_id.size() > 0) begin
       dnb_reencode_plan bad;
       int kind;
       int unknown;
       bad = plan.copy();
-      kind = stim.pick(3);
+      kind = variants % 4;
+      variants++;
       if (kind == 0) begin
         int required[1024];
         int n;
@@ -484,13 +488,19 @@ task automatic test_reencode_random();
         do unknown = stim.pick(DNB_ENTRIES); while (re_live(unknown));
         bad.add(unknown, port_field_word(DNB_PM_ANY, '0, '0, 1'b0, '0),
                 port_field_word(DNB_PM_ANY, '0, '0, 1'b0, '0));
+      end else if (kind == 3) begin
+        bad.list_src[0] = port_field_word(DNB_PM_RANGE, 16'd1, 16'd65534, 1'b0, '0);
+        bad.list_dst[0] = port_field_word(DNB_PM_RANGE, 16'd1, 16'd65534, 1'b0, '0);
       end
       bad.buf_addr = re_buffer_address(bad.bytes());
       ring.post_reencode(bad, cmd);
       ring.collect(cmd + 1);
-      rules_expect(cmd, DNB_CS_MALFORMED,
-                   kind == 0 ? DNB_CR_LIST_MISSING : kind == 1 ? DNB_CR_LIST_REPEAT : DNB_CR_LIST_UNKNOWN,
-                   $sformatf("round %0d refused variant %0d", round, kind));
+      if (kind == 3)
+        rules_expect(cmd, DNB_CS_TABLE_FULL, DNB_CR_NONE, $sformatf("round %0d refused variant %0d", round, kind));
+      else
+        rules_expect(cmd, DNB_CS_MALFORMED,
+                     kind == 0 ? DNB_CR_LIST_MISSING : kind == 1 ? DNB_CR_LIST_REPEAT : DNB_CR_LIST_UNKNOWN,
+                     $sformatf("round %0d refused variant %0d", round, kind));
     end
 
     if (quiet) begin
