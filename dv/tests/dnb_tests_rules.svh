@@ -64,6 +64,7 @@ task automatic rules_code_tables();
   apb.write_ok(DNB_REG_PHASE_CTRL, 32'h1);
   apb.read_ok(DNB_REG_STATUS, status);
   check(status[DNB_STATUS_PHASE] == 1'b1, "phase 1 after the flip");
+  dnb_model_code_flip();
   for (int f = 0; f < 2; f++)
     for (int l = 0; l < 2; l++)
       for (int s = 0; s < 4; s++) begin
@@ -306,8 +307,11 @@ task automatic test_cmd_checks();
   rec = rule_record(DNB_CMD_INSERT, r);
   rec[DNB_CMDF_OPCODE+:4] = DNB_CMD_NOP;
   cmd_case(rec, DNB_CS_MALFORMED, DNB_CR_OPCODE, "opcode 0");
+  rec[DNB_CMDF_OPCODE+:4] = 4'd5;
+  cmd_case(rec, DNB_CS_MALFORMED, DNB_CR_OPCODE, "opcode 5");
+  // A rule record sent as REENCODE sets bits that a REENCODE reserves
   rec[DNB_CMDF_OPCODE+:4] = DNB_CMD_REENCODE;
-  cmd_case(rec, DNB_CS_MALFORMED, DNB_CR_OPCODE, "opcode 4");
+  cmd_case(rec, DNB_CS_MALFORMED, DNB_CR_RESERVED, "opcode 4 with rule fields");
   rec[DNB_CMDF_OPCODE+:4] = 4'hf;
   rec[5] = 1'b1;
   cmd_case(rec, DNB_CS_MALFORMED, DNB_CR_OPCODE, "opcode 15 with a reserved bit");
