@@ -1008,10 +1008,12 @@ rest of its entry value and mask, and takes the new port fields.
 
 The command is checked in the order below, and the first failing check gives
 its status. Checks 1 to 9 are made for each list entry in list order, before
-check 10. A command refused by check 1 changes nothing. Check 2 is made
-while the tables are loaded, so a command refused by checks 2 to 11 leaves
+check 10. Within check 1, RESERVED is checked before SIZE, and check 10
+takes the unlisted coded rules in ascending rule ID. A command refused by
+check 1 changes nothing. Check 2 is made while the tables are loaded, so a
+command that ends before the flip with any other status leaves some or all of
 the new tables in the idle bank, which no lookup uses, and changes nothing
-else.
+else that a lookup can see.
 
 .. csv-table::
    :header: Order, Check, Status, REASON
@@ -1044,9 +1046,9 @@ the completion waits for the restart.
 Once STATUS.PHASE has toggled, the command runs to its end and reads nothing
 more over AXI4. An uncorrectable rule table word or shadow word found then is
 logged, the command ends as far as the on-chip state allows, and the
-completion reports UNCORRECTABLE with the phase flipped. An OK completion
-reports ENTRIES as the new entries written (row pairs for IPv6) and MOVES as
-the entries moved to make room for them. The completion is posted once every
+completion reports UNCORRECTABLE with the phase flipped. A completion after
+the flip reports ENTRIES as the new entries written (row pairs for IPv6) and
+MOVES as the entries moved to make room for them, whatever its status. The completion is posted once every
 key accepted before the old entries were removed has left the pipeline.
 
 While a REENCODE runs STATUS.PAUSED stays clear, so CODE_CMD and PHASE_CTRL
