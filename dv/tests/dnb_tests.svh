@@ -14,6 +14,7 @@
 `include "dnb_tests_ring.svh"
 `include "dnb_tests_update2.svh"
 `include "dnb_tests_broadcast.svh"
+`include "dnb_tests_reencode_err.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -56,6 +57,14 @@ task automatic run_test(string name, output bit found);
     "delete_counters": test_delete_counters();
     "move_chain_bank": test_move_chain_bank();
     "broadcast_upset": test_broadcast_upset();
+    "reencode_malformed":     test_reencode_malformed();
+    "review_r3":              test_review_r3();
+    "review_r6_reencode":     test_review_r6_reencode();
+    "review_r9":              test_review_r9();
+    "reencode_axi_error":     test_reencode_axi_error();
+    "reencode_uncorrectable": test_reencode_uncorrectable();
+    "reencode_reset":         test_reencode_reset();
+    "reencode_exclusion":     test_reencode_exclusion();
     default:        found = 1'b0;
   endcase
 endtask
