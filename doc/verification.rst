@@ -259,6 +259,39 @@ test prints and requires to be nonzero.
    "A lookup flagged by an active code table upset, recorded once", errq
    "A full error queue with dropped records", errq
 
+2.3 Re-encode refusals and errors
+---------------------------------
+
+These tests post REENCODE commands through the rings while a key is offered
+in every cycle, and check each completion and every result against the
+model, which is told the status of the completion and whether STATUS.PHASE
+toggled. Each test also states the status and reason it expects, and the
+model must agree with it before the command is posted. The code banks are read by CODE_CMD while the
+engine is paused. The active bank must hold the tables in force, and the
+idle bank the new tables after a refusal by checks 2 to 11 of the Danube-ACL
+Interface Specification, section 8.7. Rows of a rule are counted by
+READ_ROW, and after every command each rule must hold its entries in one
+version with the phase bit don't-care.
+
+Buffers are placed in the upper half of a command ring of 1,024 records,
+which the ring never reaches, so that the ring host sees their reads as
+fetches of a record already fetched. Upsets of rule table words are forced
+by hierarchical reference as in scrub_sram. The sequencer is not built, so
+every test below fails and is listed in ``dv/tests/known_issues.txt``.
+
+.. csv-table::
+   :header: Test, Checks
+   :widths: 16, 84
+
+   reencode_malformed, "Refusals for each check of section 8.7 that gives MALFORMED: reserved bits of W0 to W3 and W15, COUNT above 64 and LIST_LEN above 1,024, a slot with LO above HI and one whose LO equals the HI before it, reserved bits of E0 to E3, an unknown rule ID, a repeated rule ID, MODE 3, LO above HI in RANGE and CODED fields, an IPv6 field coded in layer 1, CODE 0 and 65, a coded range other than the new table's and a slot past the count, and a changed coded rule left out (also with an empty list and with its slot turned invalid). Three cases fail two checks at once to show the order. Slots past a count and list entries past LIST_LEN in its last record hold words that would fail a check if read. After each refusal STATUS.PHASE and the active bank are unchanged. The base command is then accepted and flips the phase."
+   review_r3, "(R3) The codes of coded rules A and B change. A list that names A twice is LIST_REPEAT and one that leaves B out is LIST_MISSING. After each, keys built from B must still hit B. A list of both is accepted and B hits with its new range."
+   review_r6_reencode, "(R6) An IPv6 rule listed with its source or destination field coded in layer 1 is MALFORMED LAYER, also with CODE 0 and with a range other than the table's, which LAYER precedes. An IPv4 rule moved to layer 1 is accepted with ENTRIES 1."
+   review_r9, "(R9) Four coded rules of 30 entries and fillers take 230 of 256 IPv4 rows. One coded range widens, and the model confirms that only its rule must be listed. The REENCODE of that rule is TABLE_FULL with 26 rows free, with no row, phase or bank changed, and OK with ENTRIES 30 once 34 rows are free, after which no row of the old version is left."
+   reencode_axi_error, "(R3, R12) An error response on the second read of the second list record, while entries are written: the rings halt with RING_ERR_INFO CHANNEL 2, the command's index and the burst address, the phase is unchanged, nothing completes while halted, and after RESTART the completion is BUS_ERROR with every rule in its old rows, unpinned. An error response on the completion write of the next REENCODE: the rings halt with CHANNEL 1, STATUS.PHASE has toggled, no buffer read follows the first STATUS poll that shows the flip, and after RESTART the completion is written with OK. A DELETE of each listed rule then leaves no row. A buffer read issued between the flip and the poll that sees it is not caught."
+   reencode_uncorrectable, "A double-bit upset of the rule table word of a listed rule before the command gives UNCORRECTABLE from check 4 with nothing changed. The same upset forced at the second read of the first list record, with the rule last in the list, gives UNCORRECTABLE from check 14 with the earlier rules rolled back and the phase unchanged. Once the word is restored the command is accepted. The test assumes that the sequencer reads the word again in step 4."
+   reencode_reset, "Reset at a random time after the first buffer read of a REENCODE with a 30-entry rule, under traffic. Outputs stay quiet, a STATUS read started in the first cycle after the reset reads phase 0, a key held through the sweep is accepted on the first edge of key_ready, an ID read in the first cycle after the sweep completes in two cycles, and both code banks read invalid. The rule and the same REENCODE then succeed."
+   reencode_exclusion, "CODE_CMD writes (table write and active bank read) and a PHASE_CTRL flip during a REENCODE are refused with PSLVERR, first with CTRL.PAUSE clear and then with it set, when STATUS.PAUSED must stay clear until the command completes. The command then completes with OK after one flip and the refused writes, and PAUSED sets once it has ended."
+
 3 Cover Points
 ==============
 
@@ -289,6 +322,7 @@ The cover points of this release's own features are listed below.
    "A result inside a command's window that shows the new table (new_answers)", "rules_random"
    "A command whose MOVE operations are seen on ms_ta_op (moves_probed)", move_limit
    "Each MALFORMED reason of the command checks", cmd_checks
+   "Each MALFORMED reason of the REENCODE checks", reencode_malformed
    "A completion written into a wrapped ring with the phase tag toggled", ring_wrap
    "RING_STATUS.CPL_WAIT set by an unconsumed completion ring", ring_wrap
    "An error response on a fetch and on a completion write", ring_errors
@@ -299,9 +333,9 @@ count that its test prints and requires to be nonzero.
 4 Planned Tests
 ===============
 
-The top-level tests below are not written yet. The re-encode tests wait for
-the sequencer, which is not built, and the others are planned for the units
-of this release. Tests marked with a review finding check the rule that
+The top-level tests below are not written yet. reencode_random waits for the
+sequencer, which is not built, and the others are planned for the units of
+this release. Tests marked with a review finding check the rule that
 settles it in the Danube-ACL Rule Management Specification or the Danube-ACL
 Design Review.
 
@@ -310,9 +344,7 @@ Design Review.
    :widths: 16, 16, 68
 
    broadcast_slot, "Engine, scrubber", "(R10) The rule ID upset of broadcast_upset forced in the slot of the broadcast itself, which must be repaired and the broadcast repeated. A checker asserts that no COMMIT, RETIRE or SWAP is granted while ta_err_any is high."
-   reencode_axi_error, "Sequencer, rings", "(R12) AXI error responses on each read of the REENCODE buffer before the flip (rolled back, phase unchanged) and on the completion write after it (sequence ends, old entries retired, rule table current). A checker asserts that no AXI read is issued between the flip and the end of the sequence. A DELETE of each listed rule afterwards must remove it."
    reencode_random, Sequencer, "(R3, R4, R9) Random REENCODE commands under traffic, with lists that repeat, omit or misstate rules, and with too few free rows. Results must equal the old or the new answer, and a rejected command leaves the phase and table unchanged."
-   reencode_layers, "Sequencer", "(R6) A coded field that names a layer the profile's key does not carry is MALFORMED in REENCODE. INSERT and MODIFY are checked in review_r6."
    scrub_races, "Scrubber, engine, counters", "(R1, R7) COMMIT and RETIRE between a scrub read and its correction, an engine write to a shadow word between its scrub read and write-back, and counter scrubs under increments. Includes the delete that lands on a row under correction."
 
 The first two invariants are to be proved with SymbiYosys at 8 entries and
