@@ -14,6 +14,7 @@
 `include "dnb_tests_ring.svh"
 `include "dnb_tests_update2.svh"
 `include "dnb_tests_broadcast.svh"
+`include "dnb_tests_reencode.svh"
 `include "dnb_tests_reencode_err.svh"
 
 // Dispatch
@@ -57,6 +58,9 @@ task automatic run_test(string name, output bit found);
     "delete_counters": test_delete_counters();
     "move_chain_bank": test_move_chain_bank();
     "broadcast_upset": test_broadcast_upset();
+    "reencode_random":    test_reencode_random();
+    "reencode_flip_full": test_reencode_flip_full();
+    "review_r4":          test_review_r4();
     "reencode_malformed":     test_reencode_malformed();
     "review_r3":              test_review_r3();
     "review_r6_reencode":     test_review_r6_reencode();
