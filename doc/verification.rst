@@ -263,21 +263,21 @@ test prints and requires to be nonzero.
 ---------------------------------
 
 These tests post REENCODE commands through the rings while a key is offered
-in every cycle, and check each completion and every result against the
+in every cycle. Each completion and every result are checked against the
 model, which is told the status of the completion and whether STATUS.PHASE
 toggled. Each test also states the status and reason it expects, and the
-model must agree with it before the command is posted. The code banks are read by CODE_CMD while the
-engine is paused. The active bank must hold the tables in force, and the
-idle bank the new tables after a refusal by checks 2 to 11 of the Danube-ACL
-Interface Specification, section 8.7. Rows of a rule are counted by
-READ_ROW, and after every command each rule must hold its entries in one
-version with the phase bit don't-care.
+model must agree with it before the command is posted. The code banks are
+read by CODE_CMD while the engine is paused. The active bank must hold the
+tables in force, and the idle bank the new tables after a refusal by checks
+2 to 11 of the Danube-ACL Interface Specification, section 8.7. Rows of a
+rule are counted by READ_ROW, and after every command each rule must hold
+its entries in one version with the phase bit don't-care.
 
-Buffers are placed in the upper half of a command ring of 1,024 records,
-which the ring never reaches, so that the ring host sees their reads as
-fetches of a record already fetched. Upsets of rule table words are forced
-by hierarchical reference as in scrub_sram. The sequencer is not built, so
-every test below fails and is listed in ``dv/tests/known_issues.txt``.
+The tests write their own buffers, which can hold reserved bits and slots
+that a check must refuse, below 4 GB where no ring lies, and give the ring
+host their extent. Upsets of rule table words are forced by hierarchical
+reference as in scrub_sram. The sequencer is not built, so every test below
+fails and is listed in ``dv/tests/known_issues.txt``.
 
 .. csv-table::
    :header: Test, Checks

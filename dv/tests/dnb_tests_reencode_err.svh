@@ -7,60 +7,57 @@
 // =============================================================================
 // Tables in buffer order: source layer 0, source layer 1, destination layer
 // 0, destination layer 1. Table t is field t / 2 and layer t % 2.
-localparam int RE_TABLES       = 4;
-localparam int RE_SLOTS        = 64;
-localparam int RE_TABLE_BYTES  = 1024;
-localparam int RE_ENTRY_BYTES  = 32;
-localparam int RE_RECORD_BYTES = 128;
+localparam int RVE_TABLES       = 4;
+localparam int RVE_SLOTS        = 64;
+localparam int RVE_TABLE_BYTES  = 1024;
+localparam int RVE_ENTRY_BYTES  = 32;
+localparam int RVE_RECORD_BYTES = 128;
 
-// Buffers lie in the upper half of a command ring of 1,024 records, whose
-// slots the ring never reaches in these tests. Each buffer slot is marked as
-// taken by its REENCODE, so that the ring host passes over the buffer reads
-// as fetches of a record already fetched.
-localparam int RE_RING_RECORDS = 1024;
-localparam int RE_BUF_FIRST    = 512;
-localparam int RE_BUF_STRIDE   = 64;
-localparam int RE_BUF_PLACES   = 8;
+// Buffers take 8 KB places below 4 GB, where the rings, based above it,
+// never lie
+localparam bit [39:0] RVE_BUF_BASE   = 40'h00_4000_0000;
+localparam int        RVE_BUF_STRIDE = 8192;
+localparam int        RVE_BUF_PLACES = 8;
 
-localparam int RE_TAKE_CYCLES  = 200000;
-localparam bit [1:0] RE_RESP_SLVERR = 2'b10;
-localparam bit [1:0] RE_RESP_DECERR = 2'b11;
+localparam int RVE_TAKE_CYCLES  = 200000;
+localparam bit [1:0] RVE_RESP_SLVERR = 2'b10;
+localparam bit [1:0] RVE_RESP_DECERR = 2'b11;
 
 typedef struct {
-  int lo[RE_TABLES][RE_SLOTS];
-  int hi[RE_TABLES][RE_SLOTS];
-  int count[RE_TABLES];
-} re_tables_t;
+  int lo[RVE_TABLES][RVE_SLOTS];
+  int hi[RVE_TABLES][RVE_SLOTS];
+  int count[RVE_TABLES];
+} rve_tables_t;
 
-typedef bit [DNB_RE_ENTRY_W-1:0] re_entry_t;
+typedef bit [DNB_RE_ENTRY_W-1:0] rve_entry_t;
 
-re_tables_t re_active;
-re_tables_t re_idle;
-bit         re_idle_known;
-int         re_buf_uses;
-bit [39:0]  re_buf_addr;
-bit         re_watch_started = 1'b0;
-int unsigned re_hits[int];
+rve_tables_t rve_active;
+rve_tables_t rve_idle;
+bit         rve_idle_known;
+int         rve_buf_uses;
+bit [39:0]  rve_buf_addr;
+bit         rve_watch_started = 1'b0;
+int unsigned rve_hits[int];
 
 // Read fault and upset triggers
-bit         re_fault_armed;
-longint     re_fault_armed_at;
-bit         re_upset_done;
-int         re_upset_id;
-bit [DNB_RT_WORD_W-1:0] re_upset_saved;
-bit [DNB_RT_WORD_W-1:0] re_upset_word;
+bit         rve_fault_armed;
+longint     rve_fault_armed_at;
+bit         rve_upset_done;
+int         rve_upset_id;
+bit [DNB_RT_WORD_W-1:0] rve_upset_saved;
+bit [DNB_RT_WORD_W-1:0] rve_upset_word;
 
 // Starting tables, six ranges in each layer
-function automatic re_tables_t re_start_tables();
-  re_tables_t t;
-  int ranges[RE_TABLES][6][2] = '{
+function automatic rve_tables_t rve_start_tables();
+  rve_tables_t t;
+  int ranges[RVE_TABLES][6][2] = '{
       '{'{0, 1023}, '{1024, 4095}, '{8080, 8080}, '{20000, 30000}, '{40000, 40999}, '{50000, 59999}},
       '{'{80, 80}, '{443, 443}, '{1000, 2000}, '{5000, 5999}, '{45000, 46000}, '{60000, 65535}},
       '{'{0, 0}, '{53, 53}, '{100, 199}, '{6000, 6999}, '{7000, 7999}, '{30000, 39999}},
       '{'{22, 22}, '{23, 1023}, '{1024, 1024}, '{2000, 2999}, '{40000, 40100}, '{65000, 65535}}};
-  for (int i = 0; i < RE_TABLES; i++) begin
+  for (int i = 0; i < RVE_TABLES; i++) begin
     t.count[i] = 6;
-    for (int s = 0; s < RE_SLOTS; s++) begin
+    for (int s = 0; s < RVE_SLOTS; s++) begin
       t.lo[i][s] = s < 6 ? ranges[i][s][0] : 0;
       t.hi[i][s] = s < 6 ? ranges[i][s][1] : 0;
     end
@@ -68,11 +65,11 @@ function automatic re_tables_t re_start_tables();
   return t;
 endfunction
 
-function automatic re_tables_t re_empty_tables();
-  re_tables_t t;
-  for (int i = 0; i < RE_TABLES; i++) begin
+function automatic rve_tables_t rve_empty_tables();
+  rve_tables_t t;
+  for (int i = 0; i < RVE_TABLES; i++) begin
     t.count[i] = 0;
-    for (int s = 0; s < RE_SLOTS; s++) begin
+    for (int s = 0; s < RVE_SLOTS; s++) begin
       t.lo[i][s] = 0;
       t.hi[i][s] = 0;
     end
@@ -81,7 +78,7 @@ function automatic re_tables_t re_empty_tables();
 endfunction
 
 // Slot as a bank holds it: bounds of a valid slot, zero otherwise
-function automatic void re_slot(re_tables_t t, int table_index, int slot, output bit valid,
+function automatic void rve_slot(rve_tables_t t, int table_index, int slot, output bit valid,
                                 output int lo, output int hi);
   valid = slot < t.count[table_index];
   lo = valid ? t.lo[table_index][slot] : 0;
@@ -89,12 +86,12 @@ function automatic void re_slot(re_tables_t t, int table_index, int slot, output
 endfunction
 
 // Coded field on slot j of a table, code j + 1
-function automatic bit [63:0] re_coded(re_tables_t t, int table_index, int slot);
+function automatic bit [63:0] rve_coded(rve_tables_t t, int table_index, int slot);
   return port_field_word(DNB_PM_CODED, 16'(t.lo[table_index][slot]), 16'(t.hi[table_index][slot]),
                          1'(table_index % 2), 7'(slot + 1));
 endfunction
 
-function automatic void re_code_rule_field(ref dnb_rule_t r, input re_tables_t t,
+function automatic void rve_code_rule_field(ref dnb_rule_t r, input rve_tables_t t,
                                            input int table_index, input int slot);
   if (table_index / 2 == 0) begin
     r.src_lo    = 16'(t.lo[table_index][slot]);
@@ -110,8 +107,8 @@ function automatic void re_code_rule_field(ref dnb_rule_t r, input re_tables_t t
 endfunction
 
 // List entry of a rule with its present fields
-function automatic re_entry_t re_entry(int rule_id, bit [63:0] src, bit [63:0] dst);
-  re_entry_t e;
+function automatic rve_entry_t rve_entry(int rule_id, bit [63:0] src, bit [63:0] dst);
+  rve_entry_t e;
   e = '0;
   e[DNB_REL_RULE_ID+:10] = 10'(rule_id);
   e[DNB_REL_SRC+:64]     = src;
@@ -119,17 +116,17 @@ function automatic re_entry_t re_entry(int rule_id, bit [63:0] src, bit [63:0] d
   return e;
 endfunction
 
-function automatic re_entry_t re_entry_of(dnb_rule_t r);
-  return re_entry(int'(r.rule_id), rule_port_field(r.src_lo, r.src_hi, r.src_layer, r.src_code),
+function automatic rve_entry_t rve_entry_of(dnb_rule_t r);
+  return rve_entry(int'(r.rule_id), rule_port_field(r.src_lo, r.src_hi, r.src_layer, r.src_code),
                   rule_port_field(r.dst_lo, r.dst_hi, r.dst_layer, r.dst_code));
 endfunction
 
-function automatic dnb_record_t re_record(bit [39:0] addr, re_tables_t t, int list_len);
+function automatic dnb_record_t rve_record(bit [39:0] addr, rve_tables_t t, int list_len);
   dnb_record_t rec;
   rec = '0;
   rec[DNB_CMDF_OPCODE+:4]                  = DNB_CMD_REENCODE;
   rec[DNB_CMDF_RE_BUF+:DNB_RE_BUF_W]       = addr;
-  for (int i = 0; i < RE_TABLES; i++)
+  for (int i = 0; i < RVE_TABLES; i++)
     rec[DNB_CMDF_RE_COUNT+8*i+:DNB_RE_COUNT_W] = 7'(t.count[i]);
   rec[DNB_CMDF_RE_LIST_LEN+:DNB_RE_LIST_LEN_W] = 11'(list_len);
   return rec;
@@ -137,7 +134,7 @@ endfunction
 
 // A rule of one profile with an exact protocol, so that rules of different
 // protocols never overlap
-function automatic dnb_rule_t re_rule(int profile, int prio, int rule_id, int protocol);
+function automatic dnb_rule_t rve_rule(int profile, int prio, int rule_id, int protocol);
   dnb_rule_t r;
   r = rule_any(profile, prio, rule_id, 1'b0, 32'h0001_0000 | 32'(rule_id << 2) | 32'(prio % 3));
   r.proto_value = 8'(protocol);
@@ -148,94 +145,94 @@ endfunction
 // =============================================================================
 // Environment
 // =============================================================================
-task automatic re_abort(string what);
+task automatic rve_abort(string what);
   check(0, what);
   $display("TEST FAILED: %s (%0d errors)", test_name, tb_errors);
   $finish;
 endtask
 
 // Hits per rule ID of every result
-task automatic re_watch();
+task automatic rve_watch();
   forever begin
     @(negedge clk);
     if (rif.rst_n === 1'b1 && rif.valid === 1'b1 && rif.hit === 1'b1 && rif.error === 1'b0) begin
-      if (!re_hits.exists(int'(rif.rule_id))) re_hits[int'(rif.rule_id)] = 0;
-      re_hits[int'(rif.rule_id)]++;
+      if (!rve_hits.exists(int'(rif.rule_id))) rve_hits[int'(rif.rule_id)] = 0;
+      rve_hits[int'(rif.rule_id)]++;
     end
   end
 endtask
 
 // Profiles, bindings, a command ring with room for the buffers, the starting
 // code tables made active, and traffic
-task automatic re_setup(dnb_stimulus stim, bit [15:0] binding);
-  if (!re_watch_started) begin
-    re_watch_started = 1'b1;
+task automatic rve_setup(dnb_stimulus stim, bit [15:0] binding);
+  if (!rve_watch_started) begin
+    rve_watch_started = 1'b1;
     fork
-      re_watch();
+      rve_watch();
     join_none
   end
-  re_hits.delete();
-  re_buf_uses = 0;
-  re_active = re_empty_tables();
-  re_idle = re_empty_tables();
-  re_idle_known = 1'b1;
-  rules_setup(binding, RE_RING_RECORDS, 16);
-  re_load_active(re_start_tables());
+  rve_hits.delete();
+  rve_buf_uses = 0;
+  rve_active = rve_empty_tables();
+  rve_idle = rve_empty_tables();
+  rve_idle_known = 1'b1;
+  rules_setup(binding);
+  rve_load_active(rve_start_tables());
   rules_traffic_start(stim);
 endtask
 
-task automatic re_phase(output bit phase);
+task automatic rve_phase(output bit phase);
   bit [31:0] status;
   apb.read_ok(DNB_REG_STATUS, status);
   phase = status[DNB_STATUS_PHASE];
 endtask
 
 // New tables into the idle bank by CODE_CMD, made active by PHASE_CTRL
-task automatic re_load_active(re_tables_t t);
+task automatic rve_load_active(rve_tables_t t);
   bit old_phase;
   bit new_phase;
   ring.pause();
-  re_phase(old_phase);
-  for (int i = 0; i < RE_TABLES; i++)
-    for (int s = 0; s < RE_SLOTS; s++) begin
+  rve_phase(old_phase);
+  for (int i = 0; i < RVE_TABLES; i++)
+    for (int s = 0; s < RVE_SLOTS; s++) begin
       bit valid;
       int lo;
       int hi;
-      re_slot(t, i, s, valid, lo, hi);
+      rve_slot(t, i, s, valid, lo, hi);
       write_code(i / 2, i % 2, s, lo, hi, valid);
     end
   apb.write_ok(DNB_REG_PHASE_CTRL, 32'h1 << DNB_PHASE_FLIP);
-  re_phase(new_phase);
+  rve_phase(new_phase);
   check(new_phase != old_phase, "PHASE_CTRL flip to the starting tables");
   dnb_model_code_flip();
-  for (int i = 0; i < RE_TABLES; i++)
-    for (int s = 0; s < RE_SLOTS; s++) begin
+  for (int i = 0; i < RVE_TABLES; i++)
+    for (int s = 0; s < RVE_SLOTS; s++) begin
       bit valid;
       int lo;
       int hi;
-      re_slot(t, i, s, valid, lo, hi);
+      rve_slot(t, i, s, valid, lo, hi);
       dnb_model_code_entry(i / 2, i % 2, s, int'(valid), lo, hi);
     end
-  re_idle = re_active;
-  re_idle_known = 1'b1;
-  re_active = t;
+  rve_idle = rve_active;
+  rve_idle_known = 1'b1;
+  rve_active = t;
   ring.resume();
 endtask
 
 // Active bank, and the idle bank where known, read by CODE_CMD while paused.
 // Slots up to two past the larger count are read.
-task automatic re_expect_banks(string what);
+task automatic rve_expect_banks(string what);
   int errors;
   errors = 0;
   ring.pause();
   for (int bank = 0; bank < 2; bank++) begin
-    re_tables_t t;
-    if (bank == 1 && !re_idle_known) continue;
-    t = bank == 0 ? re_active : re_idle;
-    for (int i = 0; i < RE_TABLES; i++) begin
+    rve_tables_t t;
+    if (bank == 1 && !rve_idle_known) continue;
+    t = bank == 0 ? rve_active : rve_idle;
+    for (int i = 0; i < RVE_TABLES; i++) begin
       int last;
-      last = re_active.count[i] > re_idle.count[i] ? re_active.count[i] : re_idle.count[i];
-      last = last + 2 > RE_SLOTS ? RE_SLOTS : last + 2;
+      last = rve_active.count[i] > rve_idle.count[i] ? rve_active.count[i] : rve_idle.count[i];
+      last = last + 2 > RVE_SLOTS ? RVE_SLOTS : last + 2;
       for (int s = 0; s < last; s++) begin
         bit valid;
         int lo;
@@ -244,7 +241,7 @@ task automatic re_expect_banks(string what);
         bit got_parity;
         int got_lo;
         int got_hi;
-        re_slot(t, i, s, valid, lo, hi);
+        rve_slot(t, i, s, valid, lo, hi);
         read_code(i / 2, i % 2, s, bank == 0, got_lo, got_hi, got_valid, got_parity);
         if (got_valid != valid || got_parity || (valid && (got_lo != lo || got_hi != hi))) begin
           errors++;
@@ -264,27 +261,22 @@ endtask
 // Commands
 // =============================================================================
 // Buffer for the next command: tables, list and, past the list in its last
-// record, copies of the first entry that the block must ignore. The model
-// gets the same image.
-task automatic re_write_buffer(re_tables_t t, re_entry_t list[$], output bit [39:0] addr);
-  int place;
+// record, copies of the first entry that the block must ignore. The ring
+// host is told its extent, so that it takes its reads for buffer reads.
+task automatic rve_write_buffer(rve_tables_t t, rve_entry_t list[$], output bit [39:0] addr);
   int entries;
-  int records;
-  place = RE_BUF_FIRST + RE_BUF_STRIDE * (re_buf_uses % RE_BUF_PLACES);
-  re_buf_uses++;
-  addr = ring.cmd_base + 40'(DNB_CMD_BYTES * place);
-  re_buf_addr = addr;
+  addr = RVE_BUF_BASE + 40'(RVE_BUF_STRIDE * (rve_buf_uses % RVE_BUF_PLACES));
+  rve_buf_uses++;
+  rve_buf_addr = addr;
 
   // Tables, two slots to a word
-  for (int k = 0; k < RE_TABLES * RE_SLOTS / 2; k++) begin
-    bit [63:0] w;
+  for (int k = 0; k < RVE_TABLES * RVE_SLOTS / 2; k++) begin
     int i;
     int s;
-    i = k / (RE_SLOTS / 2);
-    s = 2 * (k % (RE_SLOTS / 2));
-    w = {16'(t.hi[i][s+1]), 16'(t.lo[i][s+1]), 16'(t.hi[i][s]), 16'(t.lo[i][s])};
-    axi.store.write_word(addr + 40'(8 * k), w);
-    dnb_model_re_buffer(k, w);
+    i = k / (RVE_SLOTS / 2);
+    s = 2 * (k % (RVE_SLOTS / 2));
+    axi.store.write_word(addr + 40'(8 * k), {16'(t.hi[i][s+1]), 16'(t.lo[i][s+1]),
+                                             16'(t.hi[i][s]), 16'(t.lo[i][s])});
   end
 
   // List and the ignored rest of its last record
@@ -292,103 +284,39 @@ task automatic re_write_buffer(re_tables_t t, re_entry_t list[$], output bit [39
   if (entries % DNB_RE_LIST_PER_RECORD != 0)
     entries += DNB_RE_LIST_PER_RECORD - entries % DNB_RE_LIST_PER_RECORD;
   for (int n = 0; n < entries; n++) begin
-    re_entry_t e;
+    rve_entry_t e;
     e = n < list.size() ? list[n] : list[0];
-    for (int w = 0; w < 4; w++) begin
-      axi.store.write_word(addr + 40'(RE_TABLE_BYTES + RE_ENTRY_BYTES * n + 8 * w), e[64*w+:64]);
-      dnb_model_re_buffer(RE_TABLE_BYTES / 8 + 4 * n + w, e[64*w+:64]);
-    end
+    for (int w = 0; w < 4; w++)
+      axi.store.write_word(addr + 40'(RVE_TABLE_BYTES + RVE_ENTRY_BYTES * n + 8 * w), e[64*w+:64]);
   end
-  records = (RE_TABLE_BYTES + RE_ENTRY_BYTES * entries) / RE_RECORD_BYTES;
-  for (int r = 0; r < records; r++) ring.slot_cmd[place+r] = ring.record.size();
+  ring.buffer_first.push_back(addr);
+  ring.buffer_last.push_back(addr + 40'(RVE_BUF_STRIDE - 1));
 endtask
 
-// Completion of a REENCODE at CPL_CONS, against the model told whether the
-// phase flipped. Expected values come from the model.
-task automatic re_take(int cmd, bit phase_before, output dnb_cpl_t c, output bit flipped);
-  bit [127:0] w;
-  dnb_record_t rec;
-  longint start;
+// Completion of a REENCODE, checked by the ring host against the model, and
+// whether STATUS.PHASE toggled since the command was posted
+task automatic rve_take(int cmd, bit phase_before, output dnb_cpl_t c, output bit flipped);
   bit phase_after;
-  int status;
-  int reason;
-  int entries;
-  int overlap;
-  string who;
-
-  start = kif.cycle;
-  while (!ring.completion_ready()) begin
-    @(posedge clk);
-    if (kif.cycle - start > RE_TAKE_CYCLES)
-      re_abort($sformatf("REENCODE command %0d: no completion after %0d cycles", cmd,
-                         RE_TAKE_CYCLES));
-  end
-  ring.observe();
-  if (cmd != ring.completed) re_abort($sformatf("REENCODE command %0d is not the next to complete", cmd));
-  rec = ring.record[cmd];
-  w = ring.cpl_word(ring.cpl_cons);
-  c = cpl_fields(w);
-  re_phase(phase_after);
+  ring.collect(cmd + 1, RVE_TAKE_CYCLES);
+  c = ring.result[cmd];
+  rve_phase(phase_after);
   flipped = phase_after != phase_before;
-  who = $sformatf("REENCODE command %0d (tag 0x%04h, index %0d)", cmd, ring.tag[cmd],
-                  ring.index[cmd]);
-
-  overlap = dnb_model_reencode_overlaps(rec);
-  void'(dnb_model_reencode_apply(rec, int'(c.status) | (flipped ? 32'h10 : 32'h0), status,
-                                 reason, entries));
-  ring.overlap[cmd] = overlap;
-  ring.model_status[cmd] = status;
-  ring.result[cmd] = c;
-  sb.applied = cmd + 1;
-
-  if ((w & CPL_ZERO_BITS) != '0) ring.error($sformatf("%s: reserved completion bits 0x%032h", who, w & CPL_ZERO_BITS));
-  if (c.tag != ring.tag[cmd]) ring.error($sformatf("%s: completion tag 0x%04h", who, c.tag));
-  if (c.index != 10'(ring.index[cmd])) ring.error($sformatf("%s: completion index %0d", who, c.index));
-  if (c.rule_id != rec[DNB_CMDF_RULE_ID+:10])
-    ring.error($sformatf("%s: completion rule %0d", who, c.rule_id));
-  if (c.phase != ring.phase) ring.error($sformatf("%s: phase tag %0b", who, c.phase));
-  if (32'(c.status) != status || 32'(c.reason) != reason)
-    ring.error($sformatf("%s: status %0d reason %0d, model %0d reason %0d", who, c.status,
-                         c.reason, status, reason));
-  if (flipped && c.status != DNB_CS_OK && c.status != DNB_CS_UNCORRECTABLE)
-    ring.error($sformatf("%s: STATUS.PHASE toggled by a command that ends with status %0d", who,
-                         c.status));
-  if (c.status == DNB_CS_OK) begin
-    if (32'(c.entries) != entries)
-      ring.error($sformatf("%s: ENTRIES %0d, model %0d", who, c.entries, entries));
-    if (32'(c.moves) > overlap)
-      ring.error($sformatf("%s: %0d moves, only %0d entries overlap", who, c.moves, overlap));
-  end else if (c.status == DNB_CS_MALFORMED || c.status == DNB_CS_TABLE_FULL) begin
-    if (c.entries != 0 || c.moves != 0)
-      ring.error($sformatf("%s: ENTRIES %0d MOVES %0d, both must be zero", who, c.entries, c.moves));
-  end else if (!flipped) begin
-    if (c.entries != 0) ring.error($sformatf("%s: ENTRIES %0d after a rollback", who, c.entries));
-    if (32'(c.moves) > overlap)
-      ring.error($sformatf("%s: %0d moves, only %0d entries overlap", who, c.moves, overlap));
-  end
-  if (sb.cpl_aw_at[cmd] < 0) ring.error($sformatf("%s: completion found before its write was seen", who));
-  ring.status_count[c.status[2:0]]++;
-  ring.moves_total += c.moves;
-
-  ring.completed++;
-  ring.cpl_cons = (ring.cpl_cons + 1) % ring.cpl_size;
-  if (ring.cpl_cons == 0) ring.phase = ~ring.phase;
-  if (ring.auto_consume) apb.write_ok(DNB_REG_CPL_CONS, 32'(ring.cpl_cons));
 endtask
 
 // Status and reason against the test's own expectation
-function automatic void re_expect(dnb_cpl_t c, bit [3:0] status, bit [7:0] reason, string what);
+function automatic void rve_expect(dnb_cpl_t c, bit [3:0] status, bit [7:0] reason, string what);
   check(c.status == status && c.reason == reason, $sformatf(
         "%s: status %0d reason %0d, expected %0d reason %0d", what, c.status, c.reason, status,
         reason));
 endfunction
 
 // The model's verdict on a record against the test's own expectation
-function automatic void re_model_agrees(dnb_record_t rec, bit [3:0] status, bit [7:0] reason,
+function automatic void rve_model_agrees(dnb_record_t rec, bit [3:0] status, bit [7:0] reason,
                                         string what);
   int model_reason;
   int model_entries;
   int model_status;
+  ring.model_buffer(rec);
   model_status = dnb_model_reencode_check(rec, model_reason, model_entries);
   check(model_status == int'(status) && model_reason == int'(reason), $sformatf(
         "%s: the model gives status %0d reason %0d, the test expects %0d reason %0d", what,
@@ -398,76 +326,76 @@ endfunction
 // One REENCODE of the given tables and list. set_bits are set in the record,
 // and list_len below zero gives the list's own length. The model must give
 // the status and reason that the test expects before the command is posted.
-task automatic re_command(re_tables_t t, re_entry_t list[$], dnb_record_t set_bits, int list_len,
+task automatic rve_command(rve_tables_t t, rve_entry_t list[$], dnb_record_t set_bits, int list_len,
                           bit [3:0] status, bit [7:0] reason, string what, output int cmd,
                           output dnb_cpl_t c, output bit flipped);
   bit [39:0] addr;
   dnb_record_t rec;
   bit phase_before;
-  re_phase(phase_before);
-  re_write_buffer(t, list, addr);
-  rec = re_record(addr, t, list_len < 0 ? list.size() : list_len) | set_bits;
-  re_model_agrees(rec, status, reason, what);
+  rve_phase(phase_before);
+  rve_write_buffer(t, list, addr);
+  rec = rve_record(addr, t, list_len < 0 ? list.size() : list_len) | set_bits;
+  rve_model_agrees(rec, status, reason, what);
   ring.post(rec, cmd);
-  re_take(cmd, phase_before, c, flipped);
+  rve_take(cmd, phase_before, c, flipped);
 endtask
 
 // A command that must be refused. A refusal after check 1 leaves the new
 // tables in the idle bank. Nothing else may change, which the scoreboard
 // shows for lookups and the bank reads for the code tables.
-task automatic re_refused(re_tables_t t, re_entry_t list[$], dnb_record_t set_bits, int list_len,
+task automatic rve_refused(rve_tables_t t, rve_entry_t list[$], dnb_record_t set_bits, int list_len,
                           bit [3:0] status, bit [7:0] reason, bit loaded, string what);
   dnb_cpl_t c;
   bit flipped;
   int cmd;
-  re_command(t, list, set_bits, list_len, status, reason, what, cmd, c, flipped);
-  re_expect(c, status, reason, what);
+  rve_command(t, list, set_bits, list_len, status, reason, what, cmd, c, flipped);
+  rve_expect(c, status, reason, what);
   check(!flipped, {what, ": STATUS.PHASE unchanged"});
   if (loaded) begin
-    re_idle = t;
-    re_idle_known = 1'b1;
+    rve_idle = t;
+    rve_idle_known = 1'b1;
   end
-  re_expect_banks(what);
+  rve_expect_banks(what);
 endtask
 
 // A command that must complete with OK and flip the phase
-task automatic re_accepted(re_tables_t t, re_entry_t list[$], string what, output dnb_cpl_t c);
+task automatic rve_accepted(rve_tables_t t, rve_entry_t list[$], string what, output dnb_cpl_t c);
   bit flipped;
   int cmd;
-  re_command(t, list, '0, -1, DNB_CS_OK, DNB_CR_NONE, what, cmd, c, flipped);
-  re_expect(c, DNB_CS_OK, DNB_CR_NONE, what);
+  rve_command(t, list, '0, -1, DNB_CS_OK, DNB_CR_NONE, what, cmd, c, flipped);
+  rve_expect(c, DNB_CS_OK, DNB_CR_NONE, what);
   check(flipped, {what, ": STATUS.PHASE toggled"});
   if (flipped) begin
-    re_idle = re_active;
-    re_idle_known = 1'b1;
-    re_active = t;
+    rve_idle = rve_active;
+    rve_idle_known = 1'b1;
+    rve_active = t;
   end
-  re_expect_banks(what);
+  rve_expect_banks(what);
 endtask
 
 // Rules whose new fields an accepted REENCODE gave them, for the keys
-function automatic void re_known(dnb_rule_t rules[$]);
+function automatic void rve_known(dnb_rule_t rules[$]);
   foreach (rules[i]) rules_known[int'(rules[i].rule_id)] = rules[i];
 endfunction
 
 // Keys built from one rule in place of the traffic, then their hits of that
 // rule counted
-task automatic re_hits_of(dnb_stimulus stim, dnb_rule_t r, int count, output int unsigned hits);
+task automatic rve_hits_of(dnb_stimulus stim, dnb_rule_t r, int count, output int unsigned hits);
   dnb_packet_t packets[$];
   int unsigned earlier;
   rules_traffic_stop();
-  earlier = re_hits.exists(int'(r.rule_id)) ? re_hits[int'(r.rule_id)] : 0;
+  earlier = rve_hits.exists(int'(r.rule_id)) ? rve_hits[int'(r.rule_id)] : 0;
   for (int n = 0; n < count; n++) packets.push_back(stim.packet_from_rule(r, 1'b0));
   drv.drive(packets, 100, 16, 2);
   drain();
-  hits = (re_hits.exists(int'(r.rule_id)) ? re_hits[int'(r.rule_id)] : 0) - earlier;
+  hits = (rve_hits.exists(int'(r.rule_id)) ? rve_hits[int'(r.rule_id)] : 0) - earlier;
   rules_traffic_start(stim);
 endtask
 
 // Rows of the given banks that are not FREE, per rule ID, with the rows whose
 // phase bit is cared for (pinned) and the rows of version 1. The odd bank
 // of an IPv6 pair is left out, so that each entry counts once.
-task automatic re_scan(bit [7:0] banks, ref int rows_of[int], ref int pinned_of[int],
+task automatic rve_scan(bit [7:0] banks, ref int rows_of[int], ref int pinned_of[int],
                        ref int version1_of[int], output int total);
   bit [31:0] meta;
   bit [31:0] mask0;
@@ -503,13 +431,13 @@ endtask
 
 // The entries of each rule as the model holds them, in one version, with the
 // phase bit don't-care, and no other rows
-task automatic re_expect_rows(bit [7:0] banks, dnb_rule_t rules[$], string what);
+task automatic rve_expect_rows(bit [7:0] banks, dnb_rule_t rules[$], string what);
   int rows_of[int];
   int pinned_of[int];
   int version1_of[int];
   int total;
   int expected;
-  re_scan(banks, rows_of, pinned_of, version1_of, total);
+  rve_scan(banks, rows_of, pinned_of, version1_of, total);
   expected = 0;
   foreach (rules[i]) begin
     int id;
@@ -540,9 +468,9 @@ endtask
 // =============================================================================
 // An error response on the nth read burst at addr. The fault is armed once
 // the read before it has ended, so that earlier reads of the address pass.
-task automatic re_fault_nth_read(bit [39:0] addr, int nth, bit [1:0] resp);
-  re_fault_armed = 1'b0;
-  re_fault_armed_at = -1;
+task automatic rve_fault_nth_read(bit [39:0] addr, int nth, bit [1:0] resp);
+  rve_fault_armed = 1'b0;
+  rve_fault_armed_at = -1;
   fork
     begin
       int seen;
@@ -554,36 +482,36 @@ task automatic re_fault_nth_read(bit [39:0] addr, int nth, bit [1:0] resp);
       if (nth > 1) do @(posedge clk); while (!(axi.rvalid === 1'b1 && axi.rready === 1'b1 &&
                                                axi.rlast === 1'b1));
       axi.add_fault(1'b0, addr, addr, resp, 1);
-      re_fault_armed = 1'b1;
-      re_fault_armed_at = kif.cycle;
+      rve_fault_armed = 1'b1;
+      rve_fault_armed_at = kif.cycle;
     end
   join_none
 endtask
 
 // Two data bits of a rule table word inverted, which SECDED cannot correct
-task automatic re_rt_upset(int rule_id);
+task automatic rve_rt_upset(int rule_id);
   bit [DNB_RT_WORD_W-1:0] word;
-  re_upset_id = rule_id;
-  re_upset_saved = dut.u_rt.u_ram.mem[rule_id];
-  word = re_upset_saved;
+  rve_upset_id = rule_id;
+  rve_upset_saved = dut.u_rt.u_ram.mem[rule_id];
+  word = rve_upset_saved;
   word[3] = ~word[3];
   word[70] = ~word[70];
-  re_upset_word = word;
+  rve_upset_word = word;
   dut.u_rt.u_ram.mem[rule_id] = word;
   dnb_model_rule_table_fault(rule_id, 1);
-  re_upset_done = 1'b1;
+  rve_upset_done = 1'b1;
 endtask
 
 // The word as it was, where the block has not written it since
-task automatic re_rt_restore();
-  if (dut.u_rt.u_ram.mem[re_upset_id] == re_upset_word) dut.u_rt.u_ram.mem[re_upset_id] = re_upset_saved;
-  else $display("%s: rule table word %0d was rewritten after the upset", test_name, re_upset_id);
-  dnb_model_rule_table_fault(re_upset_id, 0);
+task automatic rve_rt_restore();
+  if (dut.u_rt.u_ram.mem[rve_upset_id] == rve_upset_word) dut.u_rt.u_ram.mem[rve_upset_id] = rve_upset_saved;
+  else $display("%s: rule table word %0d was rewritten after the upset", test_name, rve_upset_id);
+  dnb_model_rule_table_fault(rve_upset_id, 0);
 endtask
 
 // Upset of a rule table word at the nth address handshake of a read at addr
-task automatic re_upset_at_read(bit [39:0] addr, int nth, int rule_id);
-  re_upset_done = 1'b0;
+task automatic rve_upset_at_read(bit [39:0] addr, int nth, int rule_id);
+  rve_upset_done = 1'b0;
   fork
     begin
       int seen;
@@ -592,7 +520,7 @@ task automatic re_upset_at_read(bit [39:0] addr, int nth, int rule_id);
         @(posedge clk);
         if (axi.arvalid === 1'b1 && axi.arready === 1'b1 && axi.araddr == addr) seen++;
       end
-      re_rt_upset(rule_id);
+      rve_rt_upset(rule_id);
     end
   join_none
 endtask
@@ -604,13 +532,13 @@ endtask
 // two checks to show the order, then the base command accepted
 task automatic test_reencode_malformed();
   dnb_stimulus stim;
-  re_tables_t base;
-  re_tables_t t;
-  re_entry_t list[$];
-  re_entry_t a_new;
-  re_entry_t d_new;
-  re_entry_t e;
-  re_entry_t none[$];
+  rve_tables_t base;
+  rve_tables_t t;
+  rve_entry_t list[$];
+  rve_entry_t a_new;
+  rve_entry_t d_new;
+  rve_entry_t e;
+  rve_entry_t none[$];
   dnb_record_t bits;
   dnb_rule_t a;
   dnb_rule_t b;
@@ -624,20 +552,20 @@ task automatic test_reencode_malformed();
 
   stim = new();
   shuffle_rule_ids();
-  re_setup(stim, 16'hfa55);
+  rve_setup(stim, 16'hfa55);
 
   // Coded rules in each table, a RANGE rule and an unrelated one
-  a = re_rule(DNB_PROF_IPV4, 5, take_rule_id(), 6);
-  re_code_rule_field(a, re_active, 0, 1);
-  b = re_rule(DNB_PROF_IPV4, 6, take_rule_id(), 17);
-  re_code_rule_field(b, re_active, 3, 1);
-  c6 = re_rule(DNB_PROF_IPV6, 7, take_rule_id(), 6);
-  re_code_rule_field(c6, re_active, 0, 3);
-  d = re_rule(DNB_PROF_EGRESS, 8, take_rule_id(), 17);
+  a = rve_rule(DNB_PROF_IPV4, 5, take_rule_id(), 6);
+  rve_code_rule_field(a, rve_active, 0, 1);
+  b = rve_rule(DNB_PROF_IPV4, 6, take_rule_id(), 17);
+  rve_code_rule_field(b, rve_active, 3, 1);
+  c6 = rve_rule(DNB_PROF_IPV6, 7, take_rule_id(), 6);
+  rve_code_rule_field(c6, rve_active, 0, 3);
+  d = rve_rule(DNB_PROF_EGRESS, 8, take_rule_id(), 17);
   d.src_lo = 16'd100;
   d.src_hi = 16'd200;
-  x = re_rule(DNB_PROF_IPV4, 9, take_rule_id(), 1);
-  re_code_rule_field(x, re_active, 2, 2);
+  x = rve_rule(DNB_PROF_IPV4, 9, take_rule_id(), 1);
+  rve_code_rule_field(x, rve_active, 2, 2);
   rules_command(DNB_CMD_INSERT, a, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "coded IPv4 rule A");
   rules_command(DNB_CMD_INSERT, b, cmd);
@@ -652,15 +580,15 @@ task automatic test_reencode_malformed();
 
   // Base: slot 1 of source layer 0 widens, so A must be listed. D turns
   // CODED. Slots past a count hold words that the block must ignore.
-  base = re_active;
+  base = rve_active;
   base.hi[0][1] = 5000;
   base.lo[1][6] = 9;
   base.hi[1][6] = 12;
   base.lo[2][7] = 700;
   base.hi[2][7] = 600;
-  a_new = re_entry(int'(a.rule_id), re_coded(base, 0, 1), rule_port_field(a.dst_lo, a.dst_hi,
+  a_new = rve_entry(int'(a.rule_id), rve_coded(base, 0, 1), rule_port_field(a.dst_lo, a.dst_hi,
                    a.dst_layer, a.dst_code));
-  d_new = re_entry(int'(d.rule_id), re_coded(base, 0, 4), rule_port_field(d.dst_lo, d.dst_hi,
+  d_new = rve_entry(int'(d.rule_id), rve_coded(base, 0, 4), rule_port_field(d.dst_lo, d.dst_hi,
                    d.dst_layer, d.dst_code));
   list = '{a_new, d_new};
 
@@ -671,106 +599,106 @@ task automatic test_reencode_malformed();
   foreach (record_bits[i]) begin
     bits = '0;
     bits[record_bits[i]] = 1'b1;
-    re_refused(base, list, bits, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b0,
+    rve_refused(base, list, bits, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b0,
                $sformatf("record bit %0d", record_bits[i]));
   end
 
   // Check 1, sizes
   t = base;
   t.count[3] = 65;
-  re_refused(t, list, '0, -1, DNB_CS_MALFORMED, DNB_CR_SIZE, 1'b0, "COUNT_DST1 65");
-  re_refused(base, list, '0, 1025, DNB_CS_MALFORMED, DNB_CR_SIZE, 1'b0, "LIST_LEN 1025");
+  rve_refused(t, list, '0, -1, DNB_CS_MALFORMED, DNB_CR_SIZE, 1'b0, "COUNT_DST1 65");
+  rve_refused(base, list, '0, 1025, DNB_CS_MALFORMED, DNB_CR_SIZE, 1'b0, "LIST_LEN 1025");
 
   // Check 2
   t = base;
   t.lo[2][3] = 7000;
   t.hi[2][3] = 6999;
-  re_refused(t, list, '0, -1, DNB_CS_MALFORMED, DNB_CR_TABLE_ORDER, 1'b1, "LO above HI in a slot");
+  rve_refused(t, list, '0, -1, DNB_CS_MALFORMED, DNB_CR_TABLE_ORDER, 1'b1, "LO above HI in a slot");
   t = base;
   t.lo[1][2] = t.hi[1][1];
-  re_refused(t, list, '0, -1, DNB_CS_MALFORMED, DNB_CR_TABLE_ORDER, 1'b1,
+  rve_refused(t, list, '0, -1, DNB_CS_MALFORMED, DNB_CR_TABLE_ORDER, 1'b1,
              "LO equal to the previous slot's HI");
   t = base;
   t.lo[3][5] = 40100;
   e = a_new;
   e[DNB_REL_RULE_ID+12] = 1'b1;
-  re_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_TABLE_ORDER, 1'b1,
+  rve_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_TABLE_ORDER, 1'b1,
              "overlapping slots before a reserved list bit");
 
   // Check 3
   e = a_new;
   e[DNB_REL_RULE_ID+10] = 1'b1;
-  re_refused(base, '{e, d_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b1, "E0 bit 10");
+  rve_refused(base, '{e, d_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b1, "E0 bit 10");
   e = a_new;
   e[3*64+5] = 1'b1;
-  re_refused(base, '{d_new, e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b1, "E3 bit 5");
+  rve_refused(base, '{d_new, e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b1, "E3 bit 5");
   e = a_new;
   e[DNB_REL_SRC+34] = 1'b1;
-  re_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b1, "E1 bit 34");
+  rve_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b1, "E1 bit 34");
   e = a_new;
   e[DNB_REL_DST+63] = 1'b1;
-  re_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b1, "E2 bit 63");
+  rve_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RESERVED, 1'b1, "E2 bit 63");
 
   // Check 5
-  e = re_entry(free_id, re_coded(base, 0, 1), 64'h0);
-  re_refused(base, '{a_new, e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_UNKNOWN, 1'b1,
+  e = rve_entry(free_id, rve_coded(base, 0, 1), 64'h0);
+  rve_refused(base, '{a_new, e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_UNKNOWN, 1'b1,
              "rule ID not in use");
   e[DNB_REL_SRC+DNB_PF_MODE+:2] = DNB_PM_BAD;
-  re_refused(base, '{e, a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_UNKNOWN, 1'b1,
+  rve_refused(base, '{e, a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_UNKNOWN, 1'b1,
              "unknown rule ID before MODE 3");
 
   // Check 6
-  re_refused(base, '{a_new, d_new, a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_REPEAT, 1'b1,
+  rve_refused(base, '{a_new, d_new, a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_REPEAT, 1'b1,
              "A listed twice");
 
   // Check 7
   e = a_new;
   e[DNB_REL_DST+DNB_PF_MODE+:2] = DNB_PM_BAD;
-  re_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_FIELD_MODE, 1'b1, "MODE 3");
-  e = re_entry(int'(a.rule_id), re_coded(base, 0, 1),
+  rve_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_FIELD_MODE, 1'b1, "MODE 3");
+  e = rve_entry(int'(a.rule_id), rve_coded(base, 0, 1),
                port_field_word(DNB_PM_RANGE, 16'd9, 16'd8, 1'b0, 7'd0));
-  re_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RANGE_ORDER, 1'b1,
+  rve_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RANGE_ORDER, 1'b1,
              "RANGE with LO above HI");
-  e = re_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd5000, 16'd1024, 1'b0, 7'd2),
+  e = rve_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd5000, 16'd1024, 1'b0, 7'd2),
                64'h0);
-  re_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RANGE_ORDER, 1'b1,
+  rve_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_RANGE_ORDER, 1'b1,
              "CODED with LO above HI");
 
   // Check 8
-  e = re_entry(int'(c6.rule_id), port_field_word(DNB_PM_CODED, 16'd80, 16'd80, 1'b1, 7'd1),
+  e = rve_entry(int'(c6.rule_id), port_field_word(DNB_PM_CODED, 16'd80, 16'd80, 1'b1, 7'd1),
                64'h0);
-  re_refused(base, '{a_new, e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1,
+  rve_refused(base, '{a_new, e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1,
              "IPv6 rule coded in layer 1");
-  e = re_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd1024, 16'd5000, 1'b0, 7'd0),
+  e = rve_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd1024, 16'd5000, 1'b0, 7'd0),
                64'h0);
-  re_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_CODE, 1'b1, "CODE 0");
-  e = re_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd1024, 16'd5000, 1'b0, 7'd65),
+  rve_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_CODE, 1'b1, "CODE 0");
+  e = rve_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd1024, 16'd5000, 1'b0, 7'd65),
                64'h0);
-  re_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_CODE, 1'b1, "CODE 65");
+  rve_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_CODE, 1'b1, "CODE 65");
 
   // Check 9
-  e = re_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd1024, 16'd4095, 1'b0, 7'd2),
+  e = rve_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd1024, 16'd4095, 1'b0, 7'd2),
                64'h0);
-  re_refused(base, '{e, re_entry(free_id, 64'h0, 64'h0)}, '0, -1, DNB_CS_MALFORMED,
+  rve_refused(base, '{e, rve_entry(free_id, 64'h0, 64'h0)}, '0, -1, DNB_CS_MALFORMED,
              DNB_CR_CODE_TABLE, 1'b1, "old range of a changed slot, before an unknown rule ID");
-  e = re_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd9, 16'd12, 1'b1, 7'd7), 64'h0);
-  re_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_CODE_TABLE, 1'b1,
+  e = rve_entry(int'(a.rule_id), port_field_word(DNB_PM_CODED, 16'd9, 16'd12, 1'b1, 7'd7), 64'h0);
+  rve_refused(base, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_CODE_TABLE, 1'b1,
              "slot past the count, holding a word");
 
   // Check 10
-  re_refused(base, '{d_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_MISSING, 1'b1,
+  rve_refused(base, '{d_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_MISSING, 1'b1,
              "A left out");
-  re_refused(base, none, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_MISSING, 1'b1, "empty list");
+  rve_refused(base, none, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_MISSING, 1'b1, "empty list");
   t = base;
   t.count[3] = 1;
-  re_refused(t, '{a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_MISSING, 1'b1,
+  rve_refused(t, '{a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_MISSING, 1'b1,
              "B's slot turned invalid");
 
   // The base command, then the new fields in force
-  re_accepted(base, list, "base REENCODE after the refusals", cpl);
-  re_code_rule_field(a, base, 0, 1);
-  re_code_rule_field(d, base, 0, 4);
-  re_known('{a, d});
+  rve_accepted(base, list, "base REENCODE after the refusals", cpl);
+  rve_code_rule_field(a, base, 0, 1);
+  rve_code_rule_field(d, base, 0, 4);
+  rve_known('{a, d});
   rules_traffic_stop();
   sb.settle();
   rules_report("reencode_malformed");
@@ -783,24 +711,24 @@ endtask
 // is refused, and so is one that leaves B out. B keeps matching.
 task automatic test_review_r3();
   dnb_stimulus stim;
-  re_tables_t t;
+  rve_tables_t t;
   dnb_rule_t a;
   dnb_rule_t b;
   dnb_rule_t other;
   dnb_cpl_t cpl;
-  re_entry_t a_new;
-  re_entry_t b_new;
+  rve_entry_t a_new;
+  rve_entry_t b_new;
   int unsigned hits;
   int cmd;
 
   stim = new();
   shuffle_rule_ids();
-  re_setup(stim, 16'hfa55);
-  a = re_rule(DNB_PROF_IPV4, 3, take_rule_id(), 6);
-  re_code_rule_field(a, re_active, 0, 1);
-  b = re_rule(DNB_PROF_IPV4, 4, take_rule_id(), 17);
-  re_code_rule_field(b, re_active, 3, 1);
-  other = re_rule(DNB_PROF_IPV4, 9, take_rule_id(), 17);
+  rve_setup(stim, 16'hfa55);
+  a = rve_rule(DNB_PROF_IPV4, 3, take_rule_id(), 6);
+  rve_code_rule_field(a, rve_active, 0, 1);
+  b = rve_rule(DNB_PROF_IPV4, 4, take_rule_id(), 17);
+  rve_code_rule_field(b, rve_active, 3, 1);
+  other = rve_rule(DNB_PROF_IPV4, 9, take_rule_id(), 17);
   other.dst_lo = 16'd20;
   other.dst_hi = 16'd2000;
   rules_command(DNB_CMD_INSERT, a, cmd);
@@ -810,25 +738,25 @@ task automatic test_review_r3();
   rules_command(DNB_CMD_INSERT, other, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "RANGE rule under B");
 
-  t = re_active;
+  t = rve_active;
   t.hi[0][1] = 5000;
   t.hi[3][1] = 1000;
-  a_new = re_entry(int'(a.rule_id), re_coded(t, 0, 1), 64'h0);
-  b_new = re_entry(int'(b.rule_id), 64'h0, re_coded(t, 3, 1));
-  re_refused(t, '{a_new, a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_REPEAT, 1'b1,
+  a_new = rve_entry(int'(a.rule_id), rve_coded(t, 0, 1), 64'h0);
+  b_new = rve_entry(int'(b.rule_id), 64'h0, rve_coded(t, 3, 1));
+  rve_refused(t, '{a_new, a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_REPEAT, 1'b1,
              "A twice, B left out");
-  re_hits_of(stim, b, 200, hits);
+  rve_hits_of(stim, b, 200, hits);
   check(hits > 0, "B matches after the refused list that repeats A");
-  re_refused(t, '{a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_MISSING, 1'b1, "B left out");
-  re_hits_of(stim, b, 200, hits);
+  rve_refused(t, '{a_new}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_MISSING, 1'b1, "B left out");
+  rve_hits_of(stim, b, 200, hits);
   check(hits > 0, "B matches after the refused list that leaves it out");
 
   // Both listed, both take their new ranges
-  re_accepted(t, '{b_new, a_new}, "A and B listed", cpl);
-  re_code_rule_field(a, t, 0, 1);
-  re_code_rule_field(b, t, 3, 1);
-  re_known('{a, b});
-  re_hits_of(stim, b, 200, hits);
+  rve_accepted(t, '{b_new, a_new}, "A and B listed", cpl);
+  rve_code_rule_field(a, t, 0, 1);
+  rve_code_rule_field(b, t, 3, 1);
+  rve_known('{a, b});
+  rve_hits_of(stim, b, 200, hits);
   check(hits > 0, "B matches with its new range");
   rules_traffic_stop();
   sb.settle();
@@ -842,46 +770,46 @@ endtask
 // coded in layer 1 is refused, while an IPv4 rule may move to layer 1
 task automatic test_review_r6_reencode();
   dnb_stimulus stim;
-  re_tables_t t;
+  rve_tables_t t;
   dnb_rule_t c6;
   dnb_rule_t r4;
   dnb_cpl_t cpl;
-  re_entry_t e;
+  rve_entry_t e;
   int cmd;
 
   stim = new();
   shuffle_rule_ids();
-  re_setup(stim, 16'hfa55);
-  c6 = re_rule(DNB_PROF_IPV6, 5, take_rule_id(), 6);
-  re_code_rule_field(c6, re_active, 0, 3);
-  r4 = re_rule(DNB_PROF_IPV4, 5, take_rule_id(), 6);
-  re_code_rule_field(r4, re_active, 0, 2);
+  rve_setup(stim, 16'hfa55);
+  c6 = rve_rule(DNB_PROF_IPV6, 5, take_rule_id(), 6);
+  rve_code_rule_field(c6, rve_active, 0, 3);
+  r4 = rve_rule(DNB_PROF_IPV4, 5, take_rule_id(), 6);
+  rve_code_rule_field(r4, rve_active, 0, 2);
   rules_command(DNB_CMD_INSERT, c6, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "IPv6 rule coded in layer 0");
   rules_command(DNB_CMD_INSERT, r4, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "IPv4 rule coded in layer 0");
-  t = re_active;
+  t = rve_active;
 
-  e = re_entry(int'(c6.rule_id), re_coded(t, 1, 0), 64'h0);
-  re_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1,
+  e = rve_entry(int'(c6.rule_id), rve_coded(t, 1, 0), 64'h0);
+  rve_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1,
              "IPv6 source field coded in layer 1");
-  e = re_entry(int'(c6.rule_id), re_coded(t, 0, 3), re_coded(t, 3, 0));
-  re_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1,
+  e = rve_entry(int'(c6.rule_id), rve_coded(t, 0, 3), rve_coded(t, 3, 0));
+  rve_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1,
              "IPv6 destination field coded in layer 1");
-  e = re_entry(int'(c6.rule_id), port_field_word(DNB_PM_CODED, 16'd80, 16'd80, 1'b1, 7'd0),
+  e = rve_entry(int'(c6.rule_id), port_field_word(DNB_PM_CODED, 16'd80, 16'd80, 1'b1, 7'd0),
                64'h0);
-  re_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1, "layer 1 before CODE 0");
-  e = re_entry(int'(c6.rule_id), port_field_word(DNB_PM_CODED, 16'd81, 16'd90, 1'b1, 7'd1),
+  rve_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1, "layer 1 before CODE 0");
+  e = rve_entry(int'(c6.rule_id), port_field_word(DNB_PM_CODED, 16'd81, 16'd90, 1'b1, 7'd1),
                64'h0);
-  re_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1,
+  rve_refused(t, '{e}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LAYER, 1'b1,
              "layer 1 before a range other than the table's");
 
   // The IPv4 rule moves to layer 1 and the IPv6 rule stays in layer 0
-  e = re_entry(int'(r4.rule_id), re_coded(t, 1, 0), 64'h0);
-  re_accepted(t, '{e}, "IPv4 rule moved to layer 1", cpl);
+  e = rve_entry(int'(r4.rule_id), rve_coded(t, 1, 0), 64'h0);
+  rve_accepted(t, '{e}, "IPv4 rule moved to layer 1", cpl);
   check(cpl.entries == 1, $sformatf("ENTRIES %0d for one coded rule", cpl.entries));
-  re_code_rule_field(r4, t, 1, 0);
-  re_known('{r4});
+  rve_code_rule_field(r4, t, 1, 0);
+  rve_known('{r4});
   rules_traffic_stop();
   sb.settle();
   rules_report("review_r6_reencode");
@@ -895,13 +823,13 @@ endtask
 // with 26 free, OK once 34 are free.
 task automatic test_review_r9();
   dnb_stimulus stim;
-  re_tables_t t;
+  rve_tables_t t;
   dnb_rule_t coded[$];
   dnb_rule_t fillers[$];
   dnb_rule_t all[$];
   dnb_record_t rec;
   dnb_cpl_t cpl;
-  re_entry_t e;
+  rve_entry_t e;
   bit [39:0] addr;
   int required[1024];
   int needed;
@@ -909,13 +837,13 @@ task automatic test_review_r9();
 
   stim = new();
   shuffle_rule_ids();
-  re_setup(stim, 16'h0005);
+  rve_setup(stim, 16'h0005);
 
   // Coded source, 30 prefixes of [1, 65534] on the destination
   for (int k = 0; k < 4; k++) begin
     dnb_rule_t r;
-    r = re_rule(DNB_PROF_IPV4, 10 + k, take_rule_id(), 100 + k);
-    re_code_rule_field(r, re_active, 0, k);
+    r = rve_rule(DNB_PROF_IPV4, 10 + k, take_rule_id(), 100 + k);
+    rve_code_rule_field(r, rve_active, 0, k);
     r.dst_lo = 16'd1;
     r.dst_hi = 16'd65534;
     rules_command(DNB_CMD_INSERT, r, cmd);
@@ -924,7 +852,7 @@ task automatic test_review_r9();
   end
   for (int k = 0; k < 8; k++) begin
     dnb_rule_t r;
-    r = re_rule(DNB_PROF_IPV4, 20 + k, take_rule_id(), 110 + k);
+    r = rve_rule(DNB_PROF_IPV4, 20 + k, take_rule_id(), 110 + k);
     r.dst_lo = 16'd1;
     r.dst_hi = k < 3 ? 16'd65534 : 16'd6;
     rules_command(DNB_CMD_INSERT, r, cmd);
@@ -935,20 +863,21 @@ task automatic test_review_r9();
         $sformatf("%0d free IPv4 rows, 26 intended", dnb_model_free_rows(DNB_PROF_IPV4)));
 
   // The third coded range widens. Only its rule must be listed.
-  t = re_active;
+  t = rve_active;
   t.hi[0][2] = 8090;
-  e = re_entry(int'(coded[2].rule_id), re_coded(t, 0, 2),
+  e = rve_entry(int'(coded[2].rule_id), rve_coded(t, 0, 2),
                port_field_word(DNB_PM_RANGE, 16'd1, 16'd65534, 1'b0, 7'd0));
-  re_write_buffer(t, '{e}, addr);
-  rec = re_record(addr, t, 1);
+  rve_write_buffer(t, '{e}, addr);
+  rec = rve_record(addr, t, 1);
+  ring.model_buffer(rec);
   needed = dnb_model_re_required(rec, required);
   check(needed == 1 && required[0] == int'(coded[2].rule_id),
         $sformatf("%0d rules must be listed, the first %0d, expected rule %0d only", needed,
                   required[0], coded[2].rule_id));
-  re_refused(t, '{e}, '0, -1, DNB_CS_TABLE_FULL, DNB_CR_NONE, 1'b1, "30 new entries, 26 rows free");
+  rve_refused(t, '{e}, '0, -1, DNB_CS_TABLE_FULL, DNB_CR_NONE, 1'b1, "30 new entries, 26 rows free");
   all = coded;
   foreach (fillers[i]) all.push_back(fillers[i]);
-  re_expect_rows(8'h03, all, "after TABLE_FULL");
+  rve_expect_rows(8'h03, all, "after TABLE_FULL");
 
   // Two fillers of four entries deleted, 34 rows free
   for (int k = 3; k < 5; k++) begin
@@ -956,11 +885,11 @@ task automatic test_review_r9();
     rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "delete of a filler");
     rules_known.delete(int'(fillers[k].rule_id));
   end
-  re_accepted(t, '{e}, "30 new entries, 34 rows free", cpl);
+  rve_accepted(t, '{e}, "30 new entries, 34 rows free", cpl);
   check(cpl.entries == 30, $sformatf("ENTRIES %0d, 30 expected", cpl.entries));
-  re_code_rule_field(coded[2], t, 0, 2);
-  re_known('{coded[2]});
-  re_expect_rows(8'h03, all, "after the accepted REENCODE");
+  rve_code_rule_field(coded[2], t, 0, 2);
+  rve_known('{coded[2]});
+  rve_expect_rows(8'h03, all, "after the accepted REENCODE");
   check(dnb_model_free_rows(DNB_PROF_IPV4) == 34, "old entries retired");
   rules_traffic_stop();
   sb.settle();
@@ -973,20 +902,20 @@ endtask
 // Rules for the error tests: A of 30 entries with a coded source, B with a
 // coded destination and three unchanged rules that are listed as well, so
 // that the list takes two records
-task automatic re_error_rules(ref dnb_rule_t rules[$]);
+task automatic rve_error_rules(ref dnb_rule_t rules[$]);
   int cmd;
   dnb_rule_t r;
   rules.delete();
-  r = re_rule(DNB_PROF_IPV4, 3, take_rule_id(), 6);
-  re_code_rule_field(r, re_active, 0, 1);
+  r = rve_rule(DNB_PROF_IPV4, 3, take_rule_id(), 6);
+  rve_code_rule_field(r, rve_active, 0, 1);
   r.dst_lo = 16'd1;
   r.dst_hi = 16'd65534;
   rules.push_back(r);
-  r = re_rule(DNB_PROF_IPV4, 4, take_rule_id(), 17);
-  re_code_rule_field(r, re_active, 3, 1);
+  r = rve_rule(DNB_PROF_IPV4, 4, take_rule_id(), 17);
+  rve_code_rule_field(r, rve_active, 3, 1);
   rules.push_back(r);
   for (int k = 0; k < 3; k++) begin
-    r = re_rule(k == 2 ? DNB_PROF_EGRESS : DNB_PROF_IPV4, 20 + k, take_rule_id(), 40 + k);
+    r = rve_rule(k == 2 ? DNB_PROF_EGRESS : DNB_PROF_IPV4, 20 + k, take_rule_id(), 40 + k);
     r.src_lo = 16'(1000 * k);
     r.src_hi = 16'(1000 * k + 999);
     rules.push_back(r);
@@ -998,24 +927,24 @@ task automatic re_error_rules(ref dnb_rule_t rules[$]);
 endtask
 
 // New tables for the rules: A's and B's slots widen by the given amount
-function automatic re_tables_t re_error_tables(re_tables_t from, int widen);
-  re_tables_t t;
+function automatic rve_tables_t rve_error_tables(rve_tables_t from, int widen);
+  rve_tables_t t;
   t = from;
   t.hi[0][1] = 4095 + widen;
   t.hi[3][1] = 1023 - widen;
   return t;
 endfunction
 
-function automatic void re_error_list(re_tables_t t, dnb_rule_t rules[$], ref re_entry_t list[$],
+function automatic void rve_error_list(rve_tables_t t, dnb_rule_t rules[$], ref rve_entry_t list[$],
                                       ref dnb_rule_t updated[$]);
   list.delete();
   updated = rules;
-  re_code_rule_field(updated[0], t, 0, 1);
-  re_code_rule_field(updated[1], t, 3, 1);
-  foreach (updated[i]) list.push_back(re_entry_of(updated[i]));
+  rve_code_rule_field(updated[0], t, 0, 1);
+  rve_code_rule_field(updated[1], t, 3, 1);
+  foreach (updated[i]) list.push_back(rve_entry_of(updated[i]));
 endfunction
 
-task automatic re_ring_error(bit [1:0] channel, bit [1:0] resp, int ring_index, bit [39:0] addr,
+task automatic rve_ring_error(bit [1:0] channel, bit [1:0] resp, int ring_index, bit [39:0] addr,
                              string what);
   bit [31:0] info;
   bit [31:0] lo;
@@ -1036,7 +965,7 @@ endtask
 
 // Poll RING_STATUS until the rings halt. A completion of the command instead
 // ends the test, since the error cases that follow depend on the halt.
-task automatic re_wait_halted(int cmd, string what);
+task automatic rve_wait_halted(int cmd, string what);
   bit [31:0] state;
   longint start;
   start = kif.cycle;
@@ -1045,20 +974,20 @@ task automatic re_wait_halted(int cmd, string what);
     if (!state[DNB_RSTAT_HALTED] && ring.completion_ready()) begin
       dnb_cpl_t c;
       c = cpl_fields(ring.cpl_word(ring.cpl_cons));
-      re_abort($sformatf("%s: command %0d completed with status %0d reason %0d and the rings did not halt",
+      rve_abort($sformatf("%s: command %0d completed with status %0d reason %0d and the rings did not halt",
                          what, cmd, c.status, c.reason));
     end
-    if (kif.cycle - start > RE_TAKE_CYCLES)
-      re_abort($sformatf("%s: rings not halted after %0d cycles", what, RE_TAKE_CYCLES));
+    if (kif.cycle - start > RVE_TAKE_CYCLES)
+      rve_abort($sformatf("%s: rings not halted after %0d cycles", what, RVE_TAKE_CYCLES));
   end while (!state[DNB_RSTAT_HALTED]);
 endtask
 
 task automatic test_reencode_axi_error();
   dnb_stimulus stim;
-  re_tables_t t;
+  rve_tables_t t;
   dnb_rule_t rules[$];
   dnb_rule_t updated[$];
-  re_entry_t list[$];
+  rve_entry_t list[$];
   dnb_record_t rec;
   dnb_cpl_t c;
   bit [39:0] addr;
@@ -1075,58 +1004,58 @@ task automatic test_reencode_axi_error();
 
   stim = new();
   shuffle_rule_ids();
-  re_setup(stim, 16'hf005);
+  rve_setup(stim, 16'hf005);
   apb.write_ok(DNB_REG_INT_ENABLE, 32'h1 << DNB_INT_RING_ERROR);
-  re_error_rules(rules);
+  rve_error_rules(rules);
 
   // Error on the second read of the second list record, while the entries
   // of the first record are written
-  t = re_error_tables(re_active, 500);
-  re_error_list(t, rules, list, updated);
-  re_phase(phase_before);
-  re_write_buffer(t, list, addr);
-  fail_addr = addr + 40'(RE_TABLE_BYTES + RE_RECORD_BYTES);
-  re_fault_nth_read(fail_addr, 2, RE_RESP_SLVERR);
-  rec = re_record(addr, t, list.size());
-  re_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
+  t = rve_error_tables(rve_active, 500);
+  rve_error_list(t, rules, list, updated);
+  rve_phase(phase_before);
+  rve_write_buffer(t, list, addr);
+  fail_addr = addr + 40'(RVE_TABLE_BYTES + RVE_RECORD_BYTES);
+  rve_fault_nth_read(fail_addr, 2, RVE_RESP_SLVERR);
+  rec = rve_record(addr, t, list.size());
+  rve_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
   ring.post(rec, cmd);
-  re_wait_halted(cmd, "buffer read error");
-  check(re_fault_armed, "the second read of the second list record was issued");
-  re_ring_error(2'd2, RE_RESP_SLVERR, ring.index[cmd], fail_addr, "buffer read error");
+  rve_wait_halted(cmd, "buffer read error");
+  check(rve_fault_armed, "the second read of the second list record was issued");
+  rve_ring_error(2'd2, RVE_RESP_SLVERR, ring.index[cmd], fail_addr, "buffer read error");
   apb.read_ok(DNB_REG_INT_STATUS, data);
   check(data[DNB_INT_RING_ERROR] && rif.irq === 1'b1, "RING_ERROR and irq after the buffer read error");
   ring_expect_quiet(600, "halted after the buffer read error");
   check(!ring.completion_ready(), "no completion while halted");
-  re_phase(phase_now);
+  rve_phase(phase_now);
   check(phase_now == phase_before, "STATUS.PHASE unchanged after the buffer read error");
 
   // The completion after RESTART, and the rollback
   apb.write_ok(DNB_REG_INT_STATUS, 32'h1 << DNB_INT_RING_ERROR);
   apb.write_ok(DNB_REG_RING_CTRL, 32'h1 << DNB_RCTRL_RESTART);
-  re_take(cmd, phase_before, c, flipped);
-  re_expect(c, DNB_CS_BUS_ERROR, DNB_CR_NONE, "buffer read error before the flip");
+  rve_take(cmd, phase_before, c, flipped);
+  rve_expect(c, DNB_CS_BUS_ERROR, DNB_CR_NONE, "buffer read error before the flip");
   check(!flipped, "no flip after the buffer read error");
-  re_idle_known = 1'b0;
-  re_expect_banks("after the buffer read error");
-  re_expect_rows(8'hc3, rules, "rolled back after the buffer read error");
+  rve_idle_known = 1'b0;
+  rve_expect_banks("after the buffer read error");
+  rve_expect_rows(8'hc3, rules, "rolled back after the buffer read error");
 
   // The same command without the error
-  re_accepted(t, list, "REENCODE after the rollback", c);
-  re_known(updated);
+  rve_accepted(t, list, "REENCODE after the rollback", c);
+  rve_known(updated);
   rules = updated;
-  re_expect_rows(8'hc3, rules, "after the REENCODE that followed the rollback");
+  rve_expect_rows(8'hc3, rules, "after the REENCODE that followed the rollback");
 
   // Error on the completion write after the flip. No buffer read may follow
   // the flip, as far as STATUS polls can place it.
-  t = re_error_tables(re_active, 700);
-  re_error_list(t, rules, list, updated);
+  t = rve_error_tables(rve_active, 700);
+  rve_error_list(t, rules, list, updated);
   cpl_slot = ring.cpl_cons;
   axi.add_fault(1'b1, ring.cpl_base + 40'(DNB_CPL_BYTES * cpl_slot),
-                ring.cpl_base + 40'(DNB_CPL_BYTES * cpl_slot), RE_RESP_DECERR, 1);
-  re_phase(phase_before);
-  re_write_buffer(t, list, addr);
-  rec = re_record(addr, t, list.size());
-  re_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
+                ring.cpl_base + 40'(DNB_CPL_BYTES * cpl_slot), RVE_RESP_DECERR, 1);
+  rve_phase(phase_before);
+  rve_write_buffer(t, list, addr);
+  rec = rve_record(addr, t, list.size());
+  rve_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
   ring.post(rec, cmd);
   flip_seen = -1;
   reads_after_flip = 0;
@@ -1137,17 +1066,17 @@ task automatic test_reencode_axi_error();
       longint start;
       start = kif.cycle;
       do begin
-        re_phase(phase_now);
+        rve_phase(phase_now);
         if (phase_now != phase_before && flip_seen < 0) flip_seen = kif.cycle;
         ring_status(state);
         if (!state[DNB_RSTAT_HALTED] && ring.completion_ready()) begin
           c = cpl_fields(ring.cpl_word(ring.cpl_cons));
-          re_abort($sformatf("completion write error: command %0d completed with status %0d reason %0d",
+          rve_abort($sformatf("completion write error: command %0d completed with status %0d reason %0d",
                              cmd, c.status, c.reason));
         end
-        if (kif.cycle - start > RE_TAKE_CYCLES)
-          re_abort($sformatf("completion write error: rings not halted after %0d cycles",
-                             RE_TAKE_CYCLES));
+        if (kif.cycle - start > RVE_TAKE_CYCLES)
+          rve_abort($sformatf("completion write error: rings not halted after %0d cycles",
+                             RVE_TAKE_CYCLES));
       end while (!state[DNB_RSTAT_HALTED]);
       halted_seen = 1'b1;
     end
@@ -1155,32 +1084,32 @@ task automatic test_reencode_axi_error();
       while (!halted_seen) begin
         @(posedge clk);
         if (flip_seen >= 0 && axi.arvalid === 1'b1 && axi.arready === 1'b1 &&
-            axi.araddr >= addr && axi.araddr < addr + 40'(DNB_CMD_BYTES * RE_BUF_STRIDE))
+            axi.araddr >= addr && axi.araddr < addr + 40'(RVE_BUF_STRIDE))
           reads_after_flip++;
       end
     end
   join
-  re_ring_error(2'd1, RE_RESP_DECERR, cpl_slot, ring.cpl_base + 40'(DNB_CPL_BYTES * cpl_slot),
+  rve_ring_error(2'd1, RVE_RESP_DECERR, cpl_slot, ring.cpl_base + 40'(DNB_CPL_BYTES * cpl_slot),
                 "completion write error");
-  re_phase(phase_now);
+  rve_phase(phase_now);
   check(phase_now != phase_before, "STATUS.PHASE toggled before the completion write");
   check(flip_seen >= 0, "the flip was seen by a STATUS poll");
   check(reads_after_flip == 0, $sformatf("%0d buffer reads after the flip", reads_after_flip));
   ring_expect_quiet(600, "halted after the completion write error");
   apb.write_ok(DNB_REG_INT_STATUS, 32'h1 << DNB_INT_RING_ERROR);
   apb.write_ok(DNB_REG_RING_CTRL, 32'h1 << DNB_RCTRL_RESTART);
-  re_take(cmd, phase_before, c, flipped);
-  re_expect(c, DNB_CS_OK, DNB_CR_NONE, "completion written again after RESTART");
+  rve_take(cmd, phase_before, c, flipped);
+  rve_expect(c, DNB_CS_OK, DNB_CR_NONE, "completion written again after RESTART");
   check(flipped, "REENCODE took effect although its completion write failed");
   if (flipped) begin
-    re_idle = re_active;
-    re_idle_known = 1'b1;
-    re_active = t;
+    rve_idle = rve_active;
+    rve_idle_known = 1'b1;
+    rve_active = t;
   end
-  re_expect_banks("after the completion write error");
-  re_known(updated);
+  rve_expect_banks("after the completion write error");
+  rve_known(updated);
   rules = updated;
-  re_expect_rows(8'hc3, rules, "after the completion write error");
+  rve_expect_rows(8'hc3, rules, "after the completion write error");
   ring.check_cpl_prod();
 
   // DELETE removes every listed rule, which needs the rule table current
@@ -1189,7 +1118,7 @@ task automatic test_reencode_axi_error();
     rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, $sformatf("DELETE of listed rule %0d", i));
     rules_known.delete(int'(rules[i].rule_id));
   end
-  re_expect_rows(8'hc3, rules, "after the DELETEs");
+  rve_expect_rows(8'hc3, rules, "after the DELETEs");
   apb.write_ok(DNB_REG_INT_ENABLE, 32'h0);
   apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
   rules_traffic_stop();
@@ -1205,11 +1134,11 @@ endtask
 // have been written, which rolls them back
 task automatic test_reencode_uncorrectable();
   dnb_stimulus stim;
-  re_tables_t t;
+  rve_tables_t t;
   dnb_rule_t rules[$];
   dnb_rule_t updated[$];
   dnb_rule_t b;
-  re_entry_t list[$];
+  rve_entry_t list[$];
   dnb_record_t rec;
   dnb_cpl_t c;
   bit [39:0] addr;
@@ -1219,43 +1148,43 @@ task automatic test_reencode_uncorrectable();
 
   stim = new();
   shuffle_rule_ids();
-  re_setup(stim, 16'hf005);
-  re_error_rules(rules);
-  t = re_error_tables(re_active, 500);
-  re_error_list(t, rules, list, updated);
+  rve_setup(stim, 16'hf005);
+  rve_error_rules(rules);
+  t = rve_error_tables(rve_active, 500);
+  rve_error_list(t, rules, list, updated);
 
   // Check 4, upset before the command
-  re_rt_upset(int'(rules[1].rule_id));
-  re_refused(t, list, '0, -1, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, 1'b1,
+  rve_rt_upset(int'(rules[1].rule_id));
+  rve_refused(t, list, '0, -1, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, 1'b1,
              "listed rule with an uncorrectable rule table word");
-  re_rt_restore();
-  re_expect_rows(8'hc3, rules, "after the refusal by check 4");
+  rve_rt_restore();
+  rve_expect_rows(8'hc3, rules, "after the refusal by check 4");
 
   // B last in the list, its word upset when the list is read the second time
   b = updated[1];
   updated.delete(1);
   updated.push_back(b);
   list.delete();
-  foreach (updated[i]) list.push_back(re_entry_of(updated[i]));
-  re_phase(phase_before);
-  re_write_buffer(t, list, addr);
-  re_upset_at_read(addr + 40'(RE_TABLE_BYTES), 2, int'(b.rule_id));
-  rec = re_record(addr, t, list.size());
-  re_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
+  foreach (updated[i]) list.push_back(rve_entry_of(updated[i]));
+  rve_phase(phase_before);
+  rve_write_buffer(t, list, addr);
+  rve_upset_at_read(addr + 40'(RVE_TABLE_BYTES), 2, int'(b.rule_id));
+  rec = rve_record(addr, t, list.size());
+  rve_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
   ring.post(rec, cmd);
-  re_take(cmd, phase_before, c, flipped);
-  check(re_upset_done, "the second read of the first list record was issued");
-  re_expect(c, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, "rule table word upset after the checks");
+  rve_take(cmd, phase_before, c, flipped);
+  check(rve_upset_done, "the second read of the first list record was issued");
+  rve_expect(c, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, "rule table word upset after the checks");
   check(!flipped, "no flip after the uncorrectable word");
-  re_idle_known = 1'b0;
-  re_expect_banks("after the uncorrectable word");
-  re_expect_rows(8'hc3, rules, "rolled back after the uncorrectable word");
-  if (re_upset_done) re_rt_restore();
+  rve_idle_known = 1'b0;
+  rve_expect_banks("after the uncorrectable word");
+  rve_expect_rows(8'hc3, rules, "rolled back after the uncorrectable word");
+  if (rve_upset_done) rve_rt_restore();
 
   // The same command once the word is good
-  re_accepted(t, list, "REENCODE after the word was restored", c);
-  re_known(updated);
-  re_expect_rows(8'hc3, updated, "after the accepted REENCODE");
+  rve_accepted(t, list, "REENCODE after the word was restored", c);
+  rve_known(updated);
+  rve_expect_rows(8'hc3, updated, "after the accepted REENCODE");
   rules_traffic_stop();
   sb.settle();
   rules_report("reencode_uncorrectable");
@@ -1268,10 +1197,10 @@ endtask
 // the reset, a key held through the sweep, and then a fresh start
 task automatic test_reencode_reset();
   dnb_stimulus stim;
-  re_tables_t t;
+  rve_tables_t t;
   dnb_rule_t a;
   dnb_rule_t rules[$];
-  re_entry_t list[$];
+  rve_entry_t list[$];
   dnb_record_t rec;
   dnb_cpl_t c;
   bit [39:0] addr;
@@ -1286,20 +1215,20 @@ task automatic test_reencode_reset();
 
   stim = new();
   shuffle_rule_ids();
-  re_setup(stim, 16'h0005);
-  a = re_rule(DNB_PROF_IPV4, 3, take_rule_id(), 6);
-  re_code_rule_field(a, re_active, 0, 1);
+  rve_setup(stim, 16'h0005);
+  a = rve_rule(DNB_PROF_IPV4, 3, take_rule_id(), 6);
+  rve_code_rule_field(a, rve_active, 0, 1);
   a.dst_lo = 16'd1;
   a.dst_hi = 16'd65534;
   rules_command(DNB_CMD_INSERT, a, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "rule of 30 entries");
-  t = re_active;
+  t = rve_active;
   t.hi[0][1] = 6000;
-  re_code_rule_field(a, t, 0, 1);
-  list = '{re_entry_of(a)};
-  re_write_buffer(t, list, addr);
-  rec = re_record(addr, t, 1);
-  re_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
+  rve_code_rule_field(a, t, 0, 1);
+  list = '{rve_entry_of(a)};
+  rve_write_buffer(t, list, addr);
+  rec = rve_record(addr, t, 1);
+  rve_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
   ring.post(rec, cmd);
 
   // Reset some time after the first buffer read
@@ -1308,10 +1237,10 @@ task automatic test_reencode_reset();
     @(posedge clk);
     if (axi.arvalid === 1'b1 && axi.arready === 1'b1 && axi.araddr == addr) seen = kif.cycle;
     if (sb.fetch_at[cmd] >= 0 && kif.cycle > sb.fetch_at[cmd] + 20000)
-      re_abort("no read of the REENCODE buffer within 20,000 cycles of the fetch");
+      rve_abort("no read of the REENCODE buffer within 20,000 cycles of the fetch");
     if (ring.completion_ready()) begin
       c = cpl_fields(ring.cpl_word(ring.cpl_cons));
-      re_abort($sformatf("the REENCODE completed with status %0d reason %0d before its buffer was read",
+      rve_abort($sformatf("the REENCODE completed with status %0d reason %0d before its buffer was read",
                          c.status, c.reason));
     end
   end
@@ -1367,31 +1296,31 @@ task automatic test_reencode_reset();
   drain();
 
   // Phase 0, both banks invalid, rings off
-  re_phase(phase);
+  rve_phase(phase);
   check(!phase, "STATUS.PHASE 0 after the reset");
   apb.read_ok(DNB_REG_CMD_SIZE, data);
   check(data == 0, "CMD_SIZE 0 after the reset");
   apb.read_ok(DNB_REG_RING_STATUS, data);
   check(data == 0, "RING_STATUS 0 after the reset");
-  re_active = re_empty_tables();
-  re_idle = re_empty_tables();
-  re_idle_known = 1'b1;
-  re_expect_banks("after the reset");
+  rve_active = rve_empty_tables();
+  rve_idle = rve_empty_tables();
+  rve_idle_known = 1'b1;
+  rve_expect_banks("after the reset");
 
   // Fresh start: tables, the rule again and the same REENCODE
-  re_buf_uses = 0;
-  rules_setup(16'h0005, RE_RING_RECORDS, 16);
-  re_load_active(re_start_tables());
+  rve_buf_uses = 0;
+  rules_setup(16'h0005);
+  rve_load_active(rve_start_tables());
   rules_traffic_start(stim);
-  re_code_rule_field(a, re_active, 0, 1);
+  rve_code_rule_field(a, rve_active, 0, 1);
   rules_command(DNB_CMD_INSERT, a, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "rule inserted again after the reset");
-  re_code_rule_field(a, t, 0, 1);
-  re_accepted(t, '{re_entry_of(a)}, "REENCODE after the reset", c);
+  rve_code_rule_field(a, t, 0, 1);
+  rve_accepted(t, '{rve_entry_of(a)}, "REENCODE after the reset", c);
   check(c.entries == 30, $sformatf("ENTRIES %0d, 30 expected", c.entries));
-  re_known('{a});
+  rve_known('{a});
   rules.push_back(a);
-  re_expect_rows(8'h03, rules, "after the REENCODE that followed the reset");
+  rve_expect_rows(8'h03, rules, "after the REENCODE that followed the reset");
   rules_traffic_stop();
   sb.settle();
   rules_report("reencode_reset");
@@ -1404,9 +1333,9 @@ endtask
 // CTRL.PAUSE, are refused, and STATUS.PAUSED stays clear until it completes
 task automatic test_reencode_exclusion();
   dnb_stimulus stim;
-  re_tables_t t;
+  rve_tables_t t;
   dnb_rule_t a;
-  re_entry_t list[$];
+  rve_entry_t list[$];
   dnb_record_t rec;
   dnb_cpl_t c;
   bit [39:0] addr;
@@ -1422,9 +1351,9 @@ task automatic test_reencode_exclusion();
 
   stim = new();
   shuffle_rule_ids();
-  re_setup(stim, 16'h0005);
-  a = re_rule(DNB_PROF_IPV4, 3, take_rule_id(), 6);
-  re_code_rule_field(a, re_active, 0, 1);
+  rve_setup(stim, 16'h0005);
+  a = rve_rule(DNB_PROF_IPV4, 3, take_rule_id(), 6);
+  rve_code_rule_field(a, rve_active, 0, 1);
   a.dst_lo = 16'd1;
   a.dst_hi = 16'd65534;
   rules_command(DNB_CMD_INSERT, a, cmd);
@@ -1438,14 +1367,14 @@ task automatic test_reencode_exclusion();
   code_read[DNB_CCMD_ACTIVE]  = 1'b1;
 
   for (int round = 0; round < 2; round++) begin
-    t = re_active;
+    t = rve_active;
     t.hi[0][1] = round == 0 ? 6000 : 7000;
-    re_code_rule_field(a, t, 0, 1);
-    list = '{re_entry_of(a)};
-    re_phase(phase_before);
-    re_write_buffer(t, list, addr);
-    rec = re_record(addr, t, 1);
-    re_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
+    rve_code_rule_field(a, t, 0, 1);
+    list = '{rve_entry_of(a)};
+    rve_phase(phase_before);
+    rve_write_buffer(t, list, addr);
+    rec = rve_record(addr, t, 1);
+    rve_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, "REENCODE as posted");
     ring.post(rec, cmd);
 
     // Wait for the first buffer read, so that the command runs
@@ -1459,10 +1388,10 @@ task automatic test_reencode_exclusion();
         seen = axi.arvalid === 1'b1 && axi.arready === 1'b1 && axi.araddr == addr;
         if (ring.completion_ready()) begin
           c = cpl_fields(ring.cpl_word(ring.cpl_cons));
-          re_abort($sformatf("the REENCODE completed with status %0d reason %0d before its buffer was read",
+          rve_abort($sformatf("the REENCODE completed with status %0d reason %0d before its buffer was read",
                              c.status, c.reason));
         end
-        if (kif.cycle - start > 40000) re_abort("no read of the REENCODE buffer in 40,000 cycles");
+        if (kif.cycle - start > 40000) rve_abort("no read of the REENCODE buffer in 40,000 cycles");
       end
     end
 
@@ -1483,18 +1412,18 @@ task automatic test_reencode_exclusion();
                                    round, refusals));
     check(!data[DNB_STATUS_PAUSED], $sformatf("round %0d: STATUS.PAUSED clear during a REENCODE",
                                               round));
-    re_take(cmd, phase_before, c, flipped);
-    re_expect(c, DNB_CS_OK, DNB_CR_NONE, $sformatf("round %0d: REENCODE", round));
+    rve_take(cmd, phase_before, c, flipped);
+    rve_expect(c, DNB_CS_OK, DNB_CR_NONE, $sformatf("round %0d: REENCODE", round));
     check(flipped, $sformatf("round %0d: exactly one flip", round));
     check(sb.cpl_aw_at[cmd] > last_refused, $sformatf(
           "round %0d: the refused writes came before the completion (edge %0d, completion %0d)",
           round, last_refused, sb.cpl_aw_at[cmd]));
     if (flipped) begin
-      re_idle = re_active;
-      re_idle_known = 1'b1;
-      re_active = t;
+      rve_idle = rve_active;
+      rve_idle_known = 1'b1;
+      rve_active = t;
     end
-    re_known('{a});
+    rve_known('{a});
 
     // PAUSED follows once the command has ended, and the writes are taken
     if (round == 1) begin
@@ -1509,7 +1438,7 @@ task automatic test_reencode_exclusion();
       check(!slverr, "CODE_CMD read accepted once paused");
       ring.resume();
     end
-    re_expect_banks($sformatf("round %0d", round));
+    rve_expect_banks($sformatf("round %0d", round));
   end
   rules_traffic_stop();
   sb.settle();
