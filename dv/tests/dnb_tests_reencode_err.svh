@@ -19,7 +19,7 @@ localparam bit [39:0] RVE_BUF_BASE   = 40'h00_4000_0000;
 localparam int        RVE_BUF_STRIDE = 8192;
 localparam int        RVE_BUF_PLACES = 8;
 
-localparam int RVE_TAKE_CYCLES  = 200000;
+localparam int       RVE_TAKE_CYCLES = 200000;
 localparam bit [1:0] RVE_RESP_SLVERR = 2'b10;
 localparam bit [1:0] RVE_RESP_DECERR = 2'b11;
 
@@ -31,19 +31,17 @@ typedef struct {
 
 typedef bit [DNB_RE_ENTRY_W-1:0] rve_entry_t;
 
-rve_tables_t rve_active;
-rve_tables_t rve_idle;
-bit         rve_idle_known;
-int         rve_buf_uses;
-bit [39:0]  rve_buf_addr;
-bit         rve_watch_started = 1'b0;
-int unsigned rve_hits[int];
+rve_tables_t            rve_active;
+rve_tables_t            rve_idle;
+bit                     rve_idle_known;
+int                     rve_buf_uses;
+bit                     rve_watch_started = 1'b0;
+int unsigned            rve_hits[int];
 
 // Read fault and upset triggers
-bit         rve_fault_armed;
-longint     rve_fault_armed_at;
-bit         rve_upset_done;
-int         rve_upset_id;
+bit                     rve_fault_armed;
+bit                     rve_upset_done;
+int                     rve_upset_id;
 bit [DNB_RT_WORD_W-1:0] rve_upset_saved;
 bit [DNB_RT_WORD_W-1:0] rve_upset_word;
 
@@ -267,7 +265,6 @@ task automatic rve_write_buffer(rve_tables_t t, rve_entry_t list[$], output bit 
   int entries;
   addr = RVE_BUF_BASE + 40'(RVE_BUF_STRIDE * (rve_buf_uses % RVE_BUF_PLACES));
   rve_buf_uses++;
-  rve_buf_addr = addr;
 
   // Tables, two slots to a word
   for (int k = 0; k < RVE_TABLES * RVE_SLOTS / 2; k++) begin
@@ -470,7 +467,6 @@ endtask
 // the read before it has ended, so that earlier reads of the address pass.
 task automatic rve_fault_nth_read(bit [39:0] addr, int nth, bit [1:0] resp);
   rve_fault_armed = 1'b0;
-  rve_fault_armed_at = -1;
   fork
     begin
       int seen;
@@ -483,7 +479,6 @@ task automatic rve_fault_nth_read(bit [39:0] addr, int nth, bit [1:0] resp);
                                                axi.rlast === 1'b1));
       axi.add_fault(1'b0, addr, addr, resp, 1);
       rve_fault_armed = 1'b1;
-      rve_fault_armed_at = kif.cycle;
     end
   join_none
 endtask
