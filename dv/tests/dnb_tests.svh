@@ -15,6 +15,7 @@
 `include "dnb_tests_update2.svh"
 `include "dnb_tests_broadcast.svh"
 `include "dnb_tests_reencode.svh"
+`include "dnb_tests_reencode_err.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -60,6 +61,14 @@ task automatic run_test(string name, output bit found);
     "reencode_random":    test_reencode_random();
     "reencode_flip_full": test_reencode_flip_full();
     "review_r4":          test_review_r4();
+    "reencode_malformed":     test_reencode_malformed();
+    "review_r3":              test_review_r3();
+    "review_r6_reencode":     test_review_r6_reencode();
+    "review_r9":              test_review_r9();
+    "reencode_axi_error":     test_reencode_axi_error();
+    "reencode_uncorrectable": test_reencode_uncorrectable();
+    "reencode_reset":         test_reencode_reset();
+    "reencode_exclusion":     test_reencode_exclusion();
     default:        found = 1'b0;
   endcase
 endtask
