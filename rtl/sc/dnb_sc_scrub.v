@@ -92,6 +92,11 @@ module dnb_sc_scrub #(
     input  wire       ue_sc_cmd_version,
     output reg        sc_ue_hard_fault,
 
+    // Re-encode sequencer
+    output wire [9:0] sc_rs_rule_id,
+    input  wire       rs_sc_listed,
+    input  wire       rs_sc_version,
+
     // Error events
     output reg        sc_err_valid,
     output reg [ 3:0] sc_err_source,
@@ -364,9 +369,13 @@ module dnb_sc_scrub #(
   wire decide_state = row_state != restore_state;
   wire decide_shadow = shadow_uncorrectable | shadow_corrected;
 
-  // A tag that differs keeps its state only for a live rule
+  // A tag that differs keeps its state only for a live rule, for the rule
+  // version that the engine is writing, or for the new version of a rule
+  // listed by a re-encode. The last two are not live in the rule table yet.
   wire rule_command = ue_sc_cmd_active & (ue_sc_cmd_rule_id == shadow_rule_id)
                     & (ue_sc_cmd_version == shadow_version);
+  wire rule_listed = rs_sc_listed & (rs_sc_version == shadow_version);
+  wire rule_written = rule_command | rule_listed;
   wire rule_live = rt_sc_rdata[DNB_RT_IN_USE] & (rt_sc_rdata[DNB_RT_VERSION] == shadow_version);
 
   // ===========================================================================
@@ -511,10 +520,10 @@ module dnb_sc_scrub #(
             if (dirty) begin
               seq_state <= SEQ_SETTLE;
             end else begin
-              if (rt_sc_uncorrectable && !rule_command) begin
+              if (rt_sc_uncorrectable && !rule_written) begin
                 fix_poison  <= 1'b1;
                 fix_poisons <= 1'b1;
-              end else if (!rule_live && !rule_command) begin
+              end else if (!rule_live && !rule_written) begin
                 fix_state <= DNB_ST_FREE;
               end
               ms_req_q  <= 1'b1;
@@ -737,5 +746,7 @@ module dnb_sc_scrub #(
 
   assign sc_rt_req      = rt_req_q;
   assign sc_rt_addr     = shadow_rule_id;
+
+  assign sc_rs_rule_id  = shadow_rule_id;
 
 endmodule

@@ -172,6 +172,15 @@ module tb_sc_bench #(
   logic [9:0] ue_sc_cmd_rule_id = '0;
   logic ue_sc_cmd_version = 1'b0;
   logic sc_ue_hard_fault;
+
+  // Re-encode sequencer vectors, read by the scrubber's rule ID
+  bit rs_listed[1024];
+  bit rs_version[1024];
+  logic [9:0] sc_rs_rule_id;
+  logic rs_sc_listed;
+  logic rs_sc_version;
+  assign rs_sc_listed  = rs_listed[sc_rs_rule_id];
+  assign rs_sc_version = rs_version[sc_rs_rule_id];
   logic sc_err_valid;
   logic [3:0] sc_err_source;
   logic [1:0] sc_err_kind;
@@ -406,6 +415,9 @@ module tb_sc_bench #(
       .ue_sc_cmd_rule_id  (ue_sc_cmd_rule_id),
       .ue_sc_cmd_version  (ue_sc_cmd_version),
       .sc_ue_hard_fault   (sc_ue_hard_fault),
+      .sc_rs_rule_id      (sc_rs_rule_id),
+      .rs_sc_listed       (rs_sc_listed),
+      .rs_sc_version      (rs_sc_version),
       .sc_err_valid       (sc_err_valid),
       .sc_err_source      (sc_err_source),
       .sc_err_kind        (sc_err_kind),
@@ -1672,6 +1684,61 @@ module tb_sc_bench #(
     rt_bad[953] = 1'b0;
     host_write(e, m_value[e], m_mask[e], m_priority[e], m_rule_id[e], m_version[e], 1'b0,
                m_state[e]);
+
+    // New entry of a rule listed by a re-encode, live under the old version: kept
+    e = pick_row(DNB_ST_FREE);
+    host_write_random(e, 10'd954, 1'b1, DNB_ST_VALID);
+    rt_in_use[954]  = 1'b1;
+    rt_version[954] = 1'b0;
+    rs_listed[954]  = 1'b1;
+    rs_version[954] = 1'b1;
+    start = cycle;
+    flip(e, F_RULE_ID, 1);
+    flip(e, F_RULE_ID, 8);
+    wait_restored("rule 7, listed with the shadow's version", e, start, latency);
+    wait_cycles(200);
+    expect_events("rule 7 listed", e, DNB_ES_ARRAY, DNB_EK_CORRECTED, start, 1);
+
+    // Listed under the other version: written FREE
+    e = pick_row(DNB_ST_FREE);
+    host_write_random(e, 10'd955, 1'b1, DNB_ST_VALID);
+    rt_in_use[955]  = 1'b1;
+    rt_version[955] = 1'b0;
+    rs_listed[955]  = 1'b1;
+    rs_version[955] = 1'b0;
+    start = cycle;
+    flip(e, F_RULE_ID, 3);
+    flip(e, F_RULE_ID, 9);
+    m_state[e] = DNB_ST_FREE;
+    wait_restored("rule 7, listed with the other version", e, start, latency);
+
+    // Same rule once the listing ends: written FREE as before
+    e = pick_row(DNB_ST_FREE);
+    host_write_random(e, 10'd954, 1'b1, DNB_ST_VALID);
+    rs_listed[954] = 1'b0;
+    start = cycle;
+    flip(e, F_RULE_ID, 0);
+    flip(e, F_RULE_ID, 5);
+    m_state[e] = DNB_ST_FREE;
+    wait_restored("rule 7, no longer listed", e, start, latency);
+
+    // Uncorrectable rule table word of a listed rule: kept, not poisoned
+    e = pick_row(DNB_ST_FREE);
+    host_write_random(e, 10'd956, 1'b1, DNB_ST_PENDING);
+    rt_in_use[956]  = 1'b1;
+    rt_version[956] = 1'b0;
+    rt_bad[956]     = 1'b1;
+    rs_listed[956]  = 1'b1;
+    rs_version[956] = 1'b1;
+    start = cycle;
+    flip(e, F_RULE_ID, 2);
+    flip(e, F_RULE_ID, 4);
+    wait_restored("rule 7, listed with an uncorrectable rule table word", e, start, latency);
+    wait_cycles(200);
+    expect_events("rule 7 listed, uncorrectable word", e, DNB_ES_ARRAY, DNB_EK_CORRECTED,
+                  start, 1);
+    rt_bad[956]    = 1'b0;
+    rs_listed[956] = 1'b0;
   endtask
 
   // Pass time, with the engine asking for every slot and with it idle
