@@ -49,7 +49,11 @@ module dnb_ring_chk (
     input logic        cpl_pending,
     input logic        cpl_wait,
     input logic        cmd_ring_reset,
-    input logic        cpl_ring_reset
+    input logic        cpl_ring_reset,
+    input logic        rs_hu_rd_req,
+    input logic [39:0] rs_hu_rd_addr,
+    input logic        hu_rs_rd_done,
+    input logic        hu_rs_rd_err
 );
 
   // ===========================================================================
@@ -115,6 +119,82 @@ module dnb_ring_chk (
   end
 
   // ===========================================================================
+  // Buffer reads
+  // ===========================================================================
+
+  // A buffer read is waiting from its request until its burst starts or it
+  // ends. A burst that starts after one waited is that buffer read's.
+  logic arvalid_q;
+  logic buffer_issued;
+  logic buffer_waited;
+  logic [39:0] buffer_addr_q;
+  logic buffer_burst_q;
+  logic buffer_waiting;
+  logic ar_rise;
+  logic ar_buffer;
+  logic read_last;
+
+  assign ar_rise = axi_arvalid && !arvalid_q;
+  assign ar_buffer = ar_rise ? buffer_waited : buffer_burst_q;
+  assign buffer_waiting = rs_hu_rd_req && !buffer_issued && !hu_rs_rd_done
+                        && !(ar_buffer && axi_rready);
+  assign read_last = r_taken && read_beats == 15;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arvalid_q      <= 1'b0;
+      buffer_issued  <= 1'b0;
+      buffer_waited  <= 1'b0;
+      buffer_addr_q  <= '0;
+      buffer_burst_q <= 1'b0;
+    end else begin
+      arvalid_q     <= axi_arvalid;
+      buffer_waited <= buffer_waiting && !halted;
+      buffer_addr_q <= rs_hu_rd_addr;
+      if (ar_rise) buffer_burst_q <= buffer_waited;
+      if (ar_rise && buffer_waited) buffer_issued <= 1'b1;
+      if (hu_rs_rd_done) buffer_issued <= 1'b0;
+    end
+  end
+
+  a_buffer_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_rd_req && !hu_rs_rd_done |=>
+      rs_hu_rd_req && $stable(
+      rs_hu_rd_addr
+  ))
+  else $error("buffer read request dropped or moved before its done pulse");
+
+  a_buffer_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_rd_req |-> rs_hu_rd_addr[6:0] == 7'd0)
+  else $error("buffer read address not aligned to 128 bytes");
+
+  a_buffer_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_rise && buffer_waited |->
+      axi_araddr == buffer_addr_q)
+  else $error("a command fetch went ahead of a waiting buffer read");
+
+  a_buffer_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_waiting && halted |=>
+      hu_rs_rd_done && hu_rs_rd_err && !$rose(
+      axi_arvalid
+  ))
+  else $error("buffer read while halted did not end at once with the error flag");
+
+  a_buffer_done :
+  assert property (@(posedge clk) disable iff (!rst_n) hu_rs_rd_done |->
+      rs_hu_rd_req && (buffer_issued ? $past(read_last && buffer_burst_q) : hu_rs_rd_err))
+  else $error("buffer read done without a request, before its last beat or without its error");
+
+  a_buffer_done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) read_last && buffer_burst_q |=>
+      hu_rs_rd_done)
+  else $error("no done pulse after the last beat of a buffer read");
+
+  a_buffer_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) hu_rs_rd_done |=> !hu_rs_rd_done)
+  else $error("buffer read done longer than one cycle");
+
+  // ===========================================================================
   // AXI handshake rules
   // ===========================================================================
 
@@ -168,7 +248,7 @@ module dnb_ring_chk (
   assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |->
       axi_arlen == 8'd15 && axi_arsize == 3'd3 && axi_arburst == 2'b01 && axi_arid == 4'd0
       && axi_araddr[6:0] == 7'd0)
-  else $error("command fetch burst not 16 aligned beats of 8 bytes with ID 0");
+  else $error("read burst not 16 aligned beats of 8 bytes with ID 0");
 
   a_aw_shape :
   assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid |->
@@ -222,15 +302,17 @@ module dnb_ring_chk (
   else $error("ring index outside its ring");
 
   a_fetch_when :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      axi_arvalid
-  ) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ar_rise && !ar_buffer |-> $past(
       cmd_cons != cmd_prod && !hu_pause && ms_init_done && !halted && cmd_size != 0
   ))
   else $error("fetch started with an empty ring, paused, halted or before the sweep");
 
+  a_read_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_rise |-> !$past(halted))
+  else $error("read burst started while halted");
+
   a_fetch_address :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid && !ar_buffer |->
       axi_araddr == {cmd_base + 33'(cmd_cons), 7'd0})
   else $error("fetch address is not CMD_BASE + 128 x CMD_CONS");
 
@@ -326,6 +408,14 @@ module dnb_ring_chk (
   cover property (@(posedge clk) disable iff (!rst_n) hu_ue_cmd_valid && ue_hu_cmd_ready);
   c_cpl_taken :
   cover property (@(posedge clk) disable iff (!rst_n) ue_hu_cpl_valid && hu_ue_cpl_ready);
+  c_buffer_read :
+  cover property (@(posedge clk) disable iff (!rst_n) hu_rs_rd_done && !hu_rs_rd_err);
+  c_buffer_error :
+  cover property (@(posedge clk) disable iff (!rst_n) hu_rs_rd_done && hu_rs_rd_err && buffer_issued);
+  c_buffer_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) hu_rs_rd_done && !buffer_issued);
+  c_buffer_behind_fetch :
+  cover property (@(posedge clk) disable iff (!rst_n) buffer_waiting && axi_rready && !buffer_burst_q);
 
 endmodule
 
@@ -376,5 +466,9 @@ bind dnb_hu_ring dnb_ring_chk u_ring_chk (
     .cpl_pending    (cpl_pending),
     .cpl_wait       (cpl_wait),
     .cmd_ring_reset (cmd_ring_reset),
-    .cpl_ring_reset (cpl_ring_reset)
+    .cpl_ring_reset (cpl_ring_reset),
+    .rs_hu_rd_req   (rs_hu_rd_req),
+    .rs_hu_rd_addr  (rs_hu_rd_addr),
+    .hu_rs_rd_done  (hu_rs_rd_done),
+    .hu_rs_rd_err   (hu_rs_rd_err)
 );

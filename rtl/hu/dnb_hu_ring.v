@@ -58,7 +58,12 @@ module dnb_hu_ring (
     ue_hu_cpl_entries,
     ue_hu_cpl_moves,
     hu_ue_cpl_ready,
-    ue_hu_hard_fault
+    ue_hu_hard_fault,
+    rs_hu_rd_req,
+    rs_hu_rd_addr,
+    hu_rs_rd_done,
+    hu_rs_rd_data,
+    hu_rs_rd_err
 );
 
   `include "dnb_params.vh"
@@ -74,6 +79,9 @@ module dnb_hu_ring (
   localparam STATUS_W = 4;
   localparam REASON_W = 8;
   localparam MOVES_W = 16;
+  localparam [1:0] CHANNEL_FETCH = 2'd0;
+  localparam [1:0] CHANNEL_CPL = 2'd1;
+  localparam [1:0] CHANNEL_BUFFER = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -140,6 +148,13 @@ module dnb_hu_ring (
   output wire hu_ue_cpl_ready;
   input wire ue_hu_hard_fault;
 
+  // Re-encode buffer read
+  input wire rs_hu_rd_req;
+  input wire [DNB_RE_BUF_W-1:0] rs_hu_rd_addr;
+  output wire hu_rs_rd_done;
+  output wire [DNB_CMD_W-1:0] hu_rs_rd_data;
+  output wire hu_rs_rd_err;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -194,7 +209,7 @@ module dnb_hu_ring (
   reg halted;
   reg resume_cpl;
   reg cpl_wait;
-  reg err_channel;
+  reg [1:0] err_channel;
   reg [1:0] err_resp;
   reg [IDX_W-1:0] err_index;
   reg [DNB_AXI_AW-1:0] err_addr;
@@ -318,7 +333,7 @@ module dnb_hu_ring (
       ring_hu_rb_rdata[DNB_RSTAT_CPL_WAIT] = cpl_wait;
     end
     if (sel_err_info) begin
-      ring_hu_rb_rdata[DNB_RERR_CHANNEL]      = err_channel;
+      ring_hu_rb_rdata[DNB_RERR_CHANNEL+:2]   = err_channel;
       ring_hu_rb_rdata[DNB_RERR_RESP+:2]      = err_resp;
       ring_hu_rb_rdata[DNB_RERR_INDEX+:IDX_W] = err_index;
     end
@@ -333,6 +348,7 @@ module dnb_hu_ring (
   wire fetch_busy;
   wire fetch_beat_error;
   wire fetch_ok;
+  wire reencode_beat_error;
   reg buffer_valid;
   reg [IDX_W-1:0] buffer_index;
 
@@ -343,27 +359,34 @@ module dnb_hu_ring (
   wire [CMD_BASE_W-1:0] fetch_record_base = cmd_base + {{(CMD_BASE_W - IDX_W) {1'b0}}, cmd_cons};
 
   dnb_hu_ring_fetch u_fetch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fetch_start     (fetch_start),
-      .fetch_addr      ({fetch_record_base, {DNB_CMD_BASE_LO_LSB{1'b0}}}),
-      .fetch_busy      (fetch_busy),
-      .fetch_beat_error(fetch_beat_error),
-      .fetch_ok        (fetch_ok),
-      .fetch_record    (hu_ue_cmd),
-      .axi_arid        (axi_arid),
-      .axi_araddr      (axi_araddr),
-      .axi_arlen       (axi_arlen),
-      .axi_arsize      (axi_arsize),
-      .axi_arburst     (axi_arburst),
-      .axi_arvalid     (axi_arvalid),
-      .axi_arready     (axi_arready),
-      .axi_rid         (axi_rid),
-      .axi_rdata       (axi_rdata),
-      .axi_rresp       (axi_rresp),
-      .axi_rlast       (axi_rlast),
-      .axi_rvalid      (axi_rvalid),
-      .axi_rready      (axi_rready)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fetch_start        (fetch_start),
+      .fetch_addr         ({fetch_record_base, {DNB_CMD_BASE_LO_LSB{1'b0}}}),
+      .fetch_busy         (fetch_busy),
+      .fetch_beat_error   (fetch_beat_error),
+      .fetch_ok           (fetch_ok),
+      .fetch_record       (hu_ue_cmd),
+      .halted             (halted),
+      .rs_hu_rd_req       (rs_hu_rd_req),
+      .rs_hu_rd_addr      (rs_hu_rd_addr),
+      .hu_rs_rd_done      (hu_rs_rd_done),
+      .hu_rs_rd_data      (hu_rs_rd_data),
+      .hu_rs_rd_err       (hu_rs_rd_err),
+      .reencode_beat_error(reencode_beat_error),
+      .axi_arid           (axi_arid),
+      .axi_araddr         (axi_araddr),
+      .axi_arlen          (axi_arlen),
+      .axi_arsize         (axi_arsize),
+      .axi_arburst        (axi_arburst),
+      .axi_arvalid        (axi_arvalid),
+      .axi_arready        (axi_arready),
+      .axi_rid            (axi_rid),
+      .axi_rdata          (axi_rdata),
+      .axi_rresp          (axi_rresp),
+      .axi_rlast          (axi_rlast),
+      .axi_rvalid         (axi_rvalid),
+      .axi_rready         (axi_rready)
   );
 
   // ===========================================================================
@@ -582,7 +605,7 @@ module dnb_hu_ring (
       halted         <= 1'b0;
       resume_cpl     <= 1'b0;
       cpl_wait       <= 1'b0;
-      err_channel    <= 1'b0;
+      err_channel    <= CHANNEL_FETCH;
       err_resp       <= 2'b00;
       err_index      <= {IDX_W{1'b0}};
       err_addr       <= {DNB_AXI_AW{1'b0}};
@@ -590,7 +613,7 @@ module dnb_hu_ring (
       ring_evt_error <= 1'b0;
     end else begin
       ring_evt_cpl <= cpl_ok;
-      ring_evt_error <= fetch_beat_error || cpl_failed || fault_halt;
+      ring_evt_error <= fetch_beat_error || reencode_beat_error || cpl_failed || fault_halt;
       cpl_wait <= !halted && !resume_cpl && ((buffer_valid && !hu_pause && !exec_busy
                                               && !slot_guaranteed)
                                              || (cpl_pending && !cpl_busy && !slot_free));
@@ -605,15 +628,23 @@ module dnb_hu_ring (
       if (fetch_beat_error) begin
         halted      <= 1'b1;
         resume_cpl  <= 1'b0;
-        err_channel <= 1'b0;
+        err_channel <= CHANNEL_FETCH;
         err_resp    <= axi_rresp;
         err_index   <= cmd_cons;
+        err_addr    <= axi_araddr;
+      end
+      if (reencode_beat_error) begin
+        halted      <= 1'b1;
+        resume_cpl  <= 1'b0;
+        err_channel <= CHANNEL_BUFFER;
+        err_resp    <= axi_rresp;
+        err_index   <= exec_index;
         err_addr    <= axi_araddr;
       end
       if (cpl_failed) begin
         halted      <= 1'b1;
         resume_cpl  <= 1'b0;
-        err_channel <= 1'b1;
+        err_channel <= CHANNEL_CPL;
         err_resp    <= cpl_resp;
         err_index   <= cpl_prod;
         err_addr    <= axi_awaddr;
@@ -621,7 +652,7 @@ module dnb_hu_ring (
       if (fault_halt) begin
         halted      <= 1'b1;
         resume_cpl  <= 1'b0;
-        err_channel <= 1'b0;
+        err_channel <= CHANNEL_FETCH;
         err_resp    <= 2'b00;
         err_index   <= cpl_index;
         err_addr    <= {fault_record_base, {DNB_CMD_BASE_LO_LSB{1'b0}}};

@@ -1,5 +1,5 @@
 // =============================================================================
-// dnb_hu_ring_fetch.v : command record fetch over the AXI4 read channels
+// dnb_hu_ring_fetch.v : command fetch and buffer reads over AXI4 read
 // =============================================================================
 
 module dnb_hu_ring_fetch (
@@ -11,6 +11,13 @@ module dnb_hu_ring_fetch (
     fetch_beat_error,
     fetch_ok,
     fetch_record,
+    halted,
+    rs_hu_rd_req,
+    rs_hu_rd_addr,
+    hu_rs_rd_done,
+    hu_rs_rd_data,
+    hu_rs_rd_err,
+    reencode_beat_error,
     axi_arid,
     axi_araddr,
     axi_arlen,
@@ -38,13 +45,22 @@ module dnb_hu_ring_fetch (
   input wire clk;
   input wire rst_n;
 
-  // Control
+  // Command fetch
   input wire fetch_start;
   input wire [DNB_AXI_AW-1:0] fetch_addr;
   output wire fetch_busy;
   output wire fetch_beat_error;
   output wire fetch_ok;
   output reg [DNB_CMD_W-1:0] fetch_record;
+
+  // Buffer read port
+  input wire halted;
+  input wire rs_hu_rd_req;
+  input wire [DNB_RE_BUF_W-1:0] rs_hu_rd_addr;
+  output reg hu_rs_rd_done;
+  output reg [DNB_CMD_W-1:0] hu_rs_rd_data;
+  output reg hu_rs_rd_err;
+  output wire reencode_beat_error;
 
   // AXI4 read address
   output wire [DNB_AXI_IDW-1:0] axi_arid;
@@ -64,6 +80,21 @@ module dnb_hu_ring_fetch (
   output reg axi_rready;
 
   // ===========================================================================
+  // Burst selection
+  // ===========================================================================
+
+  // A buffer read is open from the cycle its request is seen until its done
+  // pulse, and one asked for while the rings are halted ends at once with the
+  // error flag. It takes the channel from a command fetch that asks in the
+  // same cycle, which asks again once the channel is free.
+  reg buffer_burst;
+
+  wire buffer_open = rs_hu_rd_req && !(buffer_burst && axi_rready) && !hu_rs_rd_done;
+  wire buffer_start = buffer_open && !halted && !axi_rready;
+  wire buffer_refused = buffer_open && halted;
+  wire burst_start = buffer_start || fetch_start;
+
+  // ===========================================================================
   // Read address
   // ===========================================================================
 
@@ -74,12 +105,14 @@ module dnb_hu_ring_fetch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axi_arvalid <= 1'b0;
-      axi_araddr  <= {DNB_AXI_AW{1'b0}};
+      axi_arvalid  <= 1'b0;
+      axi_araddr   <= {DNB_AXI_AW{1'b0}};
+      buffer_burst <= 1'b0;
     end else begin
-      if (fetch_start) begin
-        axi_arvalid <= 1'b1;
-        axi_araddr  <= fetch_addr;
+      if (burst_start) begin
+        axi_arvalid  <= 1'b1;
+        axi_araddr   <= buffer_start ? rs_hu_rd_addr : fetch_addr;
+        buffer_burst <= buffer_start;
       end else if (axi_arready) begin
         axi_arvalid <= 1'b0;
       end
@@ -98,6 +131,7 @@ module dnb_hu_ring_fetch (
   wire beat_taken = axi_rvalid && axi_rready;
   wire beat_last = beat_taken && (beat == LAST_BEAT);
   wire beat_bad = beat_taken && axi_rresp[1];
+  wire burst_failed = error_seen || axi_rresp[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,7 +139,7 @@ module dnb_hu_ring_fetch (
       beat       <= {BEAT_AW{1'b0}};
       error_seen <= 1'b0;
     end else begin
-      if (fetch_start) begin
+      if (burst_start) begin
         axi_rready <= 1'b1;
         beat       <= {BEAT_AW{1'b0}};
         error_seen <= 1'b0;
@@ -117,16 +151,35 @@ module dnb_hu_ring_fetch (
     end
   end
 
-  // Record buffer, data only
+  // Record and buffer data, data only. A buffer burst leaves a fetched
+  // record that waits for its hand-off as it is.
   always @(posedge clk) begin
-    if (beat_taken) begin
+    if (beat_taken && !buffer_burst) begin
       fetch_record[beat*DNB_AXI_DW+:DNB_AXI_DW] <= axi_rdata;
+    end
+    if (beat_taken && buffer_burst) begin
+      hu_rs_rd_data[beat*DNB_AXI_DW+:DNB_AXI_DW] <= axi_rdata;
     end
   end
 
-  assign fetch_busy       = axi_rready;
-  assign fetch_beat_error = beat_bad && !error_seen;
-  assign fetch_ok         = beat_last && !error_seen && !axi_rresp[1];
+  // ===========================================================================
+  // Buffer read completion
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hu_rs_rd_done <= 1'b0;
+      hu_rs_rd_err  <= 1'b0;
+    end else begin
+      hu_rs_rd_done <= buffer_refused || (beat_last && buffer_burst);
+      hu_rs_rd_err  <= buffer_refused || (beat_last && buffer_burst && burst_failed);
+    end
+  end
+
+  assign fetch_busy          = axi_rready;
+  assign fetch_beat_error    = beat_bad && !error_seen && !buffer_burst;
+  assign fetch_ok            = beat_last && !burst_failed && !buffer_burst;
+  assign reencode_beat_error = beat_bad && !error_seen && buffer_burst;
 
   wire unused_inputs = ^{axi_rid, axi_rlast, axi_rresp[0]};
 

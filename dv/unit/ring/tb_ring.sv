@@ -31,6 +31,13 @@ module tb_ring;
   localparam bit [1:0] RESP_SLVERR = 2'b10;
   localparam bit [1:0] RESP_DECERR = 2'b11;
 
+  localparam bit [1:0] CHANNEL_FETCH = 2'd0;
+  localparam bit [1:0] CHANNEL_CPL = 2'd1;
+  localparam bit [1:0] CHANNEL_BUFFER = 2'd2;
+
+  // Records of the re-encode buffer that the bench reads
+  localparam int BUFFER_RECORDS = 40;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -96,6 +103,12 @@ module tb_ring;
   logic hu_ue_cpl_ready;
   logic ue_hu_hard_fault;
 
+  logic rs_hu_rd_req = 1'b0;
+  logic [39:0] rs_hu_rd_addr = '0;
+  logic hu_rs_rd_done;
+  logic [1023:0] hu_rs_rd_data;
+  logic hu_rs_rd_err;
+
   dnb_hu_ring dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -152,7 +165,12 @@ module tb_ring;
       .ue_hu_cpl_entries(ue_hu_cpl_entries),
       .ue_hu_cpl_moves  (ue_hu_cpl_moves),
       .hu_ue_cpl_ready  (hu_ue_cpl_ready),
-      .ue_hu_hard_fault (ue_hu_hard_fault)
+      .ue_hu_hard_fault (ue_hu_hard_fault),
+      .rs_hu_rd_req     (rs_hu_rd_req),
+      .rs_hu_rd_addr    (rs_hu_rd_addr),
+      .hu_rs_rd_done    (hu_rs_rd_done),
+      .hu_rs_rd_data    (hu_rs_rd_data),
+      .hu_rs_rd_err     (hu_rs_rd_err)
   );
 
   // ===========================================================================
@@ -190,6 +208,11 @@ module tb_ring;
   int hard_fault_pct = 0;
   int read_error_pct = 0;
   int write_error_pct = 0;
+  int reencode_pct = 0;
+  int buffer_error_pct = 0;
+  int read_gap_max = 12;
+  int back_to_back_pct = 30;
+  int error_beat = -1;
 
   function automatic bit chance(int pct);
     return int'($urandom_range(99)) < pct;
@@ -237,6 +260,15 @@ module tb_ring;
   completion_t expect_cpl[$];
   int unsigned written_slots[$];
 
+  // Index and tag of every command the engine holds
+  int unsigned exec_index[$];
+  logic [15:0] exec_tag[$];
+
+  // Buffer reads that the command in execution still makes, as a re-encode
+  int reads_left = 0;
+  bit sequencer_busy = 1'b0;
+  bit engine_hold = 1'b0;
+
   int handed = 0;
   int completed = 0;
   int written = 0;
@@ -253,17 +285,18 @@ module tb_ring;
 
   // Expected error record, the latest error first
   bit bench_halted = 1'b0;
-  bit expect_channel;
+  bit [1:0] expect_channel;
   bit [1:0] expect_resp;
   int unsigned expect_index;
   bit [39:0] expect_addr;
   int expect_cycle = -1;
   bit expect_fetch_failed;
 
-  function automatic void expect_halt(bit channel, bit [1:0] resp, int unsigned index,
+  function automatic void expect_halt(bit [1:0] channel, bit [1:0] resp, int unsigned index,
                                       bit [39:0] addr);
     // Two errors on one edge: the completion's is recorded
-    if (expect_cycle == cycle && expect_channel == 1'b1 && channel == 1'b0 && bench_halted) begin
+    if (expect_cycle == cycle && expect_channel == CHANNEL_CPL && channel != CHANNEL_CPL
+        && bench_halted) begin
       halts_expected++;
       return;
     end
@@ -273,8 +306,15 @@ module tb_ring;
     expect_index   = index;
     expect_addr    = addr;
     expect_cycle   = cycle;
-    expect_fetch_failed = channel == 1'b0 && resp != RESP_OKAY;
+    expect_fetch_failed = channel == CHANNEL_FETCH && resp != RESP_OKAY;
     halts_expected++;
+  endfunction
+
+  // Re-encode buffer, apart from both rings
+  bit [39:0] buffer_base;
+
+  function automatic bit in_buffer(bit [39:0] addr);
+    return addr >= buffer_base && addr < buffer_base + 40'(128 * BUFFER_RECORDS);
   endfunction
 
   function automatic int unsigned ring_next(int unsigned index, int unsigned size);
@@ -305,7 +345,12 @@ module tb_ring;
   // AXI4 read subordinate
   // ===========================================================================
   int read_bursts = 0;
+  int buffer_bursts = 0;
+  int buffer_errors = 0;
+  bit buffer_issued = 1'b0;
+  bit buffer_burst_failed = 1'b0;
   bit read_open = 1'b0;
+  bit read_buffer = 1'b0;
   bit [39:0] read_addr;
   int read_beat;
   int read_error_beat;
@@ -329,28 +374,43 @@ module tb_ring;
 
       // Address
       if (axi_arvalid && axi_arready) begin
+        automatic bit is_buffer = in_buffer(axi_araddr);
         check(!read_open, "AR accepted while a read burst is open");
         check(axi_arlen == 8'd15 && axi_arsize == 3'd3 && axi_arburst == 2'b01 && axi_arid == 0,
               $sformatf(
-              "fetch burst len %0d size %0d burst %0d id %0d",
+              "read burst len %0d size %0d burst %0d id %0d",
               axi_arlen,
               axi_arsize,
               axi_arburst,
               axi_arid
               ));
-        check(
-            axi_araddr >= cmd_base && ((axi_araddr - cmd_base) % 128) == 0
-              && (axi_araddr - cmd_base) / 128 < cmd_size,
-            $sformatf("fetch address 0x%010h outside the command ring", axi_araddr));
-        read_bursts++;
+        if (is_buffer) begin
+          check(rs_hu_rd_req && !buffer_issued && axi_araddr == rs_hu_rd_addr, $sformatf(
+                "buffer burst at 0x%010h, request %0b at 0x%010h, issued %0b",
+                axi_araddr,
+                rs_hu_rd_req,
+                rs_hu_rd_addr,
+                buffer_issued
+                ));
+          buffer_issued = 1'b1;
+          buffer_burst_failed = 1'b0;
+          buffer_bursts++;
+        end else begin
+          check(
+              axi_araddr >= cmd_base && ((axi_araddr - cmd_base) % 128) == 0
+                && (axi_araddr - cmd_base) / 128 < cmd_size,
+              $sformatf("fetch address 0x%010h outside the command ring", axi_araddr));
+          read_bursts++;
+        end
         read_addr <= axi_araddr;
+        read_buffer <= is_buffer;
         read_beat <= 0;
         next_beat = 0;
         open_now  = 1'b1;
         read_open        <= 1'b1;
         read_error_noted <= 1'b0;
-        if (chance(read_error_pct)) begin
-          read_error_beat <= $urandom_range(15);
+        if (chance(is_buffer ? buffer_error_pct : read_error_pct)) begin
+          read_error_beat <= (error_beat >= 0) ? error_beat : $urandom_range(15);
           read_error_resp <= chance(50) ? RESP_SLVERR : RESP_DECERR;
         end else begin
           read_error_beat <= -1;
@@ -362,8 +422,15 @@ module tb_ring;
       if (beat_taken) begin
         if (axi_rresp != RESP_OKAY && !read_error_noted) begin
           read_error_noted <= 1'b1;
-          fetch_errors++;
-          expect_halt(1'b0, axi_rresp, (read_addr - cmd_base) / 128, read_addr);
+          if (read_buffer) begin
+            buffer_errors++;
+            buffer_burst_failed = 1'b1;
+            if (exec_index.size() == 0) fail("buffer read with no command in execution");
+            else expect_halt(CHANNEL_BUFFER, axi_rresp, exec_index[0], read_addr);
+          end else begin
+            fetch_errors++;
+            expect_halt(CHANNEL_FETCH, axi_rresp, (read_addr - cmd_base) / 128, read_addr);
+          end
         end
         next_beat = read_beat + 1;
         read_beat <= next_beat;
@@ -427,7 +494,7 @@ module tb_ring;
       check(data === want, $sformatf("completion record 0x%032h, expected 0x%032h", data, want));
       if (c.hard_fault) begin
         hard_faults++;
-        expect_halt(1'b0, RESP_OKAY, c.index, cmd_base + 40'(128 * c.index));
+        expect_halt(CHANNEL_FETCH, RESP_OKAY, c.index, cmd_base + 40'(128 * c.index));
       end
     end
     mem[addr[39:3]]   = data[63:0];
@@ -482,7 +549,7 @@ module tb_ring;
           completion_landed(bvalid_addr, bvalid_data);
         end else begin
           write_errors++;
-          expect_halt(1'b1, axi_bresp, (bvalid_addr - cpl_base) / 16, bvalid_addr);
+          expect_halt(CHANNEL_CPL, axi_bresp, (bvalid_addr - cpl_base) / 16, bvalid_addr);
         end
       end else if (!axi_bvalid && write_addr_q.size() > 0 && write_data_q.size() > 0) begin
         if (bdelay == 0) begin
@@ -507,10 +574,6 @@ module tb_ring;
   bit engine_busy = 1'b0;
   int engine_wait = 0;
   bit engine_hard = 1'b0;
-
-  // Index and tag of every command the engine holds
-  int unsigned exec_index[$];
-  logic [15:0] exec_tag[$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -545,6 +608,7 @@ module tb_ring;
         engine_busy <= 1'b1;
         engine_wait <= $urandom_range(exec_max);
         ue_hu_cmd_ready <= 1'b0;
+        if (chance(reencode_pct)) reads_left = $urandom_range(1, 4);
       end else begin
         ue_hu_cmd_ready <= !engine_busy && chance(take_pct);
       end
@@ -564,7 +628,8 @@ module tb_ring;
         ue_hu_cpl_valid  <= 1'b0;
         ue_hu_hard_fault <= 1'b0;
         engine_busy      <= 1'b0;
-      end else if (engine_busy && !ue_hu_cpl_valid) begin
+      end else if (engine_busy && !ue_hu_cpl_valid && reads_left == 0 && !sequencer_busy
+                   && !engine_hold) begin
         if (engine_wait == 0) begin
           engine_hard = chance(hard_fault_pct);
           ue_hu_cpl_valid   <= 1'b1;
@@ -583,6 +648,96 @@ module tb_ring;
 
 
   // ===========================================================================
+  // Re-encode sequencer
+  // ===========================================================================
+  int buffer_reads_ok = 0;
+  int buffer_reads_failed = 0;
+  int buffer_refusals = 0;
+  int buffer_races = 0;
+  int buffer_behind = 0;
+  bit buffer_ar_seen = 1'b0;
+
+  // One buffer read from the cycle after an edge. Its data comes from the
+  // memory, its error flag from the memory's error on its burst or from a
+  // halt that kept the burst from starting.
+  task automatic buffer_read(bit [39:0] addr, bit keep);
+    logic [1023:0] want;
+    bit halted_at_request;
+    bit halted_seen;
+    int bursts_before;
+    int waited = 0;
+    rs_hu_rd_addr  = addr;
+    rs_hu_rd_req   = 1'b1;
+    buffer_issued  = 1'b0;
+    buffer_ar_seen = 1'b0;
+    bursts_before  = buffer_bursts;
+    for (int w = 0; w < 16; w++) want[w*64+:64] = mem_read(addr[39:3] + 37'(w));
+
+    // A restart on this edge clears the bench's flag in the same time step
+    #1;
+    halted_at_request = bench_halted;
+    halted_seen = bench_halted;
+    forever begin
+      @(negedge clk);
+      waited++;
+      if (hu_rs_rd_done) break;
+      halted_seen = bench_halted;
+      if (waited > STALL_LIMIT) begin
+        fail($sformatf("buffer read at 0x%010h never done", addr));
+        break;
+      end
+    end
+
+    if (halted_at_request) begin
+      check(waited == 2 && hu_rs_rd_err && buffer_bursts == bursts_before, $sformatf(
+            "buffer read while halted: done after %0d cycles, error %0b, %0d bursts",
+            waited,
+            hu_rs_rd_err,
+            buffer_bursts - bursts_before
+            ));
+    end
+    if (buffer_bursts == bursts_before) begin
+      buffer_refusals++;
+      check(hu_rs_rd_err && halted_seen, "buffer read ended without a burst while the rings ran");
+    end else begin
+      check(buffer_bursts == bursts_before + 1, "more than one burst for a buffer read");
+      check(hu_rs_rd_err == buffer_burst_failed, $sformatf(
+            "buffer read at 0x%010h: error flag %0b, memory error %0b",
+            addr,
+            hu_rs_rd_err,
+            buffer_burst_failed
+            ));
+      if (buffer_burst_failed) begin
+        buffer_reads_failed++;
+      end else begin
+        buffer_reads_ok++;
+        check(hu_rs_rd_data === want, $sformatf("buffer data at 0x%010h differs", addr));
+      end
+    end
+    @(posedge clk);
+    #1;
+    if (!keep) rs_hu_rd_req = 1'b0;
+  endtask
+
+  // Reads for each command that the engine takes as a re-encode, some of
+  // them right after the hand-off, when the next record's fetch wants the
+  // channel as well
+  task automatic sequencer();
+    forever begin
+      wait (reads_left > 0);
+      sequencer_busy = 1'b1;
+      wait_cycles(chance(30) ? 0 : $urandom_range(1, read_gap_max));
+      while (reads_left > 0) begin
+        automatic bit keep = reads_left > 1 && chance(back_to_back_pct);
+        buffer_read(buffer_base + 40'(128 * $urandom_range(BUFFER_RECORDS - 1)), keep);
+        reads_left--;
+        if (reads_left > 0 && !keep) wait_cycles($urandom_range(1, read_gap_max));
+      end
+      sequencer_busy = 1'b0;
+    end
+  endtask
+
+  // ===========================================================================
   // Block status
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -599,15 +754,27 @@ module tb_ring;
   logic halted_before = 1'b0;
   logic init_before = 1'b0;
   bit   cpl_first_before = 1'b0;
+  bit   buffer_waiting_before = 1'b0;
+  logic done_before = 1'b0;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (axi_arvalid && !arvalid_before) begin
+      automatic bit buffer_waiting = rs_hu_rd_req && !buffer_ar_seen && !hu_rs_rd_done
+                                   && !bench_halted;
+      if (axi_arvalid && !arvalid_before && in_buffer(axi_araddr)) begin
+        check(!halted_before, "buffer read started while halted");
+        buffer_ar_seen = 1'b1;
+      end else if (axi_arvalid && !arvalid_before) begin
         check(!pause_before, "fetch started while paused");
         check(!halted_before, "fetch started while halted");
         check(init_before, "fetch started before the sweep ended");
         check(!cpl_first_before, "fetch started before the held completion was written");
+        check(!buffer_waiting_before, "fetch started ahead of a waiting buffer read");
       end
+      check(!(hu_rs_rd_done && done_before), "buffer read done longer than one cycle");
+      if (buffer_waiting && dut.fetch_start) buffer_races++;
+      if (buffer_waiting && axi_rready && !in_buffer(axi_araddr)) buffer_behind++;
+      buffer_waiting_before = buffer_waiting;
       if (axi_awvalid && !awvalid_before) check(!halted_before, "completion write while halted");
       if (hu_ue_cmd_valid) begin
         check(!hu_pause, "record offered while paused");
@@ -626,6 +793,7 @@ module tb_ring;
     halted_before    = bench_halted;
     init_before      = ms_init_done;
     cpl_first_before = cpl_first_due;
+    done_before      = hu_rs_rd_done;
   end
 
   // ===========================================================================
@@ -825,8 +993,8 @@ module tb_ring;
       rb_read(RING_STATUS, data, err);
       check(data[DNB_RSTAT_HALTED], "RING_STATUS.HALTED clear after an error pulse");
       if (!data[DNB_RSTAT_HALTED]) continue;
-      expect_read(RING_ERR_INFO, {6'h0, 10'(expect_index), 12'h0, expect_resp, 1'b0, expect_channel
-                  }, 1'b0, "RING_ERR_INFO");
+      expect_read(RING_ERR_INFO, {6'h0, 10'(expect_index), 12'h0, expect_resp, expect_channel},
+                  1'b0, "RING_ERR_INFO");
       expect_read(RING_ERR_ADDR_LO, expect_addr[31:0], 1'b0, "RING_ERR_ADDR_LO");
       expect_read(RING_ERR_ADDR_HI, {24'h0, expect_addr[39:32]}, 1'b0, "RING_ERR_ADDR_HI");
 
@@ -834,7 +1002,7 @@ module tb_ring;
       if (expect_fetch_failed) begin
         expect_read(CMD_CONS, expect_index, 1'b0, "CMD_CONS after a failed fetch");
       end
-      if (expect_channel) begin
+      if (expect_channel == CHANNEL_CPL) begin
         expect_read(CPL_PROD, {15'h0, model_phase, 6'h0, 10'(expect_index)}, 1'b0,
                     "CPL_PROD after a failed completion write");
       end
@@ -867,6 +1035,11 @@ module tb_ring;
   // ===========================================================================
   // Ring set-up and traffic
   // ===========================================================================
+  function automatic bit overlaps(bit [39:0] a, int unsigned a_bytes, bit [39:0] b,
+                                  int unsigned b_bytes);
+    return {1'b0, a} < {1'b0, b} + 41'(b_bytes) && {1'b0, b} < {1'b0, a} + 41'(a_bytes);
+  endfunction
+
   task automatic configure(int unsigned commands, int unsigned completions);
     bit [39:0] base;
     hu_pause = 1'b1;
@@ -883,6 +1056,18 @@ module tb_ring;
     expect_write(CPL_BASE_LO, base[31:0], 4'hF, 1'b0, "CPL_BASE_LO");
     expect_write(CPL_BASE_HI, {24'h0, base[39:32]}, 4'hF, 1'b0, "CPL_BASE_HI");
     expect_write(CPL_SIZE, completions, 4'hF, 1'b0, "CPL_SIZE");
+
+    // Buffer apart from both rings, filled with random words
+    do begin
+      base = {$urandom, $urandom} & 40'hFF_FFFF_FF80;
+    end while (overlaps(
+        base, 128 * BUFFER_RECORDS, cmd_base, 128 * commands
+    ) || overlaps(
+        base, 128 * BUFFER_RECORDS, cpl_base, 16 * completions
+    ) || {1'b0, base} + 41'(128 * BUFFER_RECORDS) > 41'h100_0000_0000);
+    buffer_base = base;
+    for (int w = 0; w < 16 * BUFFER_RECORDS; w++) mem[base[39:3]+37'(w)] = {$urandom, $urandom};
+
     cmd_size       = commands;
     cpl_size       = completions;
     host_prod      = 0;
@@ -1273,6 +1458,70 @@ module tb_ring;
   endtask
 
   // ===========================================================================
+  // Buffer read error, a read while halted and the completion after RESTART
+  // ===========================================================================
+  task automatic buffer_checks();
+    bit [39:0] failed_addr;
+    int bursts_before;
+    int written_before;
+    int reads_before;
+    configure(4, 4);
+    handler_on  = 1'b0;
+    engine_hold = 1'b1;
+    take_pct    = 100;
+    write_record(0);
+    write_record(1);
+    host_prod = 2;
+    expect_write(CMD_PROD, 2, 4'hF, 0, "CMD_PROD for the buffer checks");
+    hu_pause = 1'b0;
+    wait (engine_busy);
+    wait_cycles(3);
+
+    // Reads go on under CTRL.PAUSE, ahead of nothing
+    hu_pause = 1'b1;
+    reads_before = buffer_reads_ok;
+    buffer_read(buffer_base + 40'(128 * 7), 1'b0);
+    check(buffer_reads_ok == reads_before + 1, "buffer read under CTRL.PAUSE failed");
+    hu_pause = 1'b0;
+
+    // Error on the last beat: both rings halt with the buffer's error record
+    buffer_error_pct = 100;
+    error_beat = 15;
+    failed_addr = buffer_base + 40'(128 * 3);
+    reads_before = buffer_reads_failed;
+    buffer_read(failed_addr, 1'b0);
+    buffer_error_pct = 0;
+    error_beat = -1;
+    check(buffer_reads_failed == reads_before + 1 && bench_halted
+          && expect_channel == CHANNEL_BUFFER, "failed buffer read did not halt the rings");
+    expect_read(RING_STATUS, 32'h1 << DNB_RSTAT_HALTED, 0, "RING_STATUS after a buffer error");
+    expect_read(RING_ERR_INFO, {6'h0, 10'd0, 12'h0, expect_resp, CHANNEL_BUFFER}, 0,
+                "RING_ERR_INFO after a buffer error");
+    expect_read(RING_ERR_ADDR_LO, failed_addr[31:0], 0, "RING_ERR_ADDR_LO after a buffer error");
+    expect_read(RING_ERR_ADDR_HI, {24'h0, failed_addr[39:32]}, 0,
+                "RING_ERR_ADDR_HI after a buffer error");
+
+    // A read while halted ends at once and issues nothing
+    bursts_before = buffer_bursts;
+    buffer_read(buffer_base, 1'b1);
+    buffer_read(buffer_base + 40'(128 * 9), 1'b0);
+    check(buffer_bursts == bursts_before, "buffer read while halted issued a burst");
+    expect_read(RING_ERR_ADDR_LO, failed_addr[31:0], 0, "RING_ERR_ADDR_LO after a refused read");
+
+    // The command's completion waits for the restart
+    written_before = written;
+    engine_hold = 1'b0;
+    wait_cycles(200);
+    check(written == written_before && expect_cpl.size() == 1,
+          "completion of the command written while halted");
+    handler_on = 1'b1;
+    drain("buffer checks");
+    check(written == written_before + 2, $sformatf(
+          "%0d completions after the restart, expected 2", written - written_before));
+    take_pct = 40;
+  endtask
+
+  // ===========================================================================
   // Reset in mid-burst
   // ===========================================================================
   task automatic reset_check(bit in_write);
@@ -1312,6 +1561,9 @@ module tb_ring;
     exec_index.delete();
     exec_tag.delete();
     written_slots.delete();
+    reads_left     = 0;
+    sequencer_busy = 1'b0;
+    rs_hu_rd_req   = 1'b0;
     produce_left  = 0;
     producer_done = 1'b1;
     consumer_busy = 1'b0;
@@ -1356,6 +1608,7 @@ module tb_ring;
     fork
       consumer();
       error_handler();
+      sequencer();
     join_none
 
     register_checks();
@@ -1385,6 +1638,7 @@ module tb_ring;
     full_ring_check();
     cpl_off_check();
     drop_check();
+    buffer_checks();
 
     // AXI errors and hard faults
     read_error_pct = 15;
@@ -1402,11 +1656,35 @@ module tb_ring;
     write_error_pct = 0;
     hard_fault_pct = 0;
 
+    // Buffer reads of re-encode commands, some racing the next fetch
+    reencode_pct = 50;
+    traffic("buffer reads", 4, 4, 60);
+    arready_pct = 10;
+    rvalid_pct  = 15;
+    awready_pct = 10;
+    wready_pct  = 10;
+    bdelay_max  = 30;
+    traffic("buffer reads, slow memory", 3, 3, 30);
+    arready_pct = 50;
+    rvalid_pct  = 60;
+    awready_pct = 50;
+    wready_pct  = 50;
+    bdelay_max  = 6;
+    buffer_error_pct = 15;
+    read_error_pct = 5;
+    write_error_pct = 5;
+    traffic("buffer read errors", 4, 4, 60);
+    buffer_error_pct = 0;
+    read_error_pct = 0;
+    write_error_pct = 0;
+
     // Pause in mid traffic
+    reencode_pct = 30;
     pause_toggling = 1'b1;
     pause_max = 300;
     traffic("pause", 5, 5, 60);
     pause_toggling = 1'b0;
+    reencode_pct = 0;
 
     // Full-size rings past their wrap
     arready_pct = 90;
@@ -1431,12 +1709,14 @@ module tb_ring;
     fork
       consumer();
       error_handler();
+      sequencer();
     join_none
     traffic("after a reset in a fetch", 4, 4, 12);
     reset_check(1'b1);
     fork
       consumer();
       error_handler();
+      sequencer();
     join_none
     traffic("after a reset in a completion write", 4, 4, 12);
 
@@ -1449,11 +1729,19 @@ module tb_ring;
     check(prefetch_overlap > 0, "no fetch overlapped the execution of a command");
     check(fetch_errors > 0 && write_errors > 0 && hard_faults > 0, "an error kind never occurred");
     check(restarts > 0 && pause_checks > 0, "no restart or no pause in mid traffic");
+    check(buffer_reads_ok > 0 && buffer_reads_failed > 0 && buffer_refusals > 0,
+          "a buffer read outcome never occurred");
+    check(buffer_races > 0 && buffer_behind > 0,
+          "no buffer read met a fetch in the same cycle or waited behind one");
 
     $display("tb_ring: %0d handed over, %0d completions, %0d fetch errors, %0d write errors,",
              handed, written, fetch_errors, write_errors);
     $display("tb_ring: %0d hard faults, %0d restarts, %0d pauses, %0d beats overlapping a command",
              hard_faults, restarts, pause_checks, prefetch_overlap);
+    $display("tb_ring: %0d buffer reads, %0d failed, %0d refused while halted,", buffer_reads_ok,
+             buffer_reads_failed, buffer_refusals);
+    $display("tb_ring: %0d cycles racing a fetch start, %0d waiting behind a fetch", buffer_races,
+             buffer_behind);
     $display("tb_ring: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_ring: FAILED");
     $display("TEST PASSED: tb_ring");
