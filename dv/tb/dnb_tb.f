@@ -5,6 +5,7 @@
 
 +incdir+rtl/include
 +incdir+dv/tb
++define+DNB_RULES_RS=u_rs
 +incdir+dv/tests
 
 // Bound checkers
@@ -25,8 +26,10 @@ dv/checkers/dnb_errq_chk.sv
 dv/checkers/dnb_sc_chk.sv
 dv/checkers/dnb_rtab_chk.sv
 dv/checkers/dnb_ue_chk.sv
+dv/checkers/dnb_rs_chk.sv
 dv/checkers/dnb_rules_chk.sv
 dv/checkers/dnb_top_chk.sv
+dv/checkers/dnb_top_arb_chk.sv
 
 // Testbench
 dv/tb/dnb_tb_if.sv

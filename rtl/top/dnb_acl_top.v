@@ -1173,7 +1173,7 @@ module dnb_acl_top (
   // ===========================================================================
   dnb_top_arb u_arb (
       .hu_ue_cmd_valid   (hu_ue_cmd_valid),
-      .hu_ue_cmd_opcode  (hu_ue_cmd[DNB_CMDF_OPCODE+),
+      .hu_ue_cmd_opcode  (hu_ue_cmd[DNB_CMDF_OPCODE+:4]),
       .top_cmd_ready     (top_cmd_ready),
       .top_ue_cmd_valid  (top_ue_cmd_valid),
       .ue_hu_cmd_ready   (ue_hu_cmd_ready),
