@@ -1010,10 +1010,12 @@ The command is checked in the order below, and the first failing check gives
 its status. Checks 1 to 9 are made for each list entry in list order, before
 check 10. Within check 1, RESERVED is checked before SIZE, and check 10
 takes the unlisted coded rules in ascending rule ID. A command refused by
-check 1 changes nothing. Check 2 is made while the tables are loaded, so a
-command that ends before the flip with any other status leaves some or all of
-the new tables in the idle bank, which no lookup uses, and changes nothing
-else that a lookup can see.
+check 1 changes nothing. Check 2 is made while the tables are loaded, in
+buffer order, and loading stops at the first slot that fails it. A command
+refused by check 2 therefore leaves the new tables in the idle bank up to
+that slot, and one that ends before the flip with any later status leaves
+all of them there. No lookup uses the idle bank, and nothing else that a
+lookup can see changes.
 
 .. csv-table::
    :header: Order, Check, Status, REASON

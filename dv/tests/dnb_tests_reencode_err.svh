@@ -337,9 +337,10 @@ task automatic rve_command(rve_tables_t t, rve_entry_t list[$], dnb_record_t set
   rve_take(cmd, phase_before, c, flipped);
 endtask
 
-// A command that must be refused. A refusal after check 1 leaves the new
-// tables in the idle bank. Nothing else may change, which the scoreboard
-// shows for lookups and the bank reads for the code tables.
+// A command that must be refused. A refusal after check 2 leaves the new
+// tables in the idle bank, and one by check 2 leaves them loaded only up to
+// the failing slot. Nothing else may change, which the scoreboard shows for
+// lookups and the bank reads for the code tables.
 task automatic rve_refused(rve_tables_t t, rve_entry_t list[$], dnb_record_t set_bits, int list_len,
                           bit [3:0] status, bit [7:0] reason, bit loaded, string what);
   dnb_cpl_t c;
@@ -348,7 +349,9 @@ task automatic rve_refused(rve_tables_t t, rve_entry_t list[$], dnb_record_t set
   rve_command(t, list, set_bits, list_len, status, reason, what, cmd, c, flipped);
   rve_expect(c, status, reason, what);
   check(!flipped, {what, ": STATUS.PHASE unchanged"});
-  if (loaded) begin
+  if (loaded && reason == DNB_CR_TABLE_ORDER) begin
+    rve_idle_known = 1'b0;
+  end else if (loaded) begin
     rve_idle = t;
     rve_idle_known = 1'b1;
   end
@@ -1301,6 +1304,9 @@ task automatic test_reencode_reset();
   rve_idle = rve_empty_tables();
   rve_idle_known = 1'b1;
   rve_expect_banks("after the reset");
+
+  // The bank binding below needs the pause that the reset had set
+  ring.pause();
 
   // Fresh start: tables, the rule again and the same REENCODE
   rve_buf_uses = 0;

@@ -15,6 +15,7 @@ module dnb_rs_seq (
     hu_ue_cpl_ready,
     rs_hu_cpl_status,
     rs_hu_cpl_reason,
+    rs_hu_cpl_rule_id,
     rs_hu_cpl_entries,
     rs_hu_cpl_moves,
     rs_hu_hard_fault,
@@ -159,6 +160,7 @@ module dnb_rs_seq (
   input wire hu_ue_cpl_ready;
   output reg [3:0] rs_hu_cpl_status;
   output reg [7:0] rs_hu_cpl_reason;
+  output reg [DNB_RID_W-1:0] rs_hu_cpl_rule_id;
   output reg [DNB_RID_W-1:0] rs_hu_cpl_entries;
   output reg [15:0] rs_hu_cpl_moves;
   output wire rs_hu_hard_fault;
@@ -532,6 +534,7 @@ module dnb_rs_seq (
       rs_hu_cpl_status   <= DNB_CS_OK;
       rs_hu_cpl_reason   <= DNB_CR_NONE;
       rs_hu_cpl_entries  <= {DNB_RID_W{1'b0}};
+      rs_hu_cpl_rule_id  <= {DNB_RID_W{1'b0}};
       rs_hu_cpl_moves    <= 16'd0;
     end else begin
 
@@ -547,6 +550,7 @@ module dnb_rs_seq (
             state        <= ST_RECORD;
             step         <= STEP_LOAD;
             buf_addr     <= hu_ue_cmd[DNB_CMDF_RE_BUF+:DNB_RE_BUF_W];
+            rs_hu_cpl_rule_id <= hu_ue_cmd[DNB_CMDF_RULE_ID+:DNB_RID_W];
             layer_counts <= cmd_counts;
             list_len     <= hu_ue_cmd[DNB_CMDF_RE_LIST_LEN+:DNB_RE_LIST_LEN_W];
             status       <= (cmd_reason == DNB_CR_NONE) ? DNB_CS_OK : DNB_CS_MALFORMED;

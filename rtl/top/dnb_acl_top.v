@@ -413,6 +413,7 @@ module dnb_acl_top (
   wire                               rs_hu_cpl_valid;
   wire [3:0]                         rs_hu_cpl_status;
   wire [7:0]                         rs_hu_cpl_reason;
+  wire [DNB_RID_W-1:0]               rs_hu_cpl_rule_id;
   wire [DNB_ENTRY_AW-1:0]            rs_hu_cpl_entries;
   wire [15:0]                        rs_hu_cpl_moves;
   wire                               rs_hu_hard_fault;
@@ -1192,6 +1193,7 @@ module dnb_acl_top (
       .rs_hu_cpl_valid   (rs_hu_cpl_valid),
       .rs_hu_cpl_status  (rs_hu_cpl_status),
       .rs_hu_cpl_reason  (rs_hu_cpl_reason),
+      .rs_hu_cpl_rule_id (rs_hu_cpl_rule_id),
       .rs_hu_cpl_entries (rs_hu_cpl_entries),
       .rs_hu_cpl_moves   (rs_hu_cpl_moves),
       .rs_hu_hard_fault  (rs_hu_hard_fault),
@@ -1259,6 +1261,7 @@ module dnb_acl_top (
       .rs_hu_cpl_valid      (rs_hu_cpl_valid),
       .rs_hu_cpl_status     (rs_hu_cpl_status),
       .rs_hu_cpl_reason     (rs_hu_cpl_reason),
+      .rs_hu_cpl_rule_id    (rs_hu_cpl_rule_id),
       .rs_hu_cpl_entries    (rs_hu_cpl_entries),
       .rs_hu_cpl_moves      (rs_hu_cpl_moves),
       .hu_ue_cpl_ready      (hu_ue_cpl_ready),

@@ -23,6 +23,7 @@ module dnb_top_arb (
     rs_hu_cpl_valid,
     rs_hu_cpl_status,
     rs_hu_cpl_reason,
+    rs_hu_cpl_rule_id,
     rs_hu_cpl_entries,
     rs_hu_cpl_moves,
     rs_hu_hard_fault,
@@ -106,6 +107,7 @@ module dnb_top_arb (
   input wire rs_hu_cpl_valid;
   input wire [3:0] rs_hu_cpl_status;
   input wire [7:0] rs_hu_cpl_reason;
+  input wire [DNB_RID_W-1:0] rs_hu_cpl_rule_id;
   input wire [COUNT_W-1:0] rs_hu_cpl_entries;
   input wire [15:0] rs_hu_cpl_moves;
   input wire rs_hu_hard_fault;
@@ -180,7 +182,7 @@ module dnb_top_arb (
   assign top_cpl_valid   = ue_hu_cpl_valid || rs_hu_cpl_valid;
   assign top_cpl_status  = rs_hu_cpl_valid ? rs_hu_cpl_status : ue_hu_cpl_status;
   assign top_cpl_reason  = rs_hu_cpl_valid ? rs_hu_cpl_reason : ue_hu_cpl_reason;
-  assign top_cpl_rule_id = rs_hu_cpl_valid ? {DNB_RID_W{1'b0}} : ue_hu_cpl_rule_id;
+  assign top_cpl_rule_id = rs_hu_cpl_valid ? rs_hu_cpl_rule_id : ue_hu_cpl_rule_id;
   assign top_cpl_entries = rs_hu_cpl_valid ? rs_hu_cpl_entries : ue_hu_cpl_entries;
   assign top_cpl_moves   = rs_hu_cpl_valid ? rs_hu_cpl_moves : ue_hu_cpl_moves;
   assign top_hard_fault  = ue_hu_hard_fault || rs_hu_hard_fault;

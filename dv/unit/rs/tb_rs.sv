@@ -31,6 +31,7 @@ module tb_rs;
   logic          hu_ue_cpl_ready;
   logic [   3:0] rs_hu_cpl_status;
   logic [   7:0] rs_hu_cpl_reason;
+  logic [   9:0] rs_hu_cpl_rule_id;
   logic [   9:0] rs_hu_cpl_entries;
   logic [  15:0] rs_hu_cpl_moves;
   logic          rs_hu_hard_fault;
@@ -98,6 +99,7 @@ module tb_rs;
       .hu_ue_cpl_ready     (hu_ue_cpl_ready),
       .rs_hu_cpl_status    (rs_hu_cpl_status),
       .rs_hu_cpl_reason    (rs_hu_cpl_reason),
+      .rs_hu_cpl_rule_id   (rs_hu_cpl_rule_id),
       .rs_hu_cpl_entries   (rs_hu_cpl_entries),
       .rs_hu_cpl_moves     (rs_hu_cpl_moves),
       .rs_hu_hard_fault    (rs_hu_hard_fault),
