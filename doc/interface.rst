@@ -1014,7 +1014,7 @@ check 1 changes nothing. Check 2 is made while the tables are loaded, in
 buffer order, and loading stops at the first slot that fails it. A command
 refused by check 2 therefore leaves the new tables in the idle bank up to
 that slot, and one that ends before the flip with any later status leaves
-all of them there. No lookup uses the idle bank, and nothing else that a
+all of them there, except after a BUS_ERROR on a table record. No lookup uses the idle bank, and nothing else that a
 lookup can see changes.
 
 .. csv-table::
