@@ -5,7 +5,8 @@
 module dnb_ue_place #(
     parameter BANKS = 8,
     parameter ROWS  = 128,
-    parameter KEY_W = 160
+    parameter KEY_W = 160,
+    parameter CHAIN_DEPTH = 8
 ) (
     clk,
     rst_n,
@@ -85,14 +86,15 @@ module dnb_ue_place #(
   localparam [1:0] PL_HARD_FAULT = 2'd3;
 
   // Controller states
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_REQ = 3'd1;
-  localparam [2:0] ST_SLOT = 3'd2;
-  localparam [2:0] ST_EVAL = 3'd3;
-  localparam [2:0] ST_LOAD = 3'd4;
-  localparam [2:0] ST_REPAIR = 3'd5;
-  localparam [2:0] ST_PURGE_SCAN = 3'd6;
-  localparam [2:0] ST_PURGE_PICK = 3'd7;
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_REQ = 4'd1;
+  localparam [3:0] ST_SLOT = 4'd2;
+  localparam [3:0] ST_EVAL = 4'd3;
+  localparam [3:0] ST_LOAD = 4'd4;
+  localparam [3:0] ST_REPAIR = 4'd5;
+  localparam [3:0] ST_PURGE_SCAN = 4'd6;
+  localparam [3:0] ST_PURGE_PICK = 4'd7;
+  localparam [3:0] ST_UNWIND = 4'd8;
 
   // Slot kinds
   localparam [2:0] KIND_SEARCH_E = 3'd0;
@@ -176,7 +178,7 @@ module dnb_ue_place #(
   // ===========================================================================
   // Controller registers
   // ===========================================================================
-  reg [2:0] state;
+  reg [3:0] state;
   reg [2:0] kind;
   reg [1:0] mode;
   reg [2:0] step;
@@ -203,10 +205,14 @@ module dnb_ue_place #(
   reg [ENTRY_AW-1:0] wide_q;
   reg [ENTRY_AW-1:0] narrow_q;
 
-  // Boundary of a move candidate
+  // Move candidate, its window and the entry that bounds it
+  reg [ENTRY_AW-1:0] cand_q;
+  reg [ENTRY_AW-1:0] inner_q;
   reg [ENTRY_AW-1:0] bound_q;
   reg bound_found_q;
+  reg chain_ok_q;
   reg [DNB_RID_W-1:0] cand_rule_id_q;
+  reg unwind_read_q;
 
   // Window results
   reg [ENTRY_AW-1:0] win_first_q;
@@ -346,14 +352,14 @@ module dnb_ue_place #(
                                 : (mode == MODE_DOWN) ? 1'b1 : bound_found_q)
                                : 1'b1;
   assign lower_index = stage_c ? ((mode == MODE_ENTRY) ? hi_q
-                                : (mode == MODE_DOWN) ? wide_q : bound_q)
-                               : lo_q;
+                                : (mode == MODE_DOWN) ? inner_q : bound_q)
+                               : cand_q;
   assign upper_valid = stage_c ? ((mode == MODE_ENTRY) ? lo_found_q
                                 : (mode == MODE_DOWN) ? bound_found_q : 1'b1)
                                : 1'b1;
   assign upper_index = stage_c ? ((mode == MODE_ENTRY) ? lo_q
-                                : (mode == MODE_DOWN) ? bound_q : narrow_q)
-                               : hi_q;
+                                : (mode == MODE_DOWN) ? bound_q : inner_q)
+                               : cand_q;
 
   wire [ENTRIES-1:0] window = {ENTRIES{stage_c}} & free_pos & scope & above_bound & below_bound;
 
@@ -391,83 +397,111 @@ module dnb_ue_place #(
   );
 
   // ===========================================================================
-  // Shadow reads of a move candidate
+  // Decision
   // ===========================================================================
-  // The candidate is read while its window is still being searched, so that
-  // its contents are ready when the next slot is granted. A read that is not
-  // used costs nothing.
-  reg rd_req_q;
-  reg [ENTRY_AW-1:0] rd_addr_q;
-  reg rd_second_q;
-  reg [1:0] rd_expect_q;
-  reg rd_got_first_q;
-  reg [CONTENT_W-1:0] rd_word0_q;
-  reg [VALUE_W-1:0] rd_word1_q;
-  reg rd_bad_q;
+  wire step1 = (state == ST_EVAL) && (step == 3'd1);
+  wire step4 = (state == ST_EVAL) && (step == 3'd4);
+
+  wire place_here = (mode == MODE_ENTRY) && win_first_found_q;
+  wire try_down = (mode == MODE_ENTRY) && !win_first_found_q && lo_found_q && lo_movable_q;
+  wire try_up = ((mode == MODE_ENTRY) && !win_first_found_q && !(lo_found_q && lo_movable_q)
+              || (mode == MODE_DOWN) && !win_last_found_q && !chain_ok_q) && hi_found_q && hi_movable_q;
+
+  wire decide_down = step4 && (mode == MODE_DOWN);
+  wire decide_up = step4 && (mode == MODE_UP);
+  wire room = decide_down ? win_last_found_q : win_first_found_q;
+  wire move_room = (decide_down || decide_up) && room;
+  wire chain_push = (decide_down || decide_up) && !room && chain_ok_q;
+
+  // A chain starts empty from the entry, and an up chain that follows a
+  // failed down chain drops the down candidates.
+  wire chain_start = step4 && ((mode == MODE_ENTRY) || try_up);
+
+  // ===========================================================================
+  // Chain of move candidates
+  // ===========================================================================
+
+  wire chain_empty;
+  wire chain_room;
+  wire [ENTRY_AW-1:0] chain_top;
+  wire read_idle;
+  wire read_complete;
+  wire read_bad;
+  wire [CONTENT_W-1:0] word0;
+  wire [VALUE_W-1:0] word1;
+  wire rd_ss_req;
+  wire [ENTRY_AW-1:0] rd_ss_addr;
 
   reg wr_req_q;
   reg [ENTRY_AW-1:0] wr_addr_q;
   reg wr_second_q;
 
-  wire step1 = (state == ST_EVAL) && (step == 3'd1);
+  // The bound of a candidate becomes the next candidate when the candidate
+  // has no room, the bound may be moved, and the row it frees lies beyond
+  // the window's inner limit
+  wire chain_down_d = first_found && first_movable && chain_room && (first_index > inner_q);
+  wire chain_up_d = last_found && last_movable && chain_room && (last_index < inner_q);
+
+  // The next candidate is read while the window is still being searched. A
+  // down candidate without a successor reads the entry's hi instead, which
+  // the up move that follows a failed chain needs.
   wire read_lo_d = first_found && first_movable;
   wire read_hi_d = last_found && last_movable;
-  wire read_start = step1 && ((mode == MODE_ENTRY) ? (read_lo_d || read_hi_d)
-                            : (mode == MODE_DOWN) ? (hi_found_q && hi_movable_q) : 1'b0);
-  wire [ENTRY_AW-1:0] read_row = (mode == MODE_ENTRY) ? (read_lo_d ? first_index : last_index)
-                               : hi_q;
+  wire search_read = step1 && ((mode == MODE_ENTRY) ? (read_lo_d || read_hi_d)
+                             : (mode == MODE_DOWN) ? (chain_down_d || (hi_found_q && hi_movable_q))
+                             : chain_up_d);
+  wire [ENTRY_AW-1:0] search_row = (mode == MODE_ENTRY) ? (read_lo_d ? first_index : last_index)
+                                 : (mode == MODE_DOWN) ? (chain_down_d ? first_index : hi_q)
+                                 : last_index;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_req_q       <= 1'b0;
-      rd_addr_q      <= {ENTRY_AW{1'b0}};
-      rd_second_q    <= 1'b0;
-      rd_expect_q    <= 2'd0;
-      rd_got_first_q <= 1'b0;
-      rd_bad_q       <= 1'b0;
-    end else begin
-      if (read_start) begin
-        rd_req_q       <= 1'b1;
-        rd_addr_q      <= read_row;
-        rd_second_q    <= 1'b0;
-        rd_expect_q    <= pl_pair ? 2'd2 : 2'd1;
-        rd_got_first_q <= 1'b0;
-        rd_bad_q       <= 1'b0;
-      end else begin
-        if (rd_req_q && ss_ue_ack) begin
-          if (pl_pair && !rd_second_q) begin
-            rd_second_q <= 1'b1;
-            rd_addr_q   <= rd_addr_q + PAIR_STEP;
-          end else begin
-            rd_req_q <= 1'b0;
-          end
-        end
-        if (ss_ue_rvalid && rd_expect_q != 2'd0) begin
-          rd_expect_q    <= rd_expect_q - 2'd1;
-          rd_got_first_q <= 1'b1;
-          rd_bad_q       <= rd_bad_q | ss_ue_uncorrectable;
-        end
-      end
-    end
-  end
+  // The candidate that moves next on the way back is read while the move
+  // ahead of it waits for its slot.
+  wire unwind_busy = (state == ST_REQ) || (state == ST_SLOT) || (state == ST_UNWIND);
+  wire unwind_read = unwind_busy && (kind == KIND_MOVE) && !chain_empty && !unwind_read_q
+                   && !wr_req_q && read_idle;
 
-  always @(posedge clk) begin
-    if (ss_ue_rvalid && rd_expect_q != 2'd0) begin
-      if (!rd_got_first_q) begin
-        rd_word0_q <= ss_ue_rdata;
-      end else begin
-        rd_word1_q <= ss_ue_rdata[0+:VALUE_W];
-      end
-    end
-  end
+  wire read_start = search_read || unwind_read;
+  wire [ENTRY_AW-1:0] read_row = unwind_read ? chain_top : search_row;
 
-  // The second word of a pair arrives in the cycle in which the search is
-  // loaded, so it is taken from the store's output directly.
-  wire last_word_now = ss_ue_rvalid && (rd_expect_q == 2'd1);
-  wire read_complete = !rd_req_q && ((rd_expect_q == 2'd0) || last_word_now);
-  wire read_bad = rd_bad_q || (last_word_now && ss_ue_uncorrectable);
-  wire [CONTENT_W-1:0] word0 = (last_word_now && !rd_got_first_q) ? ss_ue_rdata : rd_word0_q;
-  wire [VALUE_W-1:0] word1 = last_word_now ? ss_ue_rdata[0+:VALUE_W] : rd_word1_q;
+  // A candidate whose row has gone into error since its search waits for the
+  // repair. A row that stays in error is poisoned and is not moved.
+  wire unwind_ready = (state == ST_UNWIND) && unwind_read_q && read_complete;
+  wire unwind_error = error_pos[chain_top];
+  wire unwind_move = unwind_ready && !read_bad && !unwind_error;
+  wire unwind_wait = unwind_ready && !read_bad && unwind_error && ta_err_any;
+
+  dnb_ue_chain #(
+      .ENTRY_AW (ENTRY_AW),
+      .VALUE_W  (VALUE_W),
+      .CONTENT_W(CONTENT_W),
+      .DEPTH    (CHAIN_DEPTH),
+      .PAIR_STEP(PAIR_STEP)
+  ) u_chain (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear_i           (chain_start || (state == ST_IDLE)),
+      .push_i            (chain_push),
+      .pop_i             (unwind_move),
+      .push_row_i        (cand_q),
+      .empty_o           (chain_empty),
+      .room_o            (chain_room),
+      .top_row_o         (chain_top),
+      .read_start_i      (read_start),
+      .read_row_i        (read_row),
+      .pair_i            (pl_pair),
+      .write_busy_i      (wr_req_q),
+      .read_idle_o       (read_idle),
+      .read_complete_o   (read_complete),
+      .read_bad_o        (read_bad),
+      .word0_o           (word0),
+      .word1_o           (word1),
+      .ss_req_o          (rd_ss_req),
+      .ss_addr_o         (rd_ss_addr),
+      .ss_ack_i          (ss_ue_ack),
+      .ss_rvalid_i       (ss_ue_rvalid),
+      .ss_rdata_i        (ss_ue_rdata),
+      .ss_uncorrectable_i(ss_ue_uncorrectable)
+  );
 
   // ===========================================================================
   // Shadow writes ahead of a row write or move
@@ -477,25 +511,25 @@ module dnb_ue_place #(
   wire [KEY_W-1:0] wr_value_half = wr_second_q ? ue_ms_value[KEY_W+:KEY_W] : ue_ms_value[0+:KEY_W];
   wire [KEY_W-1:0] wr_mask_half = wr_second_q ? ue_ms_mask[KEY_W+:KEY_W] : ue_ms_mask[0+:KEY_W];
 
-  assign ue_ss_req   = rd_req_q | wr_req_q;
+  assign ue_ss_req   = rd_ss_req | wr_req_q;
   assign ue_ss_we    = wr_req_q;
-  assign ue_ss_addr  = wr_req_q ? wr_addr_q : rd_addr_q;
+  assign ue_ss_addr  = wr_req_q ? wr_addr_q : rd_ss_addr;
   assign ue_ss_wdata = {ue_ms_version, ue_ms_rule_id, ue_ms_priority, wr_mask_half, wr_value_half};
 
   // ===========================================================================
-  // Decision
+  // Moves
   // ===========================================================================
-  wire step4 = (state == ST_EVAL) && (step == 3'd4);
+  // Every move, from the decision or on the way back along the chain. The
+  // entry's precedence sets follow the moved entry.
+  wire move_issue = (step4 && move_room) || unwind_move;
+  wire [ENTRY_AW-1:0] move_src = unwind_move ? chain_top : cand_q;
+  wire [ENTRY_AW-1:0] move_dst = unwind_move ? ue_ms_src_row
+                               : (mode == MODE_DOWN) ? win_last_q : win_first_q;
 
-  wire place_here = (mode == MODE_ENTRY) && win_first_found_q;
-  wire try_down = (mode == MODE_ENTRY) && !win_first_found_q && lo_found_q && lo_movable_q;
-  wire try_up = ((mode == MODE_ENTRY) && !win_first_found_q && !(lo_found_q && lo_movable_q)
-              || (mode == MODE_DOWN) && !win_last_found_q) && hi_found_q && hi_movable_q;
-  wire move_down = (mode == MODE_DOWN) && win_last_found_q;
-  wire move_up = (mode == MODE_UP) && win_first_found_q;
-
-  wire [ENTRY_AW-1:0] move_dst = move_down ? win_last_q : win_first_q;
-  wire [ENTRY_AW-1:0] move_src = move_down ? lo_q : hi_q;
+  wire [ENTRIES-1:0] src_bit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << move_src;
+  wire [ENTRIES-1:0] dst_bit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << move_dst;
+  wire src_foll = |(foll_q & src_bit);
+  wire src_prec = |(prec_q & src_bit);
 
   // ===========================================================================
   // Controller
@@ -507,8 +541,8 @@ module dnb_ue_place #(
   // is never granted into such a slot.
   assign ue_ms_req = req_q && !bcast_blocked;
   assign ue_ms_poison = 1'b0;
-  assign ue_sc_repair_wait = (state == ST_REPAIR) || ((state == ST_REQ) && bcast_blocked);
-  assign pl_idle = (state == ST_IDLE) && !rd_req_q && !wr_req_q;
+  assign ue_sc_repair_wait = (state == ST_REPAIR) || ((state == ST_REQ) && bcast_blocked) || unwind_wait;
+  assign pl_idle = (state == ST_IDLE) && read_idle && !wr_req_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,9 +581,13 @@ module dnb_ue_place #(
       lo_movable_q      <= 1'b0;
       wide_q            <= {ENTRY_AW{1'b0}};
       narrow_q          <= {ENTRY_AW{1'b0}};
+      cand_q            <= {ENTRY_AW{1'b0}};
+      inner_q           <= {ENTRY_AW{1'b0}};
       bound_q           <= {ENTRY_AW{1'b0}};
       bound_found_q     <= 1'b0;
+      chain_ok_q        <= 1'b0;
       cand_rule_id_q    <= {DNB_RID_W{1'b0}};
+      unwind_read_q     <= 1'b0;
       win_first_q       <= {ENTRY_AW{1'b0}};
       win_first_found_q <= 1'b0;
       win_last_q        <= {ENTRY_AW{1'b0}};
@@ -567,6 +605,10 @@ module dnb_ue_place #(
         end
       end
 
+      if (unwind_read) begin
+        unwind_read_q <= 1'b1;
+      end
+
       if (pl_clear) begin
         overlap_q <= {ENTRIES{1'b0}};
         moved_q   <= {ENTRIES{1'b0}};
@@ -574,8 +616,31 @@ module dnb_ue_place #(
         pl_moves  <= 16'd0;
       end
 
+      // Move request with the destination's shadow words first. The source
+      // leaves the rule's overlap set, so an entry written there later is
+      // never taken for a candidate, and the destination joins the moved set.
+      if (move_issue) begin
+        kind          <= KIND_MOVE;
+        req_q         <= 1'b1;
+        state         <= ST_REQ;
+        ue_ms_op      <= DNB_OP_MOVE;
+        ue_ms_row     <= move_dst;
+        ue_ms_src_row <= move_src;
+        ue_ms_state   <= DNB_ST_VALID;
+        wr_req_q      <= 1'b1;
+        wr_addr_q     <= move_dst;
+        wr_second_q   <= 1'b0;
+        unwind_read_q <= 1'b0;
+        overlap_q     <= overlap_q & ~src_bit;
+        moved_q       <= moved_q | dst_bit;
+        foll_q        <= (foll_q & ~src_bit) | (dst_bit & {ENTRIES{src_foll}});
+        prec_q        <= (prec_q & ~src_bit) | (dst_bit & {ENTRIES{src_prec}});
+        pl_moves      <= pl_moves + 16'd1;
+      end
+
       case (state)
         ST_IDLE: begin
+          unwind_read_q <= 1'b0;
           if (pl_place) begin
             kind           <= KIND_SEARCH_E;
             req_q          <= 1'b1;
@@ -639,6 +704,8 @@ module dnb_ue_place #(
               // A row in error can hide an overlap, so the search is
               // repeated once the rows are repaired.
               state <= ST_REPAIR;
+            end else if (kind == KIND_MOVE && !chain_empty) begin
+              state <= ST_UNWIND;
             end else begin
               state <= ST_EVAL;
               step  <= 3'd1;
@@ -668,9 +735,11 @@ module dnb_ue_place #(
             end else if (mode == MODE_DOWN) begin
               bound_q       <= first_index;
               bound_found_q <= first_found;
+              chain_ok_q    <= chain_down_d;
             end else begin
               bound_q       <= last_index;
               bound_found_q <= last_found;
+              chain_ok_q    <= chain_up_d;
             end
           end
 
@@ -708,30 +777,22 @@ module dnb_ue_place #(
               wr_addr_q      <= win_first_q;
               wr_second_q    <= 1'b0;
               written_q      <= written_q | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << win_first_q);
-            end else if (move_down || move_up) begin
-              kind          <= KIND_MOVE;
-              req_q         <= 1'b1;
-              state         <= ST_REQ;
-              ue_ms_op      <= DNB_OP_MOVE;
-              ue_ms_row     <= move_dst;
-              ue_ms_src_row <= move_src;
-              ue_ms_state   <= DNB_ST_VALID;
-              wr_req_q      <= 1'b1;
-              wr_addr_q     <= move_dst;
-              wr_second_q   <= 1'b0;
-              moved_q       <= moved_q | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_dst);
-              pl_moves      <= pl_moves + 16'd1;
-              if (move_down) begin
-                foll_q <= (foll_q & ~({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_src))
-                        | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_dst);
-              end else begin
-                prec_q <= (prec_q & ~({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_src))
-                        | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << move_dst);
-              end
-            end else if (try_down || try_up) begin
-              kind  <= try_down ? KIND_SEARCH_DOWN : KIND_SEARCH_UP;
-              state <= ST_LOAD;
-            end else begin
+            end else if (chain_push) begin
+              kind    <= (mode == MODE_DOWN) ? KIND_SEARCH_DOWN : KIND_SEARCH_UP;
+              state   <= ST_LOAD;
+              cand_q  <= bound_q;
+              inner_q <= bound_q;
+            end else if (try_down) begin
+              kind    <= KIND_SEARCH_DOWN;
+              state   <= ST_LOAD;
+              cand_q  <= lo_q;
+              inner_q <= wide_q;
+            end else if (try_up) begin
+              kind    <= KIND_SEARCH_UP;
+              state   <= ST_LOAD;
+              cand_q  <= hi_q;
+              inner_q <= narrow_q;
+            end else if (!move_room) begin
               state     <= ST_IDLE;
               pl_done   <= 1'b1;
               pl_status <= PL_NO_SLOT;
@@ -758,6 +819,37 @@ module dnb_ue_place #(
               ue_ms_bank_en  <= pl_bank_en;
               ue_ms_pair     <= pl_pair;
               cand_rule_id_q <= word0[CT_RULE_ID+:DNB_RID_W];
+            end
+          end
+        end
+
+        // Move the next candidate back along the chain into the row that the
+        // move before it freed. That row bounded its window, so no search is
+        // needed.
+        ST_UNWIND: begin
+          if (unwind_ready) begin
+            if (read_bad) begin
+              state     <= ST_IDLE;
+              pl_done   <= 1'b1;
+              pl_status <= PL_BAD_SHADOW;
+            end else if (unwind_error) begin
+              if (sc_ue_hard_fault) begin
+                state     <= ST_IDLE;
+                pl_done   <= 1'b1;
+                pl_status <= PL_HARD_FAULT;
+              end else if (!ta_err_any) begin
+                state     <= ST_IDLE;
+                pl_done   <= 1'b1;
+                pl_status <= PL_NO_SLOT;
+              end
+            end else begin
+              ue_ms_value    <= {word1[CT_VALUE+:KEY_W] & {KEY_W{pl_pair}}, word0[CT_VALUE+:KEY_W]};
+              ue_ms_mask     <= {word1[CT_MASK+:KEY_W] & {KEY_W{pl_pair}}, word0[CT_MASK+:KEY_W]};
+              ue_ms_priority <= word0[CT_PRIORITY+:DNB_PRI_W];
+              ue_ms_rule_id  <= word0[CT_RULE_ID+:DNB_RID_W];
+              ue_ms_version  <= word0[CT_VERSION];
+              ue_ms_bank_en  <= pl_bank_en;
+              ue_ms_pair     <= pl_pair;
             end
           end
         end
