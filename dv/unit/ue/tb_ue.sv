@@ -1148,6 +1148,140 @@ module tb_ue;
     return n;
   endfunction
 
+  // ===========================================================================
+  // Placement model for rules of one entry
+  // ===========================================================================
+  // Placement and moves of the rule management rules, section 3, worked on
+  // the rule that holds each position. It takes the array's layout before
+  // the command and serves rules whose port fields are don't-care or a
+  // single prefix, so that a rule and its entry overlap the same rules.
+  localparam int CHAIN_DEPTH = 8;
+  localparam int NO_ROW = -1;
+  localparam int NOT_IN_SCOPE = -2;
+
+  int pm_owner[ENTRIES];
+  bit pm_overlap[int];
+  bit pm_moved[int];
+  int pm_moves;
+
+  function automatic bit fields_cross(field_t a, field_t b);
+    int a_lo = (a.mode == DNB_PM_RANGE) ? int'(a.lo) : 0;
+    int a_hi = (a.mode == DNB_PM_RANGE) ? int'(a.hi) : 65535;
+    int b_lo = (b.mode == DNB_PM_RANGE) ? int'(b.lo) : 0;
+    int b_hi = (b.mode == DNB_PM_RANGE) ? int'(b.hi) : 65535;
+    return a_lo <= b_hi && b_lo <= a_hi;
+  endfunction
+
+  function automatic bit rules_overlap(rule_t a, rule_t b);
+    int width = (a.profile == DNB_PROF_IPV6) ? VALUE_W : KEY_W;
+    for (int i = 0; i < width; i++) begin
+      if (!a.mask[i] && !b.mask[i] && a.value[i] != b.value[i]) return 0;
+    end
+    return fields_cross(a.src, b.src) && fields_cross(a.dst, b.dst);
+  endfunction
+
+  function automatic bit rule_before(rule_t a, rule_t b);
+    return {a.prio, a.rule_id} < {b.prio, b.rule_id};
+  endfunction
+
+  function automatic void pm_load(bit [1:0] profile);
+    pm_overlap.delete();
+    pm_moved.delete();
+    pm_moves = 0;
+    for (int row = 0; row < ENTRIES; row++) begin
+      if (!in_scope(profile, row)) pm_owner[row] = NOT_IN_SCOPE;
+      else if (state_of(row) == DNB_ST_FREE) pm_owner[row] = NO_ROW;
+      else pm_owner[row] = int'(rule_of(row));
+    end
+  endfunction
+
+  function automatic void pm_move(int src, int dst);
+    pm_moved[pm_owner[src]] = 1'b1;
+    pm_owner[dst] = pm_owner[src];
+    pm_owner[src] = NO_ROW;
+    pm_moves++;
+  endfunction
+
+  function automatic bit pm_movable(int row);
+    return pm_owner[row] >= 0 && pm_overlap.exists(pm_owner[row]) && !pm_moved.exists(pm_owner[row]);
+  endfunction
+
+  // The candidate at row p looks for room between its inner limit and the
+  // first entry past it that it overlaps. Without room, that entry becomes
+  // the next candidate, and once the last one has moved each candidate
+  // takes the row that the one after it left.
+  function automatic bit pm_chain(int p, int inner, bit down, int level);
+    rule_t cand = m_rule[pm_owner[p]];
+    int bound = NO_ROW;
+    int dst = NO_ROW;
+    if (down) begin
+      for (int q = p + 1; q < ENTRIES && bound == NO_ROW; q++) begin
+        if (pm_owner[q] >= 0 && pm_owner[q] != int'(cand.rule_id) && rules_overlap(cand, m_rule[pm_owner[q]])) bound = q;
+      end
+      for (int q = inner + 1; q < ((bound == NO_ROW) ? ENTRIES : bound); q++) begin
+        if (pm_owner[q] == NO_ROW) dst = q;
+      end
+    end else begin
+      for (int q = p - 1; q >= 0 && bound == NO_ROW; q--) begin
+        if (pm_owner[q] >= 0 && pm_owner[q] != int'(cand.rule_id) && rules_overlap(cand, m_rule[pm_owner[q]])) bound = q;
+      end
+      for (int q = inner - 1; q > bound; q--) begin
+        if (pm_owner[q] == NO_ROW) dst = q;
+      end
+    end
+    if (dst != NO_ROW) begin
+      pm_move(p, dst);
+      return 1;
+    end
+    if (bound != NO_ROW && level < CHAIN_DEPTH && pm_movable(bound) && (down ? bound > inner : bound < inner)) begin
+      if (pm_chain(bound, bound, down, level + 1)) begin
+        pm_move(p, bound);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Row of the new entry, or NO_ROW for NO_SLOT, with the moves in pm_moves
+  function automatic int pm_place(rule_t e);
+    for (int row = 0; row < ENTRIES; row++) begin
+      if (pm_owner[row] >= 0 && rules_overlap(e, m_rule[pm_owner[row]])) pm_overlap[pm_owner[row]] = 1'b1;
+    end
+    forever begin
+      int hi;
+      int lo;
+      hi = NO_ROW;
+      lo = NO_ROW;
+      for (int row = 0; row < ENTRIES; row++) begin
+        if (pm_owner[row] < 0 || !rules_overlap(e, m_rule[pm_owner[row]])) continue;
+        if (rule_before(m_rule[pm_owner[row]], e)) hi = row;
+        else if (lo == NO_ROW) lo = row;
+      end
+      for (int row = hi + 1; row < ((lo == NO_ROW) ? ENTRIES : lo); row++) begin
+        if (pm_owner[row] == NO_ROW) begin
+          pm_owner[row] = int'(e.rule_id);
+          return row;
+        end
+      end
+      if (lo != NO_ROW && pm_movable(lo) && pm_chain(lo, (hi > lo) ? hi : lo, 1'b1, 1)) continue;
+      if (hi != NO_ROW && pm_movable(hi) && pm_chain(hi, (lo != NO_ROW && lo < hi) ? lo : hi, 1'b0, 1)) continue;
+      return NO_ROW;
+    end
+  endfunction
+
+  // Every position of the profile against the model
+  task automatic pm_compare(bit [1:0] profile, string what);
+    for (int row = 0; row < ENTRIES; row++) begin
+      int actual;
+      if (!in_scope(profile, row)) continue;
+      actual = (state_of(row) == DNB_ST_VALID) ? int'(rule_of(row)) : NO_ROW;
+      if (state_of(row) != DNB_ST_VALID && state_of(row) != DNB_ST_FREE) actual = NOT_IN_SCOPE;
+      if (actual != pm_owner[row]) begin
+        fail($sformatf("%s: row %0d holds %0d, the model gives %0d", what, row, actual, pm_owner[row]));
+      end
+    end
+  endtask
+
   // Semantic match of a rule against a key, fields and ranges
   function automatic bit key_matches(bit [9:0] id, bit [VALUE_W-1:0] key);
     rule_t r = m_rule[id];
@@ -1311,11 +1445,11 @@ module tb_ue;
       end
     end else begin
       if (res.entries != 0) fail($sformatf("refused command reports %0d entries", res.entries));
-      if (status != DNB_CS_NO_SLOT && res.moves != 0) fail("refused command reports moves");
+      if (status != DNB_CS_NO_SLOT && forced < 0 && res.moves != 0) fail("refused command reports moves");
       if (status == DNB_CS_NO_SLOT) no_slots++;
 
-      // Nothing visible changed, except the moves of a NO_SLOT
-      if (status != DNB_CS_NO_SLOT) begin
+      // Nothing visible changed, except the moves of a placement that failed
+      if (status != DNB_CS_NO_SLOT && !(forced >= 0 && res.moves != 0)) begin
         for (int row = 0; row < ENTRIES; row++) begin
           if (state_of(row) != before_state[row]) begin
             fail($sformatf("refused command changed row %0d", row));
@@ -1653,7 +1787,9 @@ module tb_ue;
     if (res.status != DNB_CS_OK) fail("command after a reset refused");
   endtask
 
-  // A predecessor moves up when the follower below it has no room to move
+  // A predecessor moves up when the follower below it has no room to move,
+  // because the entry that bounds the follower does not overlap the new rule
+  // and so cannot start a chain
   task automatic scenario_up_move();
     rule_t r;
     int row_a;
@@ -1673,6 +1809,7 @@ module tb_ue;
     run(record_of(r), res);
     r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 412, 40);
     care(r, 33, 32, 32'h0B00_0000);
+    r.src = range_field(6, 6);
     run(record_of(r), res);
     for (int k = 0; k < 10; k++) begin
       r = m_rule[400+k];
@@ -1689,6 +1826,123 @@ module tb_ue;
     if (res.status != DNB_CS_OK || res.moves != 1 || row_a >= 10) begin
       fail($sformatf("up move: status %0d, %0d moves, rule 410 at row %0d", res.status, res.moves, row_a));
     end
+  endtask
+
+  // One insert of a single-entry rule against the placement model
+  task automatic chain_case(rule_t r, string what, input int forced = -1);
+    int row;
+    int moves;
+    pm_load(r.profile);
+    row = pm_place(r);
+    moves = pm_moves;
+    run(record_of(r), res, forced);
+    $display("  %s: status %0d, %0d moves, entry at row %0d", what, res.status, res.moves, row);
+    if (forced >= 0) return;
+    if (res.status != ((row == NO_ROW) ? DNB_CS_NO_SLOT : DNB_CS_OK) || res.moves != moves) begin
+      fail($sformatf("%s: status %0d with %0d moves, the model gives %s with %0d", what, res.status, res.moves,
+                     (row == NO_ROW) ? "NO_SLOT" : "OK", moves));
+    end
+    pm_compare(r.profile, what);
+  endtask
+
+  // Rules that all overlap at one address, in adjacent rows
+  task automatic fill_block(bit [1:0] profile, int first_id, int count, int prio_step, bit [31:0] address);
+    rule_t r;
+    for (int k = 0; k < count; k++) begin
+      r = base_rule(DNB_CMD_INSERT, profile, first_id + k, prio_step * (k + 1));
+      care(r, (profile == DNB_PROF_IPV6) ? 129 : 33, 32, address);
+      run(record_of(r), res);
+    end
+  endtask
+
+  function automatic rule_t block_rule(bit [1:0] profile, int id, int prio, bit [31:0] address);
+    rule_t r = base_rule(DNB_CMD_INSERT, profile, id, prio);
+    care(r, (profile == DNB_PROF_IPV6) ? 129 : 33, 32, address);
+    return r;
+  endfunction
+
+  // Chains of moves down and up, the depth limit, IPv6 pairs, and a row
+  // upset on a candidate while the chain unwinds
+  task automatic scenario_chains();
+    rule_t r;
+    int victim;
+    $display("scenario: move chains");
+    restart(TWO_IPV4);
+
+    // Down chain of four from the top of a block
+    fill_block(DNB_PROF_IPV4, 500, 5, 100, 32'h0B00_0000);
+    chain_case(block_rule(DNB_PROF_IPV4, 520, 150, 32'h0B00_0000), "down chain of four");
+    if (res.moves != 4) fail($sformatf("down chain of four: %0d moves", res.moves));
+
+    // Nine candidates, one past the limit, then eight after a delete
+    fill_block(DNB_PROF_IPV4, 530, 10, 100, 32'h0C00_0000);
+    chain_case(block_rule(DNB_PROF_IPV4, 550, 150, 32'h0C00_0000), "nine candidates");
+    if (res.status != DNB_CS_NO_SLOT) fail("a chain past the depth limit was made");
+    r = m_rule[539];
+    r.opcode = DNB_CMD_DELETE;
+    run(record_of(r), res);
+    chain_case(block_rule(DNB_PROF_IPV4, 551, 150, 32'h0C00_0000), "eight candidates");
+    if (res.moves != 8) fail($sformatf("eight candidates: %0d moves", res.moves));
+
+    // Up chain once the down chain meets an entry that the rule does not
+    // overlap
+    restart(TWO_IPV4);
+    for (int k = 0; k < 10; k++) begin
+      r = block_rule(DNB_PROF_IPV4, 560 + k, 50, 32'h0A00_0000 + k);
+      run(record_of(r), res);
+    end
+    fill_block(DNB_PROF_IPV4, 570, 5, 100, 32'h0B00_0000);
+    r = block_rule(DNB_PROF_IPV4, 575, 600, 32'h0B00_0000);
+    r.src = range_field(6, 6);
+    run(record_of(r), res);
+    for (int k = 0; k < 10; k++) begin
+      r = m_rule[560+k];
+      r.opcode = DNB_CMD_DELETE;
+      run(record_of(r), res);
+    end
+    r = block_rule(DNB_PROF_IPV4, 576, 250, 32'h0B00_0000);
+    r.src = range_field(5, 5);
+    chain_case(r, "up chain of two");
+    if (res.moves != 2) fail($sformatf("up chain of two: %0d moves", res.moves));
+
+    // Pairs
+    restart(TWO_IPV6);
+    fill_block(DNB_PROF_IPV6, 580, 4, 100, 32'h2001_0DB8);
+    chain_case(block_rule(DNB_PROF_IPV6, 590, 50, 32'h2001_0DB8), "IPv6 chain of four");
+    if (res.moves != 4) fail($sformatf("IPv6 chain of four: %0d moves", res.moves));
+
+    // An upset on the next candidate while the first move waits for its
+    // slot holds the chain for the repair
+    restart(TWO_IPV4);
+    fill_block(DNB_PROF_IPV4, 600, 6, 100, 32'h0D00_0000);
+    repairs = 0;
+    fork
+      begin
+        @(posedge clk iff ((ms_ue_gnt && ue_ms_op == DNB_OP_MOVE) || ue_hu_cpl_valid));
+        victim = int'(ue_ms_src_row) - 1;
+        upset(victim, 150);
+      end
+      chain_case(block_rule(DNB_PROF_IPV4, 620, 150, 32'h0D00_0000), "upset while the chain unwinds");
+    join
+    if (repairs == 0 || res.moves != 5) fail($sformatf("upset while the chain unwinds: %0d repairs, %0d moves", repairs, res.moves));
+
+    // The same with the row left in error ends the command as a hard fault
+    fill_block(DNB_PROF_IPV4, 630, 4, 1000, 32'h0E00_0000);
+    repair_enable = 1'b0;
+    fork
+      begin
+        @(posedge clk iff ((ms_ue_gnt && ue_ms_op == DNB_OP_MOVE) || ue_hu_cpl_valid));
+        upset(int'(ue_ms_src_row) - 1, 150);
+      end
+      chain_case(block_rule(DNB_PROF_IPV4, 640, 1500, 32'h0E00_0000), "hard fault while the chain unwinds",
+                 int'(DNB_CS_UNCORRECTABLE));
+    join
+    if (res.status != DNB_CS_UNCORRECTABLE || !res.hard_fault || res.moves != 1) begin
+      fail($sformatf("hard fault while the chain unwinds: status %0d, %0d moves", res.status, res.moves));
+    end
+    repair_enable = 1'b1;
+    run(record_of(last_rule(641)), res);
+    if (res.status != DNB_CS_OK) fail("insert after the hard fault refused");
   endtask
 
   // A rule whose second entry has no room is removed with one RETIRE
@@ -1896,6 +2150,7 @@ module tb_ue;
     if ($value$plusargs("ONLY=%s", only)) begin
       if (only == "errors") scenario_errors();
       if (only == "random") scenario_random(commands);
+      if (only == "chains") scenario_chains();
       $display("%s", errors == 0 ? "TEST PASSED: tb_ue" : "TEST FAILED: tb_ue");
       $finish;
     end
@@ -1908,6 +2163,7 @@ module tb_ue;
     scenario_reset();
     scenario_no_slot();
     scenario_up_move();
+    scenario_chains();
     scenario_random(commands);
     scenario_errors();
     scenario_throughput(40);
