@@ -134,8 +134,10 @@ Positions are row numbers inside the profile's banks, in bank order and then
 row order. For IPv6 the positions are the rows of the even bank of each pair,
 and a position is free only when both of its rows are FREE. The engine keeps
 two 1,024-bit vectors for the command: OV, the rows that any of its overlap
-searches reported, and MV, the rows that hold entries it has moved. It places
-the rule's entries one at a time as follows.
+searches reported, and MV, the rows that hold entries it has moved. An entry
+may be moved when its row is in OV and not in MV and has no parity error,
+illegal state or poison (both rows for a pair). The engine places the rule's
+entries one at a time as follows.
 
 1. The entry is searched in overlap mode with its value and mask, the rule's
    priority and rule ID as precedence, the profile's banks and the pair flag
@@ -150,46 +152,89 @@ the rule's entries one at a time as follows.
    PENDING at the first free position after hi, its shadow word first (for a
    pair the even row's word holds the low half and the odd row's word the
    high half).
-4. Otherwise the entry at lo is moved down, if its row is in OV, not in MV
-   and has no parity error, illegal state or poison (both rows for a pair).
-   Its shadow words are read and it is searched in overlap mode with its
-   own priority and rule ID, leaving out the rows of its own rule. lo_f is
-   the first row after lo that it overlaps. It is moved to the last free
-   position strictly between the larger of lo and hi and lo_f, the
-   destination's shadow words first. F loses lo and gains the destination,
-   MV gains the destination, and step 2 is repeated without a new search.
-5. Otherwise the entry at hi is moved up in the same way, if it may be
-   moved. hi_p is the last row before hi that it overlaps, and the
-   destination is the first free position strictly between hi_p and the
-   smaller of hi and lo. P loses hi and gains the destination.
-6. Otherwise the command ends with NO_SLOT. One RETIRE of the new version
+4. Otherwise, if the entry at lo may be moved, a down chain is built from it
+   by rule 6, with the larger of lo and hi as its inner limit.
+5. Otherwise, or when the down chain fails, if the entry at hi may be moved,
+   an up chain is built from it, with the smaller of hi and lo as its inner
+   limit.
+6. The candidate's shadow words are read and it is searched in overlap mode
+   with its own priority and rule ID, leaving out the rows of its own rule.
+   Its bound is the first row after it that it overlaps in a down chain, or
+   the last row before it in an up chain. Its window is the free positions
+   strictly between its inner limit and its bound.
+
+   a. If the window holds a free position, the candidate moves to the last
+      one in a down chain or the first one in an up chain.
+   b. Otherwise, if the bound holds an entry that may be moved, lies beyond
+      the inner limit (after it in a down chain, before it in an up chain)
+      and the chain holds fewer than CHAIN_DEPTH candidates, the candidate
+      is pushed on the chain stack. The entry at the bound is the next
+      candidate, with its own row as inner limit.
+   c. Otherwise the chain fails. No entry of it has moved, and the stack is
+      emptied.
+
+   Once a candidate has moved, the candidates on the stack move in the
+   reverse order of their search, each into the row that the move before it
+   freed. That row was its bound, so the rows between are free of entries
+   that it overlaps and no further search is needed. Step 2 is then
+   repeated without a new search.
+7. Otherwise the command ends with NO_SLOT. One RETIRE of the new version
    frees the entries already written, and moves made are kept.
-7. A MOVE writes the destination VALID and frees the source in one slot.
-   Because the destination is taken from the candidate's own window, every
-   row that the candidate passes holds no entry of another rule that it
-   overlaps, so the
-   move keeps every lookup result.
-8. An overlap search whose result reports a row in error in the profile's
+8. A MOVE writes the destination VALID and frees the source in one slot,
+   after the destination's shadow words. The source leaves OV and the
+   destination joins MV, so an entry written later into the source is never
+   taken for a candidate. P or F, whichever holds the source, loses it and
+   gains the destination. Because every destination lies inside the moved
+   entry's own window, every row that it passes holds no entry of another
+   rule that it overlaps, so the move keeps every lookup result.
+9. An overlap search whose result reports a row in error in the profile's
    banks is repeated once ``ta_err_any`` is low, with ``ue_sc_repair_wait``
-   held high while the engine waits. An uncorrectable shadow word of a move
-   candidate ends the command with UNCORRECTABLE after the RETIRE of step 6.
-9. Every decision is made between two slots. The overlap result is encoded
-   in two registered stages, the window of free positions in two more, and
-   the candidate's shadow words are read while its window is searched. A
-   placement without moves takes two slots (search and write), each move two
-   more (the candidate's search and the MOVE), and a down move that finds no
-   room one search.
+   held high while the engine waits. An uncorrectable shadow word of a
+   candidate ends the command with UNCORRECTABLE after the RETIRE of step 7.
+   A stacked candidate whose row has gone into error by the time it is to
+   move waits in the same way. If its row is still in error once
+   ``ta_err_any`` is low, it is poisoned and the command ends with NO_SLOT,
+   and a hard fault ends it as in section 2.2, rule 6.
+10. Every decision is made between two slots. The overlap result is encoded
+    in two registered stages, the window of free positions in two more, and
+    the next candidate's shadow words are read while its window is
+    searched. A stacked candidate's shadow words are read while the move
+    ahead of it waits for its slot. The chain stack is a shift register of
+    CHAIN_DEPTH - 1 rows, and no step searches a RAM.
 
-Only rows in OV are moved, and each moved entry sits in a row of MV
-afterwards, so a command moves at most the number of entries that overlap
-its rule. A NO_SLOT completion reports ENTRIES as zero and MOVES as the moves
-made.
+The chain parameters and slot costs are listed below.
 
-The first free position after hi is taken in step 3, and the last free
-position in the down move of step 4, so free rows collect between entries
-that do not overlap. Entries that all overlap one another and sit in
-adjacent rows cannot be separated by single moves, and an insert between
-them ends with NO_SLOT even when the profile has free rows elsewhere.
+.. csv-table::
+   :header: Item, Value
+
+   CHAIN_DEPTH, "8 candidates in one chain (parameter of ``dnb_ue_place``)"
+   Placement without moves, "2 slots (search and row write)"
+   Chain of k candidates that finds room, "2k slots (k searches and k moves)"
+   Chain of k candidates that fails, "k slots (searches only)"
+
+Only entries that may be moved are taken as candidates, and a moved entry
+leaves OV at its source and sits in a row of MV, so it is not taken again in
+the same command. A command therefore moves at most the number of entries
+that overlap its rule, however deep its chains are. The limit rests on OV
+and MV alone, and destinations do not depend on how many of the rule's
+entries are still to be placed. A NO_SLOT completion reports ENTRIES as zero
+and MOVES as the moves made.
+
+The first free position after hi is taken in step 3. The entries of one rule
+share their neighbors, so they fill the window from its start and its other
+free rows stay together after them. A down move takes the last free
+position of its window, and an up move the first, so the moved entry goes as
+far from the new entry as its window allows, and the free rows that it
+passes stay on the side of the rule's later entries. Every other candidate
+of a chain moves only as far as the row of the candidate after it, so a run
+of overlapping entries shifts by one entry towards the room that was found
+and the other free rows stay where they were.
+
+A chain stops at an entry that the rule does not overlap and after
+CHAIN_DEPTH candidates. An insert between entries that overlap one another
+and sit in adjacent rows therefore still ends with NO_SLOT when the nearest
+free position lies beyond eight of them in both directions or behind such an
+entry, even when the profile has free rows elsewhere.
 
 4 Re-encoding After the Phase Flip
 ==================================
