@@ -4,6 +4,7 @@ rtl/ue/dnb_ue_find.v
 rtl/ue/dnb_ue_expand.v
 rtl/ue/dnb_ue_free.v
 rtl/ue/dnb_ue_rtab.v
+rtl/ue/dnb_ue_bounds.v
 rtl/ue/dnb_ue_chain.v
 rtl/ue/dnb_ue_place.v
 rtl/ue/dnb_ue_engine.v

@@ -223,10 +223,10 @@ module dnb_ue_place #(
   // ===========================================================================
   // Row vectors
   // ===========================================================================
-  wire [ENTRIES-1:0] scope;
-  wire [ENTRIES-1:0] free_pos;
+  wire [ENTRIES-1:0] overlap;
+  wire [ENTRIES-1:0] overlap_prec;
+  wire [ENTRIES-1:0] overlap_foll;
   wire [ENTRIES-1:0] error_pos;
-  wire [ENTRIES-1:0] own;
   wire [ENTRIES-1:0] above_bound;
   wire [ENTRIES-1:0] below_bound;
   wire [DNB_RID_W-1:0] own_id;
@@ -234,35 +234,6 @@ module dnb_ue_place #(
   wire lower_valid;
   wire [ENTRY_AW-1:0] upper_index;
   wire upper_valid;
-
-  // A pair position is the even bank's row and needs both rows
-  genvar r;
-  generate
-    for (r = 0; r < ENTRIES; r = r + 1) begin : g_row
-      localparam BANK = r / ROWS;
-      localparam [ENTRY_AW-1:0] INDEX = r;
-
-      if (BANK % 2 == 0 && BANK + 1 < BANKS) begin : g_even
-        assign scope[r]     = pl_bank_en[BANK] & (~pl_pair | pl_bank_en[BANK+1]);
-        assign free_pos[r]  = ta_row_free[r] & (~pl_pair | ta_row_free[r+ROWS]);
-        assign error_pos[r] = ta_row_error[r] | (pl_pair & ta_row_error[r+ROWS]);
-      end else begin : g_odd
-        assign scope[r]     = pl_bank_en[BANK] & ~pl_pair;
-        assign free_pos[r]  = ta_row_free[r];
-        assign error_pos[r] = ta_row_error[r];
-      end
-
-      assign own[r] = (ta_row_rule_id[r*DNB_RID_W+:DNB_RID_W] == own_id) & ~ta_row_free[r];
-
-      // The first and last rows compare against a constant
-      // verilator lint_off UNSIGNED
-      // verilator lint_off CMPCONST
-      assign above_bound[r] = ~lower_valid | (INDEX > lower_index);
-      assign below_bound[r] = ~upper_valid | (INDEX < upper_index);
-      // verilator lint_on CMPCONST
-      // verilator lint_on UNSIGNED
-    end
-  endgenerate
 
   // ===========================================================================
   // Stage A, boundary vectors
@@ -276,10 +247,6 @@ module dnb_ue_place #(
   wire move_in = result_in && (kind == KIND_MOVE);
 
   assign own_id = (kind == KIND_SEARCH_E) ? pl_rule_id : cand_rule_id_q;
-
-  wire [ENTRIES-1:0] overlap = ta_ovl_hit & scope & ~own;
-  wire [ENTRIES-1:0] overlap_prec = overlap & ta_ovl_prec;
-  wire [ENTRIES-1:0] overlap_foll = overlap & ~ta_ovl_prec;
 
   // Rows that may be moved, each entry at most once
   wire [ENTRIES-1:0] movable = (overlap_q | (overlap & {ENTRIES{search_e_in}}))
@@ -308,41 +275,8 @@ module dnb_ue_place #(
     end
   end
 
-  wire first_found;
-  wire [ENTRY_AW-1:0] first_index;
-  wire first_movable;
-  wire last_found;
-  wire [ENTRY_AW-1:0] last_index;
-  wire last_movable;
-
-  dnb_ue_find #(
-      .N   (ENTRIES),
-      .LAST(0)
-  ) u_find_first (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .vec_i  (first_vec),
-      .flag_i (movable),
-      .found_o(first_found),
-      .index_o(first_index),
-      .flag_o (first_movable)
-  );
-
-  dnb_ue_find #(
-      .N   (ENTRIES),
-      .LAST(1)
-  ) u_find_last (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .vec_i  (last_vec),
-      .flag_i (movable),
-      .found_o(last_found),
-      .index_o(last_index),
-      .flag_o (last_movable)
-  );
-
   // ===========================================================================
-  // Stage C, free rows inside the window
+  // Stage C, bounds of the window
   // ===========================================================================
   // The bound inputs serve stage A of a candidate (its own row) and stage C
   // (the window), which never fall in the same cycle.
@@ -361,39 +295,56 @@ module dnb_ue_place #(
                                 : (mode == MODE_DOWN) ? bound_q : inner_q)
                                : cand_q;
 
-  wire [ENTRIES-1:0] window = {ENTRIES{stage_c}} & free_pos & scope & above_bound & below_bound;
-
+  wire first_found;
+  wire [ENTRY_AW-1:0] first_index;
+  wire first_movable;
+  wire last_found;
+  wire [ENTRY_AW-1:0] last_index;
+  wire last_movable;
   wire win_first_found;
   wire [ENTRY_AW-1:0] win_first_index;
-  wire win_first_unused;
   wire win_last_found;
   wire [ENTRY_AW-1:0] win_last_index;
-  wire win_last_unused;
 
-  dnb_ue_find #(
-      .N   (ENTRIES),
-      .LAST(0)
-  ) u_find_win_first (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .vec_i  (window),
-      .flag_i ({ENTRIES{1'b0}}),
-      .found_o(win_first_found),
-      .index_o(win_first_index),
-      .flag_o (win_first_unused)
-  );
-
-  dnb_ue_find #(
-      .N   (ENTRIES),
-      .LAST(1)
-  ) u_find_win_last (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .vec_i  (window),
-      .flag_i ({ENTRIES{1'b0}}),
-      .found_o(win_last_found),
-      .index_o(win_last_index),
-      .flag_o (win_last_unused)
+  dnb_ue_bounds #(
+      .BANKS(BANKS),
+      .ROWS (ROWS),
+      .RID_W(DNB_RID_W)
+  ) u_bounds (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_en_i        (pl_bank_en),
+      .pair_i           (pl_pair),
+      .own_id_i         (own_id),
+      .ovl_hit_i        (ta_ovl_hit),
+      .ovl_prec_i       (ta_ovl_prec),
+      .row_free_i       (ta_row_free),
+      .row_rule_id_i    (ta_row_rule_id),
+      .row_error_i      (ta_row_error),
+      .overlap_o        (overlap),
+      .overlap_prec_o   (overlap_prec),
+      .overlap_foll_o   (overlap_foll),
+      .error_pos_o      (error_pos),
+      .lower_valid_i    (lower_valid),
+      .lower_index_i    (lower_index),
+      .upper_valid_i    (upper_valid),
+      .upper_index_i    (upper_index),
+      .above_o          (above_bound),
+      .below_o          (below_bound),
+      .first_vec_i      (first_vec),
+      .last_vec_i       (last_vec),
+      .movable_i        (movable),
+      .first_found_o    (first_found),
+      .first_index_o    (first_index),
+      .first_movable_o  (first_movable),
+      .last_found_o     (last_found),
+      .last_index_o     (last_index),
+      .last_movable_o   (last_movable),
+      .window_en_i      (stage_c),
+      .win_first_found_o(win_first_found),
+      .win_first_index_o(win_first_index),
+      .win_last_found_o (win_last_found),
+      .win_last_index_o (win_last_index)
   );
 
   // ===========================================================================
