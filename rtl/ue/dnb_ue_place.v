@@ -371,7 +371,6 @@ module dnb_ue_place #(
   // ===========================================================================
   // Chain of move candidates
   // ===========================================================================
-
   wire chain_empty;
   wire chain_room;
   wire [ENTRY_AW-1:0] chain_top;
@@ -389,7 +388,7 @@ module dnb_ue_place #(
 
   // The bound of a candidate becomes the next candidate when the candidate
   // has no room, the bound may be moved, and the row it frees lies beyond
-  // the window's inner limit
+  // the window's inner limit.
   wire chain_down_d = first_found && first_movable && chain_room && (first_index > inner_q);
   wire chain_up_d = last_found && last_movable && chain_room && (last_index < inner_q);
 
