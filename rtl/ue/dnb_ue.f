@@ -6,6 +6,8 @@ rtl/ue/dnb_ue_free.v
 rtl/ue/dnb_ue_rtab.v
 rtl/ue/dnb_ue_check.v
 rtl/ue/dnb_ue_entry.v
+rtl/ue/dnb_ue_bounds.v
+rtl/ue/dnb_ue_chain.v
 rtl/ue/dnb_ue_place.v
 rtl/ue/dnb_ue_pin.v
 rtl/ue/dnb_ue_engine.v
