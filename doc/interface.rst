@@ -134,8 +134,8 @@ block is in reset ``apb_pready`` is low.
 
 The AXI4 manager port has 40-bit addresses, 64-bit data and 4-bit IDs, with the
 five standard channels (``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*``,
-``axi_r*``). It carries the command fetches and completion writes of
-section 8, and nothing else.
+``axi_r*``). It carries the command fetches, completion writes and re-encode
+buffer reads of section 8, and nothing else.
 
 The transactions are listed below. Every burst is INCR with 8-byte beats
 (``axsize`` 3) and ID 0, and is aligned to its own length, so no burst crosses
@@ -146,6 +146,7 @@ a 4 KB boundary.
 
    Command fetch, "AR, R", "16 beats (``arlen`` 15)", "CMD_BASE + 128 x index"
    Completion write, "AW, W, B", "2 beats (``awlen`` 1), ``wstrb`` 0xFF", "CPL_BASE + 16 x index"
+   Re-encode buffer read, "AR, R", "16 beats (``arlen`` 15)", "BUF_ADDR + 128 x n (section 8.7)"
 
 At most one read burst and one write burst are outstanding at a time. The
 block follows the AXI4 handshake rules on every channel and accepts any delay
@@ -154,8 +155,9 @@ may be offered before or after the address is accepted. ``rready`` and
 ``bready`` may be held low for a while, but never while the reset is asserted,
 and every beat of a started burst is eventually accepted. A response of OKAY
 or EXOKAY is a success, and SLVERR or DECERR is an error (section 8.6). An
-error on any beat of a read burst fails the whole fetch, and the remaining
-beats are still accepted.
+error on any beat of a read burst fails the whole burst, and the remaining
+beats are still accepted. A buffer read waiting for the read channel goes
+ahead of a command fetch waiting for it.
 
 A completion write offers its address and its first data beat on the same
 edge. ``rready`` is high from the edge on which ``arvalid`` rises until the
@@ -775,7 +777,8 @@ execution, so a fetch overlaps the execution of the previous command. The
 host must leave one record of the ring unused, because CMD_PROD equal to
 CMD_CONS means that the ring is empty. A fetched record waits in the block
 until it is started, so a fetch begins only when no fetched record is
-waiting. RING_STATUS.FETCHING is set while a fetch burst is outstanding.
+waiting. RING_STATUS.FETCHING is set while a read burst (a command fetch or
+a re-encode buffer read) is outstanding.
 
 The block writes the completion of each command at CPL_PROD and advances
 CPL_PROD once the B response is OKAY. The phase tag in each record is the
@@ -930,12 +933,14 @@ every other bit is zero.
    111:96, MOVES, "Entries moved"
    127, PHASE, "Phase tag"
 
-An error response on a command fetch or a completion write halts both rings.
-RING_STATUS.HALTED and INT_STATUS.RING_ERROR are set, and RING_ERR_INFO and
-RING_ERR_ADDR record the channel, response, ring index and burst address. A
-fetch halts the rings on its first failing beat, records that beat's response
-and accepts the rest of the burst. When a fetch and a completion write fail on
-the same edge, the completion write is the one recorded.
+An error response on a command fetch, a completion write or a re-encode
+buffer read halts both rings. RING_STATUS.HALTED and INT_STATUS.RING_ERROR
+are set, and RING_ERR_INFO and RING_ERR_ADDR record the channel, response,
+ring index and burst address. A read burst halts the rings on its first
+failing beat, records that beat's response and accepts the rest of the
+burst. When a read burst and a completion write fail on the same edge, the
+completion write is the one recorded. A buffer read is not issued while the
+rings are halted, and counts as failed (section 8.7).
 A record whose fetch failed is not executed and CMD_CONS stays on it. A
 command whose completion write failed keeps its effect, and CPL_PROD stays on
 its slot. While the rings are halted the block fetches nothing, starts no
