@@ -28,7 +28,9 @@ accepting edge is stage 0.
    Host unit, hu\_, "dnb_hu_regs, dnb_hu_direct", "APB4 registers, direct access sequencing, interrupt, register windows"
    Ring unit, hu\_, "dnb_hu_ring, dnb_hu_ring_fetch, dnb_hu_ring_cpl", "Ring registers, command fetch and completion write over AXI4"
    Hit counters, hc\_, dnb_hc_counters, "1,024 packet and byte counters, read-modify-write pipeline, read-and-clear"
-   Update engine, ue\_, "dnb_ue_engine, dnb_ue_check, dnb_ue_entry, dnb_ue_place, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
+   Update engine, ue\_, "dnb_ue_engine, dnb_ue_check, dnb_ue_entry, dnb_ue_place, dnb_ue_chain, dnb_ue_bounds, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
+   Re-encode sequencer, rs\_, "dnb_rs_seq, dnb_rs_check, dnb_rs_vec", "REENCODE buffer reads, code table load and checks, list checks against the rule table, rule vectors, engine operations, phase flip"
+   Command dispatch, top\_, dnb_top_arb, "Ring records to the engine or the sequencer, completion select, shared rule table and code table ports"
    Rule table, rt\_, dnb_ue_rtab, "1,024 x 128 SRAM with SECDED, initialization sweep, background scrub"
    Array scrubber, sc\_, "dnb_sc_scrub, dnb_sc_mirror, dnb_sc_scrub_find", "Row state mirror, row check against the shadow store, repair, poisoning"
    Error manager, sc\_, "dnb_sc_errq, dnb_sc_sram_scrub, dnb_re_backing", "Error queue, action and shadow store scrub, code table backing copy"
@@ -600,6 +602,53 @@ interface specification, section 3.2.
 
 The action store takes the engine's access in the bubble's S7 cycle when the
 host does not request it, so a host access is never delayed by the engine.
+
+3.13 Re-encode sequencer
+------------------------
+
+The sequencer executes REENCODE commands in the steps of the Danube-ACL Rule
+Management Specification, section 4. It reads the buffer through the ring
+unit in 128-byte bursts, loads the idle code bank through the host's code
+table port and checks each layer as it is loaded, reads the rule table word of
+each listed rule, and keeps five 1,024-bit vectors in flip-flops (listed,
+version, placed, committed and coded). The vectors are walked by the two-stage
+first-one encoder of the engine, one rule per pass step. The expansion count
+of each listed rule comes from an instance of the engine's expander, and the
+counts are summed per profile against the engine's free counts. Every array,
+shadow, action and rule table write is made by the engine through its service
+operations (section 3.12.1), so the engine's rules on broadcasts and row
+errors apply unchanged.
+
+The ports of the sequencer are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "hu_rs_cmd_valid, hu_ue_cmd, rs_hu_cmd_ready", "in, in, out", "1, 1024, 1", "REENCODE record from the ring unit through the dispatch"
+   "rs_hu_cpl_valid, rs_hu_cpl_status, rs_hu_cpl_reason, rs_hu_cpl_rule_id, rs_hu_cpl_entries, rs_hu_cpl_moves", out, "1, 4, 8, 10, 10, 16", "Completion, held until hu_ue_cpl_ready"
+   "rs_hu_hard_fault, rs_hu_idle", out, "1, 1", "Completion ended on a hard fault, no REENCODE in execution"
+   "rs_hu_rd_req, rs_hu_rd_addr", out, "1, 40", "Buffer burst, held until hu_rs_rd_done"
+   "hu_rs_rd_done, hu_rs_rd_data, hu_rs_rd_err", in, "1, 1024, 1", "Burst data and error, valid with done"
+   "rs_re_req, rs_re_we, rs_re_active, rs_re_field, rs_re_layer, rs_re_slot, rs_re_lo, rs_re_hi, rs_re_valid", out, "1 to 16", "Code table access, as the host's port"
+   "rs_re_flip_req, re_hu_flip_done, re_hu_flip_ok", "out, in, in", "1 each", "Idle bank check and flip"
+   "rs_rt_req, rs_rt_addr", out, "1, 10", "Rule table read, answered on the engine's read port"
+   "rs_ue_req, rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src, rs_ue_dst", out, "1, 2, 10, 1, 1, 64, 64", "Engine service operation, held until ue_rs_done"
+   "ue_rs_done, ue_rs_status, ue_rs_hard_fault, ue_rs_entries, ue_rs_moves", in, "1, 4, 1, 10, 16", "Operation result"
+   "ue_rs_free_ipv4, ue_rs_free_ipv6, ue_rs_free_egress", in, 11 each, "Free rows (pairs for IPv6)"
+   "ue_rs_rule_upd, ue_rs_rule_upd_id, ue_rs_rule_upd_coded", in, "1, 10, 1", "Rule table write of live fields, for the coded vector"
+   "sc_rs_rule_id, rs_sc_listed, rs_sc_version", "in, out, out", "10, 1, 1", "Rule 7 lookup of the scrubber, combinational"
+
+3.14 Command dispatch
+---------------------
+
+The dispatch hands a fetched record to the sequencer when its OPCODE is
+REENCODE and to the engine otherwise, and only while both are idle, so the
+two never run commands at the same time. It selects the completion of the one
+that holds it, ORs the rule table requests of the two (the sequencer only
+reads, and never while the engine serves it) and gives the host's code table
+port to the sequencer while a REENCODE runs. The host cannot use that port
+then, because STATUS.PAUSED is clear, and the dispatch ANDs the sequencer's
+idle into the engine idle that STATUS.PAUSED uses.
 
 4 Error Queue, SRAM Scrub and Code Table Copy
 =============================================
