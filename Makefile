@@ -36,7 +36,7 @@ UNIT_BENCHES := $(patsubst dv/unit/%/,%,$(dir $(UNIT_LISTS)))
 
 # Units whose mutants run in CI, because their own tests pass on the
 # unmodified tree.
-MUTANT_UNITS ?= kb re ta pr as ss ms hu ue hc sc
+MUTANT_UNITS ?= kb re ta pr as ss ms hu ue hc sc rs
 
 export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)

@@ -19,7 +19,7 @@ cd "$root"
 # -----------------------------------------------------------------------------
 # Units and the test that should catch a fault in each
 # -----------------------------------------------------------------------------
-units=(kb re ta pr as ss ms hu ue hc sc)
+units=(kb re ta pr as ss ms hu ue hc sc rs)
 if [[ -n ${UNITS:-} ]]; then
   read -r -a units <<< "$UNITS"
 fi
@@ -35,6 +35,7 @@ declare -A test_of=(
   [ue]=unit/ue
   [hc]=unit/hc
   [sc]=unit/sc
+  [rs]=unit/rs
 )
 declare -A test_of_file=(
   [rtl/hu/dnb_hu_direct.v]=direct
