@@ -6,6 +6,7 @@ module dnb_rs_chk #(
     parameter int RULES = 1024
 ) (
     input logic             clk,
+    input logic [      4:0] drain,
     input logic             rst_n,
     input logic             hu_rs_cmd_valid,
     input logic             rs_hu_cmd_ready,
@@ -213,10 +214,16 @@ module dnb_rs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (rs_placed & ~rs_listed) == '0)
   else $error("a rule placed that is not listed");
 
+
+  // Drain counter
+  a_drain_within_load :
+  assert property (@(posedge clk) disable iff (!rst_n) drain <= 5'(DNB_DRAIN_CYCLES));
+
 endmodule
 
 bind dnb_rs_seq dnb_rs_chk u_rs_chk (
     .clk              (clk),
+    .drain            (drain),
     .rst_n            (rst_n),
     .hu_rs_cmd_valid  (hu_rs_cmd_valid),
     .rs_hu_cmd_ready  (rs_hu_cmd_ready),
