@@ -139,6 +139,24 @@ resolver and compares the winner, its rule ID, version, error flag and
 sideband, four stages later, with a model that scans the positions in bank
 order and then row order.
 
+tb_rs runs the re-encode sequencer against models of the engine's service
+operations, the ring unit's buffer reads, the code table port and the rule
+table, and checks the sequence of operations and the completion of each case
+against its own model of the Danube-ACL Interface Specification, section
+8.7: accepted lists of two to six rules and an empty list in both phases,
+every MALFORMED reason, UNCORRECTABLE on check 4 and in the sweep,
+TABLE_FULL, NO_SLOT on the second rule with its rollback, a hard fault,
+BUS_ERROR on a table, check and placement read, a failed flip, uncorrectable
+words after the flip and a reset in mid sequence. tb_uesvc builds the engine
+with the array, scheduler and stores and checks PLACE, RETIRE, UNPIN and
+SETTLE against its own row model: pinned and unpinned rows, PENDING and
+VALID new rows, the copied action word, the rule table's pending and live
+fields, NO_SLOT with its rollback, IPv6 pairs, changed expansion counts,
+uncorrectable shadow, action and rule table words, and hard faults. tb_ue
+also checks move chains (down chains of four and eight, one past the depth
+limit, an up chain after a blocked down chain, an IPv6 chain and an upset
+on a stacked candidate) against its own placement model.
+
 2 Tests of This Release
 =======================
 
