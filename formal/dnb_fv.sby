@@ -1,0 +1,69 @@
+# =============================================================================
+# dnb_fv.sby : table invariant proofs at 8 entries and 8-bit fields
+# =============================================================================
+
+[tasks]
+order_bmc order bmc
+count_bmc count bmc
+slot_bmc slot bmc
+progress_bmc progress bmc
+free_prove free prove
+grant_prove grant prove
+reach_cover order cover
+
+[options]
+bmc: mode bmc
+bmc: depth 60
+prove: mode prove
+prove: depth 12
+cover: mode cover
+cover: depth 140
+
+[engines]
+bmc: abc bmc3
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+order: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_order
+count: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_count
+slot: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_slot
+progress: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_progress
+free: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_free
+grant: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_grant
+prep -flatten
+memory_map -formal
+opt -full
+techmap
+opt -fast
+setundef -zero -init
+setundef -anyseq
+opt -fast
+
+[files]
+dnb_fv_src.f
+../rtl/include/dnb_params.vh
+../rtl/include/dnb_entry_defs.vh
+../rtl/include/dnb_key_defs.vh
+../rtl/include/dnb_cmd_defs.vh
+../rtl/ue/dnb_ue_tree.v
+../rtl/ue/dnb_ue_find.v
+../rtl/ue/dnb_ue_expand.v
+../rtl/ue/dnb_ue_free.v
+../rtl/ue/dnb_ue_place.v
+../rtl/ue/dnb_ue_engine.v
+../rtl/common/dnb_secded_enc.v
+../rtl/common/dnb_secded_dec.v
+../rtl/common/dnb_ram_1p.v
+../rtl/ta/dnb_ta_bank.v
+../rtl/ta/dnb_ta_array.v
+../rtl/ms/dnb_ms_sched.v
+../rtl/sc/dnb_sc_sram_scrub.v
+../rtl/ss/dnb_ss_store.v
+dnb_fv_env.sv
+dnb_fv_order.sv
+dnb_fv_count.sv
+dnb_fv_slot.sv
+dnb_fv_free.sv
+dnb_fv_grant.sv
+dnb_fv_progress.sv

@@ -1,0 +1,808 @@
+// =============================================================================
+// dnb_fv_env.sv : engine, array, scheduler and stores at proof size
+// =============================================================================
+
+// The stimulus vector carries every free choice of a cycle. The prover
+// leaves it unconstrained and the simulation drives it at random, and the
+// environment shapes it into legal records and bounded handshake delays.
+module dnb_fv_env #(
+    parameter int STIM_W = 96
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [STIM_W-1:0] stim
+);
+
+  `include "dnb_params.vh"
+  `include "dnb_entry_defs.vh"
+  `include "dnb_key_defs.vh"
+  `include "dnb_cmd_defs.vh"
+
+  // ===========================================================================
+  // Proof size
+  // ===========================================================================
+  localparam int BANKS = 2;
+  localparam int ROWS = 4;
+  localparam int KEY_W = 48;
+  localparam int PORT_W = 8;
+  localparam int ENTRIES = BANKS * ROWS;
+  localparam int AW = $clog2(ENTRIES);
+  localparam int VALUE_W = 2 * KEY_W;
+  localparam int CONTENT_W = 2 * KEY_W + DNB_PRI_W + DNB_RID_W + 1;
+
+  // Rule IDs 0 to 3 and priorities 0 to 3
+  localparam int RULES = 4;
+  localparam int RULE_AW = 2;
+  localparam int PRI_USED = 2;
+
+  // Key bits outside the port, code and phase fields, in each half
+  localparam int FREE_LO = 45;
+  localparam int FREE_HI = 93;
+  localparam int FREE_BITS = 3;
+
+  // Longest wait of a modelled requester port
+  localparam int STALL_MAX = 15;
+
+  // ===========================================================================
+  // Stimulus fields
+  // ===========================================================================
+  wire                 pick_valid = stim[0];
+  wire [          1:0] pick_opcode = stim[2:1];
+  wire [          1:0] pick_profile = stim[4:3];
+  wire [  RULE_AW-1:0] pick_rule = stim[6:5];
+  wire [ PRI_USED-1:0] pick_priority = stim[8:7];
+  wire [         20:0] pick_src = stim[29:9];
+  wire [         20:0] pick_dst = stim[50:30];
+  wire [2*FREE_BITS-1:0] pick_value = stim[56:51];
+  wire [2*FREE_BITS-1:0] pick_mask = stim[62:57];
+  wire [   PORT_W-1:0] pick_code_lo = stim[70:63];
+  wire [   PORT_W-1:0] pick_code_hi = stim[78:71];
+  wire                 pick_code_valid = stim[79];
+  wire                 pick_code_parity = stim[80];
+  wire                 pick_rt_go = stim[81];
+  wire                 pick_hc_go = stim[82];
+  wire                 pick_cpl_ready = stim[83];
+  wire [          3:0] pick_bind = stim[87:84];
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire [STIM_W-1:0] stim_unused = stim;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ===========================================================================
+  // Bank binding, fixed after reset
+  // ===========================================================================
+  // An IPv6 code on one bank of the pair only is illegal, so it becomes IPv4.
+  logic [      3:0] bind_q;
+  logic             bind_set_q;
+  logic [      3:0] bind_legal;
+
+  always_comb begin
+    bind_legal = pick_bind;
+    if ((pick_bind[1:0] == DNB_BIND_IPV6) != (pick_bind[3:2] == DNB_BIND_IPV6)) begin
+      if (pick_bind[1:0] == DNB_BIND_IPV6) bind_legal[1:0] = DNB_BIND_IPV4;
+      if (pick_bind[3:2] == DNB_BIND_IPV6) bind_legal[3:2] = DNB_BIND_IPV4;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_q     <= 4'd0;
+      bind_set_q <= 1'b0;
+    end else if (!bind_set_q) begin
+      bind_q     <= bind_legal;
+      bind_set_q <= 1'b1;
+    end
+  end
+
+  // Both banks of a pair or neither are bound to IPv6
+  wire bind_ok = (bind_q[1:0] == DNB_BIND_IPV6) == (bind_q[3:2] == DNB_BIND_IPV6);
+
+  // ===========================================================================
+  // Command record
+  // ===========================================================================
+  logic [DNB_CMD_W-1:0] cmd_record;
+
+  function automatic logic [63:0] port_field(input logic [20:0] pick);
+    logic [63:0] field;
+    field = 64'd0;
+    field[DNB_PF_LO+:PORT_W] = pick[7:0];
+    field[DNB_PF_HI+:PORT_W] = pick[15:8];
+    field[DNB_PF_MODE+:2] = pick[17:16];
+    field[DNB_PF_LAYER] = pick[18];
+    field[DNB_PF_CODE+:2] = pick[20:19];
+    return field;
+  endfunction
+
+  always_comb begin
+    cmd_record = '0;
+    case (pick_opcode)
+      2'd0: cmd_record[DNB_CMDF_OPCODE+:4] = DNB_CMD_INSERT;
+      2'd1: cmd_record[DNB_CMDF_OPCODE+:4] = DNB_CMD_DELETE;
+      2'd2: cmd_record[DNB_CMDF_OPCODE+:4] = DNB_CMD_MODIFY;
+      default: cmd_record[DNB_CMDF_OPCODE+:4] = DNB_CMD_REENCODE;
+    endcase
+    cmd_record[DNB_CMDF_PROFILE+:2] = pick_profile;
+    cmd_record[DNB_CMDF_RULE_ID+:RULE_AW] = pick_rule;
+    cmd_record[DNB_CMDF_PRIORITY+:PRI_USED] = pick_priority;
+    cmd_record[DNB_CMDF_SRC_FIELD+:64] = port_field(pick_src);
+    cmd_record[DNB_CMDF_DST_FIELD+:64] = port_field(pick_dst);
+    cmd_record[DNB_CMDF_VALUE+FREE_LO+:FREE_BITS] = pick_value[0+:FREE_BITS];
+    cmd_record[DNB_CMDF_VALUE+FREE_HI+:FREE_BITS] = pick_value[FREE_BITS+:FREE_BITS];
+    cmd_record[DNB_CMDF_MASK+FREE_LO+:FREE_BITS] = pick_mask[0+:FREE_BITS];
+    cmd_record[DNB_CMDF_MASK+FREE_HI+:FREE_BITS] = pick_mask[FREE_BITS+:FREE_BITS];
+  end
+
+  // ===========================================================================
+  // Nets
+  // ===========================================================================
+  logic                   ms_init_done;
+  logic [            9:0] ms_slot_vec;
+  logic                   ue_hu_cmd_ready;
+  logic                   ue_hu_cpl_valid;
+  logic [            3:0] ue_hu_cpl_status;
+  logic [            7:0] ue_hu_cpl_reason;
+  logic [  DNB_RID_W-1:0] ue_hu_cpl_rule_id;
+  logic [            9:0] ue_hu_cpl_entries;
+  logic [           15:0] ue_hu_cpl_moves;
+  logic                   ue_hu_hard_fault;
+  logic                   ue_hu_idle;
+
+  logic                   ue_ms_req;
+  logic [   DNB_OP_W-1:0] ue_ms_op;
+  logic [         AW-1:0] ue_ms_row;
+  logic [         AW-1:0] ue_ms_src_row;
+  logic [    VALUE_W-1:0] ue_ms_value;
+  logic [    VALUE_W-1:0] ue_ms_mask;
+  logic [  DNB_PRI_W-1:0] ue_ms_priority;
+  logic [  DNB_RID_W-1:0] ue_ms_rule_id;
+  logic                   ue_ms_version;
+  logic                   ue_ms_poison;
+  logic [DNB_STATE_W-1:0] ue_ms_state;
+  logic [      BANKS-1:0] ue_ms_bank_en;
+  logic                   ue_ms_pair;
+  logic                   ms_ue_gnt;
+  logic                   ms_ue_rsp_valid;
+
+  logic [   DNB_OP_W-1:0] ms_ta_op;
+  logic [DNB_ENTRY_AW-1:0] ms_ta_row;
+  logic [DNB_ENTRY_AW-1:0] ms_ta_src_row;
+  logic [    VALUE_W-1:0] ms_ta_value;
+  logic [    VALUE_W-1:0] ms_ta_mask;
+  logic [  DNB_PRI_W-1:0] ms_ta_priority;
+  logic [  DNB_RID_W-1:0] ms_ta_rule_id;
+  logic                   ms_ta_version;
+  logic                   ms_ta_poison;
+  logic [DNB_STATE_W-1:0] ms_ta_state;
+  logic [      BANKS-1:0] ms_ta_bank_en;
+  logic                   ms_ta_pair;
+
+  logic [    ENTRIES-1:0] ta_ovl_hit;
+  logic [    ENTRIES-1:0] ta_ovl_prec;
+  logic                   ta_ovl_err;
+  logic                   ta_err_any;
+  logic [    ENTRIES-1:0] ta_row_free;
+  logic [ENTRIES*DNB_RID_W-1:0] ta_row_rule_id;
+  logic [    ENTRIES-1:0] ta_row_version;
+  logic [    ENTRIES-1:0] ta_row_error;
+  logic [ENTRIES*DNB_STATE_W-1:0] ta_row_state;
+
+  logic                   ue_ss_req;
+  logic                   ue_ss_we;
+  logic [         AW-1:0] ue_ss_addr;
+  logic [  CONTENT_W-1:0] ue_ss_wdata;
+  logic                   ss_ue_ack;
+  logic                   ss_ue_rvalid;
+  logic [DNB_CONTENT_W-1:0] ss_ue_rdata;
+  logic                   ss_ue_corrected;
+  logic                   ss_ue_uncorrectable;
+  logic                   ss_init_done;
+
+  logic                   ue_as_req;
+  logic                   ue_as_we;
+  logic [ DNB_ACT_AW-1:0] ue_as_addr;
+  logic [  DNB_ACT_W-1:0] ue_as_wdata;
+  logic                   as_ue_ack;
+
+  logic                   ue_re_field;
+  logic                   ue_re_layer;
+  logic [DNB_SLOT_AW-1:0] ue_re_slot;
+
+  logic                   ue_rt_req;
+  logic                   ue_rt_we;
+  logic [  DNB_RID_W-1:0] ue_rt_addr;
+  logic [DNB_RT_DATA_W-1:0] ue_rt_wdata;
+  logic                   rt_ue_ack;
+  logic                   rt_ue_rvalid;
+  logic [DNB_RT_DATA_W-1:0] rt_ue_rdata;
+
+  logic                   ue_hc_clear_req;
+  logic [  DNB_RID_W-1:0] ue_hc_clear_id;
+  logic                   hc_ue_clear_ack;
+
+  logic                   ue_sc_repair_wait;
+  logic                   ue_sc_cmd_active;
+  logic [  DNB_RID_W-1:0] ue_sc_cmd_rule_id;
+  logic                   ue_sc_cmd_version;
+
+  // ===========================================================================
+  // Update engine
+  // ===========================================================================
+  dnb_ue_engine #(
+      .BANKS       (BANKS),
+      .ROWS        (ROWS),
+      .KEY_W       (KEY_W),
+      .PORT_W      (PORT_W),
+      .K4_SRC_PORT (1),
+      .K4_DST_PORT (9),
+      .K4_SRC_CODE0(17),
+      .K4_SRC_CODE1(24),
+      .K4_DST_CODE0(31),
+      .K4_DST_CODE1(38),
+      .K6_SRC_PORT (49),
+      .K6_DST_PORT (57),
+      .K6_SRC_CODE0(65),
+      .K6_DST_CODE0(72)
+  ) u_ue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ms_init_done       (ms_init_done),
+      .hu_bank_bind       (bind_q),
+      .hu_ue_cmd_valid    (pick_valid),
+      .hu_ue_cmd          (cmd_record),
+      .ue_hu_cmd_ready    (ue_hu_cmd_ready),
+      .ue_hu_cpl_valid    (ue_hu_cpl_valid),
+      .ue_hu_cpl_status   (ue_hu_cpl_status),
+      .ue_hu_cpl_reason   (ue_hu_cpl_reason),
+      .ue_hu_cpl_rule_id  (ue_hu_cpl_rule_id),
+      .ue_hu_cpl_entries  (ue_hu_cpl_entries),
+      .ue_hu_cpl_moves    (ue_hu_cpl_moves),
+      .hu_ue_cpl_ready    (pick_cpl_ready),
+      .ue_hu_hard_fault   (ue_hu_hard_fault),
+      .ue_hu_idle         (ue_hu_idle),
+      .ue_ms_req          (ue_ms_req),
+      .ue_ms_op           (ue_ms_op),
+      .ue_ms_row          (ue_ms_row),
+      .ue_ms_src_row      (ue_ms_src_row),
+      .ue_ms_value        (ue_ms_value),
+      .ue_ms_mask         (ue_ms_mask),
+      .ue_ms_priority     (ue_ms_priority),
+      .ue_ms_rule_id      (ue_ms_rule_id),
+      .ue_ms_version      (ue_ms_version),
+      .ue_ms_poison       (ue_ms_poison),
+      .ue_ms_state        (ue_ms_state),
+      .ue_ms_bank_en      (ue_ms_bank_en),
+      .ue_ms_pair         (ue_ms_pair),
+      .ms_ue_gnt          (ms_ue_gnt),
+      .ms_ue_rsp_valid    (ms_ue_rsp_valid),
+      .ta_ovl_hit         (ta_ovl_hit),
+      .ta_ovl_prec        (ta_ovl_prec),
+      .ta_ovl_err         (ta_ovl_err),
+      .ta_err_any         (ta_err_any),
+      .ta_row_free        (ta_row_free),
+      .ta_row_rule_id     (ta_row_rule_id),
+      .ta_row_error       (ta_row_error),
+      .ue_ss_req          (ue_ss_req),
+      .ue_ss_we           (ue_ss_we),
+      .ue_ss_addr         (ue_ss_addr),
+      .ue_ss_wdata        (ue_ss_wdata),
+      .ss_ue_ack          (ss_ue_ack),
+      .ss_ue_rvalid       (ss_ue_rvalid),
+      .ss_ue_rdata        (ss_ue_rdata[CONTENT_W-1:0]),
+      .ss_ue_corrected    (ss_ue_corrected),
+      .ss_ue_uncorrectable(ss_ue_uncorrectable),
+      .ue_as_req          (ue_as_req),
+      .ue_as_we           (ue_as_we),
+      .ue_as_addr         (ue_as_addr),
+      .ue_as_wdata        (ue_as_wdata),
+      .as_ue_ack          (as_ue_ack),
+      .as_ue_rdata        ({DNB_ACT_W{1'b0}}),
+      .as_ue_corrected    (1'b0),
+      .as_ue_uncorrectable(1'b0),
+      .ue_re_field        (ue_re_field),
+      .ue_re_layer        (ue_re_layer),
+      .ue_re_slot         (ue_re_slot),
+      .re_ue_lo           ({{(16 - PORT_W) {1'b0}}, pick_code_lo}),
+      .re_ue_hi           ({{(16 - PORT_W) {1'b0}}, pick_code_hi}),
+      .re_ue_valid        (pick_code_valid),
+      .re_ue_parity_err   (pick_code_parity),
+      .ue_rt_req          (ue_rt_req),
+      .ue_rt_we           (ue_rt_we),
+      .ue_rt_addr         (ue_rt_addr),
+      .ue_rt_wdata        (ue_rt_wdata),
+      .rt_ue_ack          (rt_ue_ack),
+      .rt_ue_rvalid       (rt_ue_rvalid),
+      .rt_ue_rdata        (rt_ue_rdata),
+      .rt_ue_corrected    (1'b0),
+      .rt_ue_uncorrectable(1'b0),
+      .ue_hc_clear_req    (ue_hc_clear_req),
+      .ue_hc_clear_id     (ue_hc_clear_id),
+      .hc_ue_clear_ack    (hc_ue_clear_ack),
+      .ue_sc_repair_wait  (ue_sc_repair_wait),
+      .ue_sc_cmd_active   (ue_sc_cmd_active),
+      .ue_sc_cmd_rule_id  (ue_sc_cmd_rule_id),
+      .ue_sc_cmd_version  (ue_sc_cmd_version),
+      .sc_ue_hard_fault   (1'b0)
+  );
+
+  // ===========================================================================
+  // Maintenance scheduler, engine only
+  // ===========================================================================
+  dnb_ms_sched #(
+      .BANKS(BANKS),
+      .ROWS (ROWS),
+      .KEY_W(KEY_W)
+  ) u_ms (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ue_ms_req      (ue_ms_req),
+      .ue_ms_op       (ue_ms_op),
+      .ue_ms_row      ({{(DNB_ENTRY_AW - AW) {1'b0}}, ue_ms_row}),
+      .ue_ms_src_row  ({{(DNB_ENTRY_AW - AW) {1'b0}}, ue_ms_src_row}),
+      .ue_ms_value    (ue_ms_value),
+      .ue_ms_mask     (ue_ms_mask),
+      .ue_ms_priority (ue_ms_priority),
+      .ue_ms_rule_id  (ue_ms_rule_id),
+      .ue_ms_version  (ue_ms_version),
+      .ue_ms_poison   (ue_ms_poison),
+      .ue_ms_state    (ue_ms_state),
+      .ue_ms_bank_en  (ue_ms_bank_en),
+      .ue_ms_pair     (ue_ms_pair),
+      .ms_ue_gnt      (ms_ue_gnt),
+      .ms_ue_rsp_valid(ms_ue_rsp_valid),
+      .sc_ms_req      (1'b0),
+      .sc_ms_op       (DNB_OP_NOP),
+      .sc_ms_row      ({DNB_ENTRY_AW{1'b0}}),
+      .sc_ms_src_row  ({DNB_ENTRY_AW{1'b0}}),
+      .sc_ms_value    ({VALUE_W{1'b0}}),
+      .sc_ms_mask     ({VALUE_W{1'b0}}),
+      .sc_ms_priority ({DNB_PRI_W{1'b0}}),
+      .sc_ms_rule_id  ({DNB_RID_W{1'b0}}),
+      .sc_ms_version  (1'b0),
+      .sc_ms_poison   (1'b0),
+      .sc_ms_state    (DNB_ST_FREE),
+      .sc_ms_bank_en  ({BANKS{1'b0}}),
+      .sc_ms_pair     (1'b0),
+      .ms_sc_gnt      (),
+      .ms_sc_rsp_valid(),
+      .hu_ms_req      (1'b0),
+      .hu_ms_op       (DNB_OP_NOP),
+      .hu_ms_row      ({DNB_ENTRY_AW{1'b0}}),
+      .hu_ms_src_row  ({DNB_ENTRY_AW{1'b0}}),
+      .hu_ms_value    ({VALUE_W{1'b0}}),
+      .hu_ms_mask     ({VALUE_W{1'b0}}),
+      .hu_ms_priority ({DNB_PRI_W{1'b0}}),
+      .hu_ms_rule_id  ({DNB_RID_W{1'b0}}),
+      .hu_ms_version  (1'b0),
+      .hu_ms_poison   (1'b0),
+      .hu_ms_state    (DNB_ST_FREE),
+      .hu_ms_bank_en  ({BANKS{1'b0}}),
+      .hu_ms_pair     (1'b0),
+      .ms_hu_gnt      (),
+      .ms_hu_rsp_valid(),
+      .ms_ta_op       (ms_ta_op),
+      .ms_ta_row      (ms_ta_row),
+      .ms_ta_src_row  (ms_ta_src_row),
+      .ms_ta_value    (ms_ta_value),
+      .ms_ta_mask     (ms_ta_mask),
+      .ms_ta_priority (ms_ta_priority),
+      .ms_ta_rule_id  (ms_ta_rule_id),
+      .ms_ta_version  (ms_ta_version),
+      .ms_ta_poison   (ms_ta_poison),
+      .ms_ta_state    (ms_ta_state),
+      .ms_ta_bank_en  (ms_ta_bank_en),
+      .ms_ta_pair     (ms_ta_pair),
+      .ms_slot_vec    (ms_slot_vec),
+      .as_init_done   (1'b1),
+      .ss_init_done   (ss_init_done),
+      .rt_init_done   (1'b1),
+      .hc_init_done   (1'b1),
+      .ms_init_done   (ms_init_done)
+  );
+
+  // ===========================================================================
+  // Ternary array, no lookups
+  // ===========================================================================
+  // verilator lint_off PINCONNECTEMPTY
+  dnb_ta_array #(
+      .BANKS(BANKS),
+      .ROWS (ROWS),
+      .KEY_W(KEY_W)
+  ) u_ta (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .kb_ta_key_s2    ({BANKS * KEY_W{1'b0}}),
+      .kb_ta_bank_en_s2({BANKS{1'b0}}),
+      .kb_ta_pair_s2   (1'b0),
+      .ta_hit_s3       (),
+      .ta_pair_s3      (),
+      .ta_row_rule_id  (ta_row_rule_id),
+      .ta_row_version  (ta_row_version),
+      .ta_row_error    (ta_row_error),
+      .ta_row_fault    (),
+      .ta_row_free     (ta_row_free),
+      .ta_row_state    (ta_row_state),
+      .ta_bank_empty   (),
+      .ta_err_any      (ta_err_any),
+      .ms_ta_op        (ms_ta_op),
+      .ms_ta_row       (ms_ta_row[AW-1:0]),
+      .ms_ta_src_row   (ms_ta_src_row[AW-1:0]),
+      .ms_ta_value     (ms_ta_value),
+      .ms_ta_mask      (ms_ta_mask),
+      .ms_ta_priority  (ms_ta_priority),
+      .ms_ta_rule_id   (ms_ta_rule_id),
+      .ms_ta_version   (ms_ta_version),
+      .ms_ta_poison    (ms_ta_poison),
+      .ms_ta_state     (ms_ta_state),
+      .ms_ta_bank_en   (ms_ta_bank_en),
+      .ms_ta_pair      (ms_ta_pair),
+      .ta_rsp_valid    (),
+      .ta_rd_value     (),
+      .ta_rd_mask      (),
+      .ta_rd_priority  (),
+      .ta_rd_rule_id   (),
+      .ta_rd_version   (),
+      .ta_rd_poison    (),
+      .ta_rd_state     (),
+      .ta_rd_parity_err(),
+      .ta_ovl_hit      (ta_ovl_hit),
+      .ta_ovl_prec     (ta_ovl_prec),
+      .ta_ovl_err      (ta_ovl_err)
+  );
+
+  // ===========================================================================
+  // Shadow store, engine port only, scrub off
+  // ===========================================================================
+  dnb_ss_store #(
+      .WORDS(ENTRIES)
+  ) u_ss (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ue_ss_req           (ue_ss_req),
+      .ue_ss_we            (ue_ss_we),
+      .ue_ss_addr          ({{(DNB_ENTRY_AW - AW) {1'b0}}, ue_ss_addr}),
+      .ue_ss_wdata         ({{(DNB_CONTENT_W - CONTENT_W) {1'b0}}, ue_ss_wdata}),
+      .ss_ue_ack           (ss_ue_ack),
+      .ss_ue_rvalid        (ss_ue_rvalid),
+      .ss_ue_rdata         (ss_ue_rdata),
+      .ss_ue_corrected     (ss_ue_corrected),
+      .ss_ue_uncorrectable (ss_ue_uncorrectable),
+      .sc_ss_req           (1'b0),
+      .sc_ss_we            (1'b0),
+      .sc_ss_addr          ({DNB_ENTRY_AW{1'b0}}),
+      .sc_ss_wdata         ({DNB_CONTENT_W{1'b0}}),
+      .ss_sc_ack           (),
+      .ss_sc_rvalid        (),
+      .ss_sc_rdata         (),
+      .ss_sc_corrected     (),
+      .ss_sc_uncorrectable (),
+      .hu_ss_req           (1'b0),
+      .hu_ss_we            (1'b0),
+      .hu_ss_addr          ({DNB_ENTRY_AW{1'b0}}),
+      .hu_ss_wdata         ({DNB_CONTENT_W{1'b0}}),
+      .ss_hu_ack           (),
+      .ss_hu_rvalid        (),
+      .ss_hu_rdata         (),
+      .ss_hu_corrected     (),
+      .ss_hu_uncorrectable (),
+      .ss_init_done        (ss_init_done),
+      .sc_scrub_en         (1'b0),
+      .ss_err_valid        (),
+      .ss_err_uncorrectable(),
+      .ss_err_addr         (),
+      .ss_err_lanes        ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ===========================================================================
+  // Action store port
+  // ===========================================================================
+  // The store takes an engine write in the bubble's S7 cycle, and the host
+  // is idle here.
+  assign as_ue_ack = ue_as_req && ms_slot_vec[7];
+
+  // ===========================================================================
+  // Rule table port
+  // ===========================================================================
+  // Words of the rule IDs in use, with the engine port's timing: ack in the
+  // access cycle, read data two cycles later. The table's own scrub may hold
+  // the port for one cycle in sixteen.
+  logic [DNB_RT_DATA_W-1:0] rt_word_q[RULES];
+  logic                     rt_held_q;
+  logic [              1:0] rt_read_q;
+  logic [DNB_RT_DATA_W-1:0] rt_data_q[2];
+
+  wire [RULE_AW-1:0] rt_index = ue_rt_addr[RULE_AW-1:0];
+
+  assign rt_ue_ack    = ue_rt_req && (pick_rt_go || rt_held_q);
+  assign rt_ue_rvalid = rt_read_q[1];
+  assign rt_ue_rdata  = rt_data_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_held_q <= 1'b0;
+      rt_read_q <= 2'b00;
+      for (int rule = 0; rule < RULES; rule++) rt_word_q[rule] <= '0;
+      rt_data_q[0] <= '0;
+      rt_data_q[1] <= '0;
+    end else begin
+      rt_held_q    <= ue_rt_req && !rt_ue_ack;
+      rt_read_q    <= {rt_read_q[0], rt_ue_ack && !ue_rt_we};
+      rt_data_q[0] <= rt_word_q[rt_index];
+      rt_data_q[1] <= rt_data_q[0];
+      if (rt_ue_ack && ue_rt_we) rt_word_q[rt_index] <= ue_rt_wdata;
+    end
+  end
+
+  // ===========================================================================
+  // Counter clear port
+  // ===========================================================================
+  // The clear is acknowledged within STALL_MAX cycles of its request.
+  logic [3:0] hc_wait_q;
+
+  assign hc_ue_clear_ack = ue_hc_clear_req && (pick_hc_go || hc_wait_q == STALL_MAX[3:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hc_wait_q <= 4'd0;
+    end else if (!ue_hc_clear_req || hc_ue_clear_ack) begin
+      hc_wait_q <= 4'd0;
+    end else begin
+      hc_wait_q <= hc_wait_q + 4'd1;
+    end
+  end
+
+  // ===========================================================================
+  // Row views for the properties
+  // ===========================================================================
+  logic [    KEY_W-1:0] row_value   [ENTRIES];
+  logic [    KEY_W-1:0] row_mask    [ENTRIES];
+  logic [DNB_PRI_W-1:0] row_priority[ENTRIES];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_view
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign row_value[bank*ROWS+row]    = u_ta.g_bank[bank].u_bank.ta_value_q[row];
+      assign row_mask[bank*ROWS+row]     = u_ta.g_bank[bank].u_bank.ta_mask_q[row];
+      assign row_priority[bank*ROWS+row] = u_ta.g_bank[bank].u_bank.ta_priority_q[row];
+    end
+  end
+
+  // ===========================================================================
+  // Entry helpers
+  // ===========================================================================
+  function automatic logic [1:0] bind_of(input int entry);
+    return bind_q[2*(entry/ROWS)+:2];
+  endfunction
+
+  function automatic logic [DNB_STATE_W-1:0] state_of(input int entry);
+    return ta_row_state[entry*DNB_STATE_W+:DNB_STATE_W];
+  endfunction
+
+  function automatic logic [DNB_RID_W-1:0] rule_of(input int entry);
+    return ta_row_rule_id[entry*DNB_RID_W+:DNB_RID_W];
+  endfunction
+
+  // An entry is a row of a bound bank, or the even row of an IPv6 pair
+  function automatic logic is_entry(input int entry);
+    if (bind_of(entry) == DNB_BIND_NONE) return 1'b0;
+    if (bind_of(entry) == DNB_BIND_IPV6) return (entry / ROWS) % 2 == 0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic halves_overlap(input int first, input int second);
+    return ((row_value[first] ^ row_value[second]) & ~row_mask[first] & ~row_mask[second]) == '0;
+  endfunction
+
+  function automatic logic overlaps(input int first, input int second);
+    if (bind_of(first) == DNB_BIND_IPV6) begin
+      return halves_overlap(first, second) && halves_overlap(first + ROWS, second + ROWS);
+    end
+    return halves_overlap(first, second);
+  endfunction
+
+  // ===========================================================================
+  // Invariant 1, overlapping VALID entries in precedence order
+  // ===========================================================================
+  // Position order is the row index within a profile, and the entry nearer
+  // the top must have the lower {priority, rule ID}.
+  logic order_ok;
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int upper = 0; upper < ENTRIES; upper++) begin
+      for (int lower = upper + 1; lower < ENTRIES; lower++) begin
+        if (is_entry(upper) && is_entry(lower) && bind_of(upper) == bind_of(lower)
+            && state_of(upper) == DNB_ST_VALID && state_of(lower) == DNB_ST_VALID
+            && rule_of(upper) != rule_of(lower) && overlaps(upper, lower)
+            && {row_priority[upper], rule_of(upper)} >= {row_priority[lower], rule_of(lower)}) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Invariant 2, entry counts and slot ownership
+  // ===========================================================================
+  // With the engine idle, a rule in use holds exactly its expansion count of
+  // VALID entries in its live version and nothing else, a rule not in use
+  // holds no row, and every row of a bound bank is either FREE or owned.
+  logic [RULES-1:0]   count_ok;
+  logic [ENTRIES-1:0] owned;
+  logic [ENTRIES-1:0] partition_ok;
+
+  always_comb begin
+    for (int rule = 0; rule < RULES; rule++) begin
+      logic [DNB_RT_DATA_W-1:0] word;
+      int live;
+      int stray;
+      word  = rt_word_q[rule];
+      live  = 0;
+      stray = 0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (is_entry(entry) && rule_of(entry) == DNB_RID_W'(rule) && state_of(entry) != DNB_ST_FREE) begin
+          if (word[DNB_RT_IN_USE] && state_of(entry) == DNB_ST_VALID
+              && ta_row_version[entry] == word[DNB_RT_VERSION]) begin
+            live++;
+          end else begin
+            stray++;
+          end
+        end
+      end
+      count_ok[rule] = stray == 0 && (!word[DNB_RT_IN_USE] || live == int'(word[DNB_RT_ENTRIES+:10]));
+    end
+
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      logic [DNB_RT_DATA_W-1:0] word;
+      word = rt_word_q[rule_of(entry)%RULES];
+      owned[entry] = state_of(entry) == DNB_ST_VALID && rule_of(entry) < RULES
+                  && word[DNB_RT_IN_USE] && ta_row_version[entry] == word[DNB_RT_VERSION];
+      if (bind_of(entry) == DNB_BIND_NONE) begin
+        partition_ok[entry] = ta_row_free[entry];
+      end else if (!is_entry(entry)) begin
+        // Odd half of an IPv6 pair follows its even half
+        partition_ok[entry] = state_of(entry) == state_of(entry - ROWS)
+                           && (ta_row_free[entry] || rule_of(entry) == rule_of(entry - ROWS)
+                               && ta_row_version[entry] == ta_row_version[entry - ROWS]);
+      end else begin
+        partition_ok[entry] = ta_row_free[entry] != owned[entry];
+      end
+    end
+  end
+
+  // Rule IDs with a VALID entry, for the reach covers
+  int valid_rules;
+
+  always_comb begin
+    valid_rules = 0;
+    for (int rule = 0; rule < RULES; rule++) begin
+      logic seen;
+      seen = 1'b0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (state_of(entry) == DNB_ST_VALID && rule_of(entry) == DNB_RID_W'(rule)) seen = 1'b1;
+      end
+      valid_rules += int'(seen);
+    end
+  end
+
+  // An engine row write or move lands only on FREE rows, and a move takes a
+  // VALID source, so no slot is handed out twice.
+  logic slot_ok;
+
+  always_comb begin
+    int dst;
+    int src;
+    logic pair;
+    dst  = int'(ms_ta_row[AW-1:0]);
+    src  = int'(ms_ta_src_row[AW-1:0]);
+    pair = ms_ta_pair;
+    slot_ok = 1'b1;
+    if (ms_ta_op == DNB_OP_WRITE || ms_ta_op == DNB_OP_MOVE) begin
+      if (!ta_row_free[dst] || pair && (dst / ROWS % 2 != 0 || !ta_row_free[dst+ROWS])) slot_ok = 1'b0;
+    end
+    if (ms_ta_op == DNB_OP_MOVE) begin
+      if (state_of(src) != DNB_ST_VALID || pair && state_of((src + ROWS) % ENTRIES) != DNB_ST_VALID) begin
+        slot_ok = 1'b0;
+      end
+    end
+  end
+
+  // The engine's free counts equal the FREE rows of two cycles before
+  logic [10:0] free_ipv4_now;
+  logic [10:0] free_ipv6_now;
+  logic [10:0] free_egress_now;
+  logic [10:0] free_ipv4_want[2];
+  logic [10:0] free_ipv6_want[2];
+  logic [10:0] free_egress_want[2];
+  logic [ 1:0] free_warm_q;
+  logic        free_count_ok;
+
+  always_comb begin
+    free_ipv4_now   = 11'd0;
+    free_ipv6_now   = 11'd0;
+    free_egress_now = 11'd0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (bind_of(entry) == DNB_BIND_IPV4) free_ipv4_now = free_ipv4_now + 11'(ta_row_free[entry]);
+      if (bind_of(entry) == DNB_BIND_EGRESS) free_egress_now = free_egress_now + 11'(ta_row_free[entry]);
+      if (bind_of(entry) == DNB_BIND_IPV6 && is_entry(entry)) begin
+        free_ipv6_now = free_ipv6_now + 11'(ta_row_free[entry] & ta_row_free[(entry+ROWS)%ENTRIES]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_warm_q <= 2'd0;
+      for (int stage = 0; stage < 2; stage++) begin
+        free_ipv4_want[stage]   <= 11'd0;
+        free_ipv6_want[stage]   <= 11'd0;
+        free_egress_want[stage] <= 11'd0;
+      end
+    end else begin
+      free_ipv4_want[0]   <= free_ipv4_now;
+      free_ipv6_want[0]   <= free_ipv6_now;
+      free_egress_want[0] <= free_egress_now;
+      free_ipv4_want[1]   <= free_ipv4_want[0];
+      free_ipv6_want[1]   <= free_ipv6_want[0];
+      free_egress_want[1] <= free_egress_want[0];
+      if (free_warm_q != 2'd2) free_warm_q <= free_warm_q + 2'd1;
+    end
+  end
+
+  assign free_count_ok = free_warm_q != 2'd2
+                      || u_ue.u_free.free_ipv4 == free_ipv4_want[1]
+                      && u_ue.u_free.free_ipv6 == free_ipv6_want[1]
+                      && u_ue.u_free.free_egress == free_egress_want[1];
+
+  // ===========================================================================
+  // Progress
+  // ===========================================================================
+  // Cycles that a slot request has waited for its grant
+  logic [3:0] req_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wait_q <= 4'd0;
+    end else if (ue_ms_req && !ms_ue_gnt && req_wait_q != 4'hF) begin
+      req_wait_q <= req_wait_q + 4'd1;
+    end else if (!ue_ms_req || ms_ue_gnt) begin
+      req_wait_q <= 4'd0;
+    end
+  end
+
+  // Induction helpers. Nothing moves before the sweep ends, and a waiting
+  // request has seen no grant slot since it was raised.
+  wire [2:0] since_slot = u_ms.frame_phase - 3'd3;
+  wire init_quiet = ms_init_done || ue_hu_idle && u_ue.u_place.state == 3'd0 && !u_ue.u_place.req_q;
+  wire wait_ok = !ue_ms_req || !ms_init_done || req_wait_q <= {1'b0, since_slot};
+
+  // Cycles from the hand-off of a command to its completion
+  logic       cmd_take;
+  logic       cmd_busy_q;
+  logic [9:0] cmd_age_q;
+
+  assign cmd_take = pick_valid && ue_hu_cmd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_busy_q <= 1'b0;
+      cmd_age_q  <= 10'd0;
+    end else if (cmd_take) begin
+      cmd_busy_q <= 1'b1;
+      cmd_age_q  <= 10'd0;
+    end else if (ue_hu_cpl_valid) begin
+      cmd_busy_q <= 1'b0;
+    end else if (cmd_busy_q && cmd_age_q != 10'h3FF) begin
+      cmd_age_q <= cmd_age_q + 10'd1;
+    end
+  end
+
+  // Unused outputs
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused = ^{ue_hu_cpl_reason, ue_hu_cpl_rule_id, ue_hu_cpl_entries, ue_hu_cpl_moves,
+                  ue_hu_hard_fault, ue_as_we, ue_as_addr, ue_as_wdata, ue_re_field,
+                  ue_re_layer, ue_re_slot, ue_hc_clear_id, ue_sc_repair_wait,
+                  ue_sc_cmd_active, ue_sc_cmd_rule_id, ue_sc_cmd_version,
+                  ss_ue_rdata[DNB_CONTENT_W-1:CONTENT_W], ue_hu_cpl_status};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

@@ -1,0 +1,49 @@
+// =============================================================================
+// dnb_fv_free.sv : proof of the engine free row counts
+// =============================================================================
+
+module dnb_fv_free #(
+    parameter int STIM_W = 96
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [STIM_W-1:0] stim
+);
+
+  dnb_fv_env #(
+      .STIM_W(STIM_W)
+  ) u_env (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .stim (stim)
+  );
+
+`ifdef FORMAL
+
+  // Reset in the first cycle only
+  logic first_q;
+
+  initial first_q = 1'b1;
+
+  always @(posedge clk) first_q <= 1'b0;
+
+  always @(*) assume (rst_n == !first_q);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      f_bind : assert (u_env.bind_ok);
+      f_free_count : assert (u_env.free_count_ok);
+    end
+  end
+
+`else
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) u_env.free_count_ok);
+
+  a_bind :
+  assert property (@(posedge clk) disable iff (!rst_n) u_env.bind_ok);
+
+`endif
+
+endmodule

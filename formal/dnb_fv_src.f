@@ -1,0 +1,21 @@
+dnb_ue_tree.v
+dnb_ue_find.v
+dnb_ue_expand.v
+dnb_ue_free.v
+dnb_ue_place.v
+dnb_ue_engine.v
+dnb_secded_enc.v
+dnb_secded_dec.v
+dnb_ram_1p.v
+dnb_ta_bank.v
+dnb_ta_array.v
+dnb_ms_sched.v
+dnb_sc_sram_scrub.v
+dnb_ss_store.v
+dnb_fv_env.sv
+dnb_fv_order.sv
+dnb_fv_count.sv
+dnb_fv_slot.sv
+dnb_fv_free.sv
+dnb_fv_grant.sv
+dnb_fv_progress.sv

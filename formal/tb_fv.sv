@@ -1,0 +1,184 @@
+// =============================================================================
+// tb_fv.sv : random commands through the proof harnesses
+// =============================================================================
+
+module tb_fv;
+
+  `include "dnb_cmd_defs.vh"
+
+  localparam int STIM_W = 96;
+
+  logic              clk = 1'b0;
+  logic              rst_n = 1'b0;
+  logic [STIM_W-1:0] stim = '0;
+
+  int                cycles = 20000;
+
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Harnesses, one stimulus
+  // ===========================================================================
+  dnb_fv_order #(
+      .STIM_W(STIM_W)
+  ) u_order (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .stim (stim)
+  );
+
+  dnb_fv_count #(
+      .STIM_W(STIM_W)
+  ) u_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .stim (stim)
+  );
+
+  dnb_fv_slot #(
+      .STIM_W(STIM_W)
+  ) u_slot (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .stim (stim)
+  );
+
+  dnb_fv_free #(
+      .STIM_W(STIM_W)
+  ) u_free (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .stim (stim)
+  );
+
+  dnb_fv_grant #(
+      .STIM_W(STIM_W)
+  ) u_grant (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .stim (stim)
+  );
+
+  dnb_fv_progress #(
+      .STIM_W(STIM_W)
+  ) u_progress (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .stim (stim)
+  );
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  // Narrow ranges near a few centres make overlaps and moves common.
+  function automatic logic [20:0] port_pick();
+    logic [7:0] low;
+    logic [7:0] high;
+    logic [1:0] mode;
+    int         roll;
+    roll = $urandom_range(99);
+    mode = (roll < 55) ? DNB_PM_RANGE : (roll < 90) ? DNB_PM_ANY : (roll < 96) ? DNB_PM_CODED : DNB_PM_BAD;
+    low  = 8'($urandom_range(3) * 64 + $urandom_range(40));
+    high = 8'(int'(low) + $urandom_range(20) > 255 ? 255 : int'(low) + $urandom_range(20));
+    if ($urandom_range(19) == 0) high = low - 8'd1;
+    return {2'($urandom_range(1, 2)), 1'($urandom_range(1)), mode, high, low};
+  endfunction
+
+  function automatic logic [STIM_W-1:0] next_stim(input logic [3:0] binding);
+    logic [STIM_W-1:0] pick;
+    int                roll;
+    pick        = '0;
+    pick[0]     = $urandom_range(99) < 30;
+    roll        = $urandom_range(99);
+    pick[2:1]   = (roll < 50) ? 2'd0 : (roll < 75) ? 2'd1 : (roll < 97) ? 2'd2 : 2'd3;
+    roll        = $urandom_range(99);
+    pick[4:3]   = (roll < 45) ? 2'd0 : (roll < 70) ? 2'd1 : (roll < 97) ? 2'd2 : 2'd3;
+    pick[6:5]   = 2'($urandom_range(3));
+    pick[8:7]   = 2'($urandom_range(3));
+    pick[29:9]  = port_pick();
+    pick[50:30] = port_pick();
+    pick[56:51] = 6'($urandom_range(63)) & 6'($urandom_range(63));
+    pick[62:57] = ~pick[56:51] & 6'($urandom_range(63));
+    if (pick[4:3] != 2'd1 && $urandom_range(9) != 0) begin
+      pick[56:54] = 3'd0;
+      pick[62:60] = 3'd0;
+    end
+    pick[70:63] = pick[16:9];
+    pick[78:71] = pick[24:17];
+    pick[79]    = $urandom_range(9) != 0;
+    pick[80]    = $urandom_range(19) == 0;
+    pick[81]    = $urandom_range(9) != 0;
+    pick[82]    = $urandom_range(3) == 0;
+    pick[83]    = $urandom_range(9) < 7;
+    pick[87:84] = binding;
+    pick[95:88] = 8'($urandom);
+    return pick;
+  endfunction
+
+  // ===========================================================================
+  // Completion counts
+  // ===========================================================================
+  int done[16];
+  int inserts_ok;
+  int deletes_ok;
+  int modifies_ok;
+  int moves;
+  int longest;
+  int commands;
+
+  logic [3:0] cmd_opcode_q;
+
+  always @(posedge clk) begin
+    if (rst_n && u_order.u_env.cmd_take) cmd_opcode_q <= u_order.u_env.cmd_record[3:0];
+    if (rst_n && u_order.u_env.cmd_busy_q && int'(u_order.u_env.cmd_age_q) > longest) begin
+      longest = int'(u_order.u_env.cmd_age_q);
+    end
+    if (rst_n && u_order.u_env.ue_hu_cpl_valid && u_order.u_env.pick_cpl_ready) begin
+      commands++;
+      done[u_order.u_env.ue_hu_cpl_status]++;
+      moves += int'(u_order.u_env.ue_hu_cpl_moves);
+      if (u_order.u_env.ue_hu_cpl_status == DNB_CS_OK) begin
+        if (cmd_opcode_q == DNB_CMD_INSERT) inserts_ok++;
+        if (cmd_opcode_q == DNB_CMD_DELETE) deletes_ok++;
+        if (cmd_opcode_q == DNB_CMD_MODIFY) modifies_ok++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+  initial begin
+    logic [3:0] binding;
+    void'($value$plusargs("CYCLES=%d", cycles));
+    case ($urandom_range(4))
+      0: binding = 4'b0101;
+      1: binding = 4'b1010;
+      2: binding = 4'b1101;
+      3: binding = 4'b0111;
+      default: binding = 4'b0001;
+    endcase
+
+    repeat (3) @(posedge clk);
+    stim <= next_stim(binding);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (cycles) begin
+      @(posedge clk);
+      stim <= next_stim(binding);
+    end
+
+    $display("binding %b, %0d commands: %0d OK (%0d INSERT, %0d DELETE, %0d MODIFY), %0d MALFORMED,",
+             u_order.u_env.bind_q, commands, done[DNB_CS_OK], inserts_ok, deletes_ok, modifies_ok,
+             done[DNB_CS_MALFORMED]);
+    $display("  %0d TABLE_FULL, %0d NO_SLOT, %0d NOT_FOUND, %0d EXISTS, %0d moves, longest command %0d cycles",
+             done[DNB_CS_TABLE_FULL], done[DNB_CS_NO_SLOT], done[DNB_CS_NOT_FOUND],
+             done[DNB_CS_EXISTS], moves, longest);
+    if (inserts_ok == 0 || deletes_ok == 0) begin
+      $error("no rule was inserted and deleted, so the properties were not exercised");
+    end
+    if (done[DNB_CS_UNCORRECTABLE] != 0) $error("UNCORRECTABLE completion without an injected error");
+    $finish;
+  end
+
+endmodule
