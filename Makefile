@@ -42,7 +42,7 @@ export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
 .PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one test-vl \
-        $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all check-tools clean
+        $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all formal check-tools clean
 
 help:
 	@echo "Targets:"
@@ -55,6 +55,7 @@ help:
 	@echo "  synth        lint-synth, then full-size synthesis and timing at the slow corner"
 	@echo "  mutants      mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "  mutants-all  every mutant of the table"
+	@echo "  formal       proofs of the table invariants at 8 entries, and their assertions in simulation"
 	@echo "  clean        remove $(BUILD)"
 	@echo "Outputs go under $(BUILD)/."
 
@@ -221,6 +222,51 @@ mutants:
 
 mutants-all:
 	scripts/mutants/run.sh $(BUILD)/mutants all
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# The tasks of formal/dnb_fv.sby at 8 entries and 8-bit fields, then the same
+# properties as concurrent assertions in the simulator under random commands.
+# A task counts only when it ends in PASS, so a time-out, an undecided
+# induction or a bound not reached fails the target.
+FORMAL_TASKS   ?= free_prove grant_prove order_bmc count_bmc slot_bmc
+FORMAL_SEEDS   ?= 1 2 3 4 5
+FORMAL_CYCLES  ?= 50000
+FORMAL_TIMEOUT ?= 1800
+FORMAL_DIR     := $(abspath $(BUILD))/formal
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@failed=0; \
+	for task in $(FORMAL_TASKS); do \
+	  log=$(FORMAL_DIR)/$$task.log; \
+	  start=$$(date +%s); rc=0; \
+	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$task dnb_fv.sby $$task) \
+	    > $$log 2>&1 || rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if (( rc == 0 )) && grep -q 'DONE (PASS, rc=0)' $$log; then \
+	    echo "$$task: passed in $$seconds s"; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "$$task: FAILED in $$seconds s, exit $$rc ($$log)"; \
+	    grep -E 'summary:|DONE' $$log | tail -n 6 | sed 's/^/  /' || true; \
+	  fi; \
+	done; \
+	for seed in $(FORMAL_SEEDS); do \
+	  log=$(FORMAL_DIR)/sim_$$seed.log; rc=0; \
+	  timeout $(TEST_TIMEOUT) $(SIM) -f formal/dnb_fv.f formal/tb_fv.sv --top tb_fv --seed $$seed \
+	    +CYCLES=$(FORMAL_CYCLES) > $$log 2>&1 || rc=$$?; \
+	  if (( rc == 0 )) && grep -q '^binding' $$log; then \
+	    echo "simulation seed $$seed: passed"; \
+	    grep -A1 '^binding' $$log | sed 's/^/  /'; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "simulation seed $$seed: FAILED, exit $$rc ($$log)"; \
+	    grep -m 5 -E 'ERROR|Error|error' $$log | sed 's/^/  /' || true; \
+	  fi; \
+	done; \
+	(( failed == 0 ))
 
 # Every command that CI uses must be on PATH.
 check-tools:
