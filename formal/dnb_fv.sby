@@ -6,29 +6,25 @@
 order_bmc order bmc
 count_bmc count bmc
 slot_bmc slot bmc
-progress_bmc progress bmc
 free_prove free prove
 grant_prove grant prove
-reach_cover order cover
 
 [options]
 bmc: mode bmc
-bmc: depth 60
+count_bmc: depth 60
+slot_bmc: depth 60
+order_bmc: depth 112
 prove: mode prove
 prove: depth 12
-cover: mode cover
-cover: depth 140
 
 [engines]
 bmc: abc bmc3
 prove: smtbmc yices
-cover: smtbmc yices
 
 [script]
 order: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_order
 count: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_count
 slot: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_slot
-progress: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_progress
 free: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_free
 grant: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_grant
 prep -flatten

@@ -2,9 +2,6 @@
 // dnb_fv_env.sv : engine, array, scheduler and stores at proof size
 // =============================================================================
 
-// The stimulus vector carries every free choice of a cycle. The prover
-// leaves it unconstrained and the simulation drives it at random, and the
-// environment shapes it into legal records and bounded handshake delays.
 module dnb_fv_env #(
     parameter int STIM_W = 96
 ) (
@@ -40,12 +37,14 @@ module dnb_fv_env #(
   localparam int FREE_HI = 93;
   localparam int FREE_BITS = 3;
 
-  // Longest wait of a modelled requester port
+  // Longest wait of a counter clear
   localparam int STALL_MAX = 15;
 
   // ===========================================================================
   // Stimulus fields
   // ===========================================================================
+  // The prover leaves the stimulus free and the simulation drives it at
+  // random. Records are built from it below and need no assumptions.
   wire                 pick_valid = stim[0];
   wire [          1:0] pick_opcode = stim[2:1];
   wire [          1:0] pick_profile = stim[4:3];
@@ -666,21 +665,6 @@ module dnb_fv_env #(
       end else begin
         partition_ok[entry] = ta_row_free[entry] != owned[entry];
       end
-    end
-  end
-
-  // Rule IDs with a VALID entry, for the reach covers
-  int valid_rules;
-
-  always_comb begin
-    valid_rules = 0;
-    for (int rule = 0; rule < RULES; rule++) begin
-      logic seen;
-      seen = 1'b0;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (state_of(entry) == DNB_ST_VALID && rule_of(entry) == DNB_RID_W'(rule)) seen = 1'b1;
-      end
-      valid_rules += int'(seen);
     end
   end
 

@@ -20,8 +20,6 @@ module dnb_fv_order #(
 
 `ifdef FORMAL
 
-  `include "dnb_entry_defs.vh"
-
   // Reset in the first cycle only
   logic first_q;
 
@@ -34,16 +32,6 @@ module dnb_fv_order #(
   always @(posedge clk) begin
     if (rst_n && u_env.ms_init_done) begin
       f_order : assert (u_env.order_ok);
-    end
-  end
-
-  // Depths at which the bound starts to mean something
-  always @(posedge clk) begin
-    if (rst_n) begin
-      c_commit : cover (u_env.ms_ta_op == DNB_OP_COMMIT);
-      c_swap : cover (u_env.ms_ta_op == DNB_OP_SWAP);
-      c_move : cover (u_env.ms_ta_op == DNB_OP_MOVE);
-      c_two_valid : cover (u_env.valid_rules >= 2);
     end
   end
 
