@@ -32,6 +32,9 @@ memory_map -formal
 opt -full
 techmap
 opt -fast
+# Registers without reset and RAM words start at zero, the state that the
+# sweeps leave, which keeps the unrolled model small. Undefined values left
+# by out-of-range selects become free inputs.
 setundef -zero -init
 setundef -anyseq
 opt -fast
