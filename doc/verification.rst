@@ -331,3 +331,138 @@ because its build takes several minutes. Line and branch coverage with
 the cover points of section 3, formal proofs and the full mutant runs join CI
 once every unit runs at the top level. The mutants of a unit join as soon as
 its own tests pass.
+
+6 Formal Proofs
+===============
+
+6.1 Harness
+-----------
+
+The table invariants are checked with SymbiYosys at 8 entries (two banks of
+four rows) and 8-bit port fields, with the engine's small key layout of 48
+bits per bank. Each proof has its own harness module under ``formal/``, and
+every harness instantiates the same environment ``dnb_fv_env``. A harness
+states its properties twice, as immediate assertions for the prover and as
+concurrent assertions for the simulator. ``make formal`` runs the proofs of
+``formal/dnb_fv.sby`` and then the simulation of section 6.3, and fails on
+any task that does not end in PASS.
+
+The parts of the environment are listed below.
+
+.. csv-table::
+   :header: Part, In the proofs
+
+   "Update engine with placement, expander and free counts", "RTL"
+   Ternary array, "RTL, no lookups"
+   Maintenance scheduler, "RTL, the engine is the only requester"
+   Shadow rule store, "RTL with 8 words and its RAM wrapper's behavioural model, scrub off, engine port only"
+   Rule table, "Model of the engine port of dnb_ue_rtab: ack in the access cycle or one cycle later, read data two cycles after the ack, four words, no check bits"
+   Action store, "Engine write acknowledged in the bubble's S7 cycle"
+   Hit counters, "Clear acknowledged within 16 cycles of its request"
+   Code table read, "Free inputs in every cycle"
+   "Scrubber, host, ring unit", "Absent. No error is injected and sc_ue_hard_fault is low"
+
+The rule table is modelled because ``dnb_ue_rtab`` has 1,024 words and a
+1,024-cycle sweep with no size parameter, which no bounded proof can pass.
+
+The prover picks a free stimulus vector in every cycle, which the environment
+turns into a command record and handshake delays. Commands are INSERT,
+DELETE, MODIFY or REENCODE (refused as MALFORMED) with any profile code, rule
+IDs 0 to 3, priorities 0 to 3, any 8-bit bounds, any of the four field modes,
+layer and code values 0 to 3, and value and mask bits in three key bits of
+each half, the other bits zero. The bank binding is chosen once after reset
+among the legal bindings. The ring side takes a completion whenever the
+stimulus says so.
+
+Reset is asserted in the first cycle. Flip-flops without reset and the RAM
+words start at zero, which is the state that the sweeps of the scheduler and
+the shadow store leave, so behaviour from arbitrary contents before the
+sweeps is not part of these proofs.
+
+6.2 Properties and results
+--------------------------
+
+The properties, their tasks and the results of ``make formal`` are listed
+below. A k-induction proof holds for every reachable state. A bounded proof
+holds for every stimulus up to its depth in cycles from reset and says
+nothing beyond it.
+
+.. csv-table::
+   :header: Property, Harness, Task, Mode, Result
+   :widths: 40, 12, 12, 16, 20
+
+   "Overlapping VALID entries of different rules in one profile sit in precedence order, in every cycle after the sweep", dnb_fv_order, order_bmc, "Bounded, depth 112", "Not proved, not in make formal"
+   "With the engine idle, a rule in use holds exactly its expansion count of VALID entries in its live version and no other row, a rule not in use holds no row, and every row of a bound bank is either FREE or owned, the odd row of an IPv6 pair following its even row", dnb_fv_count, count_bmc, "Bounded, depth 60", "Passed in 659 s"
+   "An engine WRITE or MOVE lands only on FREE rows and a MOVE takes a VALID source", dnb_fv_slot, slot_bmc, "Bounded, depth 60", "Passed in 61 s"
+   "The engine's free counts equal the FREE rows of each profile two cycles earlier", dnb_fv_free, free_prove, "k-induction, k = 12", "Proved in 51 s"
+   "Every slot request of the engine is granted within 8 cycles", dnb_fv_grant, grant_prove, "k-induction, k = 12", "Proved in 54 s"
+   "A command completes within 448 cycles of its hand-off", dnb_fv_progress, none, "Simulation only", "Not proved"
+
+The first command can commit a rule and return to idle at about cycle 50, so
+count_bmc checks the rows left by every first command that completes within
+60 cycles, an INSERT of a few entries included. A second rule cannot
+be committed before about cycle 90, so within 60 cycles order_bmc would find
+at most one rule VALID and check nothing. It is therefore set to 112 cycles,
+which takes longer than the CI budget, and is left out of ``make formal``. A
+MOVE needs an entry placed by an earlier command, so the MOVE half of
+slot_bmc is not reached within its depth either.
+
+The grant proof holds its own helpers as assertions: bank bindings are legal,
+the engine and the placement unit stay idle until the sweep ends, and a
+waiting request has seen no grant slot since it was raised.
+
+The completion bound allows 24 slot operations (a search and a write for one
+new entry, three slots for each of the seven other rows moved, and the
+broadcast), each within two frames, and 64 cycles for the checks, the action
+write, the counter clear and the rule table write. It is checked by the
+simulation of section 6.3 only, because the bounded proofs end long before
+it.
+
+6.3 The same properties in simulation
+-------------------------------------
+
+``formal/tb_fv.sv`` drives every harness with one random stimulus, biased
+towards legal records, narrow overlapping ranges and bound profiles. The
+concurrent assertions of the harnesses are checked in every cycle, and a run
+fails if no rule was inserted and deleted or if any completion is
+UNCORRECTABLE. The runs of ``make formal`` are listed below, each of 50,000
+cycles.
+
+.. csv-table::
+   :header: Seed, Binding, Commands, OK (INSERT / DELETE / MODIFY), NO_SLOT, Moves, Longest command
+
+   1, "IPv6 pair", "3,512", "312 (151 / 150 / 11)", 0, 4, 99 cycles
+   2, "IPv4 on bank 0", "3,418", "357 (174 / 173 / 10)", 0, 13, 96 cycles
+   3, "Egress, IPv4", "3,018", "457 (224 / 223 / 10)", 1, 18, 94 cycles
+   4, "IPv4 on both", "2,768", "443 (211 / 210 / 22)", 3, 23, 159 cycles
+   5, "IPv4 on both", "2,919", "424 (201 / 201 / 22)", 2, 43, 156 cycles
+
+Every assertion held in every run, so the order of overlapping entries held
+across 101 moves, and no command came near the completion bound. A copy of
+``dnb_ue_place.v`` whose free window ignores its lower bound fails
+``a_order`` in this simulation, a copy of ``dnb_ue_engine.v`` that records
+one entry more than the expansion fails ``a_count``, and a copy that takes
+every row of an odd bank as free fails ``a_slot`` and ``a_count``. These are
+deliberate test bugs, applied to copies outside the tree.
+
+6.4 Not proved
+--------------
+
+The limits of the proofs are listed below.
+
+* The precedence order of overlapping entries is not proved formally. It is
+  checked only by the simulation of section 6.3 and by the bound checker
+  ``dnb_rules_chk`` in the top-level tests.
+* The entry counts and the slot hand-out are proved only to 60 cycles, which
+  covers the first command after the sweep and no MOVE.
+* An unbounded proof of the counts by abc pdr ran for 15 minutes without
+  closing. A harness that starts from any table meeting the invariants and
+  checks one command would cover every later command with a bound of about
+  one command, and is not built.
+* The completion bound is checked in simulation only.
+* The rule table is a model of its engine port, so its check bits, sweep and
+  scrub are outside the proofs, and so are the scrubber, the host's direct
+  access and injected errors.
+* Lookups do not run in the harness. A lookup in flight never seeing a
+  half-committed rule, the third invariant, is checked by ``dnb_rules_chk``
+  in the top-level tests.
