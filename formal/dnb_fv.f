@@ -1,3 +1,6 @@
+// =============================================================================
+// dnb_fv.f : proof harness sources for the simulator
+// =============================================================================
 +incdir+rtl/include
 -f rtl/ue/dnb_ue.f
 -f rtl/common/dnb_common.f

@@ -1,3 +1,6 @@
+// =============================================================================
+// dnb_fv_src.f : proof harness sources as copied by SymbiYosys
+// =============================================================================
 dnb_ue_tree.v
 dnb_ue_find.v
 dnb_ue_expand.v
