@@ -273,7 +273,7 @@ formal:
 # Every command that CI uses must be on PATH.
 check-tools:
 	@for command in $(firstword $(LINT_VERILATOR)) $(firstword $(LINT_SLANG)) \
-	    $(firstword $(SIM)) $(firstword $(ELAB)) yosys; do \
+	    $(firstword $(SIM)) $(firstword $(ELAB)) yosys sby yosys-abc yices-smt2; do \
 	  command -v $$command > /dev/null || { echo "$$command is not on PATH"; exit 1; }; \
 	done
 

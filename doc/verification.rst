@@ -368,10 +368,8 @@ Design Review.
    broadcast_slot, "Engine, scrubber", "(R10) The rule ID upset of broadcast_upset forced in the slot of the broadcast itself, which must be repaired and the broadcast repeated. A checker asserts that no COMMIT, RETIRE or SWAP is granted while ta_err_any is high."
    scrub_races, "Scrubber, engine, counters", "(R1, R7) COMMIT and RETIRE between a scrub read and its correction, an engine write to a shadow word between its scrub read and write-back, and counter scrubs under increments. Includes the delete that lands on a row under correction."
 
-The first two invariants are to be proved with SymbiYosys at 8 entries and
-8-bit fields, where the engine already elaborates, and each proved property
-is written as concurrent SVA for the simulator as well. No proof has been run
-yet.
+The formal proofs of the invariants and what they leave out are given in
+section 6.
 
 5 Regression
 ============
