@@ -49,7 +49,12 @@ dnb_fv_src.f
 ../rtl/ue/dnb_ue_find.v
 ../rtl/ue/dnb_ue_expand.v
 ../rtl/ue/dnb_ue_free.v
+../rtl/ue/dnb_ue_check.v
+../rtl/ue/dnb_ue_entry.v
+../rtl/ue/dnb_ue_bounds.v
+../rtl/ue/dnb_ue_chain.v
 ../rtl/ue/dnb_ue_place.v
+../rtl/ue/dnb_ue_pin.v
 ../rtl/ue/dnb_ue_engine.v
 ../rtl/common/dnb_secded_enc.v
 ../rtl/common/dnb_secded_dec.v

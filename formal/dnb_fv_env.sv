@@ -279,6 +279,8 @@ module dnb_fv_env #(
       .ta_err_any         (ta_err_any),
       .ta_row_free        (ta_row_free),
       .ta_row_rule_id     (ta_row_rule_id),
+      .ta_row_version     (ta_row_version),
+      .ta_row_state       (ta_row_state),
       .ta_row_error       (ta_row_error),
       .ue_ss_req          (ue_ss_req),
       .ue_ss_we           (ue_ss_we),
@@ -320,7 +322,26 @@ module dnb_fv_env #(
       .ue_sc_cmd_active   (ue_sc_cmd_active),
       .ue_sc_cmd_rule_id  (ue_sc_cmd_rule_id),
       .ue_sc_cmd_version  (ue_sc_cmd_version),
-      .sc_ue_hard_fault   (1'b0)
+      .sc_ue_hard_fault   (1'b0),
+      // No re-encode sequencer in the proofs
+      .rs_ue_req          (1'b0),
+      .rs_ue_op           (2'd0),
+      .rs_ue_rule_id      ({DNB_RID_W{1'b0}}),
+      .rs_ue_version      (1'b0),
+      .rs_ue_phase        (1'b0),
+      .rs_ue_src          (64'd0),
+      .rs_ue_dst          (64'd0),
+      .ue_rs_done         (),
+      .ue_rs_status       (),
+      .ue_rs_hard_fault   (),
+      .ue_rs_entries      (),
+      .ue_rs_moves        (),
+      .ue_rs_free_ipv4    (),
+      .ue_rs_free_ipv6    (),
+      .ue_rs_free_egress  (),
+      .ue_rs_rule_upd     (),
+      .ue_rs_rule_upd_id  (),
+      .ue_rs_rule_upd_coded()
   );
 
   // ===========================================================================

@@ -5,7 +5,12 @@ dnb_ue_tree.v
 dnb_ue_find.v
 dnb_ue_expand.v
 dnb_ue_free.v
+dnb_ue_check.v
+dnb_ue_entry.v
+dnb_ue_bounds.v
+dnb_ue_chain.v
 dnb_ue_place.v
+dnb_ue_pin.v
 dnb_ue_engine.v
 dnb_secded_enc.v
 dnb_secded_dec.v
