@@ -47,16 +47,23 @@ module dnb_ue_bounds #(
     output wire [$clog2(BANKS*ROWS)-1:0] last_index_o,
     output wire                          last_movable_o,
 
+    // Profile ends, first and last position
+    output reg  [$clog2(BANKS*ROWS)-1:0] profile_first_o,
+    output reg  [$clog2(BANKS*ROWS)-1:0] profile_last_o,
+
     // Window encoders
     input  wire                          window_en_i,
-    output wire                          win_first_found_o,
-    output wire [$clog2(BANKS*ROWS)-1:0] win_first_index_o,
+    input  wire [$clog2(BANKS*ROWS)-1:0] middle_index_i,
+    output wire                          win_middle_found_o,
+    output wire [$clog2(BANKS*ROWS)-1:0] win_middle_index_o,
     output wire                          win_last_found_o,
     output wire [$clog2(BANKS*ROWS)-1:0] win_last_index_o
 );
 
   localparam ENTRIES = BANKS * ROWS;
   localparam ENTRY_AW = $clog2(ENTRIES);
+  localparam [31:0] ROWS_WORD = ROWS;
+  localparam [ENTRY_AW-1:0] BANK_STEP = ROWS_WORD[ENTRY_AW-1:0];
 
   // ===========================================================================
   // Row vectors
@@ -64,6 +71,7 @@ module dnb_ue_bounds #(
   wire [ENTRIES-1:0] scope;
   wire [ENTRIES-1:0] free_pos;
   wire [ENTRIES-1:0] own;
+  wire [ENTRIES-1:0] from_middle;
 
   // A pair position is the even bank's row and needs both rows
   genvar r;
@@ -89,6 +97,7 @@ module dnb_ue_bounds #(
       // verilator lint_off CMPCONST
       assign above_o[r] = ~lower_valid_i | (INDEX > lower_index_i);
       assign below_o[r] = ~upper_valid_i | (INDEX < upper_index_i);
+      assign from_middle[r] = (INDEX >= middle_index_i);
       // verilator lint_on CMPCONST
       // verilator lint_on UNSIGNED
     end
@@ -97,6 +106,31 @@ module dnb_ue_bounds #(
   assign overlap_o      = ovl_hit_i & scope & ~own;
   assign overlap_prec_o = overlap_o & ovl_prec_i;
   assign overlap_foll_o = overlap_o & ~ovl_prec_i;
+
+  // ===========================================================================
+  // Profile ends
+  // ===========================================================================
+  // A bank belongs to the profile when its first row is in scope.
+  reg [ENTRY_AW-1:0] bank_base;
+  reg bank_seen;
+  integer bank;
+
+  always @(*) begin
+    profile_first_o = {ENTRY_AW{1'b0}};
+    profile_last_o  = {ENTRY_AW{1'b0}};
+    bank_base       = {ENTRY_AW{1'b0}};
+    bank_seen       = 1'b0;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (scope[bank*ROWS]) begin
+        if (!bank_seen) begin
+          profile_first_o = bank_base;
+        end
+        profile_last_o = bank_base + (BANK_STEP - {{(ENTRY_AW - 1) {1'b0}}, 1'b1});
+        bank_seen      = 1'b1;
+      end
+      bank_base = bank_base + BANK_STEP;
+    end
+  end
 
   // ===========================================================================
   // Boundaries
@@ -132,20 +166,20 @@ module dnb_ue_bounds #(
   // ===========================================================================
   wire [ENTRIES-1:0] window = {ENTRIES{window_en_i}} & free_pos & scope & above_o & below_o;
 
-  wire win_first_unused;
+  wire win_middle_unused;
   wire win_last_unused;
 
   dnb_ue_find #(
       .N   (ENTRIES),
       .LAST(0)
-  ) u_find_win_first (
+  ) u_find_win_middle (
       .clk    (clk),
       .rst_n  (rst_n),
-      .vec_i  (window),
+      .vec_i  (window & from_middle),
       .flag_i ({ENTRIES{1'b0}}),
-      .found_o(win_first_found_o),
-      .index_o(win_first_index_o),
-      .flag_o (win_first_unused)
+      .found_o(win_middle_found_o),
+      .index_o(win_middle_index_o),
+      .flag_o (win_middle_unused)
   );
 
   dnb_ue_find #(

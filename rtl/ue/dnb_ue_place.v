@@ -214,9 +214,10 @@ module dnb_ue_place #(
   reg [DNB_RID_W-1:0] cand_rule_id_q;
   reg unwind_read_q;
 
-  // Window results
-  reg [ENTRY_AW-1:0] win_first_q;
-  reg win_first_found_q;
+  // Middle of the window and its results
+  reg [ENTRY_AW-1:0] middle_q;
+  reg [ENTRY_AW-1:0] win_middle_q;
+  reg win_middle_found_q;
   reg [ENTRY_AW-1:0] win_last_q;
   reg win_last_found_q;
 
@@ -301,8 +302,10 @@ module dnb_ue_place #(
   wire last_found;
   wire [ENTRY_AW-1:0] last_index;
   wire last_movable;
-  wire win_first_found;
-  wire [ENTRY_AW-1:0] win_first_index;
+  wire [ENTRY_AW-1:0] profile_first;
+  wire [ENTRY_AW-1:0] profile_last;
+  wire win_middle_found;
+  wire [ENTRY_AW-1:0] win_middle_index;
   wire win_last_found;
   wire [ENTRY_AW-1:0] win_last_index;
 
@@ -340,12 +343,31 @@ module dnb_ue_place #(
       .last_found_o     (last_found),
       .last_index_o     (last_index),
       .last_movable_o   (last_movable),
-      .window_en_i      (stage_c),
-      .win_first_found_o(win_first_found),
-      .win_first_index_o(win_first_index),
-      .win_last_found_o (win_last_found),
-      .win_last_index_o (win_last_index)
+      .profile_first_o   (profile_first),
+      .profile_last_o    (profile_last),
+      .window_en_i       (stage_c),
+      .middle_index_i    (middle_q),
+      .win_middle_found_o(win_middle_found),
+      .win_middle_index_o(win_middle_index),
+      .win_last_found_o  (win_last_found),
+      .win_last_index_o  (win_last_index)
   );
+
+  // ===========================================================================
+  // Middle of the window
+  // ===========================================================================
+  // The window runs from span_low to span_end - 1, where a missing bound
+  // gives the profile's end, and its middle rounds up. The middle is taken in
+  // step 1, as soon as the bounds are known. An empty window can give any
+  // middle, because no free position is found in it.
+  wire [ENTRY_AW:0] span_low = (mode == MODE_DOWN) ? {1'b0, inner_q} + 1'b1
+                             : last_found ? {1'b0, last_index} + 1'b1
+                             : {1'b0, profile_first};
+  wire [ENTRY_AW:0] span_end = (mode == MODE_UP) ? {1'b0, inner_q}
+                             : first_found ? {1'b0, first_index}
+                             : {1'b0, profile_last} + 1'b1;
+  wire [ENTRY_AW-1:0] span_middle = span_low[ENTRY_AW:1] + span_end[ENTRY_AW:1]
+                                  + {{(ENTRY_AW - 1) {1'b0}}, span_low[0] & span_end[0]};
 
   // ===========================================================================
   // Decision
@@ -353,14 +375,18 @@ module dnb_ue_place #(
   wire step1 = (state == ST_EVAL) && (step == 3'd1);
   wire step4 = (state == ST_EVAL) && (step == 3'd4);
 
-  wire place_here = (mode == MODE_ENTRY) && win_first_found_q;
-  wire try_down = (mode == MODE_ENTRY) && !win_first_found_q && lo_found_q && lo_movable_q;
-  wire try_up = ((mode == MODE_ENTRY) && !win_first_found_q && !(lo_found_q && lo_movable_q)
+  // Every destination is the first free position at or after the middle of
+  // its window, or the window's last free position when none lies there.
+  wire [ENTRY_AW-1:0] win_pick = win_middle_found_q ? win_middle_q : win_last_q;
+
+  wire place_here = (mode == MODE_ENTRY) && win_last_found_q;
+  wire try_down = (mode == MODE_ENTRY) && !win_last_found_q && lo_found_q && lo_movable_q;
+  wire try_up = ((mode == MODE_ENTRY) && !win_last_found_q && !(lo_found_q && lo_movable_q)
               || (mode == MODE_DOWN) && !win_last_found_q && !chain_ok_q) && hi_found_q && hi_movable_q;
 
   wire decide_down = step4 && (mode == MODE_DOWN);
   wire decide_up = step4 && (mode == MODE_UP);
-  wire room = decide_down ? win_last_found_q : win_first_found_q;
+  wire room = win_last_found_q;
   wire move_room = (decide_down || decide_up) && room;
   wire chain_push = (decide_down || decide_up) && !room && chain_ok_q;
 
@@ -473,8 +499,7 @@ module dnb_ue_place #(
   // entry's precedence sets follow the moved entry.
   wire move_issue = (step4 && move_room) || unwind_move;
   wire [ENTRY_AW-1:0] move_src = unwind_move ? chain_top : cand_q;
-  wire [ENTRY_AW-1:0] move_dst = unwind_move ? ue_ms_src_row
-                               : (mode == MODE_DOWN) ? win_last_q : win_first_q;
+  wire [ENTRY_AW-1:0] move_dst = unwind_move ? ue_ms_src_row : win_pick;
 
   wire [ENTRIES-1:0] src_bit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << move_src;
   wire [ENTRIES-1:0] dst_bit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << move_dst;
@@ -538,10 +563,11 @@ module dnb_ue_place #(
       chain_ok_q        <= 1'b0;
       cand_rule_id_q    <= {DNB_RID_W{1'b0}};
       unwind_read_q     <= 1'b0;
-      win_first_q       <= {ENTRY_AW{1'b0}};
-      win_first_found_q <= 1'b0;
-      win_last_q        <= {ENTRY_AW{1'b0}};
-      win_last_found_q  <= 1'b0;
+      middle_q           <= {ENTRY_AW{1'b0}};
+      win_middle_q       <= {ENTRY_AW{1'b0}};
+      win_middle_found_q <= 1'b0;
+      win_last_q         <= {ENTRY_AW{1'b0}};
+      win_last_found_q   <= 1'b0;
     end else begin
       pl_done <= 1'b0;
 
@@ -675,6 +701,7 @@ module dnb_ue_place #(
 
           // Step 1, boundaries
           if (step == 3'd1) begin
+            middle_q <= span_middle;
             if (mode == MODE_ENTRY) begin
               lo_q         <= first_index;
               lo_found_q   <= first_found;
@@ -701,10 +728,10 @@ module dnb_ue_place #(
 
           // Step 3, window rows
           if (step == 3'd3) begin
-            win_first_q       <= win_first_index;
-            win_first_found_q <= win_first_found;
-            win_last_q        <= win_last_index;
-            win_last_found_q  <= win_last_found;
+            win_middle_q       <= win_middle_index;
+            win_middle_found_q <= win_middle_found;
+            win_last_q         <= win_last_index;
+            win_last_found_q   <= win_last_found;
           end
 
           // Step 4, decision
@@ -714,7 +741,7 @@ module dnb_ue_place #(
               req_q          <= 1'b1;
               state          <= ST_REQ;
               ue_ms_op       <= DNB_OP_WRITE;
-              ue_ms_row      <= win_first_q;
+              ue_ms_row      <= win_pick;
               ue_ms_state    <= DNB_ST_PENDING;
               ue_ms_value    <= pl_value;
               ue_ms_mask     <= pl_mask;
@@ -724,9 +751,9 @@ module dnb_ue_place #(
               ue_ms_bank_en  <= pl_bank_en;
               ue_ms_pair     <= pl_pair;
               wr_req_q       <= 1'b1;
-              wr_addr_q      <= win_first_q;
+              wr_addr_q      <= win_pick;
               wr_second_q    <= 1'b0;
-              written_q      <= written_q | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << win_first_q);
+              written_q      <= written_q | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << win_pick);
             end else if (chain_push) begin
               kind    <= (mode == MODE_DOWN) ? KIND_SEARCH_DOWN : KIND_SEARCH_UP;
               state   <= ST_LOAD;
