@@ -1203,6 +1203,8 @@ module tb_ue;
   bit pm_overlap[int];
   bit pm_moved[int];
   int pm_moves;
+  int pm_first;
+  int pm_last;
 
   function automatic bit fields_cross(field_t a, field_t b);
     int a_lo = (a.mode == DNB_PM_RANGE) ? int'(a.lo) : 0;
@@ -1228,11 +1230,30 @@ module tb_ue;
     pm_overlap.delete();
     pm_moved.delete();
     pm_moves = 0;
+    pm_first = NO_ROW;
+    pm_last = NO_ROW;
     for (int row = 0; row < ENTRIES; row++) begin
       if (!in_scope(profile, row)) pm_owner[row] = NOT_IN_SCOPE;
       else if (state_of(row) == DNB_ST_FREE) pm_owner[row] = NO_ROW;
       else pm_owner[row] = int'(rule_of(row));
+      if (in_scope(profile, row)) begin
+        if (pm_first == NO_ROW) pm_first = row;
+        pm_last = row;
+      end
     end
+  endfunction
+
+  // Destination inside the window of rows first to last: the first free
+  // position from the middle on, rounded up, else the last free position
+  function automatic int pm_pick(int first, int last);
+    int middle = (first + last + 1) / 2;
+    for (int q = middle; q <= last; q++) begin
+      if (pm_owner[q] == NO_ROW) return q;
+    end
+    for (int q = middle - 1; q >= first; q--) begin
+      if (pm_owner[q] == NO_ROW) return q;
+    end
+    return NO_ROW;
   endfunction
 
   function automatic void pm_move(int src, int dst);
@@ -1258,16 +1279,12 @@ module tb_ue;
       for (int q = p + 1; q < ENTRIES && bound == NO_ROW; q++) begin
         if (pm_owner[q] >= 0 && pm_owner[q] != int'(cand.rule_id) && rules_overlap(cand, m_rule[pm_owner[q]])) bound = q;
       end
-      for (int q = inner + 1; q < ((bound == NO_ROW) ? ENTRIES : bound); q++) begin
-        if (pm_owner[q] == NO_ROW) dst = q;
-      end
+      dst = pm_pick(inner + 1, (bound == NO_ROW) ? pm_last : bound - 1);
     end else begin
       for (int q = p - 1; q >= 0 && bound == NO_ROW; q--) begin
         if (pm_owner[q] >= 0 && pm_owner[q] != int'(cand.rule_id) && rules_overlap(cand, m_rule[pm_owner[q]])) bound = q;
       end
-      for (int q = inner - 1; q > bound; q--) begin
-        if (pm_owner[q] == NO_ROW) dst = q;
-      end
+      dst = pm_pick((bound == NO_ROW) ? pm_first : bound + 1, inner - 1);
     end
     if (dst != NO_ROW) begin
       pm_move(p, dst);
@@ -1297,8 +1314,10 @@ module tb_ue;
         if (rule_before(m_rule[pm_owner[row]], e)) hi = row;
         else if (lo == NO_ROW) lo = row;
       end
-      for (int row = hi + 1; row < ((lo == NO_ROW) ? ENTRIES : lo); row++) begin
-        if (pm_owner[row] == NO_ROW) begin
+      begin
+        int row;
+        row = pm_pick((hi == NO_ROW) ? pm_first : hi + 1, (lo == NO_ROW) ? pm_last : lo - 1);
+        if (row != NO_ROW) begin
           pm_owner[row] = int'(e.rule_id);
           return row;
         end
@@ -1756,21 +1775,19 @@ module tb_ue;
   // them into bank 1
   task automatic scenario_cross_bank(bit bad_shadow, bit [1:0] profile = DNB_PROF_IPV4);
     rule_t r;
+    rule_t fill[$];
     bit pair = (profile == DNB_PROF_IPV6);
     int first = pair ? 4 * ROWS : 0;
     $display("scenario: move chain across a bank boundary%s%s", pair ? ", IPv6 pairs" : "",
              bad_shadow ? ", bad shadow word" : "");
     restart(pair ? TWO_IPV6 : TWO_IPV4);
-    lookups_each = 0;
-    check_order_each = 0;
     for (int k = 0; k < ROWS; k++) begin
       r = base_rule(DNB_CMD_INSERT, profile, 100 + k, 10 + k);
       care(r, pair ? 129 : 33, 32, 32'h0A00_0000 + k);
       if (pair) care(r, 161 + 32, 32, 32'h2001_0DB8);
-      run(record_of(r), res);
+      fill.push_back(r);
     end
-    lookups_each = 8;
-    check_order_each = 1;
+    insert_in_order(profile, fill);
     for (int row = first; row < first + ROWS; row++) begin
       if (state_of(row) != DNB_ST_VALID) fail($sformatf("row %0d not filled", row));
     end
@@ -1832,25 +1849,27 @@ module tb_ue;
   // and so cannot start a chain
   task automatic scenario_up_move();
     rule_t r;
+    rule_t fill[$];
     int row_a;
     $display("scenario: move up");
     restart(TWO_IPV4);
     for (int k = 0; k < 10; k++) begin
       r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 400 + k, 1000 + k);
       care(r, 33, 32, 32'h0A00_0000 + k);
-      run(record_of(r), res);
+      fill.push_back(r);
     end
     r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 410, 10);
     care(r, 33, 32, 32'h0B00_0000);
     r.src = range_field(5, 5);
-    run(record_of(r), res);
+    fill.push_back(r);
     r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 411, 30);
     care(r, 33, 32, 32'h0B00_0000);
-    run(record_of(r), res);
+    fill.push_back(r);
     r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 412, 40);
     care(r, 33, 32, 32'h0B00_0000);
     r.src = range_field(6, 6);
-    run(record_of(r), res);
+    fill.push_back(r);
+    insert_in_order(DNB_PROF_IPV4, fill);
     for (int k = 0; k < 10; k++) begin
       r = m_rule[400+k];
       r.opcode = DNB_CMD_DELETE;
@@ -1885,14 +1904,68 @@ module tb_ue;
     pm_compare(r.profile, what);
   endtask
 
+  // Layout builder
+  // The placement spreads entries over the free rows, so a scenario that
+  // needs its rules in the first free positions, in order, builds that
+  // layout by hand. Every free position is taken by a filler rule that
+  // overlaps none of the scenario's rules, then each rule replaces the
+  // filler at its position, which is the only free one when it is inserted,
+  // and the fillers are deleted.
+  localparam int FILLER_ID = 700;
+
+  task automatic insert_in_order(bit [1:0] profile, rule_t rules[$]);
+    rule_t r;
+    int targets[$];
+    int fillers;
+    int saved_lookups = lookups_each;
+    bit saved_order = check_order_each;
+    lookups_each = 0;
+    check_order_each = 0;
+
+    for (int row = 0; row < ENTRIES && targets.size() < rules.size(); row++) begin
+      if (in_scope(profile, row) && state_of(row) == DNB_ST_FREE) targets.push_back(row);
+    end
+    if (targets.size() < rules.size()) fail("layout: fewer free positions than rules");
+
+    fillers = free_of(profile);
+    for (int n = 0; n < fillers; n++) begin
+      r = base_rule(DNB_CMD_INSERT, profile, FILLER_ID + n, 5000);
+      care(r, (profile == DNB_PROF_IPV6) ? 129 : 33, 32, 32'hF000_0000 + n);
+      run(record_of(r), res);
+    end
+    if (free_of(profile) != 0) fail("layout: profile not filled");
+
+    foreach (targets[k]) begin
+      if (k >= rules.size()) break;
+      r = m_rule[rule_of(targets[k])];
+      r.opcode = DNB_CMD_DELETE;
+      run(record_of(r), res);
+      run(record_of(rules[k]), res);
+      if (state_of(targets[k]) == DNB_ST_FREE || rule_of(targets[k]) != rules[k].rule_id) begin
+        fail($sformatf("layout: rule %0d not at row %0d", rules[k].rule_id, targets[k]));
+      end
+    end
+
+    for (int n = 0; n < fillers; n++) begin
+      if (!m_in_use[FILLER_ID + n]) continue;
+      r = m_rule[FILLER_ID + n];
+      r.opcode = DNB_CMD_DELETE;
+      run(record_of(r), res);
+    end
+    lookups_each = saved_lookups;
+    check_order_each = saved_order;
+  endtask
+
   // Rules that all overlap at one address, in adjacent rows
   task automatic fill_block(bit [1:0] profile, int first_id, int count, int prio_step, bit [31:0] address);
     rule_t r;
+    rule_t rules[$];
     for (int k = 0; k < count; k++) begin
       r = base_rule(DNB_CMD_INSERT, profile, first_id + k, prio_step * (k + 1));
       care(r, (profile == DNB_PROF_IPV6) ? 129 : 33, 32, address);
-      run(record_of(r), res);
+      rules.push_back(r);
     end
+    insert_in_order(profile, rules);
   endtask
 
   function automatic rule_t block_rule(bit [1:0] profile, int id, int prio, bit [31:0] address);
@@ -1905,6 +1978,7 @@ module tb_ue;
   // upset on a candidate while the chain unwinds
   task automatic scenario_chains();
     rule_t r;
+    rule_t fill[$];
     int victim;
     $display("scenario: move chains");
     restart(TWO_IPV4);
@@ -1927,14 +2001,12 @@ module tb_ue;
     // Up chain once the down chain meets an entry that the rule does not
     // overlap
     restart(TWO_IPV4);
-    for (int k = 0; k < 10; k++) begin
-      r = block_rule(DNB_PROF_IPV4, 560 + k, 50, 32'h0A00_0000 + k);
-      run(record_of(r), res);
-    end
-    fill_block(DNB_PROF_IPV4, 570, 5, 100, 32'h0B00_0000);
+    for (int k = 0; k < 10; k++) fill.push_back(block_rule(DNB_PROF_IPV4, 560 + k, 50, 32'h0A00_0000 + k));
+    for (int k = 0; k < 5; k++) fill.push_back(block_rule(DNB_PROF_IPV4, 570 + k, 100 * (k + 1), 32'h0B00_0000));
     r = block_rule(DNB_PROF_IPV4, 575, 600, 32'h0B00_0000);
     r.src = range_field(6, 6);
-    run(record_of(r), res);
+    fill.push_back(r);
+    insert_in_order(DNB_PROF_IPV4, fill);
     for (int k = 0; k < 10; k++) begin
       r = m_rule[560+k];
       r.opcode = DNB_CMD_DELETE;
@@ -1988,18 +2060,16 @@ module tb_ue;
   // A rule whose second entry has no room is removed with one RETIRE
   task automatic scenario_no_slot();
     rule_t r;
+    rule_t fill[$];
     bit [31:0] word;
     $display("scenario: NO_SLOT and rollback");
     restart(TWO_IPV4);
-    lookups_each = 0;
-    check_order_each = 0;
     for (int k = 0; k < 2 * ROWS - 20; k++) begin
       r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 200 + k, 10 + 2 * k);
       r.src = range_field(2, 2);
-      run(record_of(r), res);
+      fill.push_back(r);
     end
-    lookups_each = 8;
-    check_order_each = 1;
+    insert_in_order(DNB_PROF_IPV4, fill);
     r = base_rule(DNB_CMD_INSERT, DNB_PROF_IPV4, 50, 10 + 2 * 100 + 1);
     r.src = range_field(1, 2);
     run(record_of(r), res, DNB_CS_NO_SLOT);
