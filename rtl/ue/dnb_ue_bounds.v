@@ -53,9 +53,9 @@ module dnb_ue_bounds #(
 
     // Window encoders
     input  wire                          window_en_i,
-    input  wire [$clog2(BANKS*ROWS)-1:0] middle_index_i,
-    output wire                          win_middle_found_o,
-    output wire [$clog2(BANKS*ROWS)-1:0] win_middle_index_o,
+    input  wire [$clog2(BANKS*ROWS)-1:0] start_index_i,
+    output wire                          win_start_found_o,
+    output wire [$clog2(BANKS*ROWS)-1:0] win_start_index_o,
     output wire                          win_last_found_o,
     output wire [$clog2(BANKS*ROWS)-1:0] win_last_index_o
 );
@@ -71,7 +71,7 @@ module dnb_ue_bounds #(
   wire [ENTRIES-1:0] scope;
   wire [ENTRIES-1:0] free_pos;
   wire [ENTRIES-1:0] own;
-  wire [ENTRIES-1:0] from_middle;
+  wire [ENTRIES-1:0] from_start;
 
   // A pair position is the even bank's row and needs both rows
   genvar r;
@@ -97,7 +97,7 @@ module dnb_ue_bounds #(
       // verilator lint_off CMPCONST
       assign above_o[r] = ~lower_valid_i | (INDEX > lower_index_i);
       assign below_o[r] = ~upper_valid_i | (INDEX < upper_index_i);
-      assign from_middle[r] = (INDEX >= middle_index_i);
+      assign from_start[r] = (INDEX >= start_index_i);
       // verilator lint_on CMPCONST
       // verilator lint_on UNSIGNED
     end
@@ -166,20 +166,20 @@ module dnb_ue_bounds #(
   // ===========================================================================
   wire [ENTRIES-1:0] window = {ENTRIES{window_en_i}} & free_pos & scope & above_o & below_o;
 
-  wire win_middle_unused;
+  wire win_start_unused;
   wire win_last_unused;
 
   dnb_ue_find #(
       .N   (ENTRIES),
       .LAST(0)
-  ) u_find_win_middle (
+  ) u_find_win_start (
       .clk    (clk),
       .rst_n  (rst_n),
-      .vec_i  (window & from_middle),
+      .vec_i  (window & from_start),
       .flag_i ({ENTRIES{1'b0}}),
-      .found_o(win_middle_found_o),
-      .index_o(win_middle_index_o),
-      .flag_o (win_middle_unused)
+      .found_o(win_start_found_o),
+      .index_o(win_start_index_o),
+      .flag_o (win_start_unused)
   );
 
   dnb_ue_find #(

@@ -215,9 +215,9 @@ module dnb_ue_place #(
   reg unwind_read_q;
 
   // Middle of the window and its results
-  reg [ENTRY_AW-1:0] middle_q;
-  reg [ENTRY_AW-1:0] win_middle_q;
-  reg win_middle_found_q;
+  reg [ENTRY_AW-1:0] start_q;
+  reg [ENTRY_AW-1:0] win_start_q;
+  reg win_start_found_q;
   reg [ENTRY_AW-1:0] win_last_q;
   reg win_last_found_q;
 
@@ -304,8 +304,8 @@ module dnb_ue_place #(
   wire last_movable;
   wire [ENTRY_AW-1:0] profile_first;
   wire [ENTRY_AW-1:0] profile_last;
-  wire win_middle_found;
-  wire [ENTRY_AW-1:0] win_middle_index;
+  wire win_start_found;
+  wire [ENTRY_AW-1:0] win_start_index;
   wire win_last_found;
   wire [ENTRY_AW-1:0] win_last_index;
 
@@ -343,23 +343,25 @@ module dnb_ue_place #(
       .last_found_o     (last_found),
       .last_index_o     (last_index),
       .last_movable_o   (last_movable),
-      .profile_first_o   (profile_first),
-      .profile_last_o    (profile_last),
-      .window_en_i       (stage_c),
-      .middle_index_i    (middle_q),
-      .win_middle_found_o(win_middle_found),
-      .win_middle_index_o(win_middle_index),
-      .win_last_found_o  (win_last_found),
-      .win_last_index_o  (win_last_index)
+      .profile_first_o  (profile_first),
+      .profile_last_o   (profile_last),
+      .window_en_i      (stage_c),
+      .start_index_i    (start_q),
+      .win_start_found_o(win_start_found),
+      .win_start_index_o(win_start_index),
+      .win_last_found_o (win_last_found),
+      .win_last_index_o (win_last_index)
   );
 
   // ===========================================================================
-  // Middle of the window
+  // Search start in the window
   // ===========================================================================
   // The window runs from span_low to span_end - 1, where a missing bound
-  // gives the profile's end, and its middle rounds up. The middle is taken in
-  // step 1, as soon as the bounds are known. An empty window can give any
-  // middle, because no free position is found in it.
+  // gives the profile's end, and its middle rounds up. The search starts at
+  // the middle for an entry with a neighbor, and at the window's start for an
+  // entry without one and for an up move. It is set in step 1, as soon as the
+  // bounds are known. An empty window can give any start, because no free
+  // position is found in it.
   wire [ENTRY_AW:0] span_low = (mode == MODE_DOWN) ? {1'b0, inner_q} + 1'b1
                              : last_found ? {1'b0, last_index} + 1'b1
                              : {1'b0, profile_first};
@@ -368,6 +370,7 @@ module dnb_ue_place #(
                              : {1'b0, profile_last} + 1'b1;
   wire [ENTRY_AW-1:0] span_middle = span_low[ENTRY_AW:1] + span_end[ENTRY_AW:1]
                                   + {{(ENTRY_AW - 1) {1'b0}}, span_low[0] & span_end[0]};
+  wire start_at_low = (mode == MODE_UP) || ((mode == MODE_ENTRY) && !first_found && !last_found);
 
   // ===========================================================================
   // Decision
@@ -375,9 +378,10 @@ module dnb_ue_place #(
   wire step1 = (state == ST_EVAL) && (step == 3'd1);
   wire step4 = (state == ST_EVAL) && (step == 3'd4);
 
-  // Every destination is the first free position at or after the middle of
-  // its window, or the window's last free position when none lies there.
-  wire [ENTRY_AW-1:0] win_pick = win_middle_found_q ? win_middle_q : win_last_q;
+  // A new entry takes the first free position from the search start on, or
+  // the window's last free position when none lies there. A down move takes
+  // the last free position and an up move the first.
+  wire [ENTRY_AW-1:0] win_pick = (mode != MODE_DOWN) && win_start_found_q ? win_start_q : win_last_q;
 
   wire place_here = (mode == MODE_ENTRY) && win_last_found_q;
   wire try_down = (mode == MODE_ENTRY) && !win_last_found_q && lo_found_q && lo_movable_q;
@@ -563,9 +567,9 @@ module dnb_ue_place #(
       chain_ok_q        <= 1'b0;
       cand_rule_id_q    <= {DNB_RID_W{1'b0}};
       unwind_read_q     <= 1'b0;
-      middle_q           <= {ENTRY_AW{1'b0}};
-      win_middle_q       <= {ENTRY_AW{1'b0}};
-      win_middle_found_q <= 1'b0;
+      start_q           <= {ENTRY_AW{1'b0}};
+      win_start_q       <= {ENTRY_AW{1'b0}};
+      win_start_found_q <= 1'b0;
       win_last_q         <= {ENTRY_AW{1'b0}};
       win_last_found_q   <= 1'b0;
     end else begin
@@ -701,7 +705,7 @@ module dnb_ue_place #(
 
           // Step 1, boundaries
           if (step == 3'd1) begin
-            middle_q <= span_middle;
+            start_q <= start_at_low ? span_low[ENTRY_AW-1:0] : span_middle;
             if (mode == MODE_ENTRY) begin
               lo_q         <= first_index;
               lo_found_q   <= first_found;
@@ -728,8 +732,8 @@ module dnb_ue_place #(
 
           // Step 3, window rows
           if (step == 3'd3) begin
-            win_middle_q       <= win_middle_index;
-            win_middle_found_q <= win_middle_found;
+            win_start_q       <= win_start_index;
+            win_start_found_q <= win_start_found;
             win_last_q         <= win_last_index;
             win_last_found_q   <= win_last_found;
           end

@@ -1243,14 +1243,13 @@ module tb_ue;
     end
   endfunction
 
-  // Destination inside the window of rows first to last: the first free
-  // position from the middle on, rounded up, else the last free position
-  function automatic int pm_pick(int first, int last);
-    int middle = (first + last + 1) / 2;
-    for (int q = middle; q <= last; q++) begin
+  // Free position inside the window of rows first to last: the first one
+  // from start on, else the last one before start
+  function automatic int pm_pick(int first, int last, int start);
+    for (int q = start; q <= last; q++) begin
       if (pm_owner[q] == NO_ROW) return q;
     end
-    for (int q = middle - 1; q >= first; q--) begin
+    for (int q = (start <= last) ? start - 1 : last; q >= first; q--) begin
       if (pm_owner[q] == NO_ROW) return q;
     end
     return NO_ROW;
@@ -1275,16 +1274,18 @@ module tb_ue;
     rule_t cand = m_rule[pm_owner[p]];
     int bound = NO_ROW;
     int dst = NO_ROW;
+    int low;
     if (down) begin
       for (int q = p + 1; q < ENTRIES && bound == NO_ROW; q++) begin
         if (pm_owner[q] >= 0 && pm_owner[q] != int'(cand.rule_id) && rules_overlap(cand, m_rule[pm_owner[q]])) bound = q;
       end
-      dst = pm_pick(inner + 1, (bound == NO_ROW) ? pm_last : bound - 1);
+      dst = pm_pick(inner + 1, (bound == NO_ROW) ? pm_last : bound - 1, ENTRIES);
     end else begin
       for (int q = p - 1; q >= 0 && bound == NO_ROW; q--) begin
         if (pm_owner[q] >= 0 && pm_owner[q] != int'(cand.rule_id) && rules_overlap(cand, m_rule[pm_owner[q]])) bound = q;
       end
-      dst = pm_pick((bound == NO_ROW) ? pm_first : bound + 1, inner - 1);
+      low = (bound == NO_ROW) ? pm_first : bound + 1;
+      dst = pm_pick(low, inner - 1, low);
     end
     if (dst != NO_ROW) begin
       pm_move(p, dst);
@@ -1315,8 +1316,11 @@ module tb_ue;
         else if (lo == NO_ROW) lo = row;
       end
       begin
+        int first = (hi == NO_ROW) ? pm_first : hi + 1;
+        int last = (lo == NO_ROW) ? pm_last : lo - 1;
         int row;
-        row = pm_pick((hi == NO_ROW) ? pm_first : hi + 1, (lo == NO_ROW) ? pm_last : lo - 1);
+        // From the middle, rounded up, when the entry has a neighbor
+        row = pm_pick(first, last, (hi == NO_ROW && lo == NO_ROW) ? first : (first + last + 1) / 2);
         if (row != NO_ROW) begin
           pm_owner[row] = int'(e.rule_id);
           return row;
