@@ -151,11 +151,16 @@ entries one at a time as follows.
    those that follow it, and are added to OV.
 2. hi is the last position in P and lo the first position in F. A missing
    hi lies before the profile's first position and a missing lo after its
-   last.
+   last. The ends of the entry's window are the row after hi and the row
+   before lo, or the profile's first and last rows where hi or lo is
+   missing, and its middle is half the sum of its ends, rounded up.
 3. If a free position lies strictly between hi and lo, the entry is written
-   PENDING at the first free position after hi, its shadow word first (for a
-   pair the even row's word holds the low half and the odd row's word the
-   high half).
+   PENDING there, its shadow word first (for a pair the even row's word holds
+   the low half and the odd row's word the high half). The position is the
+   first free one at or after the middle of the window when hi or lo exists,
+   and the first free one of the window when neither does. When no free
+   position lies at or after the middle, the last free position of the
+   window is taken.
 4. Otherwise, if the entry at lo may be moved, a down chain is built from it
    by rule 6, with the larger of lo and hi as its inner limit.
 5. Otherwise, or when the down chain fails, if the entry at hi may be moved,
@@ -200,7 +205,10 @@ entries one at a time as follows.
    ``ta_err_any`` is low, it is poisoned and the command ends with NO_SLOT,
    and a hard fault ends it as in section 2.2, rule 6.
 10. Every decision is made between two slots. The overlap result is encoded
-    in two registered stages, the window of free positions in two more, and
+    in two registered stages, and the start of the window's search (its
+    middle or its first position) is registered with hi and lo. The window
+    of free positions is encoded in two more stages, one encoder finding the
+    first free position from the start and one the last free position, and
     the next candidate's shadow words are read while its window is
     searched. A stacked candidate's shadow words are read while the move
     ahead of it waits for its slot. The chain stack is a shift register of
@@ -224,12 +232,22 @@ and MV alone, and destinations do not depend on how many of the rule's
 entries are still to be placed. A NO_SLOT completion reports ENTRIES as zero
 and MOVES as the moves made.
 
-The first free position after hi is taken in step 3. The entries of one rule
-share their neighbors, so they fill the window from its start and its other
-free rows stay together after them. A down move takes the last free
-position of its window, and an up move the first, so the moved entry goes as
-far from the new entry as its window allows, and the free rows that it
-passes stay on the side of the rule's later entries. Every other candidate
+An entry with a neighbor is placed in the middle of its window, so free rows
+stay on both sides of it. A later rule whose priority falls between the
+entry and one of its neighbors then still finds a free position between them
+without a move. Taking the first free position after hi instead packs
+entries that overlap one another into one block, and a rule that falls
+inside the block must move up to CHAIN_DEPTH entries to reach a free row.
+An entry without a neighbor overlaps no entry in the profile, so its
+position orders it against nothing. It takes the first free position of the
+profile, which keeps such entries together at the start and leaves the free
+rows at the end, where down moves reach them. The entries of one rule share
+their neighbors, so they fill the window outwards from its middle.
+
+A down move takes the last free position of its window, and an up move the
+first, so the moved entry goes as far from the new entry as its window
+allows, and the free rows that it passes stay on the side of the rule's
+later entries. Every other candidate
 of a chain moves only as far as the row of the candidate after it, so a run
 of overlapping entries shifts by one entry towards the room that was found
 and the other free rows stay where they were.
