@@ -348,6 +348,119 @@ endtask
 // =============================================================================
 // move_chain_bank
 // =============================================================================
+// Placement model of the rule management rules, section 3.2, for IPv4 rules
+// whose fields other than the destination address and the port ranges are
+// don't-care, and whose entries all overlap the same rules. Rows are the
+// positions of one profile from its first bank on.
+int place_owner[$];
+dnb_rule_t place_rules[int];
+bit place_ov[int];
+bit place_mv[int];
+int place_moves;
+
+function automatic bit place_overlap(dnb_rule_t a, dnb_rule_t b);
+  int length;
+  bit [31:0] mask;
+  length = a.dst_len < b.dst_len ? a.dst_len : b.dst_len;
+  mask = (length == 0) ? 32'h0 : ~32'h0 << (32 - length);
+  return ((a.dst_addr[31:0] ^ b.dst_addr[31:0]) & mask) == 32'h0 &&
+      a.src_lo <= b.src_hi && b.src_lo <= a.src_hi && a.dst_lo <= b.dst_hi && b.dst_lo <= a.dst_hi;
+endfunction
+
+function automatic void place_reset(int rows);
+  place_owner.delete();
+  place_rules.delete();
+  for (int row = 0; row < rows; row++) place_owner.push_back(-1);
+endfunction
+
+// First free row from start to last, else the last free row before start
+function automatic int place_pick(int first, int last, int start);
+  for (int q = start; q <= last; q++) if (place_owner[q] < 0) return q;
+  for (int q = (start <= last) ? start - 1 : last; q >= first; q--) if (place_owner[q] < 0) return q;
+  return -1;
+endfunction
+
+function automatic bit place_movable(int row);
+  return place_ov.exists(row) && !place_mv.exists(row);
+endfunction
+
+function automatic void place_move(int source, int destination);
+  place_owner[destination] = place_owner[source];
+  place_owner[source] = -1;
+  place_ov.delete(source);
+  place_mv[destination] = 1'b1;
+  place_moves++;
+endfunction
+
+function automatic bit place_chain(int row, int inner, bit down, int level);
+  dnb_rule_t candidate;
+  int bound;
+  int destination;
+  int first;
+  candidate = place_rules[place_owner[row]];
+  bound = -1;
+  if (down) begin
+    for (int q = row + 1; q < place_owner.size() && bound < 0; q++)
+      if (place_owner[q] >= 0 && place_owner[q] != int'(candidate.rule_id) &&
+          place_overlap(candidate, place_rules[place_owner[q]])) bound = q;
+    destination = place_pick(inner + 1, (bound < 0) ? place_owner.size() - 1 : bound - 1, place_owner.size());
+  end else begin
+    for (int q = row - 1; q >= 0 && bound < 0; q--)
+      if (place_owner[q] >= 0 && place_owner[q] != int'(candidate.rule_id) &&
+          place_overlap(candidate, place_rules[place_owner[q]])) bound = q;
+    first = (bound < 0) ? 0 : bound + 1;
+    destination = place_pick(first, inner - 1, first);
+  end
+  if (destination >= 0) begin
+    place_move(row, destination);
+    return 1'b1;
+  end
+  if (bound >= 0 && level < 8 && place_movable(bound) && (down ? bound > inner : bound < inner)) begin
+    if (place_chain(bound, bound, down, level + 1)) begin
+      place_move(row, bound);
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// One command of the given entries, 1 when every entry is placed
+function automatic bit place_command(dnb_rule_t r, int entries);
+  place_rules[int'(r.rule_id)] = r;
+  place_ov.delete();
+  place_mv.delete();
+  for (int n = 0; n < entries; n++) begin
+    forever begin
+      int hi;
+      int lo;
+      int first;
+      int last;
+      int row;
+      hi = -1;
+      lo = -1;
+      foreach (place_owner[q]) begin
+        if (place_owner[q] < 0 || place_owner[q] == int'(r.rule_id) ||
+            !place_overlap(r, place_rules[place_owner[q]])) continue;
+        place_ov[q] = 1'b1;
+        if (precedes(place_rules[place_owner[q]], r)) hi = q;
+        else if (lo < 0) lo = q;
+      end
+      first = (hi < 0) ? 0 : hi + 1;
+      last = (lo < 0) ? place_owner.size() - 1 : lo - 1;
+      row = place_pick(first, last, (hi < 0 && lo < 0) ? first : (first + last + 1) / 2);
+      if (row >= 0) begin
+        place_owner[row] = int'(r.rule_id);
+        break;
+      end
+      if (lo >= 0 && place_movable(lo) && place_chain(lo, (hi > lo) ? hi : lo, 1'b1, 1)) continue;
+      if (hi >= 0 && place_movable(hi) && place_chain(hi, (lo >= 0 && lo < hi) ? lo : hi, 1'b0, 1)) continue;
+      foreach (place_owner[q]) if (place_owner[q] == int'(r.rule_id)) place_owner[q] = -1;
+      return 1'b0;
+    end
+  end
+  return 1'b1;
+endfunction
+
 // Rule ID of every VALID row of the first banks, read by READ_ROW while
 // paused, -1 elsewhere
 task automatic update_row_map(int rows, output int owner[$]);
@@ -363,15 +476,21 @@ task automatic update_row_map(int rows, output int owner[$]);
   ring.resume();
 endtask
 
-function automatic void update_expect_rows(int owner[$], int id, int first, int count, string what);
+// Rows of a rule against the placement model
+function automatic void update_expect_rows(int owner[$], int id, string what);
   int found;
+  int expected;
   found = 0;
+  expected = 0;
   foreach (owner[row]) if (owner[row] == id) found++;
-  for (int row = first; row < first + count; row++)
+  foreach (place_owner[row]) begin
+    if (place_owner[row] != id) continue;
+    expected++;
     check(row < owner.size() && owner[row] == id,
           $sformatf("%s: row %0d holds rule %0d, rule %0d expected", what, row,
                     row < owner.size() ? owner[row] : -2, id));
-  check(found == count, $sformatf("%s: rule %0d in %0d rows, %0d expected", what, id, found, count));
+  end
+  check(found == expected, $sformatf("%s: rule %0d in %0d rows, %0d expected", what, id, found, expected));
 endfunction
 
 // Single-entry rules of disjoint /16 destinations fill banks 0 and 1 of a
@@ -389,6 +508,7 @@ task automatic test_move_chain_bank();
   int filler;
   int cmd;
   int placed;
+  int model_moves[2];
   int unsigned mismatches_before;
 
   stim = new();
@@ -408,6 +528,7 @@ task automatic test_move_chain_bank();
   check(width[0] == 4 && width[1] == 30, $sformatf("expansions %0d and %0d", width[0], width[1]));
 
   // Fill in row order, each rule at the first free position
+  place_reset(3 * DNB_ROWS);
   filler = 0;
   placed = 0;
   for (int g = 0; g < 2; g++) begin
@@ -420,11 +541,13 @@ task automatic test_move_chain_bank();
       r.dst_addr = {96'h0, 8'd20 + 8'(filler / 256), 8'(filler % 256), 16'h0};
       r.dst_len = 16;
       ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
+      void'(place_command(r, 1));
       if (ring.outstanding() >= 8) ring.collect(ring.completed + 1);
       filler++;
       placed++;
     end
     ring.post(rule_record(DNB_CMD_INSERT, head[g]), cmd);
+    void'(place_command(head[g], 1));
     rules_known[int'(head[g].rule_id)] = head[g];
     placed++;
     for (int k = 1; k <= width[g]; k++) begin
@@ -433,6 +556,7 @@ task automatic test_move_chain_bank();
       r.dst_addr = {96'h0, 8'(10 + g), 8'(k), 16'h0};
       r.dst_len = 16;
       ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
+      void'(place_command(r, 1));
       rules_known[int'(r.rule_id)] = r;
       group[g].push_back(r);
       if (ring.outstanding() >= 8) ring.collect(ring.completed + 1);
@@ -446,39 +570,37 @@ task automatic test_move_chain_bank();
         $sformatf("%0d rows free after the fill", dnb_model_free_rows(DNB_PROF_IPV4)));
   update_row_map(3 * DNB_ROWS, owner);
   for (int g = 0; g < 2; g++) begin
-    int base;
-    base = (g + 1) * DNB_ROWS - width[g];
-    update_expect_rows(owner, int'(head[g].rule_id), base - 1, 1, "before the move");
-    foreach (group[g][k])
-      update_expect_rows(owner, int'(group[g][k].rule_id), base + k, 1, "before the move");
+    update_expect_rows(owner, int'(head[g].rule_id), "before the move");
+    foreach (group[g][k]) update_expect_rows(owner, int'(group[g][k].rule_id), "before the move");
   end
-  for (int row = 2 * DNB_ROWS; row < 3 * DNB_ROWS; row++)
-    check(owner[row] < 0, $sformatf("bank 2 row %0d holds rule %0d before the moves", row, owner[row]));
+  foreach (place_owner[row])
+    if (place_owner[row] < 0)
+      check(owner[row] < 0, $sformatf("row %0d holds rule %0d before the moves, the model leaves it free", row,
+                                      owner[row]));
 
   // Each new rule under full traffic
   rules_traffic_start(stim);
   for (int g = 0; g < 2; g++) begin
+    place_moves = 0;
+    check(place_command(wide[g], width[g]), $sformatf("the model places the %0d-entry rule", width[g]));
+    model_moves[g] = place_moves;
     rules_command(DNB_CMD_INSERT, wide[g], cmd);
     rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, $sformatf("INSERT of the %0d-entry rule", width[g]));
     if (ring.result[cmd].status == DNB_CS_NO_SLOT)
       $display("move_chain_bank: NO_SLOT with %0d free rows in bank 2 and free positions reachable by down moves",
                dnb_model_free_rows(DNB_PROF_IPV4));
-    check(int'(ring.result[cmd].moves) == width[g],
+    check(int'(ring.result[cmd].moves) == model_moves[g],
           $sformatf("INSERT of the %0d-entry rule: MOVES %0d, section 3.2 gives %0d", width[g],
-                    ring.result[cmd].moves, width[g]));
+                    ring.result[cmd].moves, model_moves[g]));
   end
   rules_traffic_stop();
   sb.settle();
 
-  // Groups in bank 2 from its last row down, new rules where they stood
+  // New rules and moved groups where the model puts them
   update_row_map(3 * DNB_ROWS, owner);
   for (int g = 0; g < 2; g++) begin
-    int base;
-    base = (g + 1) * DNB_ROWS - width[g];
-    update_expect_rows(owner, int'(wide[g].rule_id), base, width[g], "after the moves");
-    foreach (group[g][k])
-      update_expect_rows(owner, int'(group[g][k].rule_id),
-                         3 * DNB_ROWS - 1 - k - (g == 1 ? width[0] : 0), 1, "after the moves");
+    update_expect_rows(owner, int'(wide[g].rule_id), "after the moves");
+    foreach (group[g][k]) update_expect_rows(owner, int'(group[g][k].rule_id), "after the moves");
   end
 
   // Keys of every moved entry now belong to the new rules
@@ -510,5 +632,5 @@ task automatic test_move_chain_bank();
   rules_report("move_chain_bank");
   $display("move_chain_bank: %0d MOVE operations probed, %0d moves reported, %0d rows free",
            ring.moves_probed, ring.moves_total, dnb_model_free_rows(DNB_PROF_IPV4));
-  check(ring.moves_probed == width[0] + width[1], "MOVE operations of both inserts probed");
+  check(ring.moves_probed == model_moves[0] + model_moves[1], "MOVE operations of both inserts probed");
 endtask
