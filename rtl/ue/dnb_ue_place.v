@@ -214,7 +214,7 @@ module dnb_ue_place #(
   reg [DNB_RID_W-1:0] cand_rule_id_q;
   reg unwind_read_q;
 
-  // Middle of the window and its results
+  // Search start of the window and its results
   reg [ENTRY_AW-1:0] start_q;
   reg [ENTRY_AW-1:0] win_start_q;
   reg win_start_found_q;
@@ -381,7 +381,7 @@ module dnb_ue_place #(
   // A new entry takes the first free position from the search start on, or
   // the window's last free position when none lies there. A down move takes
   // the last free position and an up move the first.
-  wire [ENTRY_AW-1:0] win_pick = (mode != MODE_DOWN) && win_start_found_q ? win_start_q : win_last_q;
+  wire [ENTRY_AW-1:0] win_pick = ((mode != MODE_DOWN) && win_start_found_q) ? win_start_q : win_last_q;
 
   wire place_here = (mode == MODE_ENTRY) && win_last_found_q;
   wire try_down = (mode == MODE_ENTRY) && !win_last_found_q && lo_found_q && lo_movable_q;
@@ -570,8 +570,8 @@ module dnb_ue_place #(
       start_q           <= {ENTRY_AW{1'b0}};
       win_start_q       <= {ENTRY_AW{1'b0}};
       win_start_found_q <= 1'b0;
-      win_last_q         <= {ENTRY_AW{1'b0}};
-      win_last_found_q   <= 1'b0;
+      win_last_q        <= {ENTRY_AW{1'b0}};
+      win_last_found_q  <= 1'b0;
     end else begin
       pl_done <= 1'b0;
 
@@ -734,8 +734,8 @@ module dnb_ue_place #(
           if (step == 3'd3) begin
             win_start_q       <= win_start_index;
             win_start_found_q <= win_start_found;
-            win_last_q         <= win_last_index;
-            win_last_found_q   <= win_last_found;
+            win_last_q        <= win_last_index;
+            win_last_found_q  <= win_last_found;
           end
 
           // Step 4, decision
