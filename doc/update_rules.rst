@@ -242,15 +242,16 @@ An entry without a neighbor overlaps no entry in the profile, so its
 position orders it against nothing. It takes the first free position of the
 profile, which keeps such entries together at the start and leaves the free
 rows at the end, where down moves reach them. The entries of one rule share
-their neighbors, so they fill the window outwards from its middle.
+their neighbors, so they fill the window from its middle towards lo and
+then from the middle back towards hi.
 
 A down move takes the last free position of its window, and an up move the
 first, so the moved entry goes as far from the new entry as its window
 allows, and the free rows that it passes stay on the side of the rule's
-later entries. Every other candidate
-of a chain moves only as far as the row of the candidate after it, so a run
-of overlapping entries shifts by one entry towards the room that was found
-and the other free rows stay where they were.
+later entries. Every other candidate of a chain moves only as far as the row
+of the candidate after it, so a run of overlapping entries shifts by one
+entry towards the room that was found and the other free rows stay where
+they were.
 
 A chain stops at an entry that the rule does not overlap and after
 CHAIN_DEPTH candidates. An insert between entries that overlap one another
