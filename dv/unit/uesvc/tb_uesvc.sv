@@ -1399,6 +1399,9 @@ module tb_uesvc;
     bit old_v, new_v;
     int writes_before;
     int count1 = field_count(s1) * field_count(d1);
+    int hi_row;
+    int lo_row;
+    int room;
     $display("scenario: %s", name);
 
     // Neighbours that overlap the rule, ahead of and after it in precedence
@@ -1423,13 +1426,27 @@ module tb_uesvc;
     new_v = ~old_v;
     expect_rows("after INSERT", r, old_v, s0, d0, 0, 0, DNB_ST_VALID);
 
-    // A follower right after the rule's rows, so that the new entries need
-    // a move
+    // A follower after the rule's rows. Whether the new entries then find
+    // room between their neighbours decides whether PLACE must move
+    // (Rule Management Specification, section 3.2, rules 3 and 4).
     follower = new_rule(profile, id + 10, 60, 32'h0A00_0001);
     follower.value[1+:32] = '0;
     follower.mask[1+:32]  = '1;
     command(DNB_CMD_INSERT, follower);
     check_order("before PLACE", profile);
+    hi_row = -1;
+    lo_row = ENTRIES;
+    room   = 0;
+    for (int row = 0; row < ENTRIES; row++) begin
+      if (!in_scope(profile, row) || state_of(row) == DNB_ST_FREE) continue;
+      if (rule_of(row) == 10'(id - 20)) hi_row = row;
+      if ((rule_of(row) == 10'(id + 10) || rule_of(row) == 10'(id + 20)) && row < lo_row) lo_row = row;
+    end
+    for (int row = hi_row + 1; row < lo_row; row++) begin
+      if (in_scope(profile, row) && state_of(row) == DNB_ST_FREE &&
+          (!pair_profile(profile) || state_of(row + ROWS) == DNB_ST_FREE))
+        room++;
+    end
 
     // PLACE
     writes_before = act_writes;
@@ -1445,7 +1462,10 @@ module tb_uesvc;
     if (act_writes != writes_before + 1) fail("PLACE does not write one action word");
     if (ue_sc_cmd_active) fail("ue_sc_cmd_active still high after the done");
     $display("  PLACE of %0d entries in %0d cycles, %0d moves", res.entries, res.cycles, res.moves);
-    if (res.moves == 0) fail("PLACE made no move past the adjacent follower");
+    if (room < count1 && res.moves == 0)
+      fail($sformatf("PLACE made no move with %0d free positions for %0d entries", room, count1));
+    if (room >= count1 && res.moves != 0)
+      fail($sformatf("PLACE moved %0d entries with %0d free positions for %0d entries", res.moves, room, count1));
     expect_rows("PLACE, old version", r, old_v, s0, d0, 1, phase, DNB_ST_VALID);
     expect_rows("PLACE, follower", follower, m_version[id+10], follower.src, follower.dst, 0, 0, DNB_ST_VALID);
     check_order("PLACE", profile);
