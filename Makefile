@@ -41,7 +41,7 @@ MUTANT_UNITS ?= kb re ta pr as ss ms hu ue hc sc
 export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
-.PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one test-vl \
+.PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one test-vl coverage \
         $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all check-tools clean
 
 help:
@@ -51,6 +51,7 @@ help:
 	@echo "  test         unit testbenches under dv/unit and the top-level tests"
 	@echo "  test-one     one test, TEST=unit/NAME or a top-level test name"
 	@echo "  test-vl      the top-level tests under Verilator (TEST=NAME for one)"
+	@echo "  coverage     line, branch and cover point coverage under Verilator"
 	@echo "  elab         elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "  synth        lint-synth, then full-size synthesis and timing at the slow corner"
 	@echo "  mutants      mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
@@ -190,6 +191,21 @@ test-vl:
 	(( skipped == 0 )) || echo "skipped: $$skipped runs that need a random start state"; \
 	echo "$$passed passed, $$failed failed"; \
 	(( failed == 0 && passed > 0 ))
+
+# -----------------------------------------------------------------------------
+# Line, branch and cover point coverage
+# -----------------------------------------------------------------------------
+# Every top-level run of tests.list but those that need a random start state,
+# and the unit benches that build under Verilator, each with its own data
+# file. Fails below the specification's 90% of lines or of branches, on a
+# missed cover point of the test plan, or on any failed run.
+COV_BUILD     := $(BUILD)/coverage
+COV_JOBS      ?= 8
+COV_TIMEOUT   ?= 1200
+
+coverage:
+	@VERILATOR_SIM="$(VERILATOR_SIM)" VL_JOBS=$(VL_JOBS) COV_JOBS=$(COV_JOBS) \
+	  COV_TIMEOUT=$(COV_TIMEOUT) scripts/coverage/run.sh $(COV_BUILD)
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -1,0 +1,286 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : line, branch and cover point figures per RTL file
+# =============================================================================
+"""Read the merged coverage data, apply the exclusions and print the figures.
+
+Points are merged over instances, parameter sets and benches by file, line,
+column and kind. A line counts as covered when every line point on it has
+been reached, as in the annotated sources.
+"""
+
+import argparse
+import collections
+import os
+import re
+import sys
+
+KIND_LINE = "line"
+KIND_BRANCH = "branch"
+KIND_USER = "user"
+
+
+# -----------------------------------------------------------------------------
+# Inputs
+# -----------------------------------------------------------------------------
+def read_points(path):
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = pattern.match(text)
+            if not match:
+                sys.exit(f"{path}:{number}: line not understood")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if "\x02" in item:
+                    key, value = item.split("\x02", 1)
+                    fields[key] = value
+            fields["count"] = int(match.group(2))
+            points.append(fields)
+    return points
+
+
+def read_sources(path, seen=None):
+    """Source files named by a file list and the lists it includes."""
+    seen = seen if seen is not None else set()
+    files = []
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            text = text.split("//")[0].strip()
+            if not text or text.startswith("+"):
+                continue
+            if text.startswith("-f "):
+                nested = text[3:].strip()
+                if nested not in seen:
+                    seen.add(nested)
+                    files += read_sources(nested, seen)
+            elif text.startswith("-v ") or text.startswith("-y "):
+                continue
+            else:
+                files.append(os.path.normpath(text))
+    return files
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 3)
+            if len(parts) < 4 or not parts[3].strip():
+                sys.exit(f"{path}:{number}: needs file, lines, kind and a reason")
+            file_name, lines, kind, reason = parts
+            if kind not in ("line", "branch", "all"):
+                sys.exit(f"{path}:{number}: kind must be line, branch or all")
+            if lines == "*":
+                low, high = 0, 1 << 30
+            elif re.fullmatch(r"\d+(-\d+)?", lines):
+                low, _, high = lines.partition("-")
+                low, high = int(low), int(high or low)
+            else:
+                sys.exit(f"{path}:{number}: lines must be N, N-M or *")
+            rules.append({"file": os.path.normpath(file_name), "low": low, "high": high,
+                          "kind": kind, "reason": reason, "where": f"{path}:{number}",
+                          "used": 0})
+    return rules
+
+
+def read_cover_points(path):
+    entries = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 2)
+            if len(parts) < 3 or parts[1] not in ("required", "planned"):
+                sys.exit(f"{path}:{number}: needs name, required or planned, and the plan's text")
+            entries.append({"name": parts[0], "status": parts[1], "text": parts[2]})
+    return entries
+
+
+# -----------------------------------------------------------------------------
+# Classification
+# -----------------------------------------------------------------------------
+def kind_of(point):
+    page = point.get("page", "")
+    if page.startswith("v_user"):
+        return KIND_USER
+    if page.startswith("v_branch"):
+        return KIND_BRANCH
+    if page.startswith("v_line"):
+        return KIND_BRANCH if point.get("o", "") in BRANCH_COMMENTS else KIND_LINE
+    return None
+
+
+# Arms of an if or a case, which also count as branches when Verilator puts
+# them on the line page.
+BRANCH_COMMENTS = {"if", "else", "elsif", "case", "case_default", "default"}
+
+
+def lines_of(point):
+    spec = point.get("S", "")
+    lines = set()
+    for part in filter(None, spec.split(",")):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    if not lines:
+        lines.add(int(point.get("l", 0)))
+    return lines
+
+
+def excluded(rules, file_name, line, kind):
+    for rule in rules:
+        if rule["file"] == file_name and rule["low"] <= line <= rule["high"] \
+                and rule["kind"] in (kind, "all"):
+            rule["used"] += 1
+            return True
+    return False
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--sources", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--cover-points", required=True)
+    parser.add_argument("--limit", type=float, required=True)
+    parser.add_argument("--uncovered", help="file for the list of uncovered lines and branches")
+    arguments = parser.parse_args()
+
+    points = read_points(arguments.data)
+    sources = read_sources(arguments.sources)
+    rules = read_exclusions(arguments.exclusions)
+    plan = read_cover_points(arguments.cover_points)
+    failed = False
+
+    # Merge over instances and benches
+    merged = collections.defaultdict(int)
+    user = collections.defaultdict(int)
+    for point in points:
+        kind = kind_of(point)
+        if kind is None:
+            continue
+        if kind == KIND_USER:
+            user[point.get("h", "") + "." + point.get("o", "")] += point["count"]
+            continue
+        file_name = os.path.normpath(point.get("f", ""))
+        if file_name not in sources:
+            continue
+        key = (file_name, int(point.get("l", 0)), point.get("n", ""), kind,
+               point.get("o", ""), tuple(sorted(lines_of(point))))
+        merged[key] += point["count"]
+
+    # Per file tallies
+    line_counts = collections.defaultdict(dict)
+    branches = collections.defaultdict(list)
+    excluded_count = collections.Counter()
+    for (file_name, line, column, kind, comment, lines), count in merged.items():
+        if kind == KIND_LINE:
+            for each in lines:
+                if excluded(rules, file_name, each, KIND_LINE):
+                    excluded_count[KIND_LINE] += 1
+                    continue
+                line_counts[file_name][each] = min(line_counts[file_name].get(each, count), count)
+        elif excluded(rules, file_name, line, KIND_BRANCH):
+            excluded_count[KIND_BRANCH] += 1
+        else:
+            branches[file_name].append((line, column, comment, count))
+
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    print(f"{'File':<32} {'Lines':>13} {'%':>7} {'Branches':>13} {'%':>7}")
+    total = collections.Counter()
+    for file_name in sources:
+        lines = line_counts.get(file_name, {})
+        arms = branches.get(file_name, [])
+        line_hit = sum(1 for count in lines.values() if count > 0)
+        arm_hit = sum(1 for arm in arms if arm[3] > 0)
+        total.update(lines=len(lines), lines_hit=line_hit, arms=len(arms), arms_hit=arm_hit)
+        if not lines and not arms:
+            print(f"{file_name:<32} {'no points':>13}")
+            continue
+        print(f"{file_name:<32} {line_hit:>6}/{len(lines):<6} {percent(line_hit, len(lines)):>6.1f}%"
+              f" {arm_hit:>6}/{len(arms):<6} {percent(arm_hit, len(arms)):>6.1f}%")
+    line_total = percent(total["lines_hit"], total["lines"])
+    arm_total = percent(total["arms_hit"], total["arms"])
+    print(f"{'Total':<32} {total['lines_hit']:>6}/{total['lines']:<6} {line_total:>6.1f}%"
+          f" {total['arms_hit']:>6}/{total['arms']:<6} {arm_total:>6.1f}%")
+    print(f"excluded: {excluded_count[KIND_LINE]} line points, "
+          f"{excluded_count[KIND_BRANCH]} branch points")
+
+    if total["lines"] == 0 or total["arms"] == 0:
+        print("no line or branch point of the RTL was found in the data")
+        failed = True
+    if line_total < arguments.limit:
+        print(f"lines: {line_total:.1f}% is below the specification's {arguments.limit:.0f}%")
+        failed = True
+    if arm_total < arguments.limit:
+        print(f"branches: {arm_total:.1f}% is below the specification's {arguments.limit:.0f}%")
+        failed = True
+    for rule in rules:
+        if rule["used"] == 0:
+            print(f"{rule['where']}: exclusion matches no point")
+            failed = True
+
+    # Uncovered lines and branches
+    if arguments.uncovered:
+        with open(arguments.uncovered, "w", encoding="utf-8") as handle:
+            for file_name in sources:
+                missed = sorted(line for line, count in line_counts.get(file_name, {}).items()
+                                if count == 0)
+                arms = sorted(arm for arm in branches.get(file_name, []) if arm[3] == 0)
+                if not missed and not arms:
+                    continue
+                with open(file_name, encoding="utf-8", errors="replace") as source:
+                    text = source.read().split("\n")
+                handle.write(f"== {file_name}\n")
+                for line in missed:
+                    handle.write(f"line   {line:>5}: {text[line - 1].strip()}\n")
+                for line, column, comment, _ in arms:
+                    handle.write(f"branch {line:>5} {comment:<6}: {text[line - 1].strip()}\n")
+
+    # Cover points of the test plan
+    print()
+    print("Cover points of the test plan")
+    listed = set()
+    missed_required = 0
+    for entry in plan:
+        names = [name for name in user if name.endswith(entry["name"])]
+        listed.update(names)
+        if not names:
+            print(f"  {entry['name']:<44} NOT IN THE DATA  {entry['text']}")
+            if entry["status"] == "required":
+                missed_required += 1
+            continue
+        count = sum(user[name] for name in names)
+        state = "hit" if count else ("MISSED" if entry["status"] == "required" else "missed, planned")
+        if not count and entry["status"] == "required":
+            missed_required += 1
+        print(f"  {entry['name']:<44} {count:>9} {state:<16} {entry['text']}")
+    if missed_required:
+        print(f"{missed_required} required cover points missed")
+        failed = True
+
+    others = sorted(name for name in user if name not in listed)
+    hit = sum(1 for name in others if user[name])
+    print(f"other cover points of the checkers: {hit} of {len(others)} hit")
+    for name in others:
+        if not user[name]:
+            print(f"  missed: {name}")
+
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
