@@ -5,8 +5,10 @@
 """Read the merged coverage data, apply the exclusions and print the figures.
 
 Points are merged over instances, parameter sets and benches by file, line,
-column and kind. A line counts as covered when every line point on it has
-been reached, as in the annotated sources.
+column and kind. The lines of a file are those that a line or branch point
+names, and a line counts as covered when every point that names it has been
+reached, as in the annotated sources. Branches are the arms of if, case and
+conditional operators in procedural code.
 """
 
 import argparse
@@ -109,19 +111,7 @@ def read_cover_points(path):
 # Classification
 # -----------------------------------------------------------------------------
 def kind_of(point):
-    page = point.get("page", "")
-    if page.startswith("v_user"):
-        return KIND_USER
-    if page.startswith("v_branch"):
-        return KIND_BRANCH
-    if page.startswith("v_line"):
-        return KIND_BRANCH if point.get("o", "") in BRANCH_COMMENTS else KIND_LINE
-    return None
-
-
-# Arms of an if or a case, which also count as branches when Verilator puts
-# them on the line page.
-BRANCH_COMMENTS = {"if", "else", "elsif", "case", "case_default", "default"}
+    return {"line": KIND_LINE, "branch": KIND_BRANCH, "user": KIND_USER}.get(point.get("t"))
 
 
 def lines_of(point):
@@ -130,8 +120,6 @@ def lines_of(point):
     for part in filter(None, spec.split(",")):
         low, _, high = part.partition("-")
         lines.update(range(int(low), int(high or low) + 1))
-    if not lines:
-        lines.add(int(point.get("l", 0)))
     return lines
 
 
@@ -171,7 +159,7 @@ def main():
         if kind is None:
             continue
         if kind == KIND_USER:
-            user[point.get("h", "") + "." + point.get("o", "")] += point["count"]
+            user[point.get("h", "")] += point["count"]
             continue
         file_name = os.path.normpath(point.get("f", ""))
         if file_name not in sources:
@@ -185,13 +173,14 @@ def main():
     branches = collections.defaultdict(list)
     excluded_count = collections.Counter()
     for (file_name, line, column, kind, comment, lines), count in merged.items():
+        for each in lines:
+            if excluded(rules, file_name, each, KIND_LINE):
+                excluded_count[KIND_LINE] += 1
+                continue
+            line_counts[file_name][each] = min(line_counts[file_name].get(each, count), count)
         if kind == KIND_LINE:
-            for each in lines:
-                if excluded(rules, file_name, each, KIND_LINE):
-                    excluded_count[KIND_LINE] += 1
-                    continue
-                line_counts[file_name][each] = min(line_counts[file_name].get(each, count), count)
-        elif excluded(rules, file_name, line, KIND_BRANCH):
+            continue
+        if excluded(rules, file_name, line, KIND_BRANCH):
             excluded_count[KIND_BRANCH] += 1
         else:
             branches[file_name].append((line, column, comment, count))
