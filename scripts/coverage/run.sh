@@ -134,8 +134,16 @@ run_one() {
 export -f run_one
 export out limit
 
+# Longest runs first, by their cycle budget, so that the slots stay full
+sort_runs() {
+  while read -r line; do
+    cycles=$(grep -o '+CYCLES=[0-9]*' <<< "$line" | cut -d= -f2)
+    echo "${cycles:-0} $line"
+  done < "$runs" | sort -k1,1nr -s | cut -d' ' -f2-
+}
+
 start=$(date +%s)
-tr '\n' '\0' < "$runs" | xargs -0 -P "$cov_jobs" -I{} bash -c 'read -r k n s p <<< "$1"; run_one "$k" "$n" "$s" "$p"' _ {}
+sort_runs | tr '\n' '\0' | xargs -0 -P "$cov_jobs" -I{} bash -c 'read -r k n s p <<< "$1"; run_one "$k" "$n" "$s" "$p"' _ {}
 echo "runs: $(( $(date +%s) - start )) s with $cov_jobs side by side"
 
 # -----------------------------------------------------------------------------
