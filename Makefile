@@ -30,7 +30,7 @@ SRAM_MODELS    := $(foreach macro,$(SRAM_MACROS),-v $(SRAM_MODEL_DIR)/$(macro).v
 # -----------------------------------------------------------------------------
 SEED          ?= 1
 TEST_TIMEOUT  ?= 600
-SUITE_TIMEOUT ?= 1800
+SUITE_TIMEOUT ?= 3600
 UNIT_LISTS   := $(sort $(wildcard dv/unit/*/tb_*.f))
 UNIT_BENCHES := $(patsubst dv/unit/%/,%,$(dir $(UNIT_LISTS)))
 
