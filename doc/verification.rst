@@ -459,8 +459,10 @@ MOVE needs an entry placed by an earlier command, so the MOVE half of
 slot_bmc is not reached within its depth either.
 
 The grant proof holds its own helpers as assertions: bank bindings are legal,
-the engine and the placement unit stay idle until the sweep ends, and a
-waiting request has seen no grant slot since it was raised.
+the engine and the placement unit stay idle until the sweep ends, a waiting
+request has seen no grant slot since it was raised, and no service operation
+of the re-encode sequencer, which the harness does not have, is ever
+started.
 
 The completion bound allows 24 slot operations (a search and a write for one
 new entry, three slots for each of the seven other rows moved, and the

@@ -35,6 +35,9 @@ module dnb_fv_grant #(
       f_init_quiet : assert (u_env.init_quiet);
       f_wait : assert (u_env.wait_ok);
       f_grant : assert (u_env.req_wait_q < 4'd8);
+      // The harness has no re-encode sequencer, so no service operation and
+      // no in-place rewrite ever starts
+      f_no_service : assert (!u_env.u_ue.svc_q && u_env.u_ue.state < 5'd18 && u_env.u_ue.pn_idle);
     end
   end
 
@@ -51,6 +54,10 @@ module dnb_fv_grant #(
 
   a_bind :
   assert property (@(posedge clk) disable iff (!rst_n) u_env.bind_ok);
+
+  a_no_service :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !u_env.u_ue.svc_q && u_env.u_ue.state < 5'd18 && u_env.u_ue.pn_idle);
 
 `endif
 
