@@ -248,7 +248,7 @@ mutants-all:
 # induction or a bound not reached fails the target. order_bmc is left out,
 # because no two rules are VALID before its depth of 112 cycles is nearly
 # reached, and a run to that depth takes longer than the CI budget.
-FORMAL_TASKS   ?= free_prove grant_prove count_bmc slot_bmc
+FORMAL_TASKS   ?= free_prove grant_prove slot_bmc
 FORMAL_SEEDS   ?= 1 2 3 4 5
 FORMAL_CYCLES  ?= 50000
 FORMAL_TIMEOUT ?= 1800

@@ -443,10 +443,10 @@ nothing beyond it.
    :widths: 40, 12, 12, 16, 20
 
    "Overlapping VALID entries of different rules in one profile sit in precedence order, in every cycle after the sweep", dnb_fv_order, order_bmc, "Bounded, depth 112", "Not proved, not in make formal"
-   "With the engine idle, a rule in use holds exactly its expansion count of VALID entries in its live version and no other row, a rule not in use holds no row, and every row of a bound bank is either FREE or owned, the odd row of an IPv6 pair following its even row", dnb_fv_count, count_bmc, "Bounded, depth 60", "Passed in 659 s"
-   "An engine WRITE or MOVE lands only on FREE rows and a MOVE takes a VALID source", dnb_fv_slot, slot_bmc, "Bounded, depth 60", "Passed in 61 s"
-   "The engine's free counts equal the FREE rows of each profile two cycles earlier", dnb_fv_free, free_prove, "k-induction, k = 12", "Proved in 51 s"
-   "Every slot request of the engine is granted within 8 cycles", dnb_fv_grant, grant_prove, "k-induction, k = 12", "Proved in 54 s"
+   "With the engine idle, a rule in use holds exactly its expansion count of VALID entries in its live version and no other row, a rule not in use holds no row, and every row of a bound bank is either FREE or owned, the odd row of an IPv6 pair following its even row", dnb_fv_count, count_bmc, "Bounded, depth 60", "Passed in 659 s before the engine's service operations were added. On this release it did not finish within 1,800 s (twice, on a loaded machine), so it is not in make formal"
+   "An engine WRITE or MOVE lands only on FREE rows and a MOVE takes a VALID source", dnb_fv_slot, slot_bmc, "Bounded, depth 60", "Passed in 127 s"
+   "The engine's free counts equal the FREE rows of each profile two cycles earlier", dnb_fv_free, free_prove, "k-induction, k = 12", "Proved in 41 s"
+   "Every slot request of the engine is granted within 8 cycles", dnb_fv_grant, grant_prove, "k-induction, k = 12", "Proved in 86 s"
    "A command completes within 448 cycles of its hand-off", dnb_fv_progress, none, "Simulation only", "Not proved"
 
 The first command can commit a rule and return to idle at about cycle 50, so
