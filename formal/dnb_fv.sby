@@ -49,6 +49,7 @@ dnb_fv_src.f
 ../rtl/ue/dnb_ue_find.v
 ../rtl/ue/dnb_ue_expand.v
 ../rtl/ue/dnb_ue_free.v
+../rtl/ue/dnb_ue_fields.v
 ../rtl/ue/dnb_ue_check.v
 ../rtl/ue/dnb_ue_entry.v
 ../rtl/ue/dnb_ue_bounds.v

@@ -5,6 +5,7 @@ dnb_ue_tree.v
 dnb_ue_find.v
 dnb_ue_expand.v
 dnb_ue_free.v
+dnb_ue_fields.v
 dnb_ue_check.v
 dnb_ue_entry.v
 dnb_ue_bounds.v

@@ -2,6 +2,7 @@
 rtl/ue/dnb_ue_tree.v
 rtl/ue/dnb_ue_find.v
 rtl/ue/dnb_ue_expand.v
+rtl/ue/dnb_ue_fields.v
 rtl/rs/dnb_rs_check.v
 rtl/rs/dnb_rs_vec.v
 rtl/rs/dnb_rs_seq.v

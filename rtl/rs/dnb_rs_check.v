@@ -49,7 +49,7 @@ module dnb_rs_check (
   input wire [DNB_RE_ENTRY_W-1:0] rs_entry;
   input wire [DNB_PROF_W-1:0] rs_entry_profile;
   output wire rs_entry_rsvd;
-  output reg [7:0] rs_field_reason;
+  output wire [7:0] rs_field_reason;
 
   // ===========================================================================
   // Check 1, record
@@ -100,41 +100,11 @@ module dnb_rs_check (
   assign rs_entry_rsvd = |(entry_e0 & DNB_REL_E0_RSVD) | |(entry_src & DNB_PF_RSVD)
                        | |(entry_dst & DNB_PF_RSVD) | |entry_e3;
 
-  wire [DNB_PORT_W-1:0] src_lo = entry_src[DNB_PF_LO+:DNB_PORT_W];
-  wire [DNB_PORT_W-1:0] src_hi = entry_src[DNB_PF_HI+:DNB_PORT_W];
-  wire [1:0] src_mode = entry_src[DNB_PF_MODE+:2];
-  wire src_layer = entry_src[DNB_PF_LAYER];
-  wire [DNB_CODE_W-1:0] src_code = entry_src[DNB_PF_CODE+:DNB_CODE_W];
-  wire [DNB_PORT_W-1:0] dst_lo = entry_dst[DNB_PF_LO+:DNB_PORT_W];
-  wire [DNB_PORT_W-1:0] dst_hi = entry_dst[DNB_PF_HI+:DNB_PORT_W];
-  wire [1:0] dst_mode = entry_dst[DNB_PF_MODE+:2];
-  wire dst_layer = entry_dst[DNB_PF_LAYER];
-  wire [DNB_CODE_W-1:0] dst_code = entry_dst[DNB_PF_CODE+:DNB_CODE_W];
-
-  wire src_coded = (src_mode == DNB_PM_CODED);
-  wire dst_coded = (dst_mode == DNB_PM_CODED);
-  wire src_bounded = (src_mode == DNB_PM_RANGE) | src_coded;
-  wire dst_bounded = (dst_mode == DNB_PM_RANGE) | dst_coded;
-  wire is_ipv6 = (rs_entry_profile == DNB_PROF_IPV6);
-
-  wire bad_mode = (src_mode == DNB_PM_BAD) | (dst_mode == DNB_PM_BAD);
-  wire bad_order = (src_bounded & (src_lo > src_hi)) | (dst_bounded & (dst_lo > dst_hi));
-  wire bad_layer = is_ipv6 & ((src_coded & src_layer) | (dst_coded & dst_layer));
-  wire bad_code = (src_coded & ((src_code == {DNB_CODE_W{1'b0}}) | (src_code > CODE_MAX)))
-                | (dst_coded & ((dst_code == {DNB_CODE_W{1'b0}}) | (dst_code > CODE_MAX)));
-
-  always @(*) begin
-    if (bad_mode) begin
-      rs_field_reason = DNB_CR_FIELD_MODE;
-    end else if (bad_order) begin
-      rs_field_reason = DNB_CR_RANGE_ORDER;
-    end else if (bad_layer) begin
-      rs_field_reason = DNB_CR_LAYER;
-    end else if (bad_code) begin
-      rs_field_reason = DNB_CR_CODE;
-    end else begin
-      rs_field_reason = DNB_CR_NONE;
-    end
-  end
+  dnb_ue_fields u_fields (
+      .src    (entry_src),
+      .dst    (entry_dst),
+      .is_ipv6(rs_entry_profile == DNB_PROF_IPV6),
+      .reason (rs_field_reason)
+  );
 
 endmodule

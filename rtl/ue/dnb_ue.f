@@ -4,6 +4,7 @@ rtl/ue/dnb_ue_find.v
 rtl/ue/dnb_ue_expand.v
 rtl/ue/dnb_ue_free.v
 rtl/ue/dnb_ue_rtab.v
+rtl/ue/dnb_ue_fields.v
 rtl/ue/dnb_ue_check.v
 rtl/ue/dnb_ue_entry.v
 rtl/ue/dnb_ue_bounds.v

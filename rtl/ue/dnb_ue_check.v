@@ -27,7 +27,6 @@ module dnb_ue_check #(
   `include "dnb_cmd_defs.vh"
 
   localparam VALUE_W = 2 * KEY_W;
-  localparam [6:0] CODE_MAX = DNB_SLOTS;
 
   // ===========================================================================
   // Ports
@@ -101,27 +100,15 @@ module dnb_ue_check #(
   wire is_modify = (opcode == DNB_CMD_MODIFY);
   wire is_ipv6 = (profile == DNB_PROF_IPV6);
 
-  wire [15:0] src_lo = src[DNB_PF_LO+:16];
-  wire [15:0] src_hi = src[DNB_PF_HI+:16];
-  wire [1:0] src_mode = src[DNB_PF_MODE+:2];
-  wire src_layer = src[DNB_PF_LAYER];
-  wire [6:0] src_code = src[DNB_PF_CODE+:7];
-  wire [15:0] dst_lo = dst[DNB_PF_LO+:16];
-  wire [15:0] dst_hi = dst[DNB_PF_HI+:16];
-  wire [1:0] dst_mode = dst[DNB_PF_MODE+:2];
-  wire dst_layer = dst[DNB_PF_LAYER];
-  wire [6:0] dst_code = dst[DNB_PF_CODE+:7];
+  wire [7:0] field_reason;
 
-  wire src_coded = (src_mode == DNB_PM_CODED);
-  wire dst_coded = (dst_mode == DNB_PM_CODED);
-  wire src_bounded = (src_mode == DNB_PM_RANGE) || src_coded;
-  wire dst_bounded = (dst_mode == DNB_PM_RANGE) || dst_coded;
+  dnb_ue_fields u_fields (
+      .src    (src),
+      .dst    (dst),
+      .is_ipv6(is_ipv6),
+      .reason (field_reason)
+  );
 
-  wire bad_mode = (src_mode == DNB_PM_BAD) || (dst_mode == DNB_PM_BAD);
-  wire bad_order = (src_bounded && src_lo > src_hi) || (dst_bounded && dst_lo > dst_hi);
-  wire bad_layer = is_ipv6 && ((src_coded && src_layer) || (dst_coded && dst_layer));
-  wire bad_code = (src_coded && (src_code == 7'd0 || src_code > CODE_MAX))
-                || (dst_coded && (dst_code == 7'd0 || dst_code > CODE_MAX));
   wire bad_value_mask = |(value & mask);
 
   always @(*) begin
@@ -135,14 +122,8 @@ module dnb_ue_check #(
       reason = DNB_CR_PROFILE;
     end else if (rsvd_other) begin
       reason = DNB_CR_RESERVED;
-    end else if (bad_mode) begin
-      reason = DNB_CR_FIELD_MODE;
-    end else if (bad_order) begin
-      reason = DNB_CR_RANGE_ORDER;
-    end else if (bad_layer) begin
-      reason = DNB_CR_LAYER;
-    end else if (bad_code) begin
-      reason = DNB_CR_CODE;
+    end else if (field_reason != DNB_CR_NONE) begin
+      reason = field_reason;
     end else if (bad_value_mask) begin
       reason = DNB_CR_VALUE_MASK;
     end else begin
