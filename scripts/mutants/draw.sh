@@ -66,6 +66,13 @@ if [[ ! -f $table ]]; then
   } > "$table"
 fi
 next_id=$(awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > m) m = n } END { print m + 1 }' "$table")
+if [[ -n ${FIRST_ID:-} ]]; then
+  if awk -F'\t' -v first="$FIRST_ID" '$1 ~ /^M[0-9]+$/ && substr($1, 2) + 0 >= first { found = 1 } END { exit !found }' "$table"; then
+    echo "ids from M$FIRST_ID are already in the table" >&2
+    exit 1
+  fi
+  next_id=$FIRST_ID
+fi
 
 # -----------------------------------------------------------------------------
 # Candidate lines
