@@ -3,11 +3,14 @@
 // =============================================================================
 
 module dnb_sram_scrub_chk #(
-    parameter AW = 11
+    parameter AW         = 11,
+    parameter WAIT_LIMIT = 8,
+    parameter SPACING    = 8
 ) (
     input logic          clk,
     input logic          rst_n,
     input logic          sc_req,
+    input logic          sc_first,
     input logic          sc_we,
     input logic [AW-1:0] sc_addr,
     input logic          sc_gnt,
@@ -57,6 +60,26 @@ module dnb_sram_scrub_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) sc_gnt |-> !sc_wr_seen)
   else $error("scrub granted in a cycle that another port wrote");
 
+  // A store grants the scrub in one cycle of every SPACING at most, so a
+  // claimed access is granted within SPACING cycles of its claim.
+  int refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) refused <= 0;
+    else if (!sc_req || sc_gnt) refused <= 0;
+    else refused <= refused + 1;
+  end
+
+  a_share_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) refused < WAIT_LIMIT + SPACING)
+  else $error("scrub request refused for %0d cycles", refused);
+
+  a_claim_after_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_first |-> refused >= WAIT_LIMIT)
+  else $error("scrub claim before its wait limit");
+
+  c_claim_granted : cover property (@(posedge clk) disable iff (!rst_n) sc_first && sc_gnt);
+
   // ===========================================================================
   // Write-back
   // ===========================================================================
@@ -82,11 +105,14 @@ module dnb_sram_scrub_chk #(
 endmodule
 
 bind dnb_sc_sram_scrub dnb_sram_scrub_chk #(
-    .AW(AW)
+    .AW        (AW),
+    .WAIT_LIMIT(WAIT_LIMIT),
+    .SPACING   (8)
 ) u_sram_scrub_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .sc_req          (sc_req),
+    .sc_first        (sc_first),
     .sc_we           (sc_we),
     .sc_addr         (sc_addr),
     .sc_gnt          (sc_gnt),

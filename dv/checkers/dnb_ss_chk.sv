@@ -32,7 +32,9 @@ module dnb_ss_chk #(
     input logic [346:0] ss_hu_rdata,
     input logic         ss_hu_corrected,
     input logic         ss_hu_uncorrectable,
-    input logic         ss_init_done
+    input logic         ss_init_done,
+    input logic         scrub_first,
+    input logic         scrub_gnt
 );
 
   logic         past_valid;
@@ -84,15 +86,32 @@ module dnb_ss_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ss_hu_ack |-> hu_ss_req)
   else $error("host acknowledged without request");
 
-  // Engine first, host second
+  // Engine first, host second, except in a cycle the background scrub claims
   a_engine_first :
-  assert property (@(posedge clk) disable iff (!rst_n) ss_init_done && ue_ss_req |-> ss_ue_ack)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_init_done && ue_ss_req && !scrub_first |-> ss_ue_ack)
   else $error("engine request not acknowledged at once");
 
   a_host_not_starved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ss_init_done && hu_ss_req && !ue_ss_req |-> ss_hu_ack)
+      ss_init_done && hu_ss_req && !ue_ss_req && !scrub_first |-> ss_hu_ack)
   else $error("host request waits while the engine is idle");
+
+  // The claimed cycle is granted, and the engine waits one cycle at most
+  a_claim_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_first |-> scrub_gnt && acks == 0)
+  else $error("claimed scrub cycle not granted, or shared with a port");
+
+  a_engine_waits_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_init_done && ue_ss_req && !ss_ue_ack |=> ss_ue_ack)
+  else $error("engine request waited more than one cycle");
+
+  c_claim_over_engine :
+  cover property (@(posedge clk) disable iff (!rst_n) scrub_first && ue_ss_req);
+  c_claim_over_all :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      scrub_first && ue_ss_req && sc_ss_req && hu_ss_req);
 
   // Requests held until acknowledged
   a_ue_hold :
@@ -216,5 +235,7 @@ bind dnb_ss_store dnb_ss_chk #(
     .ss_hu_rdata        (ss_hu_rdata),
     .ss_hu_corrected    (ss_hu_corrected),
     .ss_hu_uncorrectable(ss_hu_uncorrectable),
-    .ss_init_done       (ss_init_done)
+    .ss_init_done       (ss_init_done),
+    .scrub_first        (scrub_first),
+    .scrub_gnt          (scrub_gnt)
 );

@@ -157,9 +157,14 @@ module dnb_as_store (
   reg  [DNB_ACT_ECC_W-1:0] ram_wdata;
   wire [DNB_ACT_ECC_W-1:0] ram_rdata;
 
-  // The host and then the engine own the port only in the bubble's S7 cycle
-  assign host_issue   = as_init_done & hu_as_req & ms_slot_vec[HOST_SLOT] & ~port_busy;
-  assign engine_issue = as_init_done & ue_as_req & ~hu_as_req & ms_slot_vec[HOST_SLOT] & ~port_busy;
+  // The host and then the engine own the port only in the bubble's S7 cycle.
+  // A scrub access refused for a frame takes the next bubble from both.
+  wire                     scrub_first;
+
+  assign host_issue   = as_init_done & hu_as_req & ms_slot_vec[HOST_SLOT] & ~port_busy
+                      & ~scrub_first;
+  assign engine_issue = as_init_done & ue_as_req & ~hu_as_req & ms_slot_vec[HOST_SLOT] & ~port_busy
+                      & ~scrub_first;
   assign port_issue   = host_issue | engine_issue;
   assign port_we      = host_issue ? hu_as_we : ue_as_we;
   assign port_addr    = host_issue ? hu_as_addr : ue_as_addr;
@@ -167,7 +172,7 @@ module dnb_as_store (
   assign lookup_read = as_init_done & pr_hit_s7_d;
 
   // ===========================================================================
-  // Background scrub, bubble cycles the host leaves free
+  // Background scrub, bubble cycles the ports leave free
   // ===========================================================================
   wire                     scrub_req;
   wire                     scrub_we;
@@ -192,13 +197,15 @@ module dnb_as_store (
   dnb_sc_sram_scrub #(
       .WORDS (DNB_ACT_WORDS),
       .AW    (DNB_ACT_AW),
-      .DATA_W(DNB_ACT_W),
-      .GAP   (1)
+      .DATA_W    (DNB_ACT_W),
+      .GAP       (1),
+      .WAIT_LIMIT(DNB_FRAME)
   ) u_scrub (
       .clk             (clk),
       .rst_n           (rst_n),
       .sc_en           (sc_scrub_en & as_init_done),
       .sc_req          (scrub_req),
+      .sc_first        (scrub_first),
       .sc_we           (scrub_we),
       .sc_addr         (scrub_addr),
       .sc_wdata        (scrub_wdata),

@@ -3,15 +3,17 @@
 // =============================================================================
 
 module dnb_sc_sram_scrub #(
-    parameter WORDS  = 2048,
-    parameter AW     = 11,
-    parameter DATA_W = 32,
-    parameter GAP    = 1
+    parameter WORDS      = 2048,
+    parameter AW         = 11,
+    parameter DATA_W     = 32,
+    parameter GAP        = 1,
+    parameter WAIT_LIMIT = 8
 ) (
     clk,
     rst_n,
     sc_en,
     sc_req,
+    sc_first,
     sc_we,
     sc_addr,
     sc_wdata,
@@ -26,6 +28,8 @@ module dnb_sc_sram_scrub #(
 
   localparam [31:0] LAST_ADDR = WORDS - 1;
   localparam GAP_W = (GAP > 1) ? $clog2(GAP) : 1;
+  localparam WAIT_W = $clog2(WAIT_LIMIT + 1);
+  localparam [31:0] WAIT_LAST = WAIT_LIMIT;
   // The gap counts from a read grant, and IDLE and READ take one cycle each
   localparam [31:0] GAP_START = (GAP > 2) ? GAP - 2 : 0;
 
@@ -41,6 +45,7 @@ module dnb_sc_sram_scrub #(
   input wire rst_n;
   input wire sc_en;
   output wire sc_req;
+  output wire sc_first;
   output wire sc_we;
   output wire [AW-1:0] sc_addr;
   output wire [DATA_W-1:0] sc_wdata;
@@ -77,10 +82,10 @@ module dnb_sc_sram_scrub #(
   // its write-back is dropped and the newer contents stay.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sc_state     <= ST_IDLE;
-      sc_addr_q    <= {AW{1'b0}};
-      sc_gap       <= {GAP_W{1'b0}};
-      sc_stale     <= 1'b0;
+      sc_state  <= ST_IDLE;
+      sc_addr_q <= {AW{1'b0}};
+      sc_gap    <= {GAP_W{1'b0}};
+      sc_stale  <= 1'b0;
     end else begin
       if (!gap_over) begin
         sc_gap <= sc_gap - 1'b1;
@@ -120,6 +125,25 @@ module dnb_sc_sram_scrub #(
       end
     end
   end
+
+  // ===========================================================================
+  // Guaranteed share
+  // ===========================================================================
+  // A request refused for WAIT_LIMIT cycles goes ahead of every other port until
+  // it is granted, so steady traffic on those ports cannot hold the pass off.
+  reg [WAIT_W-1:0] sc_refused;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_refused <= {WAIT_W{1'b0}};
+    end else if (!sc_req || sc_gnt) begin
+      sc_refused <= {WAIT_W{1'b0}};
+    end else if (sc_refused != WAIT_LAST[WAIT_W-1:0]) begin
+      sc_refused <= sc_refused + 1'b1;
+    end
+  end
+
+  assign sc_first = sc_req & (sc_refused == WAIT_LAST[WAIT_W-1:0]);
 
   // Corrected word held for the write-back
   always @(posedge clk) begin

@@ -120,18 +120,22 @@ module dnb_ss_store #(
   // Port arbitration
   // ===========================================================================
 
-  // Fixed priority engine, host, scrubber. The host is never starved while
-  // the engine is idle, and direct access only runs with the engine paused.
-  assign ss_ue_ack = ss_init_done && ue_ss_req;
-  assign ss_hu_ack = ss_init_done && hu_ss_req && !ue_ss_req;
-  assign ss_sc_ack = ss_init_done && sc_ss_req && !ue_ss_req && !hu_ss_req;
-
-  // Background scrub, last in line
+  // Fixed priority engine, host, scrubber, background scrub. The host is
+  // never starved while the engine is idle, and direct access only runs with
+  // the engine paused. A background access refused for a frame takes the
+  // next cycle from all three ports.
   wire scrub_req;
+  wire scrub_first;
   wire scrub_we;
   wire [RAM_AW-1:0] scrub_addr;
   wire [DNB_CONTENT_W-1:0] scrub_wdata;
-  wire scrub_gnt = ss_init_done && scrub_req && !ue_ss_req && !hu_ss_req && !sc_ss_req;
+
+  assign ss_ue_ack = ss_init_done && ue_ss_req && !scrub_first;
+  assign ss_hu_ack = ss_init_done && hu_ss_req && !ue_ss_req && !scrub_first;
+  assign ss_sc_ack = ss_init_done && sc_ss_req && !ue_ss_req && !hu_ss_req && !scrub_first;
+
+  wire scrub_gnt = ss_init_done && scrub_req
+                && (scrub_first || (!ue_ss_req && !hu_ss_req && !sc_ss_req));
 
   wire access = !ss_init_done || ss_ue_ack || ss_hu_ack || ss_sc_ack || scrub_gnt;
 
@@ -280,17 +284,19 @@ module dnb_ss_store #(
   // ===========================================================================
 
   // One read per frame at most, so a pass of 1,024 words takes about 8,200
-  // cycles when the other ports leave the store idle.
+  // cycles with idle ports and at most twice that with saturated ones.
   dnb_sc_sram_scrub #(
-      .WORDS (WORDS),
-      .AW    (RAM_AW),
-      .DATA_W(DNB_CONTENT_W),
-      .GAP   (DNB_FRAME)
+      .WORDS     (WORDS),
+      .AW        (RAM_AW),
+      .DATA_W    (DNB_CONTENT_W),
+      .GAP       (DNB_FRAME),
+      .WAIT_LIMIT(DNB_FRAME)
   ) u_scrub (
       .clk             (clk),
       .rst_n           (rst_n),
       .sc_en           (sc_scrub_en && ss_init_done),
       .sc_req          (scrub_req),
+      .sc_first        (scrub_first),
       .sc_we           (scrub_we),
       .sc_addr         (scrub_addr),
       .sc_wdata        (scrub_wdata),

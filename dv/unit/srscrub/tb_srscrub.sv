@@ -277,16 +277,29 @@ module tb_srscrub_action #(
     end
   end
 
-  // A pass ends when the scrub address wraps to zero
+  // A pass ends when the scrub address wraps to zero. Passes that start and
+  // end with the direct port saturated are counted apart.
   logic [DNB_ACT_AW-1:0] last_scrub_addr;
+  bit saturate = 1'b0;
+  longint sat_start = -1;
+  int sat_passes = 0;
+  int sat_pass_max = 0;
+  int claims = 0;
+  int sat_accesses = 0;
+
   always @(posedge clk) begin
     if (rst_n && as_init_done) begin
+      if (u_as.scrub_first && u_as.scrub_issue && hu_as_req) claims++;
       if (u_as.u_scrub.sc_addr_q == '0 && last_scrub_addr == DNB_ACT_AW'(WORDS - 1)) begin
         if (pass_start >= 0) begin
           automatic int length = int'(cycle - pass_start);
           passes++;
           if (length > pass_max) pass_max = length;
           if (pass_min == 0 || length < pass_min) pass_min = length;
+          if (saturate && sat_start >= 0 && pass_start >= sat_start) begin
+            sat_passes++;
+            if (length > sat_pass_max) sat_pass_max = length;
+          end
         end
         pass_start = cycle;
       end
@@ -448,6 +461,29 @@ module tb_srscrub_action #(
       repeat (100) @(negedge clk);
       check_repairs(1'b0);
     end
+
+    // Direct port requesting in every bubble for three passes, with upsets
+    saturate  = 1'b1;
+    sat_start = cycle;
+    fork
+      while (saturate) begin
+        if ($urandom_range(3) == 0) host_write(DNB_ACT_AW'(clean_word()), $urandom);
+        else host_read_check(DNB_ACT_AW'($urandom));
+        sat_accesses++;
+      end
+      while (sat_passes < 3 && cycle - sat_start < 4 * LIMIT_CYCLES) begin
+        if ($urandom_range(9) == 0) upset(clean_word(), 1);
+        repeat (100) @(negedge clk);
+      end
+    join_any
+    saturate = 1'b0;
+    wait fork;
+    checks++;
+    if (sat_passes < 3 || sat_pass_max > LIMIT_CYCLES)
+      fail($sformatf("%0d saturated passes, longest %0d cycles, limit %0d", sat_passes,
+                     sat_pass_max, LIMIT_CYCLES));
+    $display("tb_srscrub action: saturated pass %0d cycles (%0.3f ms at 64 MHz), %0d claimed bubbles, %0d direct accesses",
+             sat_pass_max, sat_pass_max / 64000.0, claims, sat_accesses);
 
     // Races between the write-back and direct writes
     for (int i = 0; i < 3; i++) race(clean_word());
@@ -691,6 +727,66 @@ module tb_srscrub_shadow #(
   end
 
   // ===========================================================================
+  // Saturated ports
+  // ===========================================================================
+  // Every port requests in every cycle, a new access after each ack, and
+  // checks its reads in order as they return.
+  typedef struct {
+    int a;
+    content_t data;
+    int kind;
+  } sat_read_t;
+  sat_read_t sat_reads[3][$];
+  bit saturate = 1'b0;
+  bit sat_served[3];
+  int sat_accesses = 0;
+  int claims = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ss_init_done) begin
+      for (int port = 0; port < 3; port++) begin
+        if (rvalid[port] && sat_reads[port].size() != 0) begin
+          automatic sat_read_t r = sat_reads[port].pop_front();
+          checks++;
+          port_reads++;
+          if (r.kind != 2 && (uncorrectable[port] || rdata[port] !== r.data))
+            fail($sformatf("saturated port %0d read %0d: uncorrectable %b or data wrong", port, r.a,
+                           uncorrectable[port]));
+        end
+        if (saturate && req[port] && ack[port]) begin
+          automatic int a = int'(addr[port]);
+          sat_served[port] = 1'b1;
+          sat_accesses++;
+          if (we[port]) begin
+            golden[a]      = wdata[port];
+            upset_kind[a]  = 0;
+            clean_cycle[a] = cycle;
+            event_seen[a]  = 1'b0;
+          end else begin
+            sat_reads[port].push_back('{a, golden[a], upset_kind[a]});
+          end
+        end
+      end
+      if (u_ss.scrub_first && (req[0] || req[1] || req[2])) claims++;
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int port = 0; port < 3; port++) begin
+      if (saturate && (!req[port] || sat_served[port])) begin
+        automatic int a = $urandom_range(WORDS - 1);
+        req[port]   = 1'b1;
+        we[port]    = (port == 0) && ($urandom_range(3) == 0) && (upset_kind[a] == 0);
+        addr[port]  = DNB_ENTRY_AW'(a);
+        wdata[port] = random_content();
+      end else if (!saturate && sat_served[port]) begin
+        req[port] = 1'b0;
+      end
+      sat_served[port] = 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Events, repairs and pass time
   // ===========================================================================
   always @(posedge clk) begin
@@ -711,7 +807,12 @@ module tb_srscrub_shadow #(
     end
   end
 
+  // Passes that start and end with the ports saturated are counted apart
   logic [DNB_ENTRY_AW-1:0] last_scrub_addr;
+  longint sat_start = -1;
+  int sat_passes = 0;
+  int sat_pass_max = 0;
+
   always @(posedge clk) begin
     if (rst_n && ss_init_done) begin
       if (u_ss.u_scrub.sc_addr_q == '0 && last_scrub_addr == DNB_ENTRY_AW'(WORDS - 1)) begin
@@ -720,6 +821,10 @@ module tb_srscrub_shadow #(
           passes++;
           if (length > pass_max) pass_max = length;
           if (pass_min == 0 || length < pass_min) pass_min = length;
+          if (saturate && sat_start >= 0 && pass_start >= sat_start) begin
+            sat_passes++;
+            if (length > sat_pass_max) sat_pass_max = length;
+          end
         end
         pass_start = cycle;
       end
@@ -847,6 +952,24 @@ module tb_srscrub_shadow #(
       repeat (100) @(negedge clk);
       check_repairs(1'b0);
     end
+
+    // Every port saturated for three passes, with upsets
+    traffic_percent = 0;
+    wait (!port_busy[0] && !port_busy[1] && !port_busy[2]);
+    saturate  = 1'b1;
+    sat_start = cycle;
+    while (sat_passes < 3 && cycle - sat_start < 4 * LIMIT_CYCLES) begin
+      if ($urandom_range(9) == 0) upset(clean_word(), 1);
+      repeat (100) @(negedge clk);
+    end
+    saturate = 1'b0;
+    repeat (4) @(negedge clk);
+    checks++;
+    if (sat_passes < 3 || sat_pass_max > LIMIT_CYCLES)
+      fail($sformatf("%0d saturated passes, longest %0d cycles, limit %0d", sat_passes,
+                     sat_pass_max, LIMIT_CYCLES));
+    $display("tb_srscrub shadow: saturated pass %0d cycles (%0.3f ms at 64 MHz), %0d claimed cycles, %0d port accesses",
+             sat_pass_max, sat_pass_max / 64000.0, claims, sat_accesses);
 
     // Races in each cycle of the window
     for (int i = 0; i < 6; i++) race(clean_word(), i % 4);
