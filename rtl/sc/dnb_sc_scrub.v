@@ -90,7 +90,7 @@ module dnb_sc_scrub #(
     input  wire       ue_sc_cmd_active,
     input  wire [9:0] ue_sc_cmd_rule_id,
     input  wire       ue_sc_cmd_version,
-    output reg        sc_ue_hard_fault,
+    output wire       sc_ue_hard_fault,
 
     // Re-encode sequencer
     output wire [9:0] sc_rs_rule_id,
@@ -98,11 +98,11 @@ module dnb_sc_scrub #(
     input  wire       rs_sc_version,
 
     // Error events
-    output reg        sc_err_valid,
-    output reg [ 3:0] sc_err_source,
-    output reg [ 1:0] sc_err_kind,
-    output reg [15:0] sc_err_location,
-    output reg [15:0] sc_err_info
+    output wire        sc_err_valid,
+    output wire [ 3:0] sc_err_source,
+    output wire [ 1:0] sc_err_kind,
+    output wire [15:0] sc_err_location,
+    output wire [15:0] sc_err_info
 );
 
   // Shared constants, only a few of them used here
@@ -118,7 +118,6 @@ module dnb_sc_scrub #(
   localparam [AW-1:0] PAIR_BIT = ROWS;
   localparam [AW-1:0] LAST_ROW = ENTRIES - 1;
   localparam [ENTRIES-1:0] ONE_HOT = 1;
-  localparam LOCATION_PAD = 16 - AW;
 
   // Sequencer states
   localparam [2:0] SEQ_IDLE = 3'd0;
@@ -172,7 +171,7 @@ module dnb_sc_scrub #(
   // ===========================================================================
   // Hard faults and the repair order
   // ===========================================================================
-  reg  [ENTRIES-1:0] hard_q;
+  wire [ENTRIES-1:0] hard_q;
   wire [ENTRIES-1:0] repair_candidate = ta_row_fault & ~hard_q;
   wire               fault_found;
   wire [     AW-1:0] fault_row;
@@ -303,13 +302,6 @@ module dnb_sc_scrub #(
     end
   end
 
-  function legal_state;
-    input [DNB_STATE_W-1:0] code;
-    begin
-      legal_state = (code == DNB_ST_FREE) | (code == DNB_ST_PENDING) | (code == DNB_ST_VALID);
-    end
-  endfunction
-
   // ===========================================================================
   // Interference with the item row
   // ===========================================================================
@@ -318,7 +310,7 @@ module dnb_sc_scrub #(
   // word cancel the check. It is then started again from the reads. A
   // broadcast before the row read needs no cancel, because the read and the
   // mirror already show its result.
-  wire [DNB_RID_W-1:0] shadow_rule_id = shadow_word[DNB_CT_RULE_ID+:DNB_RID_W];
+  wire [DNB_RID_W-1:0] shadow_rule_id;
 
   wire hit_dst = (ms_ta_row == item_row) | (ms_ta_pair & ((ms_ta_row ^ PAIR_BIT) == item_row));
   wire hit_src = (ms_ta_src_row == item_row)
@@ -338,45 +330,51 @@ module dnb_sc_scrub #(
   // ===========================================================================
   // Decision
   // ===========================================================================
-  wire [DNB_KEY_W-1:0] shadow_value = shadow_word[DNB_CT_VALUE+:DNB_KEY_W];
-  wire [DNB_KEY_W-1:0] shadow_mask = shadow_word[DNB_CT_MASK+:DNB_KEY_W];
-  wire [DNB_PRI_W-1:0] shadow_priority = shadow_word[DNB_CT_PRIORITY+:DNB_PRI_W];
-  wire shadow_version = shadow_word[DNB_CT_VERSION];
-  wire [DNB_CONTENT_W-1:0] row_word = {row_version, row_rule_id, row_priority, row_mask, row_value};
+  wire [DNB_CONTENT_W-1:0] row_word;
+  wire [DNB_STATE_W-1:0] restore_state;
+  wire restore_poison;
+  wire decide_poison;
+  wire decide_content;
+  wire decide_rule;
+  wire decide_state;
+  wire decide_shadow;
+  wire rule_written;
+  wire rule_live;
 
-  // State and poison to restore, from the mirror unless its entry is illegal
-  wire mirror_legal = legal_state(item_mirror_state);
-  wire row_state_legal = legal_state(row_state);
-  wire state_unknown = ~mirror_legal & ~row_state_legal;
-  wire [DNB_STATE_W-1:0] restore_state = mirror_legal    ? item_mirror_state
-                                       : row_state_legal ? row_state
-                                       :                   DNB_ST_VALID;
-  wire restore_poison = item_mirror_poison_ok ? item_mirror_poison : row_poison;
-  wire restore_live = (restore_state == DNB_ST_PENDING) | (restore_state == DNB_ST_VALID);
-
-  wire tag_differs = (row_rule_id != shadow_rule_id) | (row_version != shadow_version);
-  wire content_differs = (row_value != shadow_value) | (row_mask != shadow_mask)
-                       | (row_priority != shadow_priority) | tag_differs;
-  wire poison_differs = row_poison != restore_poison;
-
-  // A bad shadow word is rebuilt from a row with good parity. A live row
-  // with bad parity as well can only be poisoned.
-  wire decide_poison = (shadow_uncorrectable & row_parity_err & restore_live) | state_unknown;
-  wire decide_content = row_parity_err | poison_differs
-                      | (restore_live & ~shadow_uncorrectable & content_differs);
-  wire decide_rule = restore_live & ~shadow_uncorrectable & ~row_parity_err & tag_differs
-                   & ~decide_poison;
-  wire decide_state = row_state != restore_state;
-  wire decide_shadow = shadow_uncorrectable | shadow_corrected;
-
-  // A tag that differs keeps its state only for a live rule, for the rule
-  // version that the engine is writing, or for the new version of a rule
-  // listed by a re-encode. The last two are not live in the rule table yet.
-  wire rule_command = ue_sc_cmd_active & (ue_sc_cmd_rule_id == shadow_rule_id)
-                    & (ue_sc_cmd_version == shadow_version);
-  wire rule_listed = rs_sc_listed & (rs_sc_version == shadow_version);
-  wire rule_written = rule_command | rule_listed;
-  wire rule_live = rt_sc_rdata[DNB_RT_IN_USE] & (rt_sc_rdata[DNB_RT_VERSION] == shadow_version);
+  dnb_sc_scrub_decide u_decide (
+      .row_value            (row_value),
+      .row_mask             (row_mask),
+      .row_priority         (row_priority),
+      .row_rule_id          (row_rule_id),
+      .row_version          (row_version),
+      .row_poison           (row_poison),
+      .row_state            (row_state),
+      .row_parity_err       (row_parity_err),
+      .shadow_word          (shadow_word),
+      .shadow_corrected     (shadow_corrected),
+      .shadow_uncorrectable (shadow_uncorrectable),
+      .item_mirror_state    (item_mirror_state),
+      .item_mirror_poison   (item_mirror_poison),
+      .item_mirror_poison_ok(item_mirror_poison_ok),
+      .ue_sc_cmd_active     (ue_sc_cmd_active),
+      .ue_sc_cmd_rule_id    (ue_sc_cmd_rule_id),
+      .ue_sc_cmd_version    (ue_sc_cmd_version),
+      .rs_sc_listed         (rs_sc_listed),
+      .rs_sc_version        (rs_sc_version),
+      .rt_in_use            (rt_sc_rdata[DNB_RT_IN_USE]),
+      .rt_version           (rt_sc_rdata[DNB_RT_VERSION]),
+      .row_word             (row_word),
+      .shadow_rule_id       (shadow_rule_id),
+      .restore_state        (restore_state),
+      .restore_poison       (restore_poison),
+      .decide_poison        (decide_poison),
+      .decide_content       (decide_content),
+      .decide_rule          (decide_rule),
+      .decide_state         (decide_state),
+      .decide_shadow        (decide_shadow),
+      .rule_written         (rule_written),
+      .rule_live            (rule_live)
+  );
 
   // ===========================================================================
   // Sequencer
@@ -621,104 +619,42 @@ module dnb_sc_scrub #(
   end
 
   // ===========================================================================
-  // Hard fault record
+  // Hard faults, mirror repair and events
   // ===========================================================================
-  // A row leaves the record when anyone rewrites its contents.
-  always @(posedge clk or negedge rst_n) begin : p_hard
-    integer e;
-    if (!rst_n) begin
-      hard_q <= {ENTRIES{1'b0}};
-    end else begin
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (content_select[e]) begin
-          hard_q[e] <= 1'b0;
-        end else if (hard_found && item_row == e[AW-1:0]) begin
-          hard_q[e] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Raised while every row in error is a known hard fault
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sc_ue_hard_fault <= 1'b0;
-    end else begin
-      sc_ue_hard_fault <= (|ta_row_fault) & ~(|repair_candidate);
-    end
-  end
-
-  // ===========================================================================
-  // Mirror repair from a legal array state
-  // ===========================================================================
-  // The row is looked up in a cycle without an array operation and written
-  // in the next such cycle, so neither copy can change in between. The
-  // repair yields the event register to the sequencer.
-  wire sequencer_event = shadow_written | row_granted | hard_found;
-
-  reg repair_ready;
-  reg [AW-1:0] repair_row;
-  reg [DNB_STATE_W-1:0] repair_state;
-  reg repair_poison;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      repair_ready  <= 1'b0;
-      repair_row    <= {AW{1'b0}};
-      repair_state  <= DNB_ST_FREE;
-      repair_poison <= 1'b0;
-    end else begin
-      repair_ready  <= scrub_enable & mirror_found & op_idle & ~mr_repair
-                     & mr_illegal[mirror_row] & ~ta_row_fault[mirror_row];
-      repair_row <= mirror_row;
-      repair_state <= ta_row_state[mirror_row*DNB_STATE_W+:DNB_STATE_W];
-      repair_poison <= ta_row_error[mirror_row];
-    end
-  end
-
-  assign mr_repair = repair_ready & op_idle & ~sequencer_event;
-  assign mr_repair_row = repair_row;
-  assign mr_repair_state = repair_state;
-  assign mr_repair_poison = repair_poison;
-
-  // ===========================================================================
-  // Error events
-  // ===========================================================================
-  // The shadow store logs every error that a read of it finds, this one's
-  // included, so a shadow write-back adds a record only where it rebuilds an
-  // uncorrectable word from a row with good parity.
-  wire shadow_rebuilt = shadow_written & fix_from_row & ~fix_poisons;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sc_err_valid    <= 1'b0;
-      sc_err_source   <= DNB_ES_ARRAY;
-      sc_err_kind     <= DNB_EK_CORRECTED;
-      sc_err_location <= 16'd0;
-      sc_err_info     <= 16'd0;
-    end else begin
-      sc_err_valid <= shadow_rebuilt | row_granted | hard_found | mr_repair;
-      sc_err_info  <= 16'd0;
-      if (shadow_rebuilt) begin
-        sc_err_source   <= DNB_ES_SHADOW;
-        sc_err_kind     <= DNB_EK_CORRECTED;
-        sc_err_location <= {{LOCATION_PAD{1'b0}}, item_row};
-        sc_err_info     <= {{(16 - DNB_SHADOW_LANES) {1'b0}}, shadow_lanes};
-      end else if (row_granted) begin
-        sc_err_source   <= DNB_ES_ARRAY;
-        sc_err_kind     <= fix_poisons ? DNB_EK_POISONED : DNB_EK_CORRECTED;
-        sc_err_location <= {{LOCATION_PAD{1'b0}}, item_row};
-      end else if (hard_found) begin
-        sc_err_source   <= DNB_ES_ARRAY;
-        sc_err_kind     <= DNB_EK_HARD_FAULT;
-        sc_err_location <= {{LOCATION_PAD{1'b0}}, item_row};
-      end else if (mr_repair) begin
-        sc_err_source   <= DNB_ES_MIRROR;
-        sc_err_kind     <= DNB_EK_CORRECTED;
-        sc_err_location <= {{LOCATION_PAD{1'b0}}, repair_row};
-      end
-    end
-  end
+  dnb_sc_scrub_faults #(
+      .BANKS(BANKS),
+      .ROWS (ROWS)
+  ) u_faults (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .scrub_enable    (scrub_enable),
+      .ta_row_fault    (ta_row_fault),
+      .ta_row_error    (ta_row_error),
+      .ta_row_state    (ta_row_state),
+      .content_select  (content_select),
+      .op_idle         (op_idle),
+      .mr_illegal      (mr_illegal),
+      .mirror_found    (mirror_found),
+      .mirror_row      (mirror_row),
+      .item_row        (item_row),
+      .shadow_written  (shadow_written),
+      .row_granted     (row_granted),
+      .hard_found      (hard_found),
+      .fix_from_row    (fix_from_row),
+      .fix_poisons     (fix_poisons),
+      .shadow_lanes    (shadow_lanes),
+      .hard_q          (hard_q),
+      .sc_ue_hard_fault(sc_ue_hard_fault),
+      .mr_repair       (mr_repair),
+      .mr_repair_row   (mr_repair_row),
+      .mr_repair_state (mr_repair_state),
+      .mr_repair_poison(mr_repair_poison),
+      .sc_err_valid    (sc_err_valid),
+      .sc_err_source   (sc_err_source),
+      .sc_err_kind     (sc_err_kind),
+      .sc_err_location (sc_err_location),
+      .sc_err_info     (sc_err_info)
+  );
 
   // ===========================================================================
   // Request outputs
