@@ -16,6 +16,7 @@ module dnb_sc_chk #(
     input logic                          ms_sc_gnt,
     input logic                          ms_sc_rsp_valid,
     input logic                          sc_ss_req,
+    input logic                          sc_ss_we,
     input logic [$clog2(BANKS*ROWS)-1:0] sc_ss_addr,
     input logic                          ss_sc_ack,
     input logic                          sc_rt_req,
@@ -171,6 +172,59 @@ module dnb_sc_chk #(
         "scrubber wrote row %0d after its correction was cancelled or without a read", sc_ms_row
     );
 
+  // A broadcast in a slot between the read and the correction that waits
+  // for a later slot, one cover for each broadcast
+  wire correction_waits = sc_ms_req && (sc_ms_op == OP_WRITE || sc_ms_op == OP_STATE);
+
+  c_commit_before_correction :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      other_touch && ms_ta_op == OP_COMMIT && correction_waits);
+  c_retire_before_correction :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      other_touch && ms_ta_op == OP_RETIRE && correction_waits);
+  c_swap_before_correction :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      other_touch && ms_ta_op == OP_SWAP && correction_waits);
+
+  // ===========================================================================
+  // Shadow write-back
+  // ===========================================================================
+  // A write of the word by the engine or the host after the scrubber's read
+  // of it drops the scrubber's write-back of the word it read.
+  logic shadow_armed;
+  logic [AW-1:0] shadow_addr;
+  logic shadow_cancelled;
+
+  wire other_shadow_write = shadow_armed
+                         && ((ss_ue_ack && ue_ss_we && ue_ss_addr == shadow_addr)
+                         || (ss_hu_ack && hu_ss_we && hu_ss_addr == shadow_addr));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_armed     <= 1'b0;
+      shadow_addr      <= '0;
+      shadow_cancelled <= 1'b0;
+    end else if (ss_sc_ack && !sc_ss_we) begin
+      shadow_armed     <= 1'b1;
+      shadow_addr      <= sc_ss_addr;
+      shadow_cancelled <= 1'b0;
+    end else if (other_shadow_write) begin
+      shadow_cancelled <= 1'b1;
+    end
+  end
+
+  a_no_stale_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_sc_ack && sc_ss_we |-> shadow_armed && sc_ss_addr == shadow_addr && !shadow_cancelled)
+  else $error("scrubber wrote back shadow word %0d after another port wrote it", sc_ss_addr);
+
+  c_shadow_write_before_decision :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      other_shadow_write && !shadow_cancelled && !sc_ss_req);
+  c_shadow_write_over_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      other_shadow_write && !shadow_cancelled && sc_ss_req && sc_ss_we);
+
   // ===========================================================================
   // Causes of a cancel
   // ===========================================================================
@@ -243,6 +297,7 @@ bind dnb_sc_scrub dnb_sc_chk #(
     .ms_sc_gnt       (ms_sc_gnt),
     .ms_sc_rsp_valid (ms_sc_rsp_valid),
     .sc_ss_req       (sc_ss_req),
+    .sc_ss_we        (sc_ss_we),
     .sc_ss_addr      (sc_ss_addr),
     .ss_sc_ack       (ss_sc_ack),
     .sc_rt_req       (sc_rt_req),

@@ -833,6 +833,23 @@ module tb_sc_bench #(
     ue_ss_we  = 1'b0;
   endtask
 
+  // Engine slot grants, and scrubber and engine shadow accesses as accepted
+  grant_t engine_grants[$];
+  typedef struct {
+    int cycle;
+    int row;
+  } shadow_write_t;
+  shadow_write_t scrub_shadow_writes[$];
+  shadow_write_t engine_shadow_writes[$];
+  int scrub_shadow_reads[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ms_ue_gnt) engine_grants.push_back('{cycle, int'(ue_ms_row), ue_ms_op});
+    if (rst_n && ss_sc_ack && sc_ss_we) scrub_shadow_writes.push_back('{cycle, int'(sc_ss_addr)});
+    if (rst_n && ss_sc_ack && !sc_ss_we) scrub_shadow_reads.push_back(int'(sc_ss_addr));
+    if (rst_n && ss_ue_ack && ue_ss_we) engine_shadow_writes.push_back('{cycle, int'(ue_ss_addr)});
+  end
+
   // ===========================================================================
   // Host: row and shadow writes as the direct path makes them
   // ===========================================================================
@@ -1627,6 +1644,259 @@ module tb_sc_bench #(
     end
   endtask
 
+  // ===========================================================================
+  // Races in exact slots and cycles
+  // ===========================================================================
+  // Waits for the scrubber's READ grant of row e after cycle since
+  task automatic wait_scrub_read(int e, int since, output int read_cycle, output bit seen);
+    int waited = 0;
+    seen = 1'b0;
+    while (!seen && waited < 2 * PASS_BOUND) begin
+      foreach (scrub_grants[i]) begin
+        if (scrub_grants[i].cycle > since && scrub_grants[i].row == e
+            && scrub_grants[i].op == DNB_OP_READ) begin
+          read_cycle = scrub_grants[i].cycle;
+          seen = 1'b1;
+          break;
+        end
+      end
+      if (!seen) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+  endtask
+
+  // Review case R1 in its exact slot. Two bits of a row of the rule are
+  // flipped, which keeps parity good, so only the pass compare finds the
+  // row and no broadcast waits for its repair. The broadcast is requested
+  // as soon as the scrubber's READ of the row is granted, so it takes the
+  // next slot, between the read and the correction write, unless that slot
+  // is the scrubber's own turn. A case outside the window is tried again.
+  task automatic race_broadcast(logic [3:0] op, logic [9:0] rule_id, output bit landed);
+    int rows[4];
+    int read_cycle;
+    int bcast_cycle = -1;
+    int next_cycle = -1;
+    int next_row = -1;
+    logic [3:0] next_op = DNB_OP_NOP;
+    logic version = rule_id[0];
+    logic new_version;
+    bit seen;
+    landed = 1'b0;
+
+    // SWAP has its live version VALID and its new one PENDING
+    new_version = (op == DNB_OP_SWAP) ? ~version : version;
+    for (int i = 0; i < 4; i++) begin
+      rows[i] = pick_row(DNB_ST_FREE);
+      if (!found(rows[i], "race: no free row")) return;
+      if (op == DNB_OP_SWAP && i % 2 == 1)
+        host_write_random(rows[i], rule_id, new_version, DNB_ST_PENDING);
+      else
+        host_write_random(rows[i], rule_id, version,
+                          (op == DNB_OP_COMMIT) ? DNB_ST_PENDING : DNB_ST_VALID);
+    end
+    rt_in_use[rule_id]  = 1'b1;
+    rt_version[rule_id] = version;
+    wait_cycles(4);
+
+    // Two bits of row 0, which the broadcast changes in every case
+    flip(rows[0], F_VALUE, 20);
+    flip(rows[0], F_VALUE, 21);
+    wait_scrub_read(rows[0], cycle, read_cycle, seen);
+    checks++;
+    if (!seen) begin
+      fail($sformatf("race op %0d: row %0d never read", op, rows[0]));
+      return;
+    end
+    if (op == DNB_OP_RETIRE) rt_in_use[rule_id] = 1'b0;
+    if (op == DNB_OP_SWAP) rt_version[rule_id] = new_version;
+    engine_issue(op, rule_id, new_version);
+    foreach (engine_grants[i]) begin
+      if (engine_grants[i].cycle > read_cycle && engine_grants[i].op == op) begin
+        bcast_cycle = engine_grants[i].cycle;
+        break;
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (m_state[rows[i]] == DNB_ST_FREE) m_stale_ok[rows[i]] = 1'b1;
+    end
+
+    // The scrubber's first grant after the read tells whether the broadcast
+    // came between the read and the correction
+    while (next_cycle < 0) begin
+      foreach (scrub_grants[i]) begin
+        if (scrub_grants[i].cycle > read_cycle) begin
+          next_cycle = scrub_grants[i].cycle;
+          next_row   = scrub_grants[i].row;
+          next_op    = scrub_grants[i].op;
+          break;
+        end
+      end
+      if (next_cycle < 0) @(negedge clk);
+    end
+    landed = bcast_cycle > read_cycle && bcast_cycle < next_cycle;
+    if (landed) begin
+      checks++;
+      if (next_row != rows[0] || next_op != DNB_OP_READ)
+        fail($sformatf(
+             "race op %0d: scrubber's next grant op %0d on row %0d, expected a read of row %0d",
+             op,
+             next_op,
+             next_row,
+             rows[0]
+             ));
+      $display("%m: op %0d granted %0d cycles after the scrub read of row %0d, correction dropped",
+               op, bcast_cycle - read_cycle, rows[0]);
+    end
+
+    // Every row as the model has it, and no scrubber write of a state that
+    // the broadcast had already left
+    wait_cycles(PASS_BOUND + 500);
+    foreach (scrub_writes[i]) begin
+      if (scrub_writes[i].cycle > bcast_cycle) begin
+        for (int j = 0; j < 4; j++) begin
+          if (scrub_writes[i].row == rows[j]) begin
+            checks++;
+            if (scrub_writes[i].state != m_state[rows[j]])
+              fail($sformatf(
+                   "race op %0d: scrubber wrote state %b to row %0d after the broadcast, model %b",
+                   op,
+                   scrub_writes[i].state,
+                   rows[j],
+                   m_state[rows[j]]
+                   ));
+          end
+        end
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      checks++;
+      if (!row_restored(rows[i]))
+        fail($sformatf("race op %0d: row %0d state %b, model %b, or contents differ", op, rows[i],
+                       a_state[rows[i]], m_state[rows[i]]));
+    end
+
+    // Rows freed for later cases
+    if (op != DNB_OP_RETIRE) begin
+      rt_in_use[rule_id] = 1'b0;
+      engine_issue(DNB_OP_RETIRE, rule_id, new_version);
+    end
+    for (int i = 0; i < 4; i++) m_stale_ok[rows[i]] = 1'b1;
+    wait_cycles(100);
+  endtask
+
+  task automatic test_broadcast_races();
+    logic [3:0] ops[3] = '{DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP};
+    foreach (ops[k]) begin
+      bit landed = 1'b0;
+      int tries = 0;
+      while (!landed && tries < 4) begin
+        race_broadcast(ops[k], 10'(960 + 4 * k + tries), landed);
+        tries++;
+      end
+      checks++;
+      if (!landed)
+        fail($sformatf("race op %0d never landed between a read and its correction", ops[k]));
+    end
+  endtask
+
+  // Review case R7 for the scrubber's own shadow write-back. A shadow word
+  // with one corrected bit is written back after both copies are read. An
+  // engine write of the word, and then of its row, is placed a given number
+  // of cycles after the scrubber's shadow read, or in the cycle in which
+  // the scrubber decides, the last one before its write-back request.
+  task automatic race_shadow(int delay, output bit landed);
+    int e = pick_row(DNB_ST_VALID);
+    int reads_before;
+    int read_at;
+    int engine_at = -1;
+    int waited = 0;
+    logic [KEY_W-1:0] value;
+    logic [KEY_W-1:0] mask;
+    logic [15:0] row_priority = 16'($urandom);
+    landed = 1'b0;
+    if (!found(e, "shadow race: no VALID row")) return;
+    for (int w = 0; w < KEY_W; w += 32) begin
+      value[w+:32] = $urandom;
+      mask[w+:32]  = $urandom;
+    end
+    value = value & ~mask;
+
+    // One bit of lane 0, found when the pass reaches the word
+    reads_before = scrub_shadow_reads.size();
+    shadow_flip(e, 0, 5);
+    while (waited < 2 * PASS_BOUND) begin
+      bit hit = 1'b0;
+      for (int i = reads_before; i < scrub_shadow_reads.size(); i++) begin
+        if (scrub_shadow_reads[i] == e) hit = 1'b1;
+      end
+      if (hit) break;
+      @(negedge clk);
+      waited++;
+    end
+    read_at = cycle;
+    if (delay < 0) begin
+      while (u_sc.seq_state != 3'd3 && cycle - read_at < 4 * SCRUB_SLOT) @(negedge clk);
+    end else begin
+      repeat (delay) @(negedge clk);
+    end
+
+    // The engine's shadow word, then its row write
+    engine_shadow(e, {m_version[e], m_rule_id[e], row_priority, mask, value});
+    foreach (engine_shadow_writes[i]) begin
+      if (engine_shadow_writes[i].cycle >= read_at && engine_shadow_writes[i].row == e)
+        engine_at = engine_shadow_writes[i].cycle;
+    end
+    engine_run('{DNB_OP_WRITE, e, 0, 1'b0, {{KEY_W{1'b0}}, value}, {{KEY_W{1'b0}}, mask},
+                 row_priority, m_rule_id[e], m_version[e], DNB_ST_VALID});
+
+    // Landed when the scrubber's write-back had not been accepted yet
+    landed = 1'b1;
+    foreach (scrub_shadow_writes[i]) begin
+      if (scrub_shadow_writes[i].row == e && scrub_shadow_writes[i].cycle >= read_at
+          && scrub_shadow_writes[i].cycle < engine_at)
+        landed = 1'b0;
+    end
+    wait_cycles(4 * SCRUB_SLOT);
+
+    // No write-back after the engine's write, and both copies as modelled
+    if (landed) begin
+      foreach (scrub_shadow_writes[i]) begin
+        if (scrub_shadow_writes[i].row == e && scrub_shadow_writes[i].cycle > engine_at) begin
+          checks++;
+          fail($sformatf("shadow race delay %0d: write-back of word %0d after the engine's write",
+                         delay, e));
+        end
+      end
+      $display("%m: engine shadow write %0d cycles after the scrub read of word %0d, write-back dropped",
+               engine_at - read_at, e);
+    end
+    checks++;
+    begin
+      logic [LANES*LANE_D-1:0] data;
+      for (int l = 0; l < LANES; l++) data[l*LANE_D+:LANE_D] = s_raw[e][l][LANE_D-1:0];
+      if (data[346:0] !== model_word(e))
+        fail($sformatf("shadow race delay %0d: word %0d differs from the engine's", delay, e));
+    end
+    checks++;
+    if (!row_restored(e)) fail($sformatf("shadow race delay %0d: row %0d differs", delay, e));
+  endtask
+
+  task automatic test_shadow_races();
+    int delays[5] = '{0, 1, 2, 3, -1};
+    int landed_count = 0;
+    foreach (delays[k]) begin
+      bit landed;
+      race_shadow(delays[k], landed);
+      if (landed) landed_count++;
+    end
+    checks++;
+    if (landed_count < 4)
+      fail($sformatf("only %0d of 5 engine shadow writes landed before the write-back",
+                     landed_count));
+  endtask
+
   // Rule 7 of the design rules: a tag upset keeps the state only for a live rule
   task automatic test_rule_check();
     int e;
@@ -1891,6 +2161,8 @@ module tb_sc_bench #(
       test_moves_beside_correction();
       test_broadcast_waits();
       test_delete_during_correction();
+      test_broadcast_races();
+      test_shadow_races();
       test_rule_check();
       test_pass_latency();
       wait_cycles(PASS_BOUND + 500);
