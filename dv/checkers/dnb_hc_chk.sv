@@ -26,6 +26,7 @@ module dnb_hc_chk (
     input logic        grant_host,
     input logic        grant_engine,
     input logic        grant_scrub,
+    input logic        scrub_pending,
     input logic        ram_we,
     input logic [ 9:0] ram_wr_addr,
     input logic [95:0] ram_wr_data,
@@ -213,6 +214,48 @@ module dnb_hc_chk (
   else $error("CNT_CMD not answered within %0d cycles", CMD_LIMIT);
 
   // ===========================================================================
+  // Scrub share
+  // ===========================================================================
+  // Results leave a free cycle in every frame, and the free cycles go round
+  // the host, the engine and the scrub, so a pending scrub is granted within
+  // three free cycles.
+  localparam logic [1:0] OP_SCRUB = 2'd1;
+  int count_run;
+  int scrub_waited;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_run    <= 0;
+      scrub_waited <= 0;
+    end else begin
+      count_run    <= count_p0 ? count_run + 1 : 0;
+      scrub_waited <= (scrub_pending && !grant_scrub) ? scrub_waited + 1 : 0;
+    end
+  end
+
+  a_free_cycle_each_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) count_run < DNB_FRAME)
+  else $error("results in %0d cycles in a row leave no free cycle", count_run + 1);
+
+  a_scrub_share :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_waited < 4 * DNB_FRAME)
+  else $error("counter scrub pending for %0d cycles", scrub_waited);
+
+  // A scrub that takes its word from a write ahead of it, at each distance
+  c_scrub_forward_now :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid_p2 && op_p2 == OP_SCRUB && ram_we && ram_wr_addr == addr_p2);
+  c_scrub_forward_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid_p2 && op_p2 == OP_SCRUB && $past(ram_we) && $past(ram_wr_addr) == addr_p2);
+  c_scrub_forward_two :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid_p2 && op_p2 == OP_SCRUB && $past(ram_we, 2) && $past(ram_wr_addr, 2) == addr_p2);
+  c_scrub_before_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid_p2 && op_p2 == OP_SCRUB ##1 valid_p2 && op_p2 == OP_COUNT && addr_p2 == $past(addr_p2));
+
+  // ===========================================================================
   // Coverage
   // ===========================================================================
   c_forward_now :
@@ -264,6 +307,7 @@ bind dnb_hc_counters dnb_hc_chk u_hc_chk (
     .grant_host          (grant_host),
     .grant_engine        (grant_engine),
     .grant_scrub         (grant_scrub),
+    .scrub_pending       (scrub_pending),
     .ram_we              (ram_we),
     .ram_wr_addr         (ram_wr_addr),
     .ram_wr_data         (ram_wr_data),

@@ -291,6 +291,7 @@ module tb_hc;
   // Result driver
   // ===========================================================================
   bit traffic_on = 1'b0;
+  bit saturate = 1'b0;
   bit restricted = 1'b0;
   bit in_set[WORDS];
   int set_list[$];
@@ -357,9 +358,9 @@ module tb_hc;
         as_res_frame_len = 16'(len);
         if (directed_counts) count_result(directed_id, len);
         directed_left--;
-      end else if (traffic_on && $urandom_range(19) != 0) begin
+      end else if (traffic_on && (saturate || $urandom_range(19) != 0)) begin
         id        = pick_id();
-        pick      = $urandom_range(99);
+        pick      = saturate ? 99 : $urandom_range(99);
         res_valid = 1'b1;
         if (pick < 10) begin
           res_hit = 1'b0;
@@ -646,6 +647,16 @@ module tb_hc;
     join
   endtask
 
+  // Host and engine grants while saturated
+  int saturated_grants[2];
+
+  always begin
+    @(negedge clk);
+    #SAMPLE;
+    if (saturate && dut.grant_host) saturated_grants[0]++;
+    if (saturate && dut.grant_engine) saturated_grants[1]++;
+  end
+
   // ===========================================================================
   // Directed parts
   // ===========================================================================
@@ -770,7 +781,10 @@ module tb_hc;
   // which must be reported within the specification's 2 ms.
   int scrub_pass_cycles = 0;
 
-  task automatic test_scrub_pass();
+  // With saturate set, results are counted in every cycle but the bubble on
+  // two hot IDs, the host reads a third back to back and the engine clears
+  // the fourth back to back.
+  task automatic test_scrub_pass(bit saturated);
     bit pending[WORDS];
     int base_reports[WORDS];
     int left = 0;
@@ -778,11 +792,23 @@ module tb_hc;
     restricted = 1'b0;
     set_list.delete();
     for (int k = 0; k < HOT; k++) begin
-      set_list.push_back(hot_id[k]);
+      if (!saturated || k < 2) set_list.push_back(hot_id[k]);
       in_set[hot_id[k]] = 1'b1;
     end
     restricted = 1'b1;
     traffic_on = 1'b1;
+    saturate   = saturated;
+    threads_run = saturated;
+    if (saturated) begin
+      fork
+        while (threads_run) begin
+          longint unsigned pkt, bytes;
+          logic [1:0] status;
+          counter_cmd(hot_id[2], $urandom_range(1), 1'b0, pkt, bytes, status);
+        end
+        while (threads_run) engine_clear(hot_id[3], 1'b1);
+      join_none
+    end
     repeat (16) @(negedge clk);
     for (int id = 0; id < WORDS; id++) begin
       logic [DNB_HC_WORD_W-1:0] word = peek(id);
@@ -823,6 +849,14 @@ module tb_hc;
     check(left == 0, $sformatf("%0d words not scrubbed after %0d cycles", left, scrub_pass_cycles));
     check(scrub_pass_cycles <= SCRUB_LIMIT,
           $sformatf("scrub pass took %0d cycles, limit %0d", scrub_pass_cycles, SCRUB_LIMIT));
+    if (saturated) begin
+      check(saturated_grants[0] > 0 && saturated_grants[1] > 0,
+            $sformatf("host and engine not served while saturated (%0d, %0d)", saturated_grants[0],
+                      saturated_grants[1]));
+      threads_run = 1'b0;
+      wait fork;
+    end
+    saturate = 1'b0;
     traffic_on = 1'b0;
     restricted = 1'b0;
     for (int k = 0; k < HOT; k++) in_set[hot_id[k]] = 1'b0;
@@ -830,6 +864,43 @@ module tb_hc;
 
   // Reset in mid-traffic, with a CNT_CMD write and an engine clear in the
   // first cycle after it.
+  // Review case R7 for the counters: a word is scrubbed while results for
+  // it are counted in every cycle but the bubble, which is where the scrub
+  // goes. The burst starts a given number of cycles before the scrub comes
+  // due, so that counts sit on both sides of the scrub in the pipeline at
+  // every distance. Every count must survive, by the bench model.
+  task automatic test_scrub_under_counts();
+    int landed = 0;
+    for (int lead = 0; lead < 12; lead++) begin
+      int id;
+      int burst_start;
+      int scrub_at = -1;
+      do id = (int'(dut.scrub_addr) + 1 + $urandom_range(2)) % WORDS;
+      while (in_set[id] || quarantine[id] || host_active[id] || ded_allowed[id]);
+      if (lead % 2 == 0) inject_single(id);
+      while (!(dut.scrub_addr == DNB_RID_W'(id) && int'(dut.scrub_timer) == 63 - lead)) begin
+        @(negedge clk);
+        if (dut.scrub_addr == DNB_RID_W'((id + 1) % WORDS)) break;
+      end
+      burst_start = cycle;
+      fork
+        directed_results(id, 28, -1, 1'b1);
+        while (directed_left > 0 || scrub_at < 0) begin
+          @(negedge clk);
+          #SAMPLE;
+          if (dut.grant_scrub && dut.addr_p0 == DNB_RID_W'(id)) scrub_at = cycle;
+          if (cycle - burst_start > 200) break;
+        end
+      join
+      if (scrub_at > burst_start && directed_left == 0) landed++;
+      counter_exact(id, 1'b0, 2'b00, 1'b1);
+      sec_allowed[id] = 1'b0;
+    end
+    check(landed >= 8, $sformatf("only %0d of 12 scrubs landed inside their burst", landed));
+    $display("tb_hc: %0d of 12 counter scrubs made inside a burst of counts to the same word",
+             landed);
+  endtask
+
   task automatic test_reset(int run_cycles);
     longint unsigned pkt, bytes;
     logic [1:0] status;
@@ -941,9 +1012,14 @@ module tb_hc;
     test_double(202, 1'b1);
     random_phase(10000, 1'b1);
 
-    test_scrub_pass();
+    test_scrub_pass(1'b0);
     $display("tb_hc: scrub pass of %0d words took %0d cycles (%0.2f ms at 64 MHz, limit 2 ms)",
              WORDS, scrub_pass_cycles, scrub_pass_cycles / 64000.0);
+    test_scrub_pass(1'b1);
+    $display("tb_hc: saturated scrub pass took %0d cycles (%0.2f ms at 64 MHz, limit 2 ms), %0d host and %0d engine grants",
+             scrub_pass_cycles, scrub_pass_cycles / 64000.0, saturated_grants[0],
+             saturated_grants[1]);
+    test_scrub_under_counts();
 
     test_reset($urandom_range(3000, 500));
     random_phase(8000, 1'b0);
