@@ -109,6 +109,14 @@ module tb_rtab;
   int checks;
   int cycle;
 
+  // Scrub passes that start and end with both ports busy in every cycle
+  int busy_start = -1;
+  int busy_passes = 0;
+  int busy_pass_max = 0;
+  int pass_start = -1;
+  logic [AW-1:0] last_bg_addr;
+  bit saturated;
+
   task automatic fail(input string what);
     errors++;
     if (errors <= 30) $error("cycle %0d: %s", cycle, what);
@@ -353,6 +361,14 @@ module tb_rtab;
 
   task automatic step();
     step_write(1'b0, 0, '0);
+    if (u_dut.bg_addr == '0 && last_bg_addr == AW'(WORDS - 1)) begin
+      if (saturated && pass_start >= busy_start && busy_start >= 0 && pass_start >= 0) begin
+        busy_passes++;
+        if (cycle - pass_start > busy_pass_max) busy_pass_max = cycle - pass_start;
+      end
+      pass_start = cycle;
+    end
+    last_bg_addr = u_dut.bg_addr;
   endtask
 
   task automatic run(input int cycles);
@@ -522,14 +538,24 @@ module tb_rtab;
     sc_lo_addr      = 0;
     sc_hi_addr      = WORDS / 2 - 1;
     drivers_on      = 1'b1;
+    saturated       = 1'b1;
+    busy_start      = cycle;
     for (int round = 0; round < 16; round++) begin
       plan_upset(WORDS / 2 + $urandom_range(WORDS / 2 - 1), 1);
       run($urandom_range(BUSY_PASS / 8));
     end
-    while (single_upsets.size() != 0) step();
+    while (single_upsets.size() != 0 || (busy_passes < 2 && cycle - busy_start < 4 * BUSY_PASS))
+      step();
+    saturated = 1'b0;
     drain();
     $display("busy scrub: %0d repairs, slowest %0d cycles, limit %0d", repaired, worst_repair,
              BUSY_PASS);
+    $display("busy scrub: pass %0d cycles (%0.3f ms at 64 MHz) over %0d passes, limit %0d",
+             busy_pass_max, busy_pass_max / 64000.0, busy_passes, BUSY_PASS);
+    checks++;
+    if (busy_passes < 2 || busy_pass_max > BUSY_PASS)
+      fail($sformatf("%0d busy passes, longest %0d cycles, limit %0d", busy_passes, busy_pass_max,
+                     BUSY_PASS));
 
     // Scrub pass with idle ports
     upset_limit  = IDLE_PASS;
