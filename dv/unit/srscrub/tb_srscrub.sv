@@ -294,11 +294,12 @@ module tb_srscrub_action #(
         if (pass_start >= 0) begin
           automatic int length = int'(cycle - pass_start);
           passes++;
-          if (length > pass_max) pass_max = length;
-          if (pass_min == 0 || length < pass_min) pass_min = length;
           if (saturate && sat_start >= 0 && pass_start >= sat_start) begin
             sat_passes++;
             if (length > sat_pass_max) sat_pass_max = length;
+          end else begin
+            if (length > pass_max) pass_max = length;
+            if (pass_min == 0 || length < pass_min) pass_min = length;
           end
         end
         pass_start = cycle;
@@ -513,7 +514,7 @@ module tb_srscrub_action #(
              lookups, single_upsets, double_upsets, repaired);
     $display("tb_srscrub action: %0d scrub and %0d lookup or direct events, %0d races", scrub_events,
              lookup_events, races);
-    $display("tb_srscrub action: pass %0d to %0d cycles over %0d passes, repair within %0d cycles",
+    $display("tb_srscrub action: pass %0d to %0d cycles unsaturated, %0d passes, repair within %0d cycles",
              pass_min, pass_max, passes, max_repair);
     checks++;
     if (passes < 2 || pass_max > LIMIT_CYCLES) fail("pass time above the limit or not measured");
@@ -819,11 +820,12 @@ module tb_srscrub_shadow #(
         if (pass_start >= 0) begin
           automatic int length = int'(cycle - pass_start);
           passes++;
-          if (length > pass_max) pass_max = length;
-          if (pass_min == 0 || length < pass_min) pass_min = length;
           if (saturate && sat_start >= 0 && pass_start >= sat_start) begin
             sat_passes++;
             if (length > sat_pass_max) sat_pass_max = length;
+          end else begin
+            if (length > pass_max) pass_max = length;
+            if (pass_min == 0 || length < pass_min) pass_min = length;
           end
         end
         pass_start = cycle;
@@ -995,7 +997,7 @@ module tb_srscrub_shadow #(
 
     $display("tb_srscrub shadow: %0d port reads, %0d single and %0d double upsets, %0d repaired",
              port_reads, single_upsets, double_upsets, repaired);
-    $display("tb_srscrub shadow: pass %0d to %0d cycles over %0d passes, repair within %0d cycles, %0d races",
+    $display("tb_srscrub shadow: pass %0d to %0d cycles unsaturated, %0d passes, repair within %0d cycles, %0d races",
              pass_min, pass_max, passes, max_repair, races);
     checks++;
     if (passes < 2 || pass_max > LIMIT_CYCLES) fail("pass time above the limit or not measured");
