@@ -835,6 +835,7 @@ module tb_sc_bench #(
 
   // Engine slot grants, and scrubber and engine shadow accesses as accepted
   grant_t engine_grants[$];
+  grant_t contested_grants[$];
   typedef struct {
     int cycle;
     int row;
@@ -845,6 +846,8 @@ module tb_sc_bench #(
 
   always @(posedge clk) begin
     if (rst_n && ms_ue_gnt) engine_grants.push_back('{cycle, int'(ue_ms_row), ue_ms_op});
+    if (rst_n && ms_ue_gnt && sc_ms_req && sc_ms_op inside {DNB_OP_WRITE, DNB_OP_STATE})
+      contested_grants.push_back('{cycle, int'(sc_ms_row), ue_ms_op});
     if (rst_n && ss_sc_ack && sc_ss_we) scrub_shadow_writes.push_back('{cycle, int'(sc_ss_addr)});
     if (rst_n && ss_sc_ack && !sc_ss_we) scrub_shadow_reads.push_back(int'(sc_ss_addr));
     if (rst_n && ss_ue_ack && ue_ss_we) engine_shadow_writes.push_back('{cycle, int'(ue_ss_addr)});
@@ -1736,6 +1739,17 @@ module tb_sc_bench #(
       if (next_cycle < 0) @(negedge clk);
     end
     landed = bcast_cycle > read_cycle && bcast_cycle < next_cycle;
+    if (landed && !engine_busy) begin
+      // The correction of the row was waiting for the slot that the broadcast took
+      bit waiting = 1'b0;
+      foreach (contested_grants[i])
+        if (contested_grants[i].cycle == bcast_cycle && contested_grants[i].row == rows[0])
+          waiting = 1'b1;
+      checks++;
+      if (!waiting || bcast_cycle - read_cycle != DNB_FRAME)
+        fail($sformatf("race op %0d: broadcast %0d cycles after the read, correction waiting %0b",
+                       op, bcast_cycle - read_cycle, waiting));
+    end
     if (landed) begin
       checks++;
       if (next_row != rows[0] || next_op != DNB_OP_READ)
@@ -1746,8 +1760,8 @@ module tb_sc_bench #(
              next_row,
              rows[0]
              ));
-      $display("%m: op %0d granted %0d cycles after the scrub read of row %0d, correction dropped",
-               op, bcast_cycle - read_cycle, rows[0]);
+      $display("%m: op %0d granted %0d cycles after the scrub read of row %0d, correction dropped, re-read %0d cycles after the read",
+               op, bcast_cycle - read_cycle, rows[0], next_cycle - read_cycle);
     end
 
     // Every row as the model has it, and no scrubber write of a state that
@@ -1786,19 +1800,29 @@ module tb_sc_bench #(
     wait_cycles(100);
   endtask
 
+  // With the engine model idle otherwise, the broadcast takes the first slot
+  // after the read, for which the correction was already waiting. With the
+  // model asking for every slot, it comes a slot later and the correction
+  // waits for the scrubber's turn.
   task automatic test_broadcast_races();
     logic [3:0] ops[3] = '{DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP};
-    foreach (ops[k]) begin
-      bit landed = 1'b0;
-      int tries = 0;
-      while (!landed && tries < 4) begin
-        race_broadcast(ops[k], 10'(960 + 4 * k + tries), landed);
-        tries++;
+    bit busy_before = engine_busy;
+    for (int busy = 0; busy < 2; busy++) begin
+      engine_busy = busy[0];
+      foreach (ops[k]) begin
+        bit landed = 1'b0;
+        int tries = 0;
+        while (!landed && tries < 4) begin
+          race_broadcast(ops[k], 10'(980 + 16 * busy + 4 * k + tries), landed);
+          tries++;
+        end
+        checks++;
+        if (!landed)
+          fail($sformatf("race op %0d, engine busy %0d, never landed between a read and its correction",
+                         ops[k], busy));
       end
-      checks++;
-      if (!landed)
-        fail($sformatf("race op %0d never landed between a read and its correction", ops[k]));
     end
+    engine_busy = busy_before;
   endtask
 
   // Review case R7 for the scrubber's own shadow write-back. A shadow word

@@ -278,10 +278,12 @@ module tb_srscrub_action #(
   end
 
   // A pass ends when the scrub address wraps to zero. Passes that start and
-  // end with the direct port saturated are counted apart.
+  // end with the direct port saturated are counted apart, and passes that
+  // are saturated in part are left out of both counts.
   logic [DNB_ACT_AW-1:0] last_scrub_addr;
   bit saturate = 1'b0;
   longint sat_start = -1;
+  bit pass_saturated = 1'b0;
   int sat_passes = 0;
   int sat_pass_max = 0;
   int claims = 0;
@@ -297,13 +299,15 @@ module tb_srscrub_action #(
           if (saturate && sat_start >= 0 && pass_start >= sat_start) begin
             sat_passes++;
             if (length > sat_pass_max) sat_pass_max = length;
-          end else begin
+          end else if (!pass_saturated) begin
             if (length > pass_max) pass_max = length;
             if (pass_min == 0 || length < pass_min) pass_min = length;
           end
         end
         pass_start = cycle;
+        pass_saturated = 1'b0;
       end
+      if (saturate) pass_saturated = 1'b1;
       last_scrub_addr = u_as.u_scrub.sc_addr_q;
     end
   end
@@ -731,7 +735,8 @@ module tb_srscrub_shadow #(
   // Saturated ports
   // ===========================================================================
   // Every port requests in every cycle, a new access after each ack, and
-  // checks its reads in order as they return.
+  // checks its reads in order as they return. At the end of the phase each
+  // port drops its request after the ack of the last one.
   typedef struct {
     int a;
     content_t data;
@@ -739,6 +744,7 @@ module tb_srscrub_shadow #(
   } sat_read_t;
   sat_read_t sat_reads[3][$];
   bit saturate = 1'b0;
+  bit sat_driving[3];
   bit sat_served[3];
   int sat_accesses = 0;
   int claims = 0;
@@ -754,7 +760,7 @@ module tb_srscrub_shadow #(
             fail($sformatf("saturated port %0d read %0d: uncorrectable %b or data wrong", port, r.a,
                            uncorrectable[port]));
         end
-        if (saturate && req[port] && ack[port]) begin
+        if (sat_driving[port] && req[port] && ack[port]) begin
           automatic int a = int'(addr[port]);
           sat_served[port] = 1'b1;
           sat_accesses++;
@@ -780,8 +786,10 @@ module tb_srscrub_shadow #(
         we[port]    = (port == 0) && ($urandom_range(3) == 0) && (upset_kind[a] == 0);
         addr[port]  = DNB_ENTRY_AW'(a);
         wdata[port] = random_content();
-      end else if (!saturate && sat_served[port]) begin
+        sat_driving[port] = 1'b1;
+      end else if (!saturate && sat_driving[port] && sat_served[port]) begin
         req[port] = 1'b0;
+        sat_driving[port] = 1'b0;
       end
       sat_served[port] = 1'b0;
     end
@@ -808,9 +816,11 @@ module tb_srscrub_shadow #(
     end
   end
 
-  // Passes that start and end with the ports saturated are counted apart
+  // Passes that start and end with the ports saturated are counted apart,
+  // and passes that are saturated in part are left out of both counts
   logic [DNB_ENTRY_AW-1:0] last_scrub_addr;
   longint sat_start = -1;
+  bit pass_saturated = 1'b0;
   int sat_passes = 0;
   int sat_pass_max = 0;
 
@@ -823,13 +833,15 @@ module tb_srscrub_shadow #(
           if (saturate && sat_start >= 0 && pass_start >= sat_start) begin
             sat_passes++;
             if (length > sat_pass_max) sat_pass_max = length;
-          end else begin
+          end else if (!pass_saturated) begin
             if (length > pass_max) pass_max = length;
             if (pass_min == 0 || length < pass_min) pass_min = length;
           end
         end
         pass_start = cycle;
+        pass_saturated = 1'b0;
       end
+      if (saturate) pass_saturated = 1'b1;
       last_scrub_addr = u_ss.u_scrub.sc_addr_q;
     end
   end
@@ -965,6 +977,7 @@ module tb_srscrub_shadow #(
       repeat (100) @(negedge clk);
     end
     saturate = 1'b0;
+    wait (!sat_driving[0] && !sat_driving[1] && !sat_driving[2]);
     repeat (4) @(negedge clk);
     checks++;
     if (sat_passes < 3 || sat_pass_max > LIMIT_CYCLES)
