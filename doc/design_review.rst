@@ -112,13 +112,13 @@ listed below.
    :header: No., Severity, Failing case, Fix, Covered by
    :widths: 5, 8, 32, 32, 23
 
-   R1, High, "A COMMIT turns a rule's rows VALID in one slot while their shadow words still hold PENDING. A scrub compare then writes PENDING back and the rule loses an entry for good. After a RETIRE the same race brings a deleted entry back.", "Row state is kept only in flip-flops. The scrubber holds a mirror of every row state that the same operation updates in the same cycle. A queued correction is dropped by any write to its row and by any broadcast that matches the rule ID read with it.", "unit/sc queues corrections of rows and lands a COMMIT and a RETIRE on them before the correction, and checks that the broadcast's state stands. The shadow word of this release has no state field."
+   R1, High, "A COMMIT turns a rule's rows VALID in one slot while their shadow words still hold PENDING. A scrub compare then writes PENDING back and the rule loses an entry for good. After a RETIRE the same race brings a deleted entry back.", "Row state is kept only in flip-flops. The scrubber holds a mirror of every row state that the same operation updates in the same cycle. A queued correction is dropped by any write to its row and by any broadcast that matches the rule ID read with it.", "unit/sc queues corrections of rows and lands a COMMIT and a RETIRE on them before the correction, and checks that the broadcast's state stands. It also grants a COMMIT, a RETIRE and a SWAP in the first slot after the scrubber's read of a row of the rule, for which the correction was waiting, and checks that the correction becomes a fresh read. The shadow word of this release has no state field."
    R2, High, "An upset turns a don't-care bit of rule X into a cared bit. The overlap search for a new higher-priority rule Y misses X and places Y after X. Once X is scrubbed, X hides Y with no flag.", "An overlap search also reports any row of its scope with a parity error or an illegal state (ta_ovl_err). The engine has those rows repaired and searches again before it places the entry.", "tb_ta checks ta_ovl_err against its row model under random upsets. unit/ue places an entry whose overlap search meets a row in error and checks that the search is repeated after the repair."
    R3, High, "A REENCODE list names rule A twice and leaves out coded rule B. A count of rewrites still reaches the number of coded rules, the phase flips, and B never matches again under an OK completion. An AXI error halfway leaves rules committed under both versions.", "A 1,024-bit vector marks the listed rules. A repeated, unknown or wrongly coded entry is MALFORMED. The phase flips only when the marked set equals the set of changed rules, and a failure before the flip rolls back from the vector.", "review_r3 for the repeated and the omitted rule, reencode_axi_error for the rollback after an AXI error while entries are written, and unit/rs for the rollback after NO_SLOT on the second rule."
    R4, High, "REENCODE commits the new entries of a rule under its other version, where no action was written. The first hit reads the word left by an earlier modify or by a deleted rule.", "The action word is copied to the other version before the commit, and the new version is recorded in the rule table.", "review_r4 leaves a stale word at the rule's other action version by an earlier MODIFY and requires every hit after the REENCODE to return the rule's own action. unit/uesvc reads the copied word back after PLACE."
    R5, High, "One upset in a bound of the active code bank flags every IPv4 lookup with the fail-safe verdict. The only repair, a REENCODE, fails for lack of free rows. Traffic is then denied indefinitely and the error queue fills with one record per lookup.", "Both code banks get a SECDED backing copy in SRAM, which the scrubber compares with the flip-flop tables to rewrite bad entries. A location already waiting for repair is logged once. The idle bank is checked again before a flip.", "upsets and upsets_more check that a code table parity error flags exactly the lookups that use its layer, and upsets_more that a flip to a bank with a parity error is refused. errq upsets an entry of the active bank under full IPv4 traffic and checks that it is recorded once however many lookups it flags, and that the scrubber rewrites it from the backing copy within 2 ms, after which no lookup is flagged."
    R6, Medium, "An IPv6 rule coded in layer 1 passes the code table check, but the IPv6 key carries no layer-1 bits. The rule matches any port or cares about another field.", "A coded field that names a layer which the profile's key does not carry is MALFORMED, in INSERT, MODIFY and REENCODE.", "review_r6 for INSERT and MODIFY, and cmd_checks for the order of the LAYER check. review_r6_reencode and reencode_malformed for REENCODE."
-   R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "counters_clear hits one counter word in every accepted cycle for longer than a counter scrub pass while it is read with and without CLEAR, and finds every increment in exactly one read. The shadow and action store write-back race has no top-level test."
+   R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "counters_clear hits one counter word in every accepted cycle for longer than a counter scrub pass while it is read with and without CLEAR, and finds every increment in exactly one read. unit/hc scrubs words inside bursts of counts to the same word at 12 lead times. unit/srscrub writes a word through the engine or direct port in each cycle between the store scrub's read and its write-back, and unit/sc does the same to the array scrubber's shadow write-back. The shadow and action store write-back race has no top-level test."
    R8, High, "The slot budget gave the engine 160 slots per insert, leaving out the scrubber's share and the deletes that hold 90% occupancy. Rows left by RETIRE were never freed, and repeated modifies ended in TABLE_FULL with nothing added.", "RETIRE, SWAP and MOVE free rows at once, because S4 has already taken the payload of every lookup in flight. The scrubber is guaranteed one slot in twelve, which leaves the engine about 146 slots per insert with its delete. The throughput test reports moves per insert and NO_SLOT rejections.", "tb_ta checks that RETIRE, SWAP and MOVE leave their rows FREE. review_r8 modifies a 60-entry rule twelve times in 128 rows and requires every MODIFY to be OK. traffic_target measures the insert rate at 90% occupancy and reports moves per insert and NO_SLOT completions."
    R9, Medium, "A re-encode that duplicates all coded rules needs more free rows than 90% occupancy leaves (four 30-entry coded rules need 120 rows where 102 are free), even when only one range changes.", "Entries leave the phase bit don't-care in steady state. Only rules whose codes change are pinned, duplicated and retired. Free space is checked before anything is written, and a shortfall is TABLE_FULL.", "review_r9 lists only the rule whose range changes at 90% occupancy and requires TABLE_FULL with nothing changed, then OK once enough rows are free. flip_traffic checks that entries with the phase bit don't-care match in both phases and pinned entries in their own phase only, across flips under traffic."
 

@@ -469,7 +469,9 @@ every access to it, counted results included, until it is cleared.
 Every counter word is also read, corrected and rewritten by a background
 scrub at least once in every 65,536 cycles (1.02 ms at 64 MHz), whatever the
 traffic, so a single-bit upset is corrected within the specification's 2 ms
-even in a counter that takes no hits.
+even in a counter that takes no hits. The scrub passes the counting pipeline
+as an increment of zero, so a scrub that meets counted results or a
+read-and-clear of the same rule ID never loses or repeats an increment.
 
 Counts of a rule ID that is deleted and inserted again follow the Danube-ACL
 Rule Management Specification, section 5. DELETE keeps the counts, and an
@@ -613,20 +615,26 @@ CORRECTED is taken into a holding register, and not for a repeat. A reset
 empties the queue and the holding registers, clears the repeat memory,
 OVERFLOW and DROPPED, and restarts the TIME count.
 
-The action store, the shadow store and the code tables are scrubbed in the
-background. A scrub read that finds a single-bit error writes the corrected
-word back, unless the word was written after the scrub read, in which case
-the newer word is kept. A double-bit error is logged and left for software or
-the array scrubber. The scrub passes take the times below, against the
-specification's limit of 2 ms (128,000 cycles), and were measured by
-``make test-one TEST=unit/srscrub`` and ``make test-one TEST=unit/rebacking``.
+The action store, the shadow store, the rule table and the code tables are
+scrubbed in the background. A scrub read that finds a single-bit error writes
+the corrected word back, unless the word was written after the scrub read, in
+which case the newer word is kept. A double-bit error is logged and left for
+software or the array scrubber. Each scrub has a guaranteed share of its
+memory, so rule commands and direct access can slow a pass but never stop
+it. A store scrub access that has waited one frame is served ahead of rule
+commands and direct access, which wait for it. The scrub passes take the
+times below, against the specification's limit of 2 ms (128,000 cycles). They
+were measured by ``make test-one TEST=unit/srscrub``, ``make test-one
+TEST=unit/rtab`` and ``make test-one TEST=unit/rebacking``, for the first
+three stores with every other port requesting in every cycle that it can use.
 
 .. csv-table::
-   :header: Store, Words, Pass, Measured pass
+   :header: Store, Words, Share, Longest pass, Measured pass
 
-   Action store, "2,048", "One word per frame in the maintenance bubble, so 16,384 cycles at full lookup load, plus one frame per write-back or direct access", "16,384 to 16,736 cycles"
-   Shadow store, "1,024", "One word per frame when the other ports leave a cycle free, 8,192 cycles", "8,192 to 8,635 cycles"
-   Code table copy, 512, "One entry per frame, 4,096 cycles", "4,095 to 4,099 cycles"
+   Action store, "2,048", "One word per frame in the maintenance bubble, and one bubble in two at least while direct access or a command asks for every bubble", "16,384 cycles plus one frame per write-back or direct access, and never above 32,768 cycles plus one frame per write-back", "33,328 cycles"
+   Shadow store, "1,024", "One word per frame, and one word in 16 cycles at least while the other ports ask for every cycle", "8,192 cycles while the other ports leave a cycle free in each frame, and never above 16,384 cycles plus one frame per write-back", "16,464 cycles"
+   Rule table, "1,024", "One cycle in 16 whenever the scrub has work", "32,768 cycles", "16,528 cycles"
+   Code table copy, 512, "One entry per frame", "4,096 cycles", "4,095 to 4,099 cycles"
 
 A code table entry with a parity error flags the lookups that use its layer,
 as section 3.5 gives, until the compare rewrites it from the copy, which

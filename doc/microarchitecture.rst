@@ -32,7 +32,7 @@ accepting edge is stage 0.
    Re-encode sequencer, rs\_, "dnb_rs_seq, dnb_rs_check, dnb_rs_vec", "REENCODE buffer reads, code table load and checks, list checks against the rule table, rule vectors, engine operations, phase flip"
    Command dispatch, top\_, dnb_top_arb, "Ring records to the engine or the sequencer, completion select, shared rule table and code table ports"
    Rule table, rt\_, dnb_ue_rtab, "1,024 x 128 SRAM with SECDED, initialization sweep, background scrub"
-   Array scrubber, sc\_, "dnb_sc_scrub, dnb_sc_mirror, dnb_sc_scrub_find", "Row state mirror, row check against the shadow store, repair, poisoning"
+   Array scrubber, sc\_, "dnb_sc_scrub, dnb_sc_scrub_decide, dnb_sc_scrub_faults, dnb_sc_mirror, dnb_sc_scrub_find", "Row state mirror, row check against the shadow store, repair, poisoning"
    Error manager, sc\_, "dnb_sc_errq, dnb_sc_sram_scrub, dnb_re_backing", "Error queue, action and shadow store scrub, code table backing copy"
    Shared, none, "dnb_secded_enc, dnb_secded_dec, dnb_ram_1p, dnb_ram_2p, dnb_rst_sync, dnb_fifo, dnb_prio_enc", "Building blocks"
 
@@ -180,13 +180,18 @@ Parameters BANKS and ROWS.
 Three identical ports with prefixes ``ue_ss_`` (update engine), ``sc_ss_``
 (array scrubber) and ``hu_ss_`` (host). ``ss_err_lanes`` gives the lanes in
 error of the read whose result pulse is on ``ss_xx_rvalid`` in the same
-cycle, and the array scrubber takes them from there.
+cycle, and the array scrubber takes them from there. The ports are served in
+the order engine, host, array scrubber, except in a cycle that the store's
+own scrub claims (section 4.2). An engine request therefore waits one cycle
+at most. A shadow write that completes after the slot of its row write does
+no harm, because the array scrubber drops a check on the row write itself
+and its own read of the word is served after the engine's waiting write.
 
 .. csv-table::
    :header: Port, Dir, Width, Description
 
    "xx_ss_req, xx_ss_we, xx_ss_addr, xx_ss_wdata", in, "1, 1, 10, 347", "Access, held until ack. Data in DNB_CT_* layout"
-   ss_xx_ack, out, 1, "Pulse, access accepted"
+   ss_xx_ack, out, 1, "Pulse, access accepted. The engine's comes in the request cycle or the next"
    "ss_xx_rvalid, ss_xx_rdata, ss_xx_corrected, ss_xx_uncorrectable", out, "1, 347, 1, 1", "Read result, two cycles after ack"
    ss_init_done, out, 1, "1,024 words swept"
 
@@ -331,9 +336,20 @@ Because every access writes back in P3, a read with CLEAR takes exactly the
 increments ahead of it in the pipeline and the ones behind it find zero. The
 scrub is the same zero increment, so its write-back never drops a count. A
 full scrub pass takes 1,024 x 64 = 65,536 cycles (1.02 ms at 64 MHz), since a
-scrub request waits less than 64 cycles for its free cycle. The unit testbench
-measures the pass from single-bit upsets in every idle word under full
-traffic (``make test-one TEST=unit/hc``).
+scrub request waits less than 64 cycles for its free cycle. The scrub's share
+comes from the bubble and not from a claim, because a counted result cannot
+wait. The checker asserts that the results leave a free cycle in every frame
+and that a pending scrub is granted within four frames.
+
+The unit testbench (``make test-one TEST=unit/hc``, seed 1) measures the
+figures below from single-bit upsets in every word outside the busy set.
+
+.. csv-table::
+   :header: Figure, Measured, Limit
+
+   "Pass, results in 95% of the lookup cycles", "65,524 cycles", "128,000 cycles (2 ms)"
+   "Pass, results in every lookup cycle, host reads and engine clears back to back", "65,488 cycles", "128,000 cycles (2 ms)"
+   "Scrubs made inside a burst of counts to the same word, 0 to 11 cycles of lead", "12 of 12, no count lost", ""
 
 A word whose check finds a double-bit error is not written, unless the access
 is a clear, so it keeps its error and its increments are dropped. A forwarded
@@ -367,9 +383,12 @@ below.
 
 Parameters BANKS and ROWS (powers of two). ``dnb_sc_scrub`` holds the state
 mirror (``dnb_sc_mirror``), two first-one finders (``dnb_sc_scrub_find``) and
-the sequencer that checks and repairs one row at a time. The error queue,
-the SRAM scrubs and the code table scrub are separate units, which take the
-events below.
+the sequencer that checks and repairs one row at a time. The compare of a row
+with its shadow word and the choice of repair are combinational in
+``dnb_sc_scrub_decide``. The hard fault record, the mirror repair and the
+event register are in ``dnb_sc_scrub_faults``. The error queue, the SRAM
+scrubs and the code table scrub are separate units, which take the events
+below.
 
 The mirror holds the 3-bit state code and two copies of the poison bit of
 every row in flip-flops. It decodes ``ms_ta_*`` in the slot cycle and
@@ -396,7 +415,27 @@ another requester, any broadcast on the rule ID read from the row or its
 shadow word, any other shadow write of the word and a mirror repair of the
 entry mark the item as touched. A touched item starts again from its reads.
 A touched row write that is still waiting for its grant becomes a READ of
-the same row, so the request stays up until it is granted.
+the same row, so the request stays up until it is granted. A touched shadow
+write-back that is still waiting for its ack becomes a read of the same word
+in the same way.
+
+The races that the touch rule settles are listed below with the checker
+property that guards each (``dnb_sc_chk``).
+
+.. csv-table::
+   :header: Race, Outcome, Property
+
+   "COMMIT, RETIRE or SWAP on the rule ID of the item in a slot between its read and its correction", "Correction becomes a read, broadcast result stands", "a_no_cancelled_write, c_commit_before_correction, c_retire_before_correction, c_swap_before_correction"
+   "Row write, state write or MOVE of the item in that interval", "Correction becomes a read", "a_no_cancelled_write, c_cancelled"
+   "Engine or host shadow write of the item's word between the scrubber's shadow read and its write-back", "Write-back becomes a read", "a_no_stale_write_back, c_shadow_write_before_decision, c_shadow_write_over_write_back"
+
+The unit testbench places each race in its exact slot or cycle. A broadcast
+is requested in the cycle of the scrubber's READ grant of a row whose two
+flipped bits keep its parity. With the engine model otherwise idle it takes
+the first slot after the read, for which the correction is already waiting.
+With the model asking for every slot it takes the second, and the correction
+waits for the scrubber's turn. An engine shadow write is made 0 to 3 cycles
+after the scrubber's shadow read and in its decision cycle.
 
 The ports are listed below. Rows are ``$clog2(BANKS*ROWS)`` bits wide.
 
@@ -695,25 +734,48 @@ write-back of the corrected word when the read found a single-bit error. It
 watches every write of the store by other ports from the cycle after its read
 grant, and a write to the scrubbed address drops the write-back. A new read is
 requested no earlier than GAP cycles after the last read grant. The store
-grants the scrub only in a cycle that no other requester takes, and encodes
-the write-back data with its own encoder.
+grants the scrub in a cycle that no other requester takes, and encodes the
+write-back data with its own encoder. A request that has been refused for
+WAIT_LIMIT cycles raises ``sc_first``, and the store then grants it ahead of
+every other port in the next cycle in which it may grant the scrub at all.
+Both stores set WAIT_LIMIT to one frame (8 cycles).
 
 .. csv-table::
    :header: Port, Dir, Width, Description
 
    sc_en, in, 1, "Start new reads"
    "sc_req, sc_we, sc_addr, sc_wdata", out, "1, 1, AW, DATA_W", "Request, held until granted. A write-back request is withdrawn when the word goes stale"
+   sc_first, out, 1, "The request has waited WAIT_LIMIT cycles and must be granted first"
    sc_gnt, in, 1, "The store performs the access in this cycle"
    "sc_rvalid, sc_rdata, sc_corrected, sc_uncorrectable", in, "1, DATA_W, 1, 1", "Read result from the store's decoder"
    "sc_wr_seen, sc_wr_addr", in, "1, AW", "Another port wrote the store in this cycle"
 
 The action store grants its scrub in the maintenance bubble of stage S7
-(``ms_slot_vec[7]``) when the host does not take it. The scrub read then
-passes the S8 register and the S9 decoder of the lookup path in bubble
+(``ms_slot_vec[7]``) when neither the host nor the engine takes it, and in
+the next bubble ahead of both once ``sc_first`` is raised. Under steady
+direct or engine traffic the scrub thus takes one bubble in two. The scrub
+read passes the S8 register and the S9 decoder of the lookup path in bubble
 cycles, so no lookup is affected. The shadow store grants its scrub after
-the engine, host and array scrubber ports, with GAP = 8, and feeds it from its
-shared read register. Both stores report every decoder detection to the error
-queue, whichever port read the word.
+the engine, host and array scrubber ports, with GAP = 8, and in the next
+cycle ahead of all three once ``sc_first`` is raised, so a word takes at most
+16 cycles. It feeds the scrub from its shared read register. Both stores
+report every decoder detection to the error queue, whichever port read the
+word.
+
+Every port that loses a cycle to the claim holds its request until its ack,
+as its handshake requires. Lookups never meet the claim, since the action
+store claims only the bubble and the shadow store serves no lookup.
+
+The store scrub testbench (``make test-one TEST=unit/srscrub``, seed 1)
+measures the passes below. In the saturated case every shadow store port
+requests in every cycle, or the direct port of the action store requests in
+every bubble, for three passes.
+
+.. csv-table::
+   :header: Store, "Pass, ports as in other tests", "Pass, ports saturated", Limit
+
+   Action store, "16,384 to 16,768 cycles", "33,328 cycles (0.52 ms)", "128,000 cycles (2 ms)"
+   Shadow store, "8,192 to 8,640 cycles", "16,464 cycles (0.26 ms)", "128,000 cycles (2 ms)"
 
 The ports that the SRAM scrub adds to ``dnb_as_store`` and ``dnb_ss_store``
 are listed below.
@@ -882,8 +944,9 @@ With both ports idle a word takes two cycles, or three when it is repaired,
 and a pass 2,048 cycles (32 us) and one more for each repair.
 With both ports requesting in every cycle a word takes at most 16 cycles, or
 32 when it is repaired, and a pass at most 32,768 cycles (0.51 ms). In the
-unit test (``make test-one TEST=unit/rtab``, seed 1) the slowest correction
-of an upset took 16,337 cycles with both ports busy and 1,888 cycles with
+unit test (``make test-one TEST=unit/rtab``, seed 1) a pass with both ports
+busy in every cycle took 16,528 cycles (0.26 ms), and the slowest correction
+of an upset took 15,475 cycles with both ports busy and 1,375 cycles with
 both idle.
 
 Every detection of any read gives one ``rt_err_valid`` pulse, in the cycle of
