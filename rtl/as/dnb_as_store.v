@@ -195,8 +195,8 @@ module dnb_as_store (
   assign other_write = ram_en & ram_we & as_init_done & ~scrub_issue;
 
   dnb_sc_sram_scrub #(
-      .WORDS (DNB_ACT_WORDS),
-      .AW    (DNB_ACT_AW),
+      .WORDS     (DNB_ACT_WORDS),
+      .AW        (DNB_ACT_AW),
       .DATA_W    (DNB_ACT_W),
       .GAP       (1),
       .WAIT_LIMIT(DNB_FRAME)

@@ -129,8 +129,9 @@ module dnb_sc_sram_scrub #(
   // ===========================================================================
   // Guaranteed share
   // ===========================================================================
-  // A request refused for WAIT_LIMIT cycles goes ahead of every other port until
-  // it is granted, so steady traffic on those ports cannot hold the pass off.
+  // A request refused for WAIT_LIMIT cycles goes ahead of every other port
+  // until it is granted, so steady traffic on those ports cannot hold the
+  // pass off.
   reg [WAIT_W-1:0] sc_refused;
 
   always @(posedge clk or negedge rst_n) begin
