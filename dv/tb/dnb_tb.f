@@ -30,6 +30,7 @@ dv/checkers/dnb_rs_chk.sv
 dv/checkers/dnb_rules_chk.sv
 dv/checkers/dnb_top_chk.sv
 dv/checkers/dnb_top_arb_chk.sv
+dv/checkers/dnb_scrub_race_chk.sv
 dv/checkers/dnb_cover.sv
 
 // Testbench
