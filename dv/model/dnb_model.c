@@ -87,6 +87,7 @@ static dnb_code_entry_t code_bank[2][2][DNB_MODEL_LAYERS][DNB_MODEL_SLOTS];
 static int              active_phase;
 static int              idle_known;
 static int              rt_fault[DNB_MODEL_RULE_IDS];
+static int              code_entry_fault[2][DNB_MODEL_LAYERS][DNB_MODEL_SLOTS];
 
 /* Re-encode buffer image in 32-bit words: four code tables of 64 slots,
  * then the list at word 256, eight words to an entry */
@@ -112,6 +113,7 @@ void dnb_model_reset(void)
     memset(action_word, 0, sizeof(action_word));
     memset(action_fault, 0, sizeof(action_fault));
     memset(code_fault, 0, sizeof(code_fault));
+    memset(code_entry_fault, 0, sizeof(code_entry_fault));
     profile_en = 0;
     bank_bind  = 0;
     failsafe   = 0x15;
@@ -1159,6 +1161,13 @@ void dnb_model_rule_table_fault(int rule_id, int on)
     rt_fault[rule_id & 0x3ff] = on != 0;
 }
 
+/* An entry of the active bank that is bad in the table and in its backing
+ * copy, so that a re-encode check that reads it cannot go on */
+void dnb_model_code_entry_fault(int field, int layer, int slot, int on)
+{
+    code_entry_fault[field & 1][layer & 1][slot & (DNB_MODEL_SLOTS - 1)] = on != 0;
+}
+
 int dnb_model_phase(void)
 {
     return active_phase;
@@ -1369,9 +1378,22 @@ static int re_check(const svBitVecVal *rec, const dnb_table_t *t, dnb_re_plan_t 
             continue;
         if (rt_fault[id])
             return DNB_ST_UNCORRECTABLE;
-        if (re_must_list(plan, r)) {
-            *reason = DNB_RSN_LIST_MISSING;
-            return DNB_ST_MALFORMED;
+
+        /* Each field is compared once its active and idle entries are read,
+         * the source field first, so that an active entry bad in both copies
+         * ends the command at its own read */
+        for (f = 0; f < 2; f++) {
+            const dnb_port_field_t *pf = &r->port[f];
+            dnb_code_entry_t e;
+            if (pf->mode != MODE_CODED)
+                continue;
+            if (code_entry_fault[f][pf->layer][pf->code - 1])
+                return DNB_ST_UNCORRECTABLE;
+            re_slot(plan, 2 * f + pf->layer, pf->code - 1, &e);
+            if (!e.valid || e.lo != pf->lo || e.hi != pf->hi) {
+                *reason = DNB_RSN_LIST_MISSING;
+                return DNB_ST_MALFORMED;
+            }
         }
     }
 

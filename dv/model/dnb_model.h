@@ -141,6 +141,7 @@ int  dnb_model_lookup_seq(int seq, int ip_version, int direction,
  * ----------------------------------------------------------------------------- */
 void dnb_model_re_buffer(int index, const svBitVecVal *word);
 void dnb_model_rule_table_fault(int rule_id, int on);
+void dnb_model_code_entry_fault(int field, int layer, int slot, int on);
 int  dnb_model_phase(void);
 void dnb_model_code_flip(void);
 int  dnb_model_reencode_check(const svBitVecVal *record, int *reason, int *entries);

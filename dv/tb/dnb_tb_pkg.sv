@@ -68,6 +68,8 @@ package dnb_tb_pkg;
       output int rule_id, output int action, output int error);
   import "DPI-C" function void dnb_model_re_buffer(input int index, input bit [63:0] word);
   import "DPI-C" function void dnb_model_rule_table_fault(input int rule_id, input int on);
+  import "DPI-C" function void dnb_model_code_entry_fault(input int field, input int layer,
+                                                          input int slot, input int on);
   import "DPI-C" function int dnb_model_phase();
   import "DPI-C" function void dnb_model_code_flip();
   import "DPI-C" function int dnb_model_reencode_check(input bit [1023:0] record,
