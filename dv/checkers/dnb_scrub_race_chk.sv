@@ -62,21 +62,19 @@ module dnb_scrub_race_chk #(
   // ===========================================================================
   // The grant is registered with the bundle, so the owner of the operation
   // on ms_ta_* is the requester granted one cycle earlier.
-  int            slot_owner;
-  logic    [3:0] sc_granted_op;
+  int slot_owner;
+  logic [3:0] sc_granted_op;
   logic [AW-1:0] sc_granted_row;
-  logic          item_armed;
+  logic item_armed;
   logic [AW-1:0] item_row;
-  logic    [9:0] item_rule_id;
-  logic          item_write_seen;
+  logic [9:0] item_rule_id;
+  logic item_write_seen;
 
-  wire           read_done = ms_sc_rsp_valid && sc_granted_op == OP_READ;
-  wire [AW-1:0]  read_row = sc_granted_row;
-  wire           own_write_grant = ms_sc_gnt && (sc_ms_op == OP_WRITE || sc_ms_op == OP_STATE);
-  wire           write_waiting = sc_ms_req && (sc_ms_op == OP_WRITE || sc_ms_op == OP_STATE);
-  wire           other_broadcast = slot_owner != OWNER_SCRUBBER && broadcast(ms_ta_op);
-  wire           race_now = other_broadcast && item_armed && item_write_seen
-                         && ms_ta_rule_id == item_rule_id;
+  wire read_done = ms_sc_rsp_valid && sc_granted_op == OP_READ;
+  wire [AW-1:0] read_row = sc_granted_row;
+  wire write_waiting = sc_ms_req && (sc_ms_op == OP_WRITE || sc_ms_op == OP_STATE);
+  wire other_broadcast = slot_owner != OWNER_SCRUBBER && broadcast(ms_ta_op);
+  wire race_now = other_broadcast && item_armed && item_write_seen && ms_ta_rule_id == item_rule_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,19 +109,21 @@ module dnb_scrub_race_chk #(
   // Broadcasts
   // ===========================================================================
   a_no_broadcast_on_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ms_ue_gnt && broadcast(ue_ms_op) |-> !ta_err_any)
-  else $error("broadcast %0d of rule %0d granted while ta_err_any is high", ue_ms_op, ue_ms_rule_id);
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ue_gnt && broadcast(
+      ue_ms_op
+  ) |-> !ta_err_any)
+  else
+    $error("broadcast %0d of rule %0d granted while ta_err_any is high", ue_ms_op, ue_ms_rule_id);
 
   // ===========================================================================
   // Shadow write-back against an engine write
   // ===========================================================================
-  logic          shadow_armed;
+  logic shadow_armed;
   logic [AW-1:0] shadow_addr;
-  logic          shadow_stale;
+  logic shadow_stale;
 
-  wire           shadow_read = ss_sc_ack && !sc_ss_we;
-  wire           engine_write_hit = ss_ue_ack && ue_ss_we && shadow_armed && ue_ss_addr == shadow_addr;
+  wire shadow_read = ss_sc_ack && !sc_ss_we;
+  wire engine_write_hit = ss_ue_ack && ue_ss_we && shadow_armed && ue_ss_addr == shadow_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +159,7 @@ module dnb_scrub_race_chk #(
   int unsigned slots_engine;
   int unsigned slots_scrubber;
   int unsigned slots_host;
-  logic        after_broadcast;
+  logic after_broadcast;
 
   wire counter_scrub_meets = hc_valid_p2 && hc_op_p2 != HC_OP_COUNT && hc_op_p2 != HC_OP_HOST
                           && !hc_clear_p2 && hc_match_p2 != 3'b000;
