@@ -33,6 +33,7 @@ module dnb_scrub_race_chk #(
     input logic                          hc_valid_p2,
     input logic [                   1:0] hc_op_p2,
     input logic [                   2:0] hc_match_p2,
+    input logic [                   9:0] hc_addr_p2,
     input logic                          hc_clear_p2
 );
 
@@ -154,6 +155,7 @@ module dnb_scrub_race_chk #(
   int unsigned races_swap;
   int unsigned races_shadow;
   int unsigned counter_meets;
+  int counter_scrub_addr;
   int unsigned broadcasts;
   int unsigned broadcasts_hit_by_error;
   int unsigned slots_engine;
@@ -161,8 +163,8 @@ module dnb_scrub_race_chk #(
   int unsigned slots_host;
   logic after_broadcast;
 
-  wire counter_scrub_meets = hc_valid_p2 && hc_op_p2 != HC_OP_COUNT && hc_op_p2 != HC_OP_HOST
-                          && !hc_clear_p2 && hc_match_p2 != 3'b000;
+  wire counter_scrub = hc_valid_p2 && hc_op_p2 != HC_OP_COUNT && hc_op_p2 != HC_OP_HOST && !hc_clear_p2;
+  wire counter_scrub_meets = counter_scrub && hc_match_p2 != 3'b000;
   wire shadow_race = engine_write_hit && sc_ss_req && sc_ss_we && sc_ss_addr == shadow_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,6 +174,7 @@ module dnb_scrub_race_chk #(
       races_swap              <= 0;
       races_shadow            <= 0;
       counter_meets           <= 0;
+      counter_scrub_addr      <= -1;
       broadcasts              <= 0;
       broadcasts_hit_by_error <= 0;
       slots_engine            <= 0;
@@ -184,6 +187,7 @@ module dnb_scrub_race_chk #(
       if (race_now && ms_ta_op == OP_SWAP) races_swap <= races_swap + 1;
       if (shadow_race) races_shadow <= races_shadow + 1;
       if (counter_scrub_meets) counter_meets <= counter_meets + 1;
+      if (counter_scrub) counter_scrub_addr <= int'(hc_addr_p2);
       if (other_broadcast) broadcasts <= broadcasts + 1;
       after_broadcast <= other_broadcast;
       if (after_broadcast && ta_err_any) broadcasts_hit_by_error <= broadcasts_hit_by_error + 1;
@@ -240,5 +244,6 @@ bind dnb_acl_top dnb_scrub_race_chk #(
     .hc_valid_p2    (u_hc.valid_p2),
     .hc_op_p2       (u_hc.op_p2),
     .hc_match_p2    (u_hc.match_p2),
+    .hc_addr_p2     (u_hc.addr_p2),
     .hc_clear_p2    (u_hc.clear_p2)
 );
