@@ -16,6 +16,7 @@
 `include "dnb_tests_broadcast.svh"
 `include "dnb_tests_reencode.svh"
 `include "dnb_tests_reencode_err.svh"
+`include "dnb_tests_scrub2.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -69,6 +70,11 @@ task automatic run_test(string name, output bit found);
     "reencode_uncorrectable": test_reencode_uncorrectable();
     "reencode_reset":         test_reencode_reset();
     "reencode_exclusion":     test_reencode_exclusion();
+    "scrub_races":            test_scrub_races();
+    "broadcast_slot":         test_broadcast_slot();
+    "scrub_load":             test_scrub_load();
+    "reencode_code_copy":     test_reencode_code_copy();
+    "reencode_code_uncorrectable": test_reencode_code_uncorrectable();
     default:        found = 1'b0;
   endcase
 endtask
