@@ -112,13 +112,13 @@ listed below.
    :header: No., Severity, Failing case, Fix, Covered by
    :widths: 5, 8, 32, 32, 23
 
-   R1, High, "A COMMIT turns a rule's rows VALID in one slot while their shadow words still hold PENDING. A scrub compare then writes PENDING back and the rule loses an entry for good. After a RETIRE the same race brings a deleted entry back.", "Row state is kept only in flip-flops. The scrubber holds a mirror of every row state that the same operation updates in the same cycle. A queued correction is dropped by any write to its row and by any broadcast that matches the rule ID read with it.", "unit/sc queues corrections of rows and lands a COMMIT and a RETIRE on them before the correction, and checks that the broadcast's state stands. The shadow word of this release has no state field."
+   R1, High, "A COMMIT turns a rule's rows VALID in one slot while their shadow words still hold PENDING. A scrub compare then writes PENDING back and the rule loses an entry for good. After a RETIRE the same race brings a deleted entry back.", "Row state is kept only in flip-flops. The scrubber holds a mirror of every row state that the same operation updates in the same cycle. A queued correction is dropped by any write to its row and by any broadcast that matches the rule ID read with it.", "unit/sc queues corrections of rows and lands a COMMIT and a RETIRE on them before the correction, and checks that the broadcast's state stands. scrub_races lands a COMMIT, a SWAP and a RETIRE between a scrubber read of one of the rule's rows and its correction at the top level, requires each to be seen by dnb_scrub_race_chk and checks every row afterwards. The shadow word of this release has no state field."
    R2, High, "An upset turns a don't-care bit of rule X into a cared bit. The overlap search for a new higher-priority rule Y misses X and places Y after X. Once X is scrubbed, X hides Y with no flag.", "An overlap search also reports any row of its scope with a parity error or an illegal state (ta_ovl_err). The engine has those rows repaired and searches again before it places the entry.", "tb_ta checks ta_ovl_err against its row model under random upsets. unit/ue places an entry whose overlap search meets a row in error and checks that the search is repeated after the repair."
    R3, High, "A REENCODE list names rule A twice and leaves out coded rule B. A count of rewrites still reaches the number of coded rules, the phase flips, and B never matches again under an OK completion. An AXI error halfway leaves rules committed under both versions.", "A 1,024-bit vector marks the listed rules. A repeated, unknown or wrongly coded entry is MALFORMED. The phase flips only when the marked set equals the set of changed rules, and a failure before the flip rolls back from the vector.", "review_r3 for the repeated and the omitted rule, reencode_axi_error for the rollback after an AXI error while entries are written, and unit/rs for the rollback after NO_SLOT on the second rule."
    R4, High, "REENCODE commits the new entries of a rule under its other version, where no action was written. The first hit reads the word left by an earlier modify or by a deleted rule.", "The action word is copied to the other version before the commit, and the new version is recorded in the rule table.", "review_r4 leaves a stale word at the rule's other action version by an earlier MODIFY and requires every hit after the REENCODE to return the rule's own action. unit/uesvc reads the copied word back after PLACE."
    R5, High, "One upset in a bound of the active code bank flags every IPv4 lookup with the fail-safe verdict. The only repair, a REENCODE, fails for lack of free rows. Traffic is then denied indefinitely and the error queue fills with one record per lookup.", "Both code banks get a SECDED backing copy in SRAM, which the scrubber compares with the flip-flop tables to rewrite bad entries. A location already waiting for repair is logged once. The idle bank is checked again before a flip.", "upsets and upsets_more check that a code table parity error flags exactly the lookups that use its layer, and upsets_more that a flip to a bank with a parity error is refused. errq upsets an entry of the active bank under full IPv4 traffic and checks that it is recorded once however many lookups it flags, and that the scrubber rewrites it from the backing copy within 2 ms, after which no lookup is flagged."
    R6, Medium, "An IPv6 rule coded in layer 1 passes the code table check, but the IPv6 key carries no layer-1 bits. The rule matches any port or cares about another field.", "A coded field that names a layer which the profile's key does not carry is MALFORMED, in INSERT, MODIFY and REENCODE.", "review_r6 for INSERT and MODIFY, and cmd_checks for the order of the LAYER check. review_r6_reencode and reencode_malformed for REENCODE."
-   R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "counters_clear hits one counter word in every accepted cycle for longer than a counter scrub pass while it is read with and without CLEAR, and finds every increment in exactly one read. The shadow and action store write-back race has no top-level test."
+   R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "counters_clear hits one counter word in every accepted cycle for longer than a counter scrub pass while it is read with and without CLEAR, and finds every increment in exactly one read. scrub_races hits the counter word that the counter scrub reaches next until the scrub has passed it, requires the scrub to meet an increment of the word in the pipeline and finds every increment in one read. dnb_scrub_race_chk asserts in every top-level test that the array scrubber writes no shadow word back after an engine write of it, but no test has been seen to bring the two together, and the action and shadow store scrubs are checked for the race by unit/srscrub only."
    R8, High, "The slot budget gave the engine 160 slots per insert, leaving out the scrubber's share and the deletes that hold 90% occupancy. Rows left by RETIRE were never freed, and repeated modifies ended in TABLE_FULL with nothing added.", "RETIRE, SWAP and MOVE free rows at once, because S4 has already taken the payload of every lookup in flight. The scrubber is guaranteed one slot in twelve, which leaves the engine about 146 slots per insert with its delete. The throughput test reports moves per insert and NO_SLOT rejections.", "tb_ta checks that RETIRE, SWAP and MOVE leave their rows FREE. review_r8 modifies a 60-entry rule twelve times in 128 rows and requires every MODIFY to be OK. traffic_target measures the insert rate at 90% occupancy and reports moves per insert and NO_SLOT completions."
    R9, Medium, "A re-encode that duplicates all coded rules needs more free rows than 90% occupancy leaves (four 30-entry coded rules need 120 rows where 102 are free), even when only one range changes.", "Entries leave the phase bit don't-care in steady state. Only rules whose codes change are pinned, duplicated and retired. Free space is checked before anything is written, and a shortfall is TABLE_FULL.", "review_r9 lists only the rule whose range changes at 90% occupancy and requires TABLE_FULL with nothing changed, then OK once enough rows are free. flip_traffic checks that entries with the phase bit don't-care match in both phases and pinned entries in their own phase only, across flips under traffic."
 
@@ -132,7 +132,7 @@ listed below.
    :header: No., Severity, Failing case, Fix, Covered by
    :widths: 5, 8, 32, 32, 23
 
-   R10, High, "An upset changes the rule ID of a row of rule 5 to 4. DELETE 5 then retires nothing in that row, and the scrubber restores it as rule 5 VALID. The deleted rule is back. Deleting rule 4 instead frees a row of rule 5, and a COMMIT that misses an upset row leaves that prefix PENDING for good.", "No broadcast is issued while ta_err_any is high. The rows in error are first repaired from the shadow store and the state mirror. A broadcast in whose slot ta_err_any rises is repeated after the repair, which is safe because COMMIT, RETIRE and SWAP are idempotent. Rule Management Specification, section 2.", "tb_ta checks ta_err_any against its row model under random upsets. scrub_rows checks that single-bit rule ID and version upsets of a VALID row are restored from the shadow word, and that a two-bit rule ID upset, which parity misses, leaves the row FREE when the rule table does not hold the shadow's rule. unit/ue holds a COMMIT while a row is in error and repeats a COMMIT in whose slot an error rises. broadcast_upset checks at the top level that DELETE 5 and DELETE 4 act on their own rows only when a row of rule 5 claims rule 4 under the same version, and that no key matches rule 5 over a full scrub pass after its DELETE. Its COMMIT case upsets a row of another rule, not a PENDING row of the inserted rule, so the PENDING prefix of the finding is covered by unit/ue only. An upset in the broadcast slot has no top-level test (broadcast_slot is planned)."
+   R10, High, "An upset changes the rule ID of a row of rule 5 to 4. DELETE 5 then retires nothing in that row, and the scrubber restores it as rule 5 VALID. The deleted rule is back. Deleting rule 4 instead frees a row of rule 5, and a COMMIT that misses an upset row leaves that prefix PENDING for good.", "No broadcast is issued while ta_err_any is high. The rows in error are first repaired from the shadow store and the state mirror. A broadcast in whose slot ta_err_any rises is repeated after the repair, which is safe because COMMIT, RETIRE and SWAP are idempotent. Rule Management Specification, section 2.", "tb_ta checks ta_err_any against its row model under random upsets. scrub_rows checks that single-bit rule ID and version upsets of a VALID row are restored from the shadow word, and that a two-bit rule ID upset, which parity misses, leaves the row FREE when the rule table does not hold the shadow's rule. unit/ue holds a COMMIT while a row is in error and repeats a COMMIT in whose slot an error rises. broadcast_upset checks at the top level that DELETE 5 and DELETE 4 act on their own rows only when a row of rule 5 claims rule 4 under the same version, and that no key matches rule 5 over a full scrub pass after its DELETE. Its COMMIT case upsets a row of another rule, not a PENDING row of the inserted rule. broadcast_slot forces the rule ID upset in the slot cycle of a COMMIT (on a PENDING row of the inserted rule), a SWAP and a RETIRE, found at the scheduler's output, and requires the broadcast to be repeated and every row to end as the model gives. dnb_scrub_race_chk asserts in every top-level test that no broadcast is granted while ta_err_any is high."
    R11, High, "Placing a rule one prefix at a time moves the same blocking entries again for each prefix. At 90% occupancy a rule that overlaps three entries takes 60 moves, and an insert with its delete needs 182 slots against the 146 available, which breaks both the move limit and the insert rate.", "Only entries that overlap the new rule are moved, each at most once per command, because a moved entry leaves the set of rows that the command's overlap searches reported and joins the set of rows it has moved. A blocked candidate hands over to the entry that bounds it, in chains of up to eight. A placement that would break either limit ends in NO_SLOT. Rule Management Specification, section 3.", "move_limit counts the MOVE operations of each command at the array and requires them to equal MOVES and to stay within the existing entries that the rule overlaps. That a row moves at most once is not checked, because the test sees the operation but not its rows. The insert rate is measured by traffic_target."
    R12, High, "After the phase flip the sequencer still reads the list in system memory to finish the rule table and retire old entries. An AXI error there strands the re-encode with the old entries in place and a rule table that names the old version. A later DELETE then retires the stale version and leaves the live entries matching.", "Step 4 stores the new version and encoding of each listed rule in pending fields of its rule table word. The steps after the flip use on-chip state only and issue no AXI read. Rule Management Specification, section 4.", "reencode_axi_error fails the completion write after the flip and requires the flip, an OK completion after RESTART and DELETEs that remove every listed rule. It counts buffer reads only from the STATUS poll that shows the flip, so a read in the cycles before that poll is missed. The sequencer's bound checker asserts that no buffer read is requested after the flip, in unit/rs and in every top-level test."
    R13, Medium, "DELETE clears the rule's counters after the drain, and hits that the host has not yet read are lost.", "DELETE keeps the counters and completes only after the last increment of a lookup that matched the rule. INSERT clears the counters of its rule ID before its COMMIT. Rule Management Specification, section 5.", "delete_counters, which also reads zero after an INSERT over unread counts. A clear made after the COMMIT instead of before it is caught only when a hit falls between the two and before the next read."
