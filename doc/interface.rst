@@ -1034,15 +1034,39 @@ lookup can see changes.
    6, "The RULE_ID was listed before", MALFORMED, "14 LIST_REPEAT"
    7, "A field's MODE is 3, or a RANGE or CODED field has LO above HI", MALFORMED, "4 FIELD_MODE or 5 RANGE_ORDER"
    8, "A CODED field names layer 1 in the IPv6 profile, or its CODE is 0 or above 64", MALFORMED, "6 LAYER or 7 CODE"
+   9, "A CODED field's entry in the new tables has a parity error and its backing copy a double-bit error", UNCORRECTABLE, 0
    9, "A CODED field's entry in the new tables is not valid or not [LO, HI]", MALFORMED, "9 CODE_TABLE"
-   10, "A rule that must be listed is not (its rule table word being uncorrectable gives UNCORRECTABLE)", MALFORMED, "15 LIST_MISSING"
+   10, "The rule table word of an unlisted rule is uncorrectable, or a code table entry read for it has a parity error and its backing copy a double-bit error", UNCORRECTABLE, 0
+   10, "A rule that must be listed is not", MALFORMED, "15 LIST_MISSING"
    11, "The new entries of the listed rules of a profile are more than its free rows (row pairs for IPv6)", TABLE_FULL, 0
    12, "An entry cannot be placed (section 8.5)", NO_SLOT, 0
    13, "A buffer read before the flip ends with an error response", BUS_ERROR, 0
    14, "An uncorrectable word of a listed rule, or a parity error in the idle bank at the flip", UNCORRECTABLE, 0
 
 Checks 7 to 9 are those of INSERT in section 8.4 and give the same reasons in
-the same order. A failure of checks 12 to 14 comes after entries have been
+the same order.
+
+Checks 9 and 10 read code table entries. Check 9 reads the entry of each
+CODED field of the list entry in the idle bank. Check 10 reads the rule
+table word of each unlisted rule that has a CODED field, and then for each
+of its CODED fields the entry in the active bank followed by the entry in
+the idle bank. Within a rule the source field comes before the destination
+field, and each field is compared as soon as its entries have been read.
+Every one of these entries is checked for parity. An entry with a parity
+error is replaced by the value of its SECDED backing copy, corrected when the
+copy has a single-bit error, and the check goes on with that value. When the
+backing copy has a double-bit error as well, the command ends at that read
+with UNCORRECTABLE. A source field that fails check 9 or 10 therefore ends
+the command before the destination field is read.
+
+These reads change neither the tables nor the backing copy, and they log
+nothing in the error queue. The entry in error stays as it is until the
+compare with the backing copy reaches it, which rewrites it and logs a
+CODE_TABLE record (CORRECTED, or UNCORRECTABLE when the copy has a double-bit
+error too) as section 4.6 gives. An UNCORRECTABLE of check 9 or 10 comes
+before anything is written to the array, so nothing is rolled back. As for
+every refusal after check 2, the new tables stay in the idle bank and the
+phase is unchanged. A failure of checks 12 to 14 comes after entries have been
 written. The command is then rolled back before the flip: the new entries
 are removed, the old entries match as before and the phase is unchanged. The
 completion reports ENTRIES as zero and MOVES as the moves made, which are

@@ -303,7 +303,9 @@ one that fails ends the command with its status.
    is marked in ``listed`` with its new version in ``version``. Every rule
    of ``coded`` that is not listed is then read. The entries of its coded
    fields in the active bank and in the idle bank must be equal in valid,
-   LO and HI, or the command ends with LIST_MISSING.
+   LO and HI, or the command ends with LIST_MISSING. A code table entry
+   read in this step that has a parity error is read again from its
+   backing copy (design rule 8).
 3. Each profile's sum is compared with the engine's free count of that
    profile (row pairs for IPv6), and a larger sum ends the command with
    TABLE_FULL. Nothing has been written to the array yet.
@@ -374,6 +376,15 @@ listed below.
 7. A failure of steps 1 to 3 leaves nothing in the array to roll back, and
    the vectors are cleared at its completion. Tables already written to the
    idle bank stay there, where no lookup uses them.
+8. Every code table read of step 2 returns the entry with its parity error
+   flag. When the flag is set, the sequencer repeats the read from the SECDED
+   backing copy, which returns the corrected value and flags a double-bit
+   error. Without a flag the copy's value takes the place of the entry, and
+   with one the command ends with UNCORRECTABLE under rule 7. The sequencer
+   writes neither copy and logs nothing, because the compare of the backing
+   copy logs and repairs the entry within its pass of 4,096 cycles. A read
+   that ignored the flag would turn one upset of an active entry into a
+   LIST_MISSING refusal of a correct list.
 
 5 Counters of a Deleted Rule
 ============================
