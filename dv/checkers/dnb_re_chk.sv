@@ -17,6 +17,7 @@ module dnb_re_chk #(
     input logic [         3:0] re_layer_err_s1,
     input logic                hu_re_req,
     input logic                hu_re_we,
+    input logic                hu_re_copy,
     input logic                hu_re_active,
     input logic                re_hu_ack,
     input logic                re_hu_parity_err,
@@ -159,7 +160,7 @@ module dnb_re_chk #(
 
   a_engine_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live && re_hu_ack && !hu_re_we && hu_re_active && $stable(
+      live && re_hu_ack && !hu_re_we && !hu_re_copy && hu_re_active && $stable(
       re_phase
   ) && $past(
       same_entry
@@ -224,6 +225,7 @@ bind dnb_re_encoder dnb_re_chk #(
     .re_layer_err_s1  (re_layer_err_s1),
     .hu_re_req        (hu_re_req),
     .hu_re_we         (hu_re_we),
+    .hu_re_copy       (hu_re_copy),
     .hu_re_active     (hu_re_active),
     .re_hu_ack        (re_hu_ack),
     .re_hu_parity_err (re_hu_parity_err),

@@ -20,6 +20,12 @@ module dnb_re_backing #(
     re_bk_fix_index,
     re_bk_fix_entry,
     re_bk_fix_gnt,
+    re_bk_host_req,
+    re_bk_host_index,
+    re_bk_host_gnt,
+    re_bk_host_valid,
+    re_bk_host_data,
+    re_bk_host_double,
     re_err_valid,
     re_err_uncorrectable,
     re_err_addr,
@@ -80,6 +86,14 @@ module dnb_re_backing #(
   output wire [ENTRY_W-1:0] re_bk_fix_entry;
   input wire re_bk_fix_gnt;
 
+  // Host read of the copy, data two cycles after the grant
+  input wire re_bk_host_req;
+  input wire [INDEX_W-1:0] re_bk_host_index;
+  output wire re_bk_host_gnt;
+  output reg re_bk_host_valid;
+  output wire [DATA_W-1:0] re_bk_host_data;
+  output wire re_bk_host_double;
+
   // Error queue events
   output reg re_err_valid;
   output reg re_err_uncorrectable;
@@ -111,6 +125,7 @@ module dnb_re_backing #(
   reg [DATA_W-1:0] bk_fix_data;
   wire copy_read;
   wire copy_fix;
+  wire host_read;
   wire [CHECK_W-1:0] wr_check;
   wire [CHECK_W-1:0] fix_check;
   reg ram_en;
@@ -119,9 +134,15 @@ module dnb_re_backing #(
   reg [WORD_W-1:0] ram_wdata;
   wire [WORD_W-1:0] ram_rdata;
 
-  // Table writes always take the port, the compare waits
-  assign copy_read = re_bk_init_done & ~re_bk_wr_en & (bk_state == ST_READ);
-  assign copy_fix  = re_bk_init_done & ~re_bk_wr_en & (bk_state == ST_FIX_COPY);
+  // Table writes always take the port, then host reads, and the compare
+  // waits. A host read is held off while a compare read waits for the table
+  // port, because it would overwrite the read data before the compare takes
+  // it.
+  assign re_bk_host_gnt = re_bk_init_done & ~re_bk_wr_en &
+      ((bk_state != ST_FETCH) | re_bk_rd_gnt);
+  assign host_read = re_bk_host_req & re_bk_host_gnt;
+  assign copy_read = re_bk_init_done & ~re_bk_wr_en & ~host_read & (bk_state == ST_READ);
+  assign copy_fix = re_bk_init_done & ~re_bk_wr_en & ~host_read & (bk_state == ST_FIX_COPY);
 
   dnb_secded_enc #(
       .DATA_W (DATA_W),
@@ -151,6 +172,11 @@ module dnb_re_backing #(
       ram_we    = 1'b1;
       ram_addr  = re_bk_wr_index;
       ram_wdata = {wr_check, re_bk_wr_data};
+    end else if (host_read) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b0;
+      ram_addr  = re_bk_host_index;
+      ram_wdata = {WORD_W{1'b0}};
     end else begin
       ram_en    = copy_read | copy_fix;
       ram_we    = copy_fix;
@@ -291,6 +317,41 @@ module dnb_re_backing #(
       bk_word_q  <= ram_rdata;
     end
   end
+
+  // ===========================================================================
+  // Host read
+  // ===========================================================================
+  reg host_read_q;
+  reg [WORD_W-1:0] host_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_read_q      <= 1'b0;
+      re_bk_host_valid <= 1'b0;
+    end else begin
+      host_read_q      <= host_read;
+      re_bk_host_valid <= host_read_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (host_read_q) begin
+      host_word_q <= ram_rdata;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  dnb_secded_dec #(
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W)
+  ) u_host_dec (
+      .data_i      (host_word_q[DATA_W-1:0]),
+      .check_i     (host_word_q[DATA_W+:CHECK_W]),
+      .data_o      (re_bk_host_data),
+      .single_err_o(),
+      .double_err_o(re_bk_host_double)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // ===========================================================================
   // Error queue events

@@ -16,6 +16,7 @@ module dnb_re_encoder (
     re_dst_code1_s2_d,
     re_layer_err_s1,
     hu_re_req,
+    hu_re_copy,
     hu_re_we,
     hu_re_active,
     hu_re_field,
@@ -91,6 +92,7 @@ module dnb_re_encoder (
 
   // Host table access
   input wire hu_re_req;
+  input wire hu_re_copy;
   input wire hu_re_we;
   input wire hu_re_active;
   input wire hu_re_field;
@@ -133,6 +135,11 @@ module dnb_re_encoder (
   reg [ENTRY_W-1:0] re_code_table[0:ENTRIES-1];
 
   wire access_go;
+  wire host_copy;
+  wire host_table;
+  wire copy_req;
+  wire [INDEX_W-1:0] copy_index;
+  reg copy_busy;
   wire write_en;
   wire [INDEX_W-1:0] write_index;
   reg [ENTRY_W-1:0] write_entry;
@@ -144,8 +151,12 @@ module dnb_re_encoder (
   reg [TABLES-1:0] re_flip_prev_valid;
   reg [TABLES*DNB_PORT_W-1:0] re_flip_prev_hi;
 
-  // Backing copy repair port
+  // Backing copy repair port and host read
   wire re_bk_init_done;
+  wire re_bk_host_gnt;
+  wire re_bk_host_valid;
+  wire [2*DNB_PORT_W:0] re_bk_host_data;
+  wire re_bk_host_double;
   wire re_bk_fix_req;
   wire re_bk_fix_gnt;
   wire [INDEX_W-1:0] re_bk_fix_index;
@@ -153,8 +164,13 @@ module dnb_re_encoder (
 
   // Host accesses wait while the flip check walks the idle bank, so the check
   // never reads a bank that is changing under it. They also wait for the
-  // backing copy's own sweep, which ends long before the block's.
-  assign access_go = hu_re_req & ~re_hu_ack & ~re_flip_busy & re_bk_init_done;
+  // backing copy's own sweep, which ends long before the block's. A copy read
+  // goes to the backing SRAM and leaves the table read port to the compare.
+  assign host_copy = hu_re_req & hu_re_copy & ~hu_re_we;
+  assign host_table = hu_re_req & ~host_copy;
+  assign access_go = host_table & ~re_hu_ack & ~copy_busy & ~re_flip_busy & re_bk_init_done;
+  assign copy_req = host_copy & ~re_hu_ack & ~copy_busy & ~re_flip_busy & re_bk_init_done;
+  assign copy_index = {hu_re_active ? re_phase : ~re_phase, hu_re_field, hu_re_layer, hu_re_slot};
   assign write_en = access_go & hu_re_we;
   assign write_index = {~re_phase, hu_re_field, hu_re_layer, hu_re_slot};
 
@@ -274,12 +290,12 @@ module dnb_re_encoder (
   wire [INDEX_W-1:0] re_bk_rd_index;
 
   // The backing compare reads whenever the host and the flip check do not
-  assign re_bk_rd_gnt = re_bk_rd_req & ~re_flip_busy & ~hu_re_req;
+  assign re_bk_rd_gnt = re_bk_rd_req & ~re_flip_busy & ~host_table;
 
   assign read_slot = re_flip_busy ? re_flip_slot :
-      (hu_re_req ? hu_re_slot : re_bk_rd_index[DNB_SLOT_AW-1:0]);
+      (host_table ? hu_re_slot : re_bk_rd_index[DNB_SLOT_AW-1:0]);
   assign read_bank = re_flip_busy ? ~re_phase :
-      (hu_re_req ? (hu_re_active ? re_phase : ~re_phase) : re_bk_rd_index[INDEX_W-1]);
+      (host_table ? (hu_re_active ? re_phase : ~re_phase) : re_bk_rd_index[INDEX_W-1]);
 
   generate
     for (table_id = 0; table_id < TABLES; table_id = table_id + 1) begin : gen_read
@@ -317,26 +333,45 @@ module dnb_re_encoder (
       .re_bk_fix_index     (re_bk_fix_index),
       .re_bk_fix_entry     (re_bk_fix_entry),
       .re_bk_fix_gnt       (re_bk_fix_gnt),
+      .re_bk_host_req      (copy_req),
+      .re_bk_host_index    (copy_index),
+      .re_bk_host_gnt      (re_bk_host_gnt),
+      .re_bk_host_valid    (re_bk_host_valid),
+      .re_bk_host_data     (re_bk_host_data),
+      .re_bk_host_double   (re_bk_host_double),
       .re_err_valid        (re_err_valid),
       .re_err_uncorrectable(re_err_uncorrectable),
       .re_err_addr         (re_err_addr),
       .re_err_info         (re_err_info)
   );
 
+  // A copy read reports a double-bit error of the copy as its parity error
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      copy_busy        <= 1'b0;
       re_hu_ack        <= 1'b0;
       re_hu_lo         <= {DNB_PORT_W{1'b0}};
       re_hu_hi         <= {DNB_PORT_W{1'b0}};
       re_hu_valid      <= 1'b0;
       re_hu_parity_err <= 1'b0;
     end else begin
-      re_hu_ack <= access_go;
+      re_hu_ack <= access_go | re_bk_host_valid;
+      if (copy_req & re_bk_host_gnt) begin
+        copy_busy <= 1'b1;
+      end else if (re_bk_host_valid) begin
+        copy_busy <= 1'b0;
+      end
+
       if (access_go & ~hu_re_we) begin
         re_hu_lo         <= host_entry[ENTRY_LO+:DNB_PORT_W];
         re_hu_hi         <= host_entry[ENTRY_HI+:DNB_PORT_W];
         re_hu_valid      <= host_entry[ENTRY_VALID];
         re_hu_parity_err <= ^host_entry;
+      end else if (re_bk_host_valid) begin
+        re_hu_lo         <= re_bk_host_data[ENTRY_LO+:DNB_PORT_W];
+        re_hu_hi         <= re_bk_host_data[ENTRY_HI+:DNB_PORT_W];
+        re_hu_valid      <= re_bk_host_data[ENTRY_VALID];
+        re_hu_parity_err <= re_bk_host_double;
       end
     end
   end

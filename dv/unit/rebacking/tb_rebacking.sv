@@ -39,6 +39,7 @@ module tb_rebacking;
   logic [3:0] re_layer_err_s1;
   logic hu_re_req;
   logic hu_re_we;
+  logic hu_re_copy;
   logic hu_re_active;
   logic hu_re_field;
   logic hu_re_layer;
@@ -75,6 +76,7 @@ module tb_rebacking;
       .re_layer_err_s1     (re_layer_err_s1),
       .hu_re_req           (hu_re_req),
       .hu_re_we            (hu_re_we),
+      .hu_re_copy          (hu_re_copy),
       .hu_re_active        (hu_re_active),
       .hu_re_field         (hu_re_field),
       .hu_re_layer         (hu_re_layer),
@@ -294,6 +296,48 @@ module tb_rebacking;
     hu_re_active = 1'b0;
   endtask
 
+  // A read of the backing copy returns the corrected word, or flags a
+  // double-bit error. A repair of the copy between the two samples of its
+  // error count leaves the read unchecked.
+  int copy_checks = 0;
+  int copy_flags = 0;
+
+  function automatic int copy_errors(int i);
+    return $countones(u_re.u_backing.u_ram.mem[i] ^ copy_word(golden[i]));
+  endfunction
+
+  task automatic host_copy_check(bit active, bit field, bit layer, int slot);
+    int i;
+    int errors_before;
+    @(negedge clk);
+    i             = make_index(active ? re_phase : !re_phase, field, layer, slot);
+    errors_before = copy_errors(i);
+    hu_re_req     = 1'b1;
+    hu_re_copy    = 1'b1;
+    hu_re_we      = 1'b0;
+    hu_re_active  = active;
+    hu_re_field   = field;
+    hu_re_layer   = layer;
+    hu_re_slot    = 6'(slot);
+    do @(posedge clk); while (!re_hu_ack);
+    #1;
+    if (copy_errors(i) == errors_before) begin
+      checks++;
+      copy_checks++;
+      if (errors_before > 1) begin
+        copy_flags++;
+        if (!re_hu_parity_err) fail($sformatf("copy read of index %0d: double-bit error not flagged", i));
+      end else if ({re_hu_valid, re_hu_hi, re_hu_lo} !== golden[i] || re_hu_parity_err) begin
+        fail($sformatf("copy read of index %0d: %h flag %b, expected %h", i,
+                       {re_hu_valid, re_hu_hi, re_hu_lo}, re_hu_parity_err, golden[i]));
+      end
+    end
+    @(negedge clk);
+    hu_re_req    = 1'b0;
+    hu_re_copy   = 1'b0;
+    hu_re_active = 1'b0;
+  endtask
+
   task automatic flip(output bit ok);
     @(negedge clk);
     hu_re_flip_req = 1'b1;
@@ -397,6 +441,7 @@ module tb_rebacking;
     bit ok;
     hu_re_req      = 1'b0;
     hu_re_we       = 1'b0;
+    hu_re_copy     = 1'b0;
     hu_re_active   = 1'b0;
     hu_re_field    = 1'b0;
     hu_re_layer    = 1'b0;
@@ -446,6 +491,8 @@ module tb_rebacking;
           host_write(i[7], i[6], i % 64, 16'($urandom), 16'($urandom), 1'($urandom));
       end else if (pick < 40) begin
         host_read_check(1'($urandom), 1'($urandom), 1'($urandom), $urandom_range(63));
+      end else if (pick < 50) begin
+        host_copy_check(1'($urandom), 1'($urandom), 1'($urandom), $urandom_range(63));
       end
       repeat (50) @(negedge clk);
     end
@@ -477,9 +524,21 @@ module tb_rebacking;
       if (!event_seen[i]) fail("uncorrectable index never reported");
       if (index_clean(i) || u_re.re_code_table[i] === table_entry(golden[i]))
         fail("uncorrectable index changed");
+      begin
+        automatic int flags_before = copy_flags;
+        host_copy_check(i[8] == re_phase, i[7], i[6], i % 64);
+        if (copy_flags == flags_before) fail("copy read of the uncorrectable index not flagged");
+      end
       host_write(i[7], i[6], i % 64, 16'h1234, 16'h5678, 1'b1);
       checks++;
       if (!index_clean(i)) fail("host rewrite did not clear the uncorrectable index");
+    end
+
+    // Copy reads right after an upset of the table entry or of the copy
+    for (int n = 0; n < 8; n++) begin
+      automatic int i = clean_index();
+      upset(i, (n % 2) ? COPY_ONE : TABLE_ONE);
+      host_copy_check(i[8] == re_phase, i[7], i[6], i % 64);
     end
 
     // Races of a host write with a repair
@@ -500,6 +559,7 @@ module tb_rebacking;
              repaired, max_repair, pass_min, pass_max, passes);
     $display("tb_rebacking: active layer flag cleared within %0d cycles, %0d races", layer_clear_cycles,
              races);
+    $display("tb_rebacking: %0d copy reads checked, %0d of them flagged", copy_checks, copy_flags);
     $display("tb_rebacking: %0d checks, %0d errors", checks, errors);
     checks++;
     if (passes < 2 || pass_max > LIMIT_CYCLES) fail("pass time above the limit or not measured");
