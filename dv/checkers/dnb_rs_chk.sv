@@ -31,6 +31,7 @@ module dnb_rs_chk #(
     input logic             hu_rs_rd_done,
     input logic             rs_re_req,
     input logic             rs_re_we,
+    input logic             rs_re_copy,
     input logic             rs_re_active,
     input logic             rs_re_field,
     input logic             rs_re_layer,
@@ -39,6 +40,7 @@ module dnb_rs_chk #(
     input logic [     15:0] rs_re_hi,
     input logic             rs_re_valid,
     input logic             re_hu_ack,
+    input logic             re_hu_parity_err,
     input logic             rs_re_flip_req,
     input logic             re_hu_flip_done,
     input logic             re_hu_flip_ok,
@@ -106,7 +108,17 @@ module dnb_rs_chk #(
   a_re_held :
   assert property (@(posedge clk) disable iff (!rst_n) rs_re_req && !re_hu_ack |=>
       rs_re_req && $stable(
-      {rs_re_we, rs_re_active, rs_re_field, rs_re_layer, rs_re_slot, rs_re_lo, rs_re_hi, rs_re_valid}
+      {
+        rs_re_we,
+        rs_re_copy,
+        rs_re_active,
+        rs_re_field,
+        rs_re_layer,
+        rs_re_slot,
+        rs_re_lo,
+        rs_re_hi,
+        rs_re_valid
+      }
   ))
   else $error("code table access dropped or changed before its ack");
 
@@ -199,6 +211,58 @@ module dnb_rs_chk #(
   else $error("completion of a refused or rolled back command reports entries");
 
   // ===========================================================================
+  // Code table reads of the checks
+  // ===========================================================================
+  wire  table_read_bad = rs_re_req && re_hu_ack && !rs_re_we && !rs_re_copy && re_hu_parity_err;
+  wire  copy_read_bad = rs_re_req && re_hu_ack && rs_re_copy && re_hu_parity_err;
+
+  // Both copies of an entry found bad in the command in execution
+  logic copy_failed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_failed <= 1'b0;
+    end else if (posted) begin
+      copy_failed <= 1'b0;
+    end else if (copy_read_bad) begin
+      copy_failed <= 1'b1;
+    end
+  end
+
+  a_copy_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_re_req && rs_re_copy |-> !rs_re_we)
+  else $error("backing copy access marked as a write");
+
+  a_bad_entry_copied :
+  assert property (@(posedge clk) disable iff (!rst_n) table_read_bad |=>
+      rs_re_req && rs_re_copy && $stable(
+      {rs_re_active, rs_re_field, rs_re_layer, rs_re_slot}
+  ))
+  else $error("entry with a parity error not read again from its backing copy");
+
+  a_copy_after_bad_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_re_req && rs_re_copy && !$past(rs_re_req && rs_re_copy) |-> $past(table_read_bad))
+  else $error("backing copy read without a parity error on the entry");
+
+  a_copy_bad_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_cpl_valid && copy_failed |->
+      rs_hu_cpl_status == DNB_CS_UNCORRECTABLE && rs_hu_cpl_reason == DNB_CR_NONE)
+  else $error("command with both copies of an entry bad not refused as UNCORRECTABLE");
+
+  a_copy_bad_nothing_written :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_failed |->
+      !rs_ue_req && !rs_re_req && !rs_re_flip_req && !rs_hu_rd_req)
+  else $error("sequencer went on after both copies of an entry were bad");
+
+  c_copy_good :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rs_re_req && re_hu_ack && rs_re_copy && !re_hu_parity_err);
+
+  c_copy_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_read_bad);
+
+  // ===========================================================================
   // Vectors
   // ===========================================================================
   a_vectors_cleared :
@@ -248,6 +312,7 @@ bind dnb_rs_seq dnb_rs_chk u_rs_chk (
     .hu_rs_rd_done    (hu_rs_rd_done),
     .rs_re_req        (rs_re_req),
     .rs_re_we         (rs_re_we),
+    .rs_re_copy       (rs_re_copy),
     .rs_re_active     (rs_re_active),
     .rs_re_field      (rs_re_field),
     .rs_re_layer      (rs_re_layer),
@@ -256,6 +321,7 @@ bind dnb_rs_seq dnb_rs_chk u_rs_chk (
     .rs_re_hi         (rs_re_hi),
     .rs_re_valid      (rs_re_valid),
     .re_hu_ack        (re_hu_ack),
+    .re_hu_parity_err (re_hu_parity_err),
     .rs_re_flip_req   (rs_re_flip_req),
     .re_hu_flip_done  (re_hu_flip_done),
     .re_hu_flip_ok    (re_hu_flip_ok),

@@ -45,6 +45,7 @@ module dnb_rs_seq (
     hu_rs_rd_err,
     rs_re_req,
     rs_re_we,
+    rs_re_copy,
     rs_re_active,
     rs_re_field,
     rs_re_layer,
@@ -196,6 +197,7 @@ module dnb_rs_seq (
   // Code tables
   output wire rs_re_req;
   output wire rs_re_we;
+  output wire rs_re_copy;
   output wire rs_re_active;
   output wire rs_re_field;
   output wire rs_re_layer;
@@ -207,10 +209,7 @@ module dnb_rs_seq (
   input wire [DNB_PORT_W-1:0] re_hu_lo;
   input wire [DNB_PORT_W-1:0] re_hu_hi;
   input wire re_hu_valid;
-  // A parity error in the idle bank is caught by the flip check
-  // verilator lint_off UNUSEDSIGNAL
   input wire re_hu_parity_err;
-  // verilator lint_on UNUSEDSIGNAL
   output wire rs_re_flip_req;
   input wire re_hu_flip_done;
   input wire re_hu_flip_ok;
@@ -266,6 +265,7 @@ module dnb_rs_seq (
   reg active_valid;
   reg [DNB_PORT_W-1:0] active_lo;
   reg [DNB_PORT_W-1:0] active_hi;
+  reg from_copy;
   reg settle_next;
 
   // Results
@@ -461,6 +461,7 @@ module dnb_rs_seq (
 
   assign rs_re_req = ((state == ST_LOAD) & ~slot_bad) | (state == ST_CODE);
   assign rs_re_we = loading;
+  assign rs_re_copy = from_copy;
   assign rs_re_active = sweeping & ~bank_sel;
   assign rs_re_field = loading ? slot_table[1] : field_sel;
   assign rs_re_layer = loading ? slot_table[0] :
@@ -519,6 +520,7 @@ module dnb_rs_seq (
       active_valid       <= 1'b0;
       active_lo          <= {DNB_PORT_W{1'b0}};
       active_hi          <= {DNB_PORT_W{1'b0}};
+      from_copy          <= 1'b0;
       settle_next        <= 1'b0;
       sum_ipv4           <= {SUM_W{1'b0}};
       sum_ipv6           <= {SUM_W{1'b0}};
@@ -673,10 +675,18 @@ module dnb_rs_seq (
           end
         end
 
-        // Check 9 on the new tables, and check 10 on both banks
+        // Check 9 on the new tables, and check 10 on both banks. An entry
+        // with a parity error is read again from its backing copy.
         ST_CODE: begin
           if (re_hu_ack) begin
-            if (!sweeping) begin
+            from_copy <= re_hu_parity_err & ~from_copy;
+            if (re_hu_parity_err) begin
+              if (from_copy) begin
+                status <= DNB_CS_UNCORRECTABLE;
+                reason <= DNB_CR_NONE;
+                state  <= ST_END;
+              end
+            end else if (!sweeping) begin
               if (!code_match) begin
                 status <= DNB_CS_MALFORMED;
                 reason <= DNB_CR_CODE_TABLE;

@@ -425,6 +425,7 @@ module dnb_acl_top (
   wire                               hu_rs_rd_err;
   wire                               rs_re_req;
   wire                               rs_re_we;
+  wire                               rs_re_copy;
   wire                               rs_re_active;
   wire                               rs_re_field;
   wire                               rs_re_layer;
@@ -464,6 +465,7 @@ module dnb_acl_top (
   wire [DNB_RT_DATA_W-1:0]           top_rt_wdata;
   wire                               top_re_req;
   wire                               top_re_we;
+  wire                               top_re_copy;
   wire                               top_re_active;
   wire                               top_re_field;
   wire                               top_re_layer;
@@ -535,6 +537,7 @@ module dnb_acl_top (
       .re_layer_err_s1   (re_layer_err_s1),
       .hu_re_req         (top_re_req),
       .hu_re_we          (top_re_we),
+      .hu_re_copy        (top_re_copy),
       .hu_re_active      (top_re_active),
       .hu_re_field       (top_re_field),
       .hu_re_layer       (top_re_layer),
@@ -1226,6 +1229,7 @@ module dnb_acl_top (
       .hu_re_flip_req    (hu_re_flip_req),
       .rs_re_req         (rs_re_req),
       .rs_re_we          (rs_re_we),
+      .rs_re_copy        (rs_re_copy),
       .rs_re_active      (rs_re_active),
       .rs_re_field       (rs_re_field),
       .rs_re_layer       (rs_re_layer),
@@ -1236,6 +1240,7 @@ module dnb_acl_top (
       .rs_re_flip_req    (rs_re_flip_req),
       .top_re_req        (top_re_req),
       .top_re_we         (top_re_we),
+      .top_re_copy       (top_re_copy),
       .top_re_active     (top_re_active),
       .top_re_field      (top_re_field),
       .top_re_layer      (top_re_layer),
@@ -1274,6 +1279,7 @@ module dnb_acl_top (
       .hu_rs_rd_err         (hu_rs_rd_err),
       .rs_re_req            (rs_re_req),
       .rs_re_we             (rs_re_we),
+      .rs_re_copy           (rs_re_copy),
       .rs_re_active         (rs_re_active),
       .rs_re_field          (rs_re_field),
       .rs_re_layer          (rs_re_layer),

@@ -56,6 +56,7 @@ module dnb_top_arb (
     hu_re_flip_req,
     rs_re_req,
     rs_re_we,
+    rs_re_copy,
     rs_re_active,
     rs_re_field,
     rs_re_layer,
@@ -66,6 +67,7 @@ module dnb_top_arb (
     rs_re_flip_req,
     top_re_req,
     top_re_we,
+    top_re_copy,
     top_re_active,
     top_re_field,
     top_re_layer,
@@ -144,6 +146,7 @@ module dnb_top_arb (
   input wire hu_re_flip_req;
   input wire rs_re_req;
   input wire rs_re_we;
+  input wire rs_re_copy;
   input wire rs_re_active;
   input wire rs_re_field;
   input wire rs_re_layer;
@@ -154,6 +157,7 @@ module dnb_top_arb (
   input wire rs_re_flip_req;
   output wire top_re_req;
   output wire top_re_we;
+  output wire top_re_copy;
   output wire top_re_active;
   output wire top_re_field;
   output wire top_re_layer;
@@ -205,6 +209,7 @@ module dnb_top_arb (
 
   assign top_re_req      = rs_owns ? rs_re_req : hu_re_req;
   assign top_re_we       = rs_owns ? rs_re_we : hu_re_we;
+  assign top_re_copy     = rs_owns & rs_re_copy;
   assign top_re_active   = rs_owns ? rs_re_active : hu_re_active;
   assign top_re_field    = rs_owns ? rs_re_field : hu_re_field;
   assign top_re_layer    = rs_owns ? rs_re_layer : hu_re_layer;

@@ -61,6 +61,7 @@ module tb_rs;
   logic          hu_rs_rd_err;
   logic          rs_re_req;
   logic          rs_re_we;
+  logic          rs_re_copy;
   logic          rs_re_active;
   logic          rs_re_field;
   logic          rs_re_layer;
@@ -129,6 +130,7 @@ module tb_rs;
       .hu_rs_rd_err        (hu_rs_rd_err),
       .rs_re_req           (rs_re_req),
       .rs_re_we            (rs_re_we),
+      .rs_re_copy          (rs_re_copy),
       .rs_re_active        (rs_re_active),
       .rs_re_field         (rs_re_field),
       .rs_re_layer         (rs_re_layer),
@@ -177,6 +179,13 @@ module tb_rs;
   logic model_phase;
   bit flip_ok_plan;
   int table_writes;
+
+  // Faulty code table cells: an entry marked in flop_bad reads back with a
+  // flipped LO bit and a parity error, whatever was written to it, and one
+  // marked in copy_bad has a double-bit error in its backing copy.
+  bit flop_bad[2][4][64];
+  bit copy_bad[2][4][64];
+  int copy_reads;
 
   // Buffer memory by record address, and planned read errors
   logic [1023:0] mem[longint];
@@ -280,6 +289,10 @@ module tb_rs;
   logic re_stall;
   logic flip_busy;
   int   flip_wait;
+  int   copy_wait;
+  logic copy_bank;
+  int   copy_table;
+  int   copy_slot;
 
   assign re_phase = model_phase;
 
@@ -295,6 +308,7 @@ module tb_rs;
       re_hu_flip_ok    <= 1'b0;
       flip_busy        <= 1'b0;
       flip_wait        <= 0;
+      copy_wait        <= 0;
       model_phase      <= 1'b0;
     end else begin
       int   table_id;
@@ -302,7 +316,23 @@ module tb_rs;
       re_stall  <= ($urandom_range(0, 3) == 0);
       re_hu_ack <= 1'b0;
       table_id = {rs_re_field, rs_re_layer};
-      if (rs_re_req && !re_hu_ack && !re_stall) begin
+      // A backing copy read answers three cycles after it starts
+      if (copy_wait > 1) begin
+        copy_wait <= copy_wait - 1;
+      end else if (copy_wait == 1) begin
+        copy_wait        <= 0;
+        re_hu_ack        <= 1'b1;
+        re_hu_valid      <= tab_valid[copy_bank][copy_table][copy_slot];
+        re_hu_lo         <= tab_lo[copy_bank][copy_table][copy_slot];
+        re_hu_hi         <= tab_hi[copy_bank][copy_table][copy_slot];
+        re_hu_parity_err <= copy_bad[copy_bank][copy_table][copy_slot];
+        copy_reads++;
+      end else if (rs_re_req && rs_re_copy && !rs_re_we && !re_hu_ack && !re_stall) begin
+        copy_wait  <= 3;
+        copy_bank  <= rs_re_active ? model_phase : !model_phase;
+        copy_table <= table_id;
+        copy_slot  <= rs_re_slot;
+      end else if (rs_re_req && !re_hu_ack && !re_stall) begin
         re_hu_ack <= 1'b1;
         if (rs_re_we) begin
           tab_valid[!model_phase][table_id][rs_re_slot] = rs_re_valid;
@@ -311,9 +341,11 @@ module tb_rs;
           table_writes++;
         end else begin
           bank = rs_re_active ? model_phase : !model_phase;
-          re_hu_valid <= tab_valid[bank][table_id][rs_re_slot];
-          re_hu_lo    <= tab_lo[bank][table_id][rs_re_slot];
-          re_hu_hi    <= tab_hi[bank][table_id][rs_re_slot];
+          re_hu_valid      <= tab_valid[bank][table_id][rs_re_slot];
+          re_hu_lo         <= tab_lo[bank][table_id][rs_re_slot] ^
+              {15'd0, flop_bad[bank][table_id][rs_re_slot]};
+          re_hu_hi         <= tab_hi[bank][table_id][rs_re_slot];
+          re_hu_parity_err <= flop_bad[bank][table_id][rs_re_slot];
         end
       end
 
@@ -629,6 +661,14 @@ module tb_rs;
     end
     set_bank(model_phase);
     set_bank(!model_phase);
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int table_id = 0; table_id < 4; table_id++) begin
+        for (int slot = 0; slot < 64; slot++) begin
+          flop_bad[bank][table_id][slot] = 1'b0;
+          copy_bad[bank][table_id][slot] = 1'b0;
+        end
+      end
+    end
     for (int table_id = 0; table_id < 4; table_id++) begin
       for (int slot = 0; slot < 64; slot++) begin
         tab_valid[!model_phase][table_id][slot] = 1'b0;
@@ -741,6 +781,11 @@ module tb_rs;
   function automatic bit read_fails(input longint address, inout int counts[longint]);
     counts[address] = counts.exists(address) ? counts[address] + 1 : 1;
     return read_fail_at.exists(address) && read_fail_at[address] == counts[address];
+  endfunction
+
+  // An entry read by checks 9 and 10 whose copy cannot stand in for it
+  function automatic bit both_bad(input logic bank, input int table_id, input int slot);
+    return flop_bad[bank][table_id][slot] && copy_bad[bank][table_id][slot];
   endfunction
 
   function automatic result_t predict(input logic [1023:0] cmd);
@@ -873,6 +918,11 @@ module tb_rs;
           table_id = 2 * side + fields[side][36];
           slot     = fields[side][46:40] - 1;
           if (result.reason == DNB_CR_NONE && fields[side][33:32] == DNB_PM_CODED &&
+              both_bad(!model_phase, table_id, slot)) begin
+            result.status = DNB_CS_UNCORRECTABLE;
+            return result;
+          end
+          if (result.reason == DNB_CR_NONE && fields[side][33:32] == DNB_PM_CODED &&
               !(load_valid[table_id][slot] && load_lo[table_id][slot] == fields[side][15:0] &&
                 load_hi[table_id][slot] == fields[side][31:16])) begin
             result.reason = DNB_CR_CODE_TABLE;
@@ -905,6 +955,10 @@ module tb_rs;
         if (code[1:0] != DNB_PM_CODED) continue;
         table_id = 2 * side + code[DNB_RTF_LAYER];
         slot     = code[DNB_RTF_CODE+:7] - 1;
+        if (both_bad(model_phase, table_id, slot) || both_bad(!model_phase, table_id, slot)) begin
+          result.status = DNB_CS_UNCORRECTABLE;
+          return result;
+        end
         if (tab_valid[model_phase][table_id][slot] != load_valid[table_id][slot] ||
             tab_lo[model_phase][table_id][slot] != load_lo[table_id][slot] ||
             tab_hi[model_phase][table_id][slot] != load_hi[table_id][slot]) begin
@@ -1369,6 +1423,92 @@ module tb_rs;
     run_case("sweep_uncorrectable", record_of(list.size()));
   endtask
 
+  // Code table entries with a parity error, read by checks 9 and 10. A good
+  // backing copy stands in for the entry, and two bad copies refuse the
+  // command before anything is placed.
+  task automatic run_upset_case(input string name, input bit expect_copy);
+    int reads_before;
+    reads_before = copy_reads;
+    write_buffer(list);
+    run_case(name, record_of(list.size()));
+    if (expect_copy && copy_reads == reads_before) begin
+      fail($sformatf("%s: no backing copy read", name));
+    end
+  endtask
+
+  task automatic case_code_upsets();
+    // Rule 40 is coded in source layer 1 and not listed
+    fresh();
+    flop_bad[model_phase][1][0] = 1'b1;
+    run_upset_case("sweep_active_upset", 1'b1);
+
+    fresh();
+    flop_bad[model_phase][1][0] = 1'b1;
+    copy_bad[model_phase][1][0] = 1'b1;
+    run_upset_case("sweep_active_both_bad", 1'b1);
+
+    // A copy with a double-bit error is not read while the entry is good
+    fresh();
+    copy_bad[model_phase][1][0] = 1'b1;
+    run_upset_case("sweep_active_copy_bad_only", 1'b0);
+
+    // Rule 20 is coded in source layer 0 slot 0, which the idle bank also holds
+    fresh();
+    flop_bad[!model_phase][0][0] = 1'b1;
+    run_upset_case("sweep_idle_upset", 1'b1);
+
+    fresh();
+    flop_bad[!model_phase][0][0] = 1'b1;
+    copy_bad[!model_phase][0][0] = 1'b1;
+    run_upset_case("sweep_idle_both_bad", 1'b1);
+
+    // Rule 10 is listed with code 2 in source layer 0
+    fresh();
+    flop_bad[!model_phase][0][1] = 1'b1;
+    run_upset_case("list_idle_upset", 1'b1);
+
+    fresh();
+    flop_bad[!model_phase][0][1] = 1'b1;
+    copy_bad[!model_phase][0][1] = 1'b1;
+    run_upset_case("list_idle_both_bad", 1'b1);
+
+    // Rule 11 is listed with code 1 in destination layer 0, after rule 10's
+    // source field, which now fails CODE_TABLE first
+    fresh();
+    flop_bad[!model_phase][2][0] = 1'b1;
+    copy_bad[!model_phase][2][0] = 1'b1;
+    list[0].src = pf(DNB_PM_CODED, 100, 150, 0, 2);
+    run_upset_case("list_code_table_first", 1'b0);
+
+    // Rule 60 is coded in both fields. Its source field changes, and its
+    // destination entry is bad in both copies, so LIST_MISSING comes first.
+    fresh();
+    add_rule(60, DNB_PROF_IPV4, pf(DNB_PM_CODED, 200, 299, 0, 3), pf(DNB_PM_CODED, 2000, 2999, 0, 2));
+    flop_bad[model_phase][2][1] = 1'b1;
+    copy_bad[model_phase][2][1] = 1'b1;
+    run_upset_case("sweep_missing_first", 1'b0);
+
+    // Source entry bad in both copies, destination changed
+    fresh();
+    add_rule(60, DNB_PROF_IPV4, pf(DNB_PM_CODED, 300, 399, 0, 4), pf(DNB_PM_CODED, 2000, 2999, 0, 2));
+    new_hi[2][1] = 16'd2998;
+    flop_bad[model_phase][0][3] = 1'b1;
+    copy_bad[model_phase][0][3] = 1'b1;
+    run_upset_case("sweep_uncorrectable_first", 1'b1);
+
+    // Upsets in every entry that the checks read, all with good copies
+    fresh();
+    add_rule(60, DNB_PROF_IPV4, pf(DNB_PM_CODED, 300, 399, 0, 4), pf(DNB_PM_CODED, 2000, 2999, 0, 2));
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int table_id = 0; table_id < 4; table_id++) begin
+        for (int slot = 0; slot < 64; slot++) begin
+          flop_bad[bank][table_id][slot] = 1'b1;
+        end
+      end
+    end
+    run_upset_case("every_entry_upset", 1'b1);
+  endtask
+
   task automatic case_failures();
     fresh();
     ue_rs_free_egress = 11'd29;
@@ -1516,6 +1656,7 @@ module tb_rs;
     case_record();
     case_table_order();
     case_entries();
+    case_code_upsets();
     case_failures();
     case_reset();
 
