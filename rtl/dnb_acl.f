@@ -25,6 +25,9 @@ rtl/ss/dnb_ss_store.v
 -f rtl/ue/dnb_ue.f
 rtl/rs/dnb_rs_check.v
 rtl/rs/dnb_rs_vec.v
+rtl/rs/dnb_rs_list.v
+rtl/rs/dnb_rs_place.v
+rtl/rs/dnb_rs_finish.v
 rtl/rs/dnb_rs_seq.v
 
 // Top level

@@ -287,7 +287,7 @@ endmodule
 
 bind dnb_rs_seq dnb_rs_chk u_rs_chk (
     .clk              (clk),
-    .drain            (drain),
+    .drain            (u_finish.drain),
     .rst_n            (rst_n),
     .hu_rs_cmd_valid  (hu_rs_cmd_valid),
     .rs_hu_cmd_ready  (rs_hu_cmd_ready),
