@@ -25,11 +25,11 @@ accepting edge is stage 0.
    Action store, as\_, dnb_as_store, "2,048 x 39 SRAM, SECDED, miss and fail-safe selection, result register"
    Shadow rule store, ss\_, dnb_ss_store, "1,024 x 7 x 64 SRAM, SECDED per lane, three access ports"
    Maintenance scheduler, ms\_, dnb_ms_sched, "Frame counter, slot strobes, array port arbitration, initialization sweep"
-   Host unit, hu\_, "dnb_hu_regs, dnb_hu_direct", "APB4 registers, direct access sequencing, interrupt, register windows"
+   Host unit, hu\_, "dnb_hu_regs, dnb_hu_stage, dnb_hu_direct", "APB4 registers, direct access staging and sequencing, interrupt, register windows"
    Ring unit, hu\_, "dnb_hu_ring, dnb_hu_ring_fetch, dnb_hu_ring_cpl", "Ring registers, command fetch and completion write over AXI4"
    Hit counters, hc\_, dnb_hc_counters, "1,024 packet and byte counters, read-modify-write pipeline, read-and-clear"
    Update engine, ue\_, "dnb_ue_engine, dnb_ue_check, dnb_ue_fields, dnb_ue_entry, dnb_ue_place, dnb_ue_chain, dnb_ue_bounds, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
-   Re-encode sequencer, rs\_, "dnb_rs_seq, dnb_rs_check, dnb_rs_vec", "REENCODE buffer reads, code table load and checks, list checks against the rule table, rule vectors, engine operations, phase flip"
+   Re-encode sequencer, rs\_, "dnb_rs_seq, dnb_rs_place, dnb_rs_list, dnb_rs_check, dnb_rs_finish, dnb_rs_vec", "REENCODE buffer reads, code table load and checks, list checks against the rule table, rule vectors, engine operations, phase flip"
    Command dispatch, top\_, dnb_top_arb, "Ring records to the engine or the sequencer, completion select, shared rule table and code table ports"
    Rule table, rt\_, dnb_ue_rtab, "1,024 x 128 SRAM with SECDED, initialization sweep, background scrub"
    Array scrubber, sc\_, "dnb_sc_scrub, dnb_sc_mirror, dnb_sc_scrub_find", "Row state mirror, row check against the shadow store, repair, poisoning"
@@ -102,10 +102,11 @@ e / ROWS, row e % ROWS) at bits [e*W +: W].
    "re_src_code0_s2_d .. re_dst_code1_s2_d", out, 7 each, "Slot + 1 of the first matching slot, 0 for none"
    re_layer_err_s1, out, 4, "Any parity error in the layer of the key's bank"
    "hu_re_req, hu_re_we, hu_re_active", in, 1 each, "Table access, held until ack"
+   hu_re_copy, in, 1, "Read the backing copy instead of the table (reads only)"
    "hu_re_field, hu_re_layer, hu_re_slot", in, "1, 1, 6", "Entry address"
    "hu_re_lo, hu_re_hi, hu_re_valid", in, "16, 16, 1", "Write data (idle bank only)"
-   re_hu_ack, out, 1, "Pulse, access done, read data valid"
-   "re_hu_lo, re_hu_hi, re_hu_valid, re_hu_parity_err", out, "16, 16, 1, 1", "Read data"
+   re_hu_ack, out, 1, "Pulse, access done, read data valid. One cycle after the access starts, three for a copy read"
+   "re_hu_lo, re_hu_hi, re_hu_valid, re_hu_parity_err", out, "16, 16, 1, 1", "Read data. On a copy read, the corrected copy, and re_hu_parity_err flags its double-bit error"
    hu_re_flip_req, in, 1, "Check the idle bank and flip, held until done"
    "re_hu_flip_done, re_hu_flip_ok", out, 1 each, "Pulse at the end of the check, ok when flipped"
 
@@ -215,12 +216,26 @@ same register.
 3.8 Host unit
 -------------
 
-The host unit (``dnb_hu_regs``, ``dnb_hu_direct``) holds the APB4 completer,
-the registers of the interface specification below 0x200, the sequencing of
-direct commands over the ports above and the interrupt. It forwards accesses
-to the windows 0x200 to 0x2FF (ring unit), 0x300 to 0x37F (hit counters) and
-0x380 to 0x3FF (error queue) on one window bus each, and ORs their answers
-into the APB response.
+The host unit holds the APB4 completer, the registers of the interface
+specification below 0x200, the sequencing of direct commands over the ports
+above and the interrupt. It forwards accesses to the windows 0x200 to 0x2FF
+(ring unit), 0x300 to 0x37F (hit counters) and 0x380 to 0x3FF (error queue)
+on one window bus each, and ORs their answers into the APB response.
+
+The unit is built from the three modules below.
+
+.. csv-table::
+   :header: Module, Contents
+
+   ``dnb_hu_regs``, "Address decode, control, status, configuration and interrupt registers, command acceptance and refusal, APB response and read data, register windows"
+   ``dnb_hu_stage``, "Entry, action and code table staging registers and their status, loaded by the register writes and by the direct reads, and the read data of these registers"
+   ``dnb_hu_direct``, "Sequencing of an accepted direct command over the scheduler, shadow store, action store and range encoder ports"
+
+``dnb_hu_regs`` instantiates ``dnb_hu_stage``, which instantiates
+``dnb_hu_direct``. The decode passes the register selects and a qualified
+write strobe to ``dnb_hu_stage``, and takes back its read data, which is zero
+unless one of its selects is set. ``dnb_hu_stage`` returns ``meta_state``,
+because a WRITE of an entry with an illegal state is refused by the decode.
 
 3.9 Ring unit
 -------------
@@ -619,6 +634,33 @@ shadow, action and rule table write is made by the engine through its service
 operations (section 3.12.1), so the engine's rules on broadcasts and row
 errors apply unchanged.
 
+The code table reads of checks 9 and 10 carry the parity error flag of the
+entry. A read with the flag set is repeated as a copy read
+(``rs_re_copy``), and its value takes the place of the entry. A copy read
+that flags a double-bit error ends the command with UNCORRECTABLE before
+anything is placed (Danube-ACL Rule Management Specification, section 4.4,
+rule 8).
+
+The sequencer is built from the modules below. ``dnb_rs_seq`` wires them
+and multiplexes the engine port and the vector walk, which the two control
+modules never use at the same time.
+
+.. csv-table::
+   :header: Module, Contents
+
+   ``dnb_rs_place``, "Steps 1 to 4: command intake, buffer reads, table load, list checks, check of unlisted rules, free check and one PLACE per list entry"
+   ``dnb_rs_list``, "Buffer record register, table slot and list entry fields, rule table word, expansion count and per-profile sums, code table port address and compares"
+   ``dnb_rs_check``, "Record, slot order and port field checks, combinational"
+   ``dnb_rs_finish``, "Steps 5 and 6, rollback passes, drain counter and completion"
+   ``dnb_rs_vec``, "The five rule vectors and their walk encoder"
+
+``dnb_rs_place`` hands the command to ``dnb_rs_finish`` in the cycle in
+which it would enter the flip (``rs_fin_flip``) or end the command
+(``rs_fin_end``), and holds its results (status, reason, entries, moves,
+hard fault and whether anything was placed) until the completion has been
+taken. ``dnb_rs_finish`` turns an OK status into UNCORRECTABLE when the flip
+check or an operation of its passes fails.
+
 The ports of the sequencer are listed below.
 
 .. csv-table::
@@ -629,7 +671,7 @@ The ports of the sequencer are listed below.
    "rs_hu_hard_fault, rs_hu_idle", out, "1, 1", "Completion ended on a hard fault, no REENCODE in execution"
    "rs_hu_rd_req, rs_hu_rd_addr", out, "1, 40", "Buffer burst, held until hu_rs_rd_done"
    "hu_rs_rd_done, hu_rs_rd_data, hu_rs_rd_err", in, "1, 1024, 1", "Burst data and error, valid with done"
-   "rs_re_req, rs_re_we, rs_re_active, rs_re_field, rs_re_layer, rs_re_slot, rs_re_lo, rs_re_hi, rs_re_valid", out, "1 to 16", "Code table access, as the host's port"
+   "rs_re_req, rs_re_we, rs_re_copy, rs_re_active, rs_re_field, rs_re_layer, rs_re_slot, rs_re_lo, rs_re_hi, rs_re_valid", out, "1 to 16", "Code table access, as the host's port"
    "rs_re_flip_req, re_hu_flip_done, re_hu_flip_ok", "out, in, in", "1 each", "Idle bank check and flip"
    "rs_rt_req, rs_rt_addr", out, "1, 10", "Rule table read, answered on the engine's read port"
    "rs_ue_req, rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src, rs_ue_dst", out, "1, 2, 10, 1, 1, 64, 64", "Engine service operation, held until ue_rs_done"
@@ -746,6 +788,15 @@ compared index after the copy read drops the repair, because both copies then
 hold the new entry. Repairs of the table wait for host writes and for the
 flip check.
 
+A copy read of the host port (``hu_re_copy``) reads the SRAM in the cycle of
+its grant, registers the word in the next and decodes it in the one after,
+when the encoder loads its read data. It has the SRAM port after table
+writes and before the compare, whose read and repair of the copy wait for it.
+While a compare read waits for the table read port, a copy read waits as
+well, because it would replace the SRAM output before the compare takes it.
+The copy read leaves the table read port to the compare, so the two cannot
+block each other.
+
 The ports of ``dnb_re_backing`` are listed below.
 
 .. csv-table::
@@ -756,6 +807,8 @@ The ports of ``dnb_re_backing`` are listed below.
    "re_bk_wr_en, re_bk_wr_index, re_bk_wr_data", in, "1, 9, 33", "Table write, taken in the same cycle"
    "re_bk_rd_req, re_bk_rd_index, re_bk_rd_gnt, re_bk_rd_entry", "out, out, in, in", "1, 9, 1, 34", "Table read through the encoder's read port"
    "re_bk_fix_req, re_bk_fix_index, re_bk_fix_entry, re_bk_fix_gnt", "out, out, out, in", "1, 9, 34, 1", "Table repair write, with parity"
+   "re_bk_host_req, re_bk_host_index, re_bk_host_gnt", "in, in, out", "1, 9, 1", "Copy read of the host port, taken when granted"
+   "re_bk_host_valid, re_bk_host_data, re_bk_host_double", out, "1, 33, 1", "Corrected copy and double-bit flag, two cycles after the grant"
    "re_err_valid, re_err_uncorrectable, re_err_addr, re_err_info", out, "1, 1, 9, 4", "Code table event"
 
 ``dnb_re_encoder`` passes ``sc_scrub_en`` and the four ``re_err_*`` outputs to

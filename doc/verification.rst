@@ -147,7 +147,16 @@ against its own model of the Danube-ACL Interface Specification, section
 every MALFORMED reason, UNCORRECTABLE on check 4 and in the sweep,
 TABLE_FULL, NO_SLOT on the second rule with its rollback, a hard fault,
 BUS_ERROR on a table, check and placement read, a failed flip, uncorrectable
-words after the flip and a reset in mid sequence. tb_uesvc builds the engine
+words after the flip and a reset in mid sequence. Its code table model marks
+entries whose table copy reads back with a flipped bit and a parity error,
+and entries whose backing copy has a double-bit error. Such entries are read
+by check 9 in the idle bank and by check 10 in both banks, alone, in pairs
+with both copies bad, behind a field that fails first, and in every entry at
+once, and each case must end as the bench's model gives it, with a copy read
+seen wherever the model needs one. tb_rebacking also reads the backing copy
+through the encoder's host port at random, right after a single-bit upset
+of either copy, and on an entry bad in both copies, and checks the corrected
+value or the double-bit flag against its own SECDED model. tb_uesvc builds the engine
 with the array, scheduler and stores and checks PLACE, RETIRE, UNPIN and
 SETTLE against its own row model: pinned and unpinned rows, PENDING and
 VALID new rows, the copied action word, the rule table's pending and live
