@@ -654,6 +654,13 @@ modules never use at the same time.
    ``dnb_rs_finish``, "Steps 5 and 6, rollback passes, drain counter and completion"
    ``dnb_rs_vec``, "The five rule vectors and their walk encoder"
 
+The code table access of the sequencer leaves from registers in
+``dnb_rs_place``, so that the field and slot decode of ``dnb_rs_list`` stays
+out of the encoder's read and flip check paths. The request drops for the
+cycle after each ack and rises again with the next address, which costs one
+cycle per table access (256 for the load of a REENCODE). The request and
+address still hold until the ack, as the port requires.
+
 ``dnb_rs_place`` hands the command to ``dnb_rs_finish`` in the cycle in
 which it would enter the flip (``rs_fin_flip``) or end the command
 (``rs_fin_end``), and holds its results (status, reason, entries, moves,

@@ -213,19 +213,41 @@ module dnb_rs_chk #(
   // ===========================================================================
   // Code table reads of the checks
   // ===========================================================================
-  wire  table_read_bad = rs_re_req && re_hu_ack && !rs_re_we && !rs_re_copy && re_hu_parity_err;
-  wire  copy_read_bad = rs_re_req && re_hu_ack && rs_re_copy && re_hu_parity_err;
+  wire table_read_bad = rs_re_req && re_hu_ack && !rs_re_we && !rs_re_copy && re_hu_parity_err;
+  wire copy_read_bad = rs_re_req && re_hu_ack && rs_re_copy && re_hu_parity_err;
 
   // Both copies of an entry found bad in the command in execution
   logic copy_failed;
 
+  // A table read answered with a parity error, and its address, until the
+  // next access starts. An access starts where the request rises or follows
+  // an ack.
+  logic copy_due;
+  logic [8:0] copy_address;
+  logic req_continues;
+  wire [8:0] re_address = {rs_re_active, rs_re_field, rs_re_layer, rs_re_slot};
+  wire access_start = rs_re_req && !req_continues;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_failed <= 1'b0;
-    end else if (posted) begin
-      copy_failed <= 1'b0;
-    end else if (copy_read_bad) begin
-      copy_failed <= 1'b1;
+      copy_failed   <= 1'b0;
+      copy_due      <= 1'b0;
+      copy_address  <= '0;
+      req_continues <= 1'b0;
+    end else begin
+      if (posted) begin
+        copy_failed <= 1'b0;
+      end else if (copy_read_bad) begin
+        copy_failed <= 1'b1;
+      end
+
+      req_continues <= rs_re_req && !re_hu_ack;
+      if (table_read_bad) begin
+        copy_due     <= 1'b1;
+        copy_address <= re_address;
+      end else if (access_start) begin
+        copy_due <= 1'b0;
+      end
     end
   end
 
@@ -234,16 +256,18 @@ module dnb_rs_chk #(
   else $error("backing copy access marked as a write");
 
   a_bad_entry_copied :
-  assert property (@(posedge clk) disable iff (!rst_n) table_read_bad |=>
-      rs_re_req && rs_re_copy && $stable(
-      {rs_re_active, rs_re_field, rs_re_layer, rs_re_slot}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) access_start && copy_due |->
+      rs_re_copy && re_address == copy_address)
   else $error("entry with a parity error not read again from its backing copy");
 
   a_copy_after_bad_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rs_re_req && rs_re_copy && !$past(rs_re_req && rs_re_copy) |-> $past(table_read_bad))
+  assert property (@(posedge clk) disable iff (!rst_n) access_start && rs_re_copy |-> copy_due)
   else $error("backing copy read without a parity error on the entry");
+
+  a_copy_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_due |-> !rs_ue_req && !rs_re_flip_req
+      && !rs_hu_rd_req && !rs_rt_req && !rs_hu_cpl_valid)
+  else $error("sequencer went on without reading the backing copy of a bad entry");
 
   a_copy_bad_refused :
   assert property (@(posedge clk) disable iff (!rst_n) rs_hu_cpl_valid && copy_failed |->

@@ -158,16 +158,16 @@ module dnb_rs_place (
   input wire hu_rs_rd_err;
 
   // Code tables
-  output wire rs_re_req;
-  output wire rs_re_we;
-  output wire rs_re_copy;
-  output wire rs_re_active;
-  output wire rs_re_field;
-  output wire rs_re_layer;
-  output wire [DNB_SLOT_AW-1:0] rs_re_slot;
-  output wire [DNB_PORT_W-1:0] rs_re_lo;
-  output wire [DNB_PORT_W-1:0] rs_re_hi;
-  output wire rs_re_valid;
+  output reg rs_re_req;
+  output reg rs_re_we;
+  output reg rs_re_copy;
+  output reg rs_re_active;
+  output reg rs_re_field;
+  output reg rs_re_layer;
+  output reg [DNB_SLOT_AW-1:0] rs_re_slot;
+  output reg [DNB_PORT_W-1:0] rs_re_lo;
+  output reg [DNB_PORT_W-1:0] rs_re_hi;
+  output reg rs_re_valid;
   input wire re_hu_ack;
   input wire [DNB_PORT_W-1:0] re_hu_lo;
   input wire [DNB_PORT_W-1:0] re_hu_hi;
@@ -254,6 +254,13 @@ module dnb_rs_place (
   wire loading = (step == STEP_LOAD);
   wire sweeping = (step == STEP_SWEEP);
   wire active_load = (state == ST_CODE) & re_hu_ack & ~re_hu_parity_err & sweeping & ~bank_sel;
+  wire re_active_d;
+  wire re_field_d;
+  wire re_layer_d;
+  wire [DNB_SLOT_AW-1:0] re_slot_d;
+  wire [DNB_PORT_W-1:0] re_lo_d;
+  wire [DNB_PORT_W-1:0] re_hi_d;
+  wire re_valid_d;
 
   dnb_rs_list u_list (
       .clk                  (clk),
@@ -288,13 +295,13 @@ module dnb_rs_place (
       .rs_field_sel         (field_sel),
       .rs_bank_sel          (bank_sel),
       .rs_active_load       (active_load),
-      .rs_re_active         (rs_re_active),
-      .rs_re_field          (rs_re_field),
-      .rs_re_layer          (rs_re_layer),
-      .rs_re_slot           (rs_re_slot),
-      .rs_re_lo             (rs_re_lo),
-      .rs_re_hi             (rs_re_hi),
-      .rs_re_valid          (rs_re_valid),
+      .rs_re_active         (re_active_d),
+      .rs_re_field          (re_field_d),
+      .rs_re_layer          (re_layer_d),
+      .rs_re_slot           (re_slot_d),
+      .rs_re_lo             (re_lo_d),
+      .rs_re_hi             (re_hi_d),
+      .rs_re_valid          (re_valid_d),
       .re_hu_lo             (re_hu_lo),
       .re_hu_hi             (re_hu_hi),
       .re_hu_valid          (re_hu_valid),
@@ -357,9 +364,41 @@ module dnb_rs_place (
   assign rs_fin_entries = entries;
   assign rs_fin_moves = moves;
 
-  assign rs_re_req = ((state == ST_LOAD) & ~slot_bad) | (state == ST_CODE);
-  assign rs_re_we = loading;
-  assign rs_re_copy = from_copy;
+  // ===========================================================================
+  // Code table port register
+  // ===========================================================================
+
+  // A table access leaves from registers, which keeps the slot and field
+  // decode out of the encoder's read and flip check paths. The request drops
+  // for the cycle after each ack, so that the next access carries the address
+  // that the ack moved on to.
+  wire re_req_d = ((state == ST_LOAD) & ~slot_bad) | (state == ST_CODE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_re_req    <= 1'b0;
+      rs_re_we     <= 1'b0;
+      rs_re_copy   <= 1'b0;
+      rs_re_active <= 1'b0;
+      rs_re_field  <= 1'b0;
+      rs_re_layer  <= 1'b0;
+      rs_re_slot   <= {DNB_SLOT_AW{1'b0}};
+      rs_re_lo     <= {DNB_PORT_W{1'b0}};
+      rs_re_hi     <= {DNB_PORT_W{1'b0}};
+      rs_re_valid  <= 1'b0;
+    end else begin
+      rs_re_req    <= re_req_d & ~re_hu_ack;
+      rs_re_we     <= loading;
+      rs_re_copy   <= from_copy;
+      rs_re_active <= re_active_d;
+      rs_re_field  <= re_field_d;
+      rs_re_layer  <= re_layer_d;
+      rs_re_slot   <= re_slot_d;
+      rs_re_lo     <= re_lo_d;
+      rs_re_hi     <= re_hi_d;
+      rs_re_valid  <= re_valid_d;
+    end
+  end
 
   // ===========================================================================
   // Sequence
