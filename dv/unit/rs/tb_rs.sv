@@ -1126,11 +1126,23 @@ module tb_rs;
   int seen_moves;
   bit seen_hard;
 
+  // A sequencer that hangs ends the run at the cycle watchdog, so that the
+  // hang counts as a failure and not as a wall-clock time-out
+  task automatic watchdog_fatal(input string what);
+    $fatal(1, "TEST FAILED: tb_rs watchdog, %s within %0d cycles", what, WATCHDOG);
+  endtask
+
   task automatic issue(input logic [1023:0] cmd);
+    int cycles;
     @(negedge clk);
     hu_ue_cmd       = cmd;
     hu_rs_cmd_valid = 1'b1;
-    do @(posedge clk); while (!rs_hu_cmd_ready);
+    cycles          = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) watchdog_fatal("command not taken");
+    end while (!rs_hu_cmd_ready);
     @(negedge clk);
     hu_rs_cmd_valid = 1'b0;
     hu_ue_cmd       = {16{64'hFFFF_FFFF_FFFF_FFFF}};
@@ -1142,10 +1154,7 @@ module tb_rs;
     while (!rs_hu_cpl_valid) begin
       @(posedge clk);
       cycles++;
-      if (cycles > WATCHDOG) begin
-        fail("watchdog: no completion");
-        return;
-      end
+      if (cycles > WATCHDOG) watchdog_fatal("no completion");
     end
     repeat ($urandom_range(0, 3)) @(negedge clk);
     @(negedge clk);
@@ -1615,7 +1624,12 @@ module tb_rs;
     end
     @(negedge clk);
     ms_init_done = 1'b1;
-    do @(posedge clk); while (!rs_hu_cmd_ready);
+    cycles       = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) watchdog_fatal("command not taken after the reset");
+    end while (!rs_hu_cmd_ready);
     @(negedge clk);
     hu_rs_cmd_valid = 1'b0;
     complete();
