@@ -382,7 +382,8 @@ listed below.
    error. Without a flag the copy's value takes the place of the entry, and
    with one the command ends with UNCORRECTABLE under rule 7. The sequencer
    writes neither copy and logs nothing, because the compare of the backing
-   copy logs and repairs the entry within its pass of 4,096 cycles. A read
+   copy logs and repairs the entry within its pass (Danube-ACL Interface
+   Specification, section 4.6). A read
    that ignored the flag would turn one upset of an active entry into a
    LIST_MISSING refusal of a correct list.
 
