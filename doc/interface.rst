@@ -1064,10 +1064,12 @@ nothing in the error queue. The entry in error stays as it is until the
 compare with the backing copy reaches it, as section 4.6 gives. The compare
 then rewrites it from the copy and logs a CODE_TABLE record with KIND
 CORRECTED, or, where the copy has a double-bit error too, leaves both copies
-and logs the record with KIND UNCORRECTABLE (section 4.7). An UNCORRECTABLE of check 9 or 10 comes
-before anything is written to the array, so nothing is rolled back. As for
-every refusal after check 2, the new tables stay in the idle bank and the
-phase is unchanged. A failure of checks 12 to 14 comes after entries have been
+and logs the record with KIND UNCORRECTABLE (section 4.7). An UNCORRECTABLE
+of check 9 or 10 comes before anything is written to the array, so nothing is
+rolled back. As for every refusal after check 2, the new tables stay in the
+idle bank and the phase is unchanged.
+
+A failure of checks 12 to 14 comes after entries have been
 written. The command is then rolled back before the flip: the new entries
 are removed, the old entries match as before and the phase is unchanged. The
 completion reports ENTRIES as zero and MOVES as the moves made, which are
