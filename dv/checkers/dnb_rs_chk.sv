@@ -31,6 +31,7 @@ module dnb_rs_chk #(
     input logic             hu_rs_rd_done,
     input logic             rs_re_req,
     input logic             rs_re_we,
+    input logic             rs_re_copy,
     input logic             rs_re_active,
     input logic             rs_re_field,
     input logic             rs_re_layer,
@@ -39,6 +40,7 @@ module dnb_rs_chk #(
     input logic [     15:0] rs_re_hi,
     input logic             rs_re_valid,
     input logic             re_hu_ack,
+    input logic             re_hu_parity_err,
     input logic             rs_re_flip_req,
     input logic             re_hu_flip_done,
     input logic             re_hu_flip_ok,
@@ -106,7 +108,17 @@ module dnb_rs_chk #(
   a_re_held :
   assert property (@(posedge clk) disable iff (!rst_n) rs_re_req && !re_hu_ack |=>
       rs_re_req && $stable(
-      {rs_re_we, rs_re_active, rs_re_field, rs_re_layer, rs_re_slot, rs_re_lo, rs_re_hi, rs_re_valid}
+      {
+        rs_re_we,
+        rs_re_copy,
+        rs_re_active,
+        rs_re_field,
+        rs_re_layer,
+        rs_re_slot,
+        rs_re_lo,
+        rs_re_hi,
+        rs_re_valid
+      }
   ))
   else $error("code table access dropped or changed before its ack");
 
@@ -199,6 +211,82 @@ module dnb_rs_chk #(
   else $error("completion of a refused or rolled back command reports entries");
 
   // ===========================================================================
+  // Code table reads of the checks
+  // ===========================================================================
+  wire table_read_bad = rs_re_req && re_hu_ack && !rs_re_we && !rs_re_copy && re_hu_parity_err;
+  wire copy_read_bad = rs_re_req && re_hu_ack && rs_re_copy && re_hu_parity_err;
+
+  // Both copies of an entry found bad in the command in execution
+  logic copy_failed;
+
+  // A table read answered with a parity error, and its address, until the
+  // next access starts. An access starts where the request rises or follows
+  // an ack.
+  logic copy_due;
+  logic [8:0] copy_address;
+  logic req_continues;
+  wire [8:0] re_address = {rs_re_active, rs_re_field, rs_re_layer, rs_re_slot};
+  wire access_start = rs_re_req && !req_continues;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_failed   <= 1'b0;
+      copy_due      <= 1'b0;
+      copy_address  <= '0;
+      req_continues <= 1'b0;
+    end else begin
+      if (posted) begin
+        copy_failed <= 1'b0;
+      end else if (copy_read_bad) begin
+        copy_failed <= 1'b1;
+      end
+
+      req_continues <= rs_re_req && !re_hu_ack;
+      if (table_read_bad) begin
+        copy_due     <= 1'b1;
+        copy_address <= re_address;
+      end else if (access_start) begin
+        copy_due <= 1'b0;
+      end
+    end
+  end
+
+  a_copy_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_re_req && rs_re_copy |-> !rs_re_we)
+  else $error("backing copy access marked as a write");
+
+  a_bad_entry_copied :
+  assert property (@(posedge clk) disable iff (!rst_n) access_start && copy_due |->
+      rs_re_copy && re_address == copy_address)
+  else $error("entry with a parity error not read again from its backing copy");
+
+  a_copy_after_bad_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) access_start && rs_re_copy |-> copy_due)
+  else $error("backing copy read without a parity error on the entry");
+
+  a_copy_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_due |-> !rs_ue_req && !rs_re_flip_req
+      && !rs_hu_rd_req && !rs_rt_req && !rs_hu_cpl_valid)
+  else $error("sequencer went on without reading the backing copy of a bad entry");
+
+  a_copy_bad_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_cpl_valid && copy_failed |->
+      rs_hu_cpl_status == DNB_CS_UNCORRECTABLE && rs_hu_cpl_reason == DNB_CR_NONE)
+  else $error("command with both copies of an entry bad not refused as UNCORRECTABLE");
+
+  a_copy_bad_nothing_written :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_failed |->
+      !rs_ue_req && !rs_re_req && !rs_re_flip_req && !rs_hu_rd_req)
+  else $error("sequencer went on after both copies of an entry were bad");
+
+  c_copy_good :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rs_re_req && re_hu_ack && rs_re_copy && !re_hu_parity_err);
+
+  c_copy_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_read_bad);
+
+  // ===========================================================================
   // Vectors
   // ===========================================================================
   a_vectors_cleared :
@@ -223,7 +311,7 @@ endmodule
 
 bind dnb_rs_seq dnb_rs_chk u_rs_chk (
     .clk              (clk),
-    .drain            (drain),
+    .drain            (u_finish.drain),
     .rst_n            (rst_n),
     .hu_rs_cmd_valid  (hu_rs_cmd_valid),
     .rs_hu_cmd_ready  (rs_hu_cmd_ready),
@@ -248,6 +336,7 @@ bind dnb_rs_seq dnb_rs_chk u_rs_chk (
     .hu_rs_rd_done    (hu_rs_rd_done),
     .rs_re_req        (rs_re_req),
     .rs_re_we         (rs_re_we),
+    .rs_re_copy       (rs_re_copy),
     .rs_re_active     (rs_re_active),
     .rs_re_field      (rs_re_field),
     .rs_re_layer      (rs_re_layer),
@@ -256,6 +345,7 @@ bind dnb_rs_seq dnb_rs_chk u_rs_chk (
     .rs_re_hi         (rs_re_hi),
     .rs_re_valid      (rs_re_valid),
     .re_hu_ack        (re_hu_ack),
+    .re_hu_parity_err (re_hu_parity_err),
     .rs_re_flip_req   (rs_re_flip_req),
     .re_hu_flip_done  (re_hu_flip_done),
     .re_hu_flip_ok    (re_hu_flip_ok),
