@@ -63,9 +63,10 @@ period=$(awk '/^Module [^ ]+: period [0-9.]+,/ { sub(",", "", $4); print $4; exi
 [[ -n $period ]] || fail "no clock period in estimate.rpt"
 
 # Latest path between registers by the layout estimate, which the port
-# budgets would otherwise hide behind port-to-port paths
+# budgets would otherwise hide behind port-to-port paths. An SRAM macro's
+# output pin counts as a register, because the macro registers its read.
 internal=$(awk '
-  /^Path from [^ ]+\$_[A-Z0-9_]+\/Q to [^ ]+\$_[A-Z0-9_]+\/D: / {
+  /^Path from [^ ]+\/[^ ]+ to [^ ]+\$_[A-Z0-9_]+\/D: / {
     sub(/^Path from /, ""); sub(/: starts at .*, slack /, ", slack "); print; exit
   }' "$outdir/estimate.rpt")
 [[ -n $internal ]] || fail "no register-to-register path in estimate.rpt"
