@@ -42,7 +42,7 @@ export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
 .PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one test-vl coverage \
-        $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all formal check-tools clean
+        $(addprefix unit-,$(UNIT_BENCHES)) elab synth synth-unit build-check mutants mutants-all formal check-tools clean
 
 help:
 	@echo "Targets:"
@@ -54,6 +54,7 @@ help:
 	@echo "  coverage     line, branch and cover point coverage under Verilator"
 	@echo "  elab         elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "  synth        lint-synth, then full-size synthesis and timing at the slow corner"
+	@echo "  synth-unit   the same for one unit alone, UNIT_TOP=MODULE UNIT_LIST=FILE.f"
 	@echo "  mutants      mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "  mutants-all  every mutant of the table"
 	@echo "  formal       proofs of the table invariants at 8 entries, and their assertions in simulation"
@@ -224,6 +225,19 @@ synth: lint-synth
 	$(SYNTH) $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth $(SYNTH_THREADS) DNB_SRAM_MACROS \
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/synth.log; exit 1; }
 	$(SYNTH_SUMMARY) $(BUILD)/synth $(BUILD)/synth/synth.log
+
+# One unit alone at full size, UNIT_TOP from the file list UNIT_LIST, with the
+# block's port budget at each of its ports.
+UNIT_SDC     := syn/dnb_unit.sdc
+
+synth-unit:
+	@[[ -n "$(UNIT_TOP)" && -f "$(UNIT_LIST)" ]] || { echo "give UNIT_TOP=MODULE UNIT_LIST=FILE.f"; exit 1; }
+	@rm -rf $(BUILD)/synth-unit/$(UNIT_TOP)
+	@mkdir -p $(BUILD)/synth-unit/$(UNIT_TOP)
+	$(SYNTH) $(UNIT_TOP) $(UNIT_LIST) $(UNIT_SDC) $(BUILD)/synth-unit/$(UNIT_TOP) $(SYNTH_THREADS) \
+	  DNB_SRAM_MACROS > $(BUILD)/synth-unit/$(UNIT_TOP)/synth.log 2>&1 || \
+	  { tail -n 30 $(BUILD)/synth-unit/$(UNIT_TOP)/synth.log; exit 1; }
+	$(SYNTH_SUMMARY) $(BUILD)/synth-unit/$(UNIT_TOP) $(BUILD)/synth-unit/$(UNIT_TOP)/synth.log
 
 # -----------------------------------------------------------------------------
 # Mutants
