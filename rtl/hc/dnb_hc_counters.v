@@ -40,6 +40,12 @@ module dnb_hc_counters (
   localparam REG_AW = DNB_APB_AW - 2;
   localparam [31:0] LAST_WORD = WORDS - 1;
 
+  // Count halves, the carry between them taken one stage late
+  localparam PKT_LOW_W = DNB_HC_PKT_W / 2;
+  localparam PKT_HIGH_W = DNB_HC_PKT_W - PKT_LOW_W;
+  localparam BYTE_LOW_W = DNB_HC_BYTE_W / 2;
+  localparam BYTE_HIGH_W = DNB_HC_BYTE_W - BYTE_LOW_W;
+
   // Scrub pacing, one word every SCRUB_INTERVAL cycles
   localparam SCRUB_INTERVAL = 64;
   localparam SCRUB_TIMER_W = 6;
@@ -144,18 +150,18 @@ module dnb_hc_counters (
   // ===========================================================================
   // CNT_CMD command
   // ===========================================================================
-  reg               cmd_open;
-  reg               cmd_strobe_ok;
-  reg  [    AW-1:0] cmd_rule_id;
-  reg               cmd_clear;
-  reg               cmd_issued;
-  reg               cmd_done;
-  wire              cmd_start;
-  wire              cmd_refuse;
-  wire              cmd_answer;
-  wire              reg_simple;
-  wire              host_want;
-  wire              grant_host;
+  reg           cmd_open;
+  reg           cmd_strobe_ok;
+  reg  [AW-1:0] cmd_rule_id;
+  reg           cmd_clear;
+  reg           cmd_issued;
+  reg           cmd_done;
+  wire          cmd_start;
+  wire          cmd_refuse;
+  wire          cmd_answer;
+  wire          reg_simple;
+  wire          host_want;
+  wire          grant_host;
 
   // The strobe check is registered, so a CNT_CMD write is answered from its
   // second access cycle on and its response never depends on the strobes.
@@ -198,13 +204,13 @@ module dnb_hc_counters (
   // ===========================================================================
   // Engine clear and scrub requests
   // ===========================================================================
-  reg                     engine_busy;
-  reg                     scrub_pending;
-  reg [SCRUB_TIMER_W-1:0] scrub_timer;
-  reg [           AW-1:0] scrub_addr;
-  wire                    engine_want;
-  wire                    grant_engine;
-  wire                    grant_scrub;
+  reg                      engine_busy;
+  reg                      scrub_pending;
+  reg  [SCRUB_TIMER_W-1:0] scrub_timer;
+  reg  [           AW-1:0] scrub_addr;
+  wire                     engine_want;
+  wire                     grant_engine;
+  wire                     grant_scrub;
 
   assign engine_want = hc_init_done & ue_hc_clear_req & ~engine_busy;
 
@@ -239,15 +245,15 @@ module dnb_hc_counters (
   // ===========================================================================
   // P0: access select and SRAM read
   // ===========================================================================
-  reg  [       1:0] rr_last;
-  reg               grant_host_d;
-  reg               grant_engine_d;
-  reg               grant_scrub_d;
-  reg  [       1:0] op_p0;
-  reg  [    AW-1:0] addr_p0;
-  wire              count_p0;
-  wire              free_p0;
-  wire              access_p0;
+  reg  [   1:0] rr_last;
+  reg           grant_host_d;
+  reg           grant_engine_d;
+  reg           grant_scrub_d;
+  reg  [   1:0] op_p0;
+  reg  [AW-1:0] addr_p0;
+  wire          count_p0;
+  wire          free_p0;
+  wire          access_p0;
 
   assign count_p0 = hc_init_done & res_valid & res_hit & ~res_error;
   assign free_p0  = hc_init_done & ~count_p0;
@@ -324,14 +330,14 @@ module dnb_hc_counters (
   // ===========================================================================
   // Counter SRAM
   // ===========================================================================
-  reg                         we_p3;
-  reg  [                AW-1:0] addr_p3;
-  reg  [     DNB_HC_DATA_W-1:0] data_p3;
-  wire [    DNB_HC_CHECK_W-1:0] check_p3;
-  wire                          ram_we;
-  wire [                AW-1:0] ram_wr_addr;
-  wire [     DNB_HC_WORD_W-1:0] ram_wr_data;
-  wire [     DNB_HC_WORD_W-1:0] ram_rd_data;
+  reg                       we_p3;
+  reg  [            AW-1:0] addr_p3;
+  wire [ DNB_HC_DATA_W-1:0] data_p3;
+  wire [DNB_HC_CHECK_W-1:0] check_p3;
+  wire                      ram_we;
+  wire [            AW-1:0] ram_wr_addr;
+  wire [ DNB_HC_WORD_W-1:0] ram_wr_data;
+  wire [ DNB_HC_WORD_W-1:0] ram_rd_data;
 
   dnb_secded_enc #(
       .DATA_W (DNB_HC_DATA_W),
@@ -411,7 +417,7 @@ module dnb_hc_counters (
   assign match_p1_d[2] = we_p4 & (addr_p4 == addr_p1);
 
   // The check is made behind the SRAM output in P1, which leaves P2 to the
-  // forward select and the 48-bit add.
+  // forward select and the adds.
   dnb_secded_dec #(
       .DATA_W (DNB_HC_DATA_W),
       .CHECK_W(DNB_HC_CHECK_W)
@@ -450,22 +456,23 @@ module dnb_hc_counters (
   end
 
   // ===========================================================================
-  // P2: correction, forwarding and update
+  // P2: correction, forwarding and update of the low halves
   // ===========================================================================
-  wire                       fwd_p3;
-  wire                       fwd_p4;
-  wire                       fwd_p5;
-  wire                       fwd_any_p2;
-  reg  [  DNB_HC_DATA_W-1:0] base_data_p2;
-  wire                       single_p2;
-  wire                       double_p2;
-  wire [   DNB_HC_PKT_W-1:0] base_pkt_p2;
-  wire [  DNB_HC_BYTE_W-1:0] base_byte_p2;
-  wire [   DNB_HC_PKT_W-1:0] pkt_sum_p2;
-  wire [  DNB_HC_BYTE_W-1:0] byte_sum_p2;
-  wire                       zero_p2;
-  wire                       we_p3_d;
-  wire [  DNB_HC_DATA_W-1:0] data_p3_d;
+  wire                     fwd_p3;
+  wire                     fwd_p4;
+  wire                     fwd_p5;
+  wire                     fwd_any_p2;
+  reg  [DNB_HC_DATA_W-1:0] base_data_p2;
+  wire                     single_p2;
+  wire                     double_p2;
+  wire [ DNB_HC_PKT_W-1:0] base_pkt_p2;
+  wire [DNB_HC_BYTE_W-1:0] base_byte_p2;
+  wire [    PKT_LOW_W-1:0] pkt_step_p2;
+  wire [   BYTE_LOW_W-1:0] byte_step_p2;
+  wire [      PKT_LOW_W:0] pkt_low_sum_p2;
+  wire [     BYTE_LOW_W:0] byte_low_sum_p2;
+  wire                     zero_p2;
+  wire                     we_p3_d;
 
   assign fwd_p3     = match_p2[0] & we_p3;
   assign fwd_p4     = match_p2[1];
@@ -485,40 +492,86 @@ module dnb_hc_counters (
   end
 
   // A forwarded value never saw the SRAM word, so its check is not reported
-  assign single_p2    = valid_p2 & ~fwd_any_p2 & ram_single_p2;
-  assign double_p2    = valid_p2 & ~fwd_any_p2 & ram_double_p2;
+  assign single_p2       = valid_p2 & ~fwd_any_p2 & ram_single_p2;
+  assign double_p2       = valid_p2 & ~fwd_any_p2 & ram_double_p2;
 
-  assign base_pkt_p2  = base_data_p2[0+:DNB_HC_PKT_W];
-  assign base_byte_p2 = base_data_p2[DNB_HC_PKT_W+:DNB_HC_BYTE_W];
-  assign pkt_sum_p2   = base_pkt_p2 + {{(DNB_HC_PKT_W - 1) {1'b0}}, op_p2 == OP_COUNT};
-  assign byte_sum_p2  = base_byte_p2 + {{(DNB_HC_BYTE_W - LEN_W) {1'b0}}, len_p2};
+  assign base_pkt_p2     = base_data_p2[0+:DNB_HC_PKT_W];
+  assign base_byte_p2    = base_data_p2[DNB_HC_PKT_W+:DNB_HC_BYTE_W];
+
+  // Only the low half of each count is added here. Its carry is registered
+  // and added to the high half in P3, so that the loop through the forward
+  // select holds a half-width adder.
+  assign pkt_step_p2     = {{(PKT_LOW_W - 1) {1'b0}}, op_p2 == OP_COUNT};
+  assign byte_step_p2    = {{(BYTE_LOW_W - LEN_W) {1'b0}}, len_p2};
+  assign pkt_low_sum_p2  = {1'b0, base_pkt_p2[PKT_LOW_W-1:0]} + {1'b0, pkt_step_p2};
+  assign byte_low_sum_p2 = {1'b0, base_byte_p2[BYTE_LOW_W-1:0]} + {1'b0, byte_step_p2};
 
   // An uncorrectable word is left as it is, so that it keeps reporting,
   // until a clear rewrites it.
-  assign zero_p2      = (op_p2 == OP_CLEAR) | ((op_p2 == OP_HOST) & clear_p2);
-  assign we_p3_d      = valid_p2 & (zero_p2 | ~double_p2);
-  assign data_p3_d    = zero_p2 ? {DNB_HC_DATA_W{1'b0}} : {byte_sum_p2, pkt_sum_p2};
+  assign zero_p2         = (op_p2 == OP_CLEAR) | ((op_p2 == OP_HOST) & clear_p2);
+  assign we_p3_d         = valid_p2 & (zero_p2 | ~double_p2);
 
   // ===========================================================================
-  // P3: write, then two cycles of write history for forwarding
+  // P3: carry into the high halves and write
+  // ===========================================================================
+  reg  [  PKT_LOW_W-1:0] pkt_low_p3;
+  reg  [ PKT_HIGH_W-1:0] pkt_high_p3;
+  reg                    pkt_carry_p3;
+  reg  [ BYTE_LOW_W-1:0] byte_low_p3;
+  reg  [BYTE_HIGH_W-1:0] byte_high_p3;
+  reg                    byte_carry_p3;
+  wire [ PKT_HIGH_W-1:0] pkt_high_sum_p3;
+  wire [BYTE_HIGH_W-1:0] byte_high_sum_p3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      we_p3         <= 1'b0;
+      addr_p3       <= {AW{1'b0}};
+      pkt_low_p3    <= {PKT_LOW_W{1'b0}};
+      pkt_high_p3   <= {PKT_HIGH_W{1'b0}};
+      pkt_carry_p3  <= 1'b0;
+      byte_low_p3   <= {BYTE_LOW_W{1'b0}};
+      byte_high_p3  <= {BYTE_HIGH_W{1'b0}};
+      byte_carry_p3 <= 1'b0;
+    end else begin
+      we_p3   <= we_p3_d;
+      addr_p3 <= addr_p2;
+      if (zero_p2) begin
+        pkt_low_p3    <= {PKT_LOW_W{1'b0}};
+        pkt_high_p3   <= {PKT_HIGH_W{1'b0}};
+        pkt_carry_p3  <= 1'b0;
+        byte_low_p3   <= {BYTE_LOW_W{1'b0}};
+        byte_high_p3  <= {BYTE_HIGH_W{1'b0}};
+        byte_carry_p3 <= 1'b0;
+      end else begin
+        pkt_low_p3    <= pkt_low_sum_p2[PKT_LOW_W-1:0];
+        pkt_high_p3   <= base_pkt_p2[PKT_LOW_W+:PKT_HIGH_W];
+        pkt_carry_p3  <= pkt_low_sum_p2[PKT_LOW_W];
+        byte_low_p3   <= byte_low_sum_p2[BYTE_LOW_W-1:0];
+        byte_high_p3  <= base_byte_p2[BYTE_LOW_W+:BYTE_HIGH_W];
+        byte_carry_p3 <= byte_low_sum_p2[BYTE_LOW_W];
+      end
+    end
+  end
+
+  assign pkt_high_sum_p3  = pkt_high_p3 + {{(PKT_HIGH_W - 1) {1'b0}}, pkt_carry_p3};
+  assign byte_high_sum_p3 = byte_high_p3 + {{(BYTE_HIGH_W - 1) {1'b0}}, byte_carry_p3};
+  assign data_p3          = {byte_high_sum_p3, byte_low_p3, pkt_high_sum_p3, pkt_low_p3};
+
+  // ===========================================================================
+  // P4 and P5: write history for forwarding
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      we_p3    <= 1'b0;
-      addr_p3  <= {AW{1'b0}};
-      data_p3  <= {DNB_HC_DATA_W{1'b0}};
-      we_p4    <= 1'b0;
-      addr_p4  <= {AW{1'b0}};
-      data_p4  <= {DNB_HC_DATA_W{1'b0}};
-      data_p5  <= {DNB_HC_DATA_W{1'b0}};
+      we_p4   <= 1'b0;
+      addr_p4 <= {AW{1'b0}};
+      data_p4 <= {DNB_HC_DATA_W{1'b0}};
+      data_p5 <= {DNB_HC_DATA_W{1'b0}};
     end else begin
-      we_p3    <= we_p3_d;
-      addr_p3  <= addr_p2;
-      data_p3  <= data_p3_d;
-      we_p4    <= we_p3;
-      addr_p4  <= addr_p3;
-      data_p4  <= data_p3;
-      data_p5  <= data_p4;
+      we_p4   <= we_p3;
+      addr_p4 <= addr_p3;
+      data_p4 <= data_p3;
+      data_p5 <= data_p4;
     end
   end
 

@@ -102,7 +102,12 @@ module m35_miter (
   wire [3-1:0] gold_match_p2, gate_match_p2;
   wire gold_we_p3, gate_we_p3;
   wire [AW-1:0] gold_addr_p3, gate_addr_p3;
-  wire [DNB_HC_DATA_W-1:0] gold_data_p3, gate_data_p3;
+  wire [DNB_HC_PKT_W/2-1:0] gold_pkt_low_p3, gate_pkt_low_p3;
+  wire [DNB_HC_PKT_W-DNB_HC_PKT_W/2-1:0] gold_pkt_high_p3, gate_pkt_high_p3;
+  wire gold_pkt_carry_p3, gate_pkt_carry_p3;
+  wire [DNB_HC_BYTE_W/2-1:0] gold_byte_low_p3, gate_byte_low_p3;
+  wire [DNB_HC_BYTE_W-DNB_HC_BYTE_W/2-1:0] gold_byte_high_p3, gate_byte_high_p3;
+  wire gold_byte_carry_p3, gate_byte_carry_p3;
   wire gold_we_p4, gate_we_p4;
   wire [AW-1:0] gold_addr_p4, gate_addr_p4;
   wire [DNB_HC_DATA_W-1:0] gold_data_p4, gate_data_p4;
@@ -166,7 +171,12 @@ module m35_miter (
       .match_p2             (gold_match_p2),
       .we_p3                (gold_we_p3),
       .addr_p3              (gold_addr_p3),
-      .data_p3              (gold_data_p3),
+      .pkt_low_p3           (gold_pkt_low_p3),
+      .pkt_high_p3          (gold_pkt_high_p3),
+      .pkt_carry_p3         (gold_pkt_carry_p3),
+      .byte_low_p3          (gold_byte_low_p3),
+      .byte_high_p3         (gold_byte_high_p3),
+      .byte_carry_p3        (gold_byte_carry_p3),
       .we_p4                (gold_we_p4),
       .addr_p4              (gold_addr_p4),
       .data_p4              (gold_data_p4),
@@ -238,7 +248,12 @@ module m35_miter (
       .match_p2             (gate_match_p2),
       .we_p3                (gate_we_p3),
       .addr_p3              (gate_addr_p3),
-      .data_p3              (gate_data_p3),
+      .pkt_low_p3           (gate_pkt_low_p3),
+      .pkt_high_p3          (gate_pkt_high_p3),
+      .pkt_carry_p3         (gate_pkt_carry_p3),
+      .byte_low_p3          (gate_byte_low_p3),
+      .byte_high_p3         (gate_byte_high_p3),
+      .byte_carry_p3        (gate_byte_carry_p3),
       .we_p4                (gate_we_p4),
       .addr_p4              (gate_addr_p4),
       .data_p4              (gate_data_p4),
@@ -321,7 +336,10 @@ module m35_miter (
   wire history_equal = (!gold_valid_p2 || gold_match_p2 == gate_match_p2)
                     && (!(gold_valid_p2 && gold_match_p2[1]) || gold_we_p4)
                     && (!(gold_valid_p2 && gold_match_p2[2]) || gold_we_p5)
-                    && (!gold_we_p3 || gold_data_p3 == gate_data_p3)
+                    && (!gold_we_p3 || {gold_pkt_low_p3, gold_pkt_high_p3, gold_pkt_carry_p3,
+                                        gold_byte_low_p3, gold_byte_high_p3, gold_byte_carry_p3}
+                                       == {gate_pkt_low_p3, gate_pkt_high_p3, gate_pkt_carry_p3,
+                                           gate_byte_low_p3, gate_byte_high_p3, gate_byte_carry_p3})
                     && (!gold_we_p4 || gold_data_p4 == gate_data_p4)
                     && (!gold_we_p5 || gold_data_p5 == gate_data_p5);
 
