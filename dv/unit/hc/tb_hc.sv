@@ -251,6 +251,8 @@ module tb_hc;
   int cover_before[4];
   int cover_after[4];
   int cover_fwd[3];
+  int cover_carry_fwd = 0;
+  int cover_carry_read = 0;
 
   always begin
     @(negedge clk);
@@ -264,6 +266,10 @@ module tb_hc;
       if (dut.valid_p2 && dut.fwd_p3) cover_fwd[0]++;
       if (dut.valid_p2 && !dut.fwd_p3 && dut.fwd_p4) cover_fwd[1]++;
       if (dut.valid_p2 && !dut.fwd_p3 && !dut.fwd_p4 && dut.fwd_p5) cover_fwd[2]++;
+      if (dut.valid_p2 && dut.fwd_p3 && (dut.pkt_carry_p3 || dut.byte_carry_p3)) begin
+        cover_carry_fwd++;
+        if (dut.op_p2 == 2'd2) cover_carry_read++;
+      end
       for (int k = 1; k < 4; k++) begin
         if (host_after[k] && dut.count_p0 && dut.addr_p0 == host_addr_after[k]) cover_after[k]++;
       end
@@ -724,6 +730,30 @@ module tb_hc;
     quarantine[id] = 1'b0;
   endtask
 
+  // The first of a burst of counts carries across a bit position, from bit 8
+  // upwards, while a host read of the same ID waits for a free cycle. The
+  // burst starts at every phase of the frame, so that the read meets the
+  // carrying count at each pipeline distance.
+  task automatic test_carry_positions(int id);
+    for (int step = 0; step < 10; step++) begin
+      int byte_pos = 8 + 4 * step;
+      int pkt_pos = 8 + 4 * (step % 8);
+      for (int phase = 0; phase < DNB_FRAME; phase++) begin
+        longint unsigned pkt, bytes;
+        logic [1:0] status;
+        preload(id, (64'd1 << pkt_pos) - 1, (64'd1 << byte_pos) - 5);
+        quarantine[id] = 1'b1;
+        while (frame_phase != phase) @(negedge clk);
+        fork
+          counter_cmd(id, 1'b0, 1'b1, pkt, bytes, status);
+          directed_results(id, 6, 65535, 1'b1);
+        join
+        counter_exact(id, 1'b0, 2'b00);
+        quarantine[id] = 1'b0;
+      end
+    end
+  endtask
+
   task automatic test_single(int id);
     int reports_before;
     quarantine[id] = 1'b1;
@@ -999,6 +1029,7 @@ module tb_hc;
     test_window_rules();
     test_lengths(100);
     test_wrap(101);
+    test_carry_positions(102);
     preload(hot_id[0], PKT_MASK - 40, 0);
     preload(hot_id[1], 1000, BYTE_MASK - 3_000_000);
 
@@ -1031,6 +1062,8 @@ module tb_hc;
       check(cover_after[k] > 0, $sformatf("no result %0d cycles after a host read of its ID", k));
     end
     for (int k = 0; k < 3; k++) check(cover_fwd[k] > 0, $sformatf("no forward from P%0d", k + 3));
+    check(cover_carry_fwd > 0, "no forward from P3 with a carry still to add");
+    check(cover_carry_read > 0, "no host read forwarded from P3 with a carry still to add");
 
     $display("tb_hc: %0d results (%0d bytes), %0d CNT_CMD (%0d with CLEAR), %0d engine clears",
              total_results, total_bytes, cmd_count, clear_count, engine_clears);
@@ -1038,6 +1071,8 @@ module tb_hc;
              max_cmd_cycles, CMD_LIMIT, clear_cycles_max);
     $display("tb_hc: %0d single upsets in traffic, forwards P3 %0d P4 %0d P5 %0d",
              sec_injected, cover_fwd[0], cover_fwd[1], cover_fwd[2]);
+    $display("tb_hc: forwards from P3 with a carry still to add %0d, %0d of them host reads",
+             cover_carry_fwd, cover_carry_read);
     $display("tb_hc: results 1..3 cycles before a host read of their ID %0d %0d %0d, after %0d %0d %0d",
              cover_before[1], cover_before[2], cover_before[3], cover_after[1], cover_after[2],
              cover_after[3]);
