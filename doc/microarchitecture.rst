@@ -304,8 +304,8 @@ one access per cycle. The stages are listed below.
 
    P0, "Access select, SRAM read address", "SRAM read, op_p1, addr_p1, len_p1"
    P1, "SRAM access, SECDED correction, address compare with the three accesses ahead", "ram_data_p2 and its error flags, match_p2"
-   P2, "Forward select, add or clear", "data_p3, we_p3"
-   P3, "Check bits of the new word, SRAM write", "SRAM write, data_p4, then data_p5"
+   P2, "Forward select, add to the low half of each count, or clear", "Both halves of each count, the low half's carry, we_p3"
+   P3, "Carry into the high halves, check bits of the new word, SRAM write", "SRAM write, data_p4, then data_p5"
 
 An access reads the SRAM at the end of P0, but the three accesses ahead of it
 write their words at the end of their P3, in the same cycle as that read or
@@ -315,8 +315,20 @@ also covers the macro's undefined read of an address written on the same
 edge. The address compare is registered in P1, and only the write enable of
 the access one ahead is added in P2, where it is known. The SECDED check is
 made in P1 behind the SRAM output, so that P2 holds only the forward select
-and the adders. The loop from data_p3 through the forward select and the
-48-bit adder back to data_p3 is the unit's longest path.
+and the adds.
+
+Two accesses to one address in consecutive cycles form a loop from the P3
+registers through the forward select and the add back into P3, which must
+close in one cycle. P2 therefore adds only to the low half of each count
+(bits 19:0 of the packet count and 23:0 of the byte count) and registers the
+carry out of it. P3 adds that carry to the high half. The completed word
+(data_p3) is the one that is encoded, written, forwarded and read by the
+host, so the split is never seen at the ports. The loop holds a 24-bit add in
+the low half and a 24-bit increment in the high half, side by side.
+Synthesized alone at the slow corner (``make synth-unit
+UNIT_TOP=dnb_hc_counters UNIT_LIST=rtl/hc/dnb_hc.f``), the loop has 4.35 ns
+of slack before repair, and the latest register path of the unit is the SRAM
+read through the decoder into ram_data_p2, with 2.99 ns.
 
 A counted result (``res_valid`` and ``res_hit`` high, ``res_error`` low)
 enters P0 in the cycle in which it is on the result ports and adds one packet
@@ -347,7 +359,7 @@ figures below from single-bit upsets in every word outside the busy set.
 .. csv-table::
    :header: Figure, Measured, Limit
 
-   "Pass, results in 95% of the lookup cycles", "65,524 cycles", "128,000 cycles (2 ms)"
+   "Pass, results in 95% of the lookup cycles", "65,531 cycles", "128,000 cycles (2 ms)"
    "Pass, results in every lookup cycle, host reads and engine clears back to back", "65,488 cycles", "128,000 cycles (2 ms)"
    "Scrubs made inside a burst of counts to the same word, 0 to 11 cycles of lead", "12 of 12, no count lost", ""
 
