@@ -1379,7 +1379,10 @@ task automatic test_reencode_code_uncorrectable();
   if (c.status != DNB_CS_UNCORRECTABLE || flipped) return;
   check(dut.u_re.re_code_table[index] != saved_entry && dut.u_re.u_backing.u_ram.mem[index] != saved_copy,
         "both copies left as they were by the refused command");
+  // Direct code table reads are taken only while the engine is paused
+  ring.pause();
   read_code(0, S2_CODE_TABLE % 2, S2_CODE_SLOT, 1'b1, lo, hi, valid, parity_err);
+  ring.resume();
   check(parity_err, "active entry still reads with a parity error");
 
   // The compare leaves both copies and logs the entry as uncorrectable
