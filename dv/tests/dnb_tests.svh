@@ -17,33 +17,69 @@
 `include "dnb_tests_reencode.svh"
 `include "dnb_tests_reencode_err.svh"
 
+// Test groups
+// Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
+// coverage build defines DNB_TEST_BUILD and the groups it runs, and the open
+// simulator drops the test tasks that no dispatch line calls, so each build
+// compiles a share of the tests. Without DNB_TEST_BUILD every group is on.
+`ifndef DNB_TEST_BUILD
+`define DNB_TESTS_TOP
+`define DNB_TESTS_REGS
+`define DNB_TESTS_DIRECTED
+`define DNB_TESTS_STRESS
+`define DNB_TESTS_INIT
+`define DNB_TESTS_COUNTERS
+`define DNB_TESTS_SCRUB
+`define DNB_TESTS_RULES
+`define DNB_TESTS_RING
+`define DNB_TESTS_UPDATE2
+`define DNB_TESTS_BROADCAST
+`define DNB_TESTS_REENCODE
+`define DNB_TESTS_REENCODE_ERR
+`endif
+
 // Dispatch
 task automatic run_test(string name, output bit found);
   found = 1'b1;
   case (name)
+`ifdef DNB_TESTS_TOP
     "rand_ipv4":    test_rand_ipv4();
     "formats":      test_formats();
     "range_prefix": test_range_prefix();
     "range_coded":  test_range_coded();
     "throughput":   test_throughput();
+`endif
+`ifdef DNB_TESTS_REGS
     "regs":         test_regs();
+`endif
+`ifdef DNB_TESTS_DIRECTED
     "direct":       test_direct();
     "sweep_access": test_sweep_access();
     "reset_mid":    test_reset_mid();
     "random_init":  test_random_init();
     "upsets":       test_upsets();
+`endif
+`ifdef DNB_TESTS_STRESS
     "flip_traffic": test_flip_traffic();
     "upsets_more":  test_upsets_more();
     "bank_order":   test_bank_order();
+`endif
+`ifdef DNB_TESTS_INIT
     "sweep_check":  test_sweep_check();
+`endif
+`ifdef DNB_TESTS_COUNTERS
     "counters_random": test_counters_random();
     "counters_clear":  test_counters_clear();
     "counters_upset":  test_counters_upset();
+`endif
+`ifdef DNB_TESTS_SCRUB
     "scrub_rows":      test_scrub_rows();
     "scrub_target":    test_scrub_target();
     "scrub_sram":      test_scrub_sram();
     "errq":            test_errq();
     "reset_scrub":     test_reset_scrub();
+`endif
+`ifdef DNB_TESTS_RULES
     "rules_random":   test_rules_random();
     "cmd_checks":     test_cmd_checks();
     "range_expand":   test_range_expand();
@@ -52,15 +88,25 @@ task automatic run_test(string name, output bit found);
     "review_r6":      test_review_r6();
     "review_r8":      test_review_r8();
     "traffic_target": test_traffic_target();
+`endif
+`ifdef DNB_TESTS_RING
     "ring_errors":    test_ring_errors();
     "ring_wrap":      test_ring_wrap();
     "reset_cmd":      test_reset_cmd();
+`endif
+`ifdef DNB_TESTS_UPDATE2
     "delete_counters": test_delete_counters();
     "move_chain_bank": test_move_chain_bank();
+`endif
+`ifdef DNB_TESTS_BROADCAST
     "broadcast_upset": test_broadcast_upset();
+`endif
+`ifdef DNB_TESTS_REENCODE
     "reencode_random":    test_reencode_random();
     "reencode_flip_full": test_reencode_flip_full();
     "review_r4":          test_review_r4();
+`endif
+`ifdef DNB_TESTS_REENCODE_ERR
     "reencode_malformed":     test_reencode_malformed();
     "review_r3":              test_review_r3();
     "review_r6_reencode":     test_review_r6_reencode();
@@ -69,6 +115,7 @@ task automatic run_test(string name, output bit found);
     "reencode_uncorrectable": test_reencode_uncorrectable();
     "reencode_reset":         test_reencode_reset();
     "reencode_exclusion":     test_reencode_exclusion();
+`endif
     default:        found = 1'b0;
   endcase
 endtask
