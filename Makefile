@@ -50,7 +50,7 @@ help:
 	@echo "  lint-synth   the same for the synthesis build with the SRAM macros (needs PDK_ROOT)"
 	@echo "  test         unit testbenches under dv/unit and the top-level tests"
 	@echo "  test-one     one test, TEST=unit/NAME or a top-level test name"
-	@echo "  test-vl      the top-level tests under Verilator (TEST=NAME for one)"
+	@echo "  test-vl      the top-level tests in the coverage builds (TEST=NAME for one)"
 	@echo "  coverage     line, branch and cover point coverage under Verilator"
 	@echo "  elab         elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "  synth        lint-synth, then full-size synthesis and timing at the slow corner"
@@ -143,70 +143,28 @@ test-one:
 	fi
 
 # -----------------------------------------------------------------------------
-# Top-level tests under Verilator
-# -----------------------------------------------------------------------------
-# Not run in CI, whose time budget the build of several minutes does not fit.
-# The testbench is built once, and each run of tests.list takes its test, seed
-# and plusargs at run time. A random start state is an option of the main
-# simulator only, so runs that ask for one are skipped and listed.
-VL_BUILD      := $(BUILD)/vl
-VL_JOBS       ?= 8
-VL_TIMEOUT    ?= 600
-
-test-vl:
-	@mkdir -p $(VL_BUILD)/test
-	@echo "building the testbench under Verilator"
-	@start=$$(date +%s); \
-	if ! $(VERILATOR_SIM) -f dv/tb/dnb_tb.f dv/model/dnb_model.c --top-module tb_top \
-	    -CFLAGS "-I$(CURDIR)/dv/model" -Mdir $(VL_BUILD)/obj -j $(VL_JOBS) \
-	    > $(VL_BUILD)/build.log 2>&1; then \
-	  tail -n 30 $(VL_BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; \
-	fi; \
-	echo "built in $$(( $$(date +%s) - start )) s"
-	@passed=0; failed=0; skipped=0; \
-	while read -r name seeds plusargs; do \
-	  [[ -z $$name || $$name == \#* ]] && continue; \
-	  [[ -n "$(TEST)" && $$name != "$(TEST)" ]] && continue; \
-	  for seed in $${seeds//,/ }; do \
-	    if [[ " $$plusargs " == *" RANDOM_START="* ]]; then \
-	      skipped=$$((skipped + 1)); \
-	      echo "$$name seed $$seed: skipped, it needs a random start state"; \
-	      continue; \
-	    fi; \
-	    log=$(VL_BUILD)/test/$${name}_$${seed}.log; \
-	    start=$$(date +%s); rc=0; \
-	    timeout $(VL_TIMEOUT) $(VL_BUILD)/obj/Vtb_top +verilator+seed+$$seed +TEST=$$name \
-	      $$plusargs > $$log 2>&1 || rc=$$?; \
-	    seconds=$$(( $$(date +%s) - start )); \
-	    if (( rc == 0 )) && grep -qx "TEST PASSED: $$name" $$log && ! grep -q "TEST FAILED" $$log; then \
-	      passed=$$((passed + 1)); \
-	      echo "$$name seed $$seed: passed in $$seconds s"; \
-	    else \
-	      failed=$$((failed + 1)); \
-	      echo "$$name seed $$seed: FAILED in $$seconds s, exit $$rc ($$log)"; \
-	      grep -m 5 -E "Error|ERROR|check failed|watchdog" $$log | sed 's/^/  /' || true; \
-	    fi; \
-	  done; \
-	done < dv/tests/tests.list; \
-	(( passed + failed + skipped > 0 )) || { echo "no test named $(TEST)"; failed=1; }; \
-	(( skipped == 0 )) || echo "skipped: $$skipped runs that need a random start state"; \
-	echo "$$passed passed, $$failed failed"; \
-	(( failed == 0 && passed > 0 ))
-
-# -----------------------------------------------------------------------------
 # Line, branch and cover point coverage
 # -----------------------------------------------------------------------------
-# Every top-level run of tests.list but those that need a random start state,
-# and the unit benches that build under Verilator, each with its own data
-# file. Fails below the specification's 90% of lines or of branches, on a
-# missed cover point of the test plan, or on any failed run.
-COV_BUILD     := $(BUILD)/coverage
-COV_JOBS      ?= 8
-COV_TIMEOUT   ?= 1200
+# The top-level testbench is built in COV_BUILDS shares of the test groups
+# side by side, with the unit benches, and every run of tests.list but those
+# that need a random start state runs on the build of its group. Fails below
+# the specification's 90% of lines or of branches, on a missed cover point of
+# the test plan, or on any failed build or run. test-vl runs the same builds
+# without the figures (TEST=NAME for one test).
+COV_BUILD      := $(BUILD)/coverage
+COV_BUILDS     ?= 4
+COV_BUILD_JOBS ?= $(COV_BUILDS)
+COV_JOBS       ?= $(shell nproc)
+COV_TIMEOUT    ?= 1800
+VL_JOBS        ?= 2
+COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM)" VL_JOBS=$(VL_JOBS) COV_BUILDS=$(COV_BUILDS) \
+                  COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_JOBS=$(COV_JOBS) COV_TIMEOUT=$(COV_TIMEOUT)
 
 coverage:
-	@VERILATOR_SIM="$(VERILATOR_SIM)" VL_JOBS=$(VL_JOBS) COV_JOBS=$(COV_JOBS) \
-	  COV_TIMEOUT=$(COV_TIMEOUT) scripts/coverage/run.sh $(COV_BUILD)
+	@$(COV_ENV) scripts/coverage/run.py $(COV_BUILD)
+
+test-vl:
+	@$(COV_ENV) COV_CHECK=0 COV_UNITS=none COV_TESTS="$(TEST)" scripts/coverage/run.py $(BUILD)/vl
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -25,13 +25,13 @@ KIND_USER = "user"
 # -----------------------------------------------------------------------------
 # Inputs
 # -----------------------------------------------------------------------------
-def read_points(path):
+def read_points(path, only=None):
     points = []
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, encoding="utf-8", errors="replace") as handle:
         for number, text in enumerate(handle, 1):
             text = text.rstrip("\n")
-            if not text or text.startswith("#"):
+            if not text or text.startswith("#") or (only and only not in text):
                 continue
             match = pattern.match(text)
             if not match:
@@ -93,6 +93,21 @@ def read_exclusions(path):
     return rules
 
 
+def read_user_hits(path):
+    """Cover points hit by each run, from the data file of every run."""
+    hits = collections.defaultdict(list)
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            parts = text.split()
+            if len(parts) != 2:
+                continue
+            name, data = parts
+            for point in read_points(data, "\x01t\x02user\x01"):
+                if point["count"]:
+                    hits[point.get("h", "")].append(name)
+    return hits
+
+
 def read_cover_points(path):
     entries = []
     with open(path, encoding="utf-8") as handle:
@@ -143,6 +158,8 @@ def main():
     parser.add_argument("--cover-points", required=True)
     parser.add_argument("--limit", type=float, required=True)
     parser.add_argument("--uncovered", help="file for the list of uncovered lines and branches")
+    parser.add_argument("--runs", help="file of run names and their data files, to name the runs "
+                        "that hit each cover point")
     arguments = parser.parse_args()
 
     points = read_points(arguments.data)
@@ -240,6 +257,7 @@ def main():
                     handle.write(f"branch {line:>5} {comment:<6}: {text[line - 1].strip()}\n")
 
     # Cover points of the test plan
+    run_hits = read_user_hits(arguments.runs) if arguments.runs else {}
     print()
     print("Cover points of the test plan")
     listed = set()
@@ -257,6 +275,9 @@ def main():
         if not count and entry["status"] == "required":
             missed_required += 1
         print(f"  {entry['name']:<44} {count:>9} {state:<16} {entry['text']}")
+        if arguments.runs and count:
+            tests = sorted({run for name in names for run in run_hits.get(name, [])})
+            print(f"  {'':<44} hit by {', '.join(tests) if tests else 'no single run'}")
     if missed_required:
         print(f"{missed_required} required cover points missed")
         failed = True

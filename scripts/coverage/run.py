@@ -1,0 +1,402 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : coverage builds, runs, merge and report
+# =============================================================================
+"""Build the top-level testbench in the open simulator, one build per share
+of the test groups, run every test of tests.list and the unit benches, merge
+the data of the passing runs and report the figures.
+
+The test groups are read from the dispatch task of dv/tests/dnb_tests.svh, so
+a test file joins by its include, its group define and its dispatch block.
+"""
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+import threading
+import time
+
+TESTS_FILE = "dv/tests/dnb_tests.svh"
+TESTS_LIST = "dv/tests/tests.list"
+TESTS_DIR = "dv/tests"
+COVER_CONFIG = "dv/coverage/coverage.vlt"
+UNIT_FAILS = "dv/coverage/unit_builds.txt"
+
+
+# -----------------------------------------------------------------------------
+# Plan
+# -----------------------------------------------------------------------------
+def read_groups(path):
+    """Groups in dispatch order, each with its tests, and the default list."""
+    groups = {}
+    order = []
+    defaults = []
+    current = None
+    in_default = False
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            text = text.strip()
+            if text.startswith("`ifndef DNB_TEST_BUILD"):
+                in_default = True
+                continue
+            if in_default:
+                match = re.match(r"`define\s+DNB_TESTS_(\w+)$", text)
+                if match:
+                    defaults.append(match.group(1))
+                elif text.startswith("`endif"):
+                    in_default = False
+                continue
+            match = re.match(r"`ifdef\s+DNB_TESTS_(\w+)$", text)
+            if match:
+                current = match.group(1)
+                if current not in groups:
+                    groups[current] = []
+                    order.append(current)
+                continue
+            if text.startswith("`endif"):
+                current = None
+                continue
+            match = re.match(r'"(\w+)"\s*:', text)
+            if match:
+                if current is None:
+                    sys.exit(f"{path}: test {match.group(1)} is dispatched outside a group")
+                groups[current].append(match.group(1))
+    missing = [group for group in order if group not in defaults]
+    if missing:
+        sys.exit(f"{path}: groups not defined without DNB_TEST_BUILD: {' '.join(missing)}")
+    return order, groups
+
+
+def read_runs(path):
+    runs = []
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            words = text.split()
+            if not words or words[0].startswith("#"):
+                continue
+            name, seeds, plusargs = words[0], words[1], words[2:]
+            for seed in seeds.split(","):
+                runs.append({"name": name, "seed": int(seed), "plusargs": plusargs})
+    return runs
+
+
+def cycles_of(plusargs):
+    for word in plusargs:
+        match = re.match(r"\+CYCLES=(\d+)$", word)
+        if match:
+            return int(match.group(1))
+    return 400000
+
+
+def group_weight(group):
+    """Lines of the group's test file, the measure of its share of a build."""
+    path = os.path.join(TESTS_DIR, f"dnb_tests_{group.lower()}.svh")
+    if not os.path.exists(path):
+        return 500
+    with open(path, encoding="utf-8") as handle:
+        return sum(1 for _ in handle)
+
+
+def pack(groups, count):
+    """Greedy packing of the groups into builds of about equal weight."""
+    builds = [[] for _ in range(max(1, min(count, len(groups))))]
+    weights = [0] * len(builds)
+    for group in sorted(groups, key=lambda name: (-group_weight(name), name)):
+        index = weights.index(min(weights))
+        builds[index].append(group)
+        weights[index] += group_weight(group)
+    return [(f"top{index}", sorted(build)) for index, build in enumerate(builds) if build]
+
+
+def read_unit_fails(path):
+    """Unit benches that the open simulator cannot build, with the reason."""
+    fails = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for text in handle:
+                parts = text.split(None, 1)
+                if parts and not parts[0].startswith("#"):
+                    fails[parts[0]] = parts[1].strip() if len(parts) > 1 else ""
+    return fails
+
+
+# -----------------------------------------------------------------------------
+# Jobs
+# -----------------------------------------------------------------------------
+class Slots:
+    """Counting limits on builds, runs and all jobs together."""
+
+    def __init__(self, total, builds, runs):
+        self.condition = threading.Condition()
+        self.limit = {"all": total, "build": builds, "run": runs}
+        self.used = {"all": 0, "build": 0, "run": 0}
+
+    def take(self, kind):
+        with self.condition:
+            while self.used["all"] >= self.limit["all"] or self.used[kind] >= self.limit[kind]:
+                self.condition.wait()
+            self.used["all"] += 1
+            self.used[kind] += 1
+
+    def give(self, kind):
+        with self.condition:
+            self.used["all"] -= 1
+            self.used[kind] -= 1
+            self.condition.notify_all()
+
+
+def timed(command, log, limit=None):
+    begin = time.time()
+    with open(log, "w", encoding="utf-8") as handle:
+        try:
+            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=limit, check=False)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"\nwall-clock limit of {limit} s reached\n")
+            code = 124
+    return code, time.time() - begin
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out")
+    arguments = parser.parse_args()
+
+    root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+    os.chdir(root)
+    out = os.path.abspath(arguments.out)
+    simulator = shlex.split(os.environ.get("VERILATOR_SIM", ""))
+    if not simulator:
+        print("VERILATOR_SIM is not set, so nothing can be built")
+        return 1
+    cores = os.cpu_count() or 1
+    build_jobs = int(os.environ.get("VL_JOBS", "2"))
+    total_jobs = int(os.environ.get("COV_JOBS", str(cores)))
+    build_limit = int(os.environ.get("COV_BUILD_JOBS", "3"))
+    run_limit = int(os.environ.get("COV_RUN_JOBS", str(total_jobs)))
+    build_count = int(os.environ.get("COV_BUILDS", "4"))
+    limit = int(os.environ.get("COV_TIMEOUT", "1800"))
+    only_tests = os.environ.get("COV_TESTS", "").split()
+    only_units = os.environ.get("COV_UNITS", "").split()
+    check = os.environ.get("COV_CHECK", "1") != "0"
+    keep = os.environ.get("COV_KEEP", "0") != "0"
+
+    order, groups = read_groups(TESTS_FILE)
+    group_of = {test: group for group in order for test in groups[group]}
+    runs = read_runs(TESTS_LIST)
+    status = 0
+
+    # Top-level runs and the groups they need
+    top_runs = []
+    skipped = 0
+    for run in runs:
+        if only_tests and run["name"] not in only_tests:
+            continue
+        if any(word.startswith("RANDOM_START=") for word in run["plusargs"]):
+            print(f"{run['name']} seed {run['seed']}: skipped, a random start state is an "
+                  "option of the main simulator only")
+            skipped += 1
+            continue
+        if run["name"] not in group_of:
+            print(f"{run['name']}: in {TESTS_LIST} but in no group of {TESTS_FILE}")
+            status = 1
+            continue
+        top_runs.append(run)
+    if only_tests and not top_runs and not skipped:
+        print(f"no run of {' '.join(only_tests)} in {TESTS_LIST}")
+        return 1
+
+    needed = sorted({group_of[run["name"]] for run in top_runs}, key=order.index)
+    builds = pack(needed, build_count) if needed else []
+    build_of_group = {group: name for name, members in builds for group in members}
+    for run in top_runs:
+        run["build"] = build_of_group[group_of[run["name"]]]
+        run["id"] = f"top_{run['name']}_{run['seed']}"
+
+    # Unit benches
+    unit_fails = read_unit_fails(UNIT_FAILS)
+    units = []
+    if only_units != ["none"]:
+        for name in sorted(os.listdir("dv/unit")):
+            if not os.path.exists(f"dv/unit/{name}/tb_{name}.f"):
+                continue
+            if only_units and name not in only_units:
+                continue
+            if name in unit_fails:
+                print(f"unit {name}: not built, {unit_fails[name]}")
+                continue
+            units.append(name)
+
+    if not keep:
+        subprocess.run(["rm", "-rf", out], check=True)
+    subprocess.run(["rm", "-rf", f"{out}/runs"], check=True)
+    os.makedirs(f"{out}/build", exist_ok=True)
+    os.makedirs(f"{out}/runs", exist_ok=True)
+    for name, members in builds:
+        print(f"build {name}: {' '.join(members)}")
+
+    # Builds first, larger ones first, then the runs of each finished build,
+    # longest cycle budgets first, so that the slots stay full.
+    slots = Slots(total_jobs, build_limit, run_limit)
+    built = {}
+    build_times = {}
+    done = {}
+    lock = threading.Lock()
+    begin = time.time()
+
+    def build(name, command, executable):
+        if keep and os.path.exists(executable):
+            with lock:
+                built[name] = True
+                build_times[name] = 0.0
+            return
+        slots.take("build")
+        try:
+            code, seconds = timed(command, f"{out}/build/{name}.log")
+        finally:
+            slots.give("build")
+        with lock:
+            built[name] = code == 0
+            build_times[name] = seconds
+
+    def run_one(run):
+        slots.take("run")
+        try:
+            data = f"{out}/runs/{run['id']}.dat"
+            if run["kind"] == "top":
+                command = [f"{out}/build/{run['build']}/Vtb_top", f"+verilator+seed+{run['seed']}",
+                           f"+TEST={run['name']}"] + run["plusargs"]
+            else:
+                command = [f"{out}/build/{run['build']}/Vtb_{run['name']}",
+                           f"+verilator+seed+{run['seed']}"]
+            command.append(f"+verilator+coverage+file+{data}")
+            code, seconds = timed(command, f"{out}/runs/{run['id']}.log", limit)
+        finally:
+            slots.give("run")
+        with open(f"{out}/runs/{run['id']}.log", encoding="utf-8", errors="replace") as handle:
+            text = handle.read()
+        if run["kind"] == "top":
+            ok = code == 0 and f"TEST PASSED: {run['name']}\n" in text and "TEST FAILED" not in text
+        else:
+            ok = code == 0 and "$finish" in text and "%Error" not in text
+        with lock:
+            done[run["id"]] = (ok and os.path.exists(data), code, seconds)
+
+    common = simulator + ["--coverage-line", "--coverage-user", COVER_CONFIG]
+    threads = []
+    jobs = []
+    for name, members in sorted(builds, key=lambda item: -sum(map(group_weight, item[1]))):
+        defines = ["+define+DNB_TEST_BUILD"] + [f"+define+DNB_TESTS_{group}" for group in members]
+        command = common + ["-f", "dv/tb/dnb_tb.f"] + defines + [
+            "dv/model/dnb_model.c", "--top-module", "tb_top", "-CFLAGS", f"-I{root}/dv/model",
+            "-Mdir", f"{out}/build/{name}", "-j", str(build_jobs)]
+        jobs.append((name, command, f"{out}/build/{name}/Vtb_top"))
+    for name in units:
+        command = common + ["-f", f"dv/unit/{name}/tb_{name}.f", "+incdir+rtl/include",
+                            "--top-module", f"tb_{name}", "-Mdir", f"{out}/build/unit_{name}",
+                            "-j", str(build_jobs)]
+        jobs.append((f"unit_{name}", command, f"{out}/build/unit_{name}/Vtb_{name}"))
+    for name, command, executable in jobs:
+        thread = threading.Thread(target=build, args=(name, command, executable))
+        thread.start()
+        threads.append(thread)
+
+    all_runs = [dict(run, kind="top") for run in top_runs]
+    all_runs += [{"kind": "unit", "name": name, "seed": 1, "plusargs": [],
+                  "build": f"unit_{name}", "id": f"unit_{name}_1"} for name in units]
+    all_runs.sort(key=lambda run: -cycles_of(run["plusargs"]))
+    started = set()
+    run_threads = []
+    while len(started) < len(all_runs):
+        with lock:
+            ready = [run for run in all_runs
+                     if run["id"] not in started and built.get(run["build"]) is not None]
+        for run in ready:
+            started.add(run["id"])
+            if not built[run["build"]]:
+                with lock:
+                    done[run["id"]] = (False, "build", 0.0)
+                continue
+            thread = threading.Thread(target=run_one, args=(run,))
+            thread.start()
+            run_threads.append(thread)
+        if not ready:
+            time.sleep(1)
+    for thread in threads + run_threads:
+        thread.join()
+
+    # Results
+    for name, _, _ in jobs:
+        state = "built" if built[name] else "build FAILED"
+        print(f"build {name}: {state} in {build_times[name]:.0f} s")
+        if not built[name]:
+            status = 1
+            with open(f"{out}/build/{name}.log", encoding="utf-8", errors="replace") as handle:
+                errors = [text.rstrip() for text in handle if "%Error" in text or "error:" in text]
+            for text in errors[:5]:
+                print(f"  {text}")
+    passed = 0
+    failed = 0
+    data = []
+    named = []
+    for run in all_runs:
+        ok, code, seconds = done[run["id"]]
+        label = f"{run['kind']} {run['name']} seed {run['seed']}"
+        if ok:
+            passed += 1
+            data.append(f"{out}/runs/{run['id']}.dat")
+            named.append(f"{run['name']} {out}/runs/{run['id']}.dat")
+            print(f"{label}: passed in {seconds:.0f} s")
+        else:
+            failed += 1
+            status = 1
+            print(f"{label}: FAILED in {seconds:.0f} s, exit {code} ({out}/runs/{run['id']}.log)")
+            log = f"{out}/runs/{run['id']}.log"
+            if os.path.exists(log):
+                with open(log, encoding="utf-8", errors="replace") as handle:
+                    lines = [text.rstrip() for text in handle
+                             if re.search(r"%Error|check failed|watchdog|limit of", text)]
+                for text in lines[:3]:
+                    print(f"  {text}")
+    if skipped:
+        print(f"skipped: {skipped} runs that need a random start state")
+    print(f"wall time {time.time() - begin:.0f} s")
+    print(f"{passed} passed, {failed} failed")
+    if not data:
+        print("no coverage data")
+        return 1
+    if not check:
+        return status
+
+    # Merge, annotate and report
+    with open(f"{out}/data.txt", "w", encoding="utf-8") as handle:
+        handle.write("\n".join(named) + "\n")
+    merged = f"{out}/merged.dat"
+    with open(f"{out}/merge.log", "w", encoding="utf-8") as handle:
+        steps = [["verilator_coverage", "-write", merged] + data,
+                 ["verilator_coverage", "-write-info", f"{out}/merged.info", merged],
+                 ["verilator_coverage", "--annotate", f"{out}/annotated", "--annotate-min", "1",
+                  merged]]
+        for step in steps:
+            if subprocess.run(step, stdout=handle, stderr=subprocess.STDOUT,
+                              check=False).returncode != 0:
+                print(f"merge FAILED ({out}/merge.log)")
+                return 1
+    report = subprocess.run(
+        [sys.executable, "scripts/coverage/report.py", "--data", merged,
+         "--uncovered", f"{out}/uncovered.txt", "--sources", "rtl/dnb_acl.f",
+         "--exclusions", "dv/coverage/exclusions.txt",
+         "--cover-points", "dv/coverage/cover_points.txt", "--limit", "90",
+         "--runs", f"{out}/data.txt"], check=False)
+    return 1 if report.returncode != 0 else status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
