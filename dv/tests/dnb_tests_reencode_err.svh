@@ -1287,7 +1287,7 @@ task automatic test_reencode_reset();
   check(!slverr && data == DNB_ID_VALUE && kif.cycle == apb_start + 2, $sformatf(
         "ID read started on the first edge after the sweep: 0x%08h pslverr %0b in %0d cycles",
         data, slverr, kif.cycle - apb_start));
-  wait (drv.accepted > 0 && drv.first_accept >= 0);
+  wait (drv != null && drv.accepted > 0 && drv.first_accept >= 0);
   check(drv.first_accept == first_ready_edge, $sformatf(
         "key held through the sweep accepted on edge %0d, key_ready first high on edge %0d",
         drv.first_accept, first_ready_edge));
