@@ -180,18 +180,37 @@ module dnb_cover #(
   c_reset_while_waiting :
   cover property (@(posedge clk) (rst_sync_n && ms_init_done && apb_wait && hu_ms_req) ##1 !rst_n);
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_win
-    c_win :
-    cover property (@(posedge clk) disable iff (!rst_sync_n)
-                    pr_hit_s7 && pr_entry_s7[ROW_AW+:$clog2(BANKS)] == bank);
-  end
+  // The open simulator merges the instances of a generate loop into one cover
+  // point, so each bank and bank pair has its own property.
+  wire [$clog2(BANKS)-1:0] winner_bank = pr_entry_s7[ROW_AW+:$clog2(BANKS)];
+  wire [$clog2(BANKS)-2:0] winner_pair = winner_bank[$clog2(BANKS)-1:1];
+  wire winner_ipv6 = pr_hit_s7 && pr_profile_s7 == DNB_PROF_IPV6;
 
-  for (genvar pair = 0; pair < BANKS / 2; pair++) begin : g_pair_win
-    c_win :
-    cover property (@(posedge clk) disable iff (!rst_sync_n)
-                    pr_hit_s7 && pr_profile_s7 == DNB_PROF_IPV6
-                    && pr_entry_s7[ROW_AW+1+:$clog2(BANKS)-1] == pair);
-  end
+  c_win_bank0 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) pr_hit_s7 && winner_bank == 0);
+  c_win_bank1 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) pr_hit_s7 && winner_bank == 1);
+  c_win_bank2 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) pr_hit_s7 && winner_bank == 2);
+  c_win_bank3 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) pr_hit_s7 && winner_bank == 3);
+  c_win_bank4 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) pr_hit_s7 && winner_bank == 4);
+  c_win_bank5 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) pr_hit_s7 && winner_bank == 5);
+  c_win_bank6 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) pr_hit_s7 && winner_bank == 6);
+  c_win_bank7 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) pr_hit_s7 && winner_bank == 7);
+
+  c_win_pair0 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) winner_ipv6 && winner_pair == 0);
+  c_win_pair1 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) winner_ipv6 && winner_pair == 1);
+  c_win_pair2 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) winner_ipv6 && winner_pair == 2);
+  c_win_pair3 :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) winner_ipv6 && winner_pair == 3);
 
   c_direct_write_in_flight :
   cover property (@(posedge clk) disable iff (!rst_sync_n)
@@ -208,11 +227,28 @@ module dnb_cover #(
   c_move :
   cover property (@(posedge clk) disable iff (!rst_sync_n) ms_ta_op == DNB_OP_MOVE);
 
-  for (genvar reason = DNB_CR_OPCODE; reason <= DNB_CR_PROFILE_CHANGE; reason++) begin : g_malformed
-    c_reason :
-    cover property (@(posedge clk) disable iff (!rst_sync_n)
-                    cpl_taken && ue_cpl_status == DNB_CS_MALFORMED && ue_cpl_reason == reason);
-  end
+  wire malformed = cpl_taken && ue_cpl_status == DNB_CS_MALFORMED;
+
+  c_malformed_opcode :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_OPCODE);
+  c_malformed_reserved :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_RESERVED);
+  c_malformed_profile :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_PROFILE);
+  c_malformed_field_mode :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_FIELD_MODE);
+  c_malformed_range_order :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_RANGE_ORDER);
+  c_malformed_layer :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_LAYER);
+  c_malformed_code :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_CODE);
+  c_malformed_value_mask :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_VALUE_MASK);
+  c_malformed_code_table :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_CODE_TABLE);
+  c_malformed_profile_change :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) malformed && ue_cpl_reason == DNB_CR_PROFILE_CHANGE);
 
   c_cpl_wrapped :
   cover property (@(posedge clk) disable iff (!rst_sync_n) ring_cpl_ok && !ring_cpl_phase);
