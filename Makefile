@@ -157,7 +157,12 @@ COV_BUILD_JOBS ?= $(COV_BUILDS)
 COV_JOBS       ?= $(shell nproc)
 COV_TIMEOUT    ?= 1800
 VL_JOBS        ?= 2
-COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM)" VL_JOBS=$(VL_JOBS) COV_BUILDS=$(COV_BUILDS) \
+
+# The C++ of a build is compiled without optimization. At the default of -Os
+# the compiler had not finished a share after 17 minutes of CPU time, where a
+# whole share took 9 minutes at -O0.
+VL_OPT         := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM) $(VL_OPT)" VL_JOBS=$(VL_JOBS) COV_BUILDS=$(COV_BUILDS) \
                   COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_JOBS=$(COV_JOBS) COV_TIMEOUT=$(COV_TIMEOUT)
 
 coverage:
