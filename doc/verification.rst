@@ -318,18 +318,25 @@ reference as in scrub_sram. Every test below passes on its seed in
 3 Cover Points
 ==============
 
-The corner cases of the requirements are listed below with the state of
-their cover in this release.
+Each cover point of the test plan is a cover property in a bound checker
+(``dv/checkers/dnb_cover.sv`` and ``dnb_top_chk``), listed with its status in
+``dv/coverage/cover_points.txt``. ``make coverage`` counts each property in
+the open simulator and names the runs that hit it. A required point that no
+passing run hits fails the target. A planned point waits for its test and is
+only listed.
+
+The corner cases of the requirements are listed below with their cover
+points and the tests written to reach them.
 
 .. csv-table::
-   :header: Corner case, Cover point, This release
-   :widths: 26, 44, 30
+   :header: Corner case, Cover point, Test
+   :widths: 30, 30, 40
 
-   Move chain that crosses a bank boundary, "A move chain of one command with source and destination in different banks, all entries searchable throughout", "Not testable (engine not built). tb_ta covers the MOVE operation between banks only."
-   Two-range rule whose expansion of 900 entries exceeds the free space, "INSERT rejected with TABLE_FULL, with no lookup changed", table_full
-   Delete that lands on a row under scrub correction, "RETIRE of a rule in the slots between the scrub read of one of its rows and the correction write, which must be dropped", "Not testable (engine and scrubber not built)"
-   Phase flip with the pipeline full, "The cycle in which STATUS.PHASE changes has a key in each stage that does not hold the maintenance bubble", "Testable, in flip_traffic"
-   Mask upset that turns an entry all don't-care, "An entry with one cared bit loses it and then wins a lookup, which must be flagged", "Lookup flag testable, in upsets. Repair not testable (scrubber not built)"
+   Move chain that crosses a bank boundary, c_move_across_banks, move_chain_bank
+   Two-range rule whose expansion of 900 entries exceeds the free space, c_table_full_900, table_full
+   Delete that lands on a row under scrub correction, "c_retire_under_correction (planned)", "scrub_races, not in this release"
+   Phase flip with the pipeline full, c_flip_pipeline_full, "flip_traffic, reencode_flip_full"
+   Mask upset that turns an entry all don't-care, c_all_dont_care_wins_flagged, "upsets, scrub_rows"
 
 The cover points of this release's own features are listed below.
 
@@ -374,14 +381,101 @@ section 6.
 5 Regression
 ============
 
-``make test`` runs the unit testbenches and the tests of section 2. ``make
-lint`` and ``make elab`` run beside it in CI. ``make test-vl`` runs the same
-top-level tests in the open simulator that will measure line and branch
-coverage, except the runs that need a random start state. It is not in CI yet
-because its build takes several minutes. Line and branch coverage with
-the cover points of section 3, formal proofs and the full mutant runs join CI
-once every unit runs at the top level. The mutants of a unit join as soon as
-its own tests pass.
+5.1 Simulators
+--------------
+
+``make test`` runs the unit testbenches and the tests of section 2 in the
+main simulator, which builds every top-level test into one testbench. The
+same testbench also runs in the open simulator, which measures line and
+branch coverage. That simulator turns the test tasks into one coroutine, and
+a build of every test did not finish within 50 minutes, so its builds each
+take a share of the tests.
+
+The tests of each file under ``dv/tests`` form a group, dispatched in
+``dnb_tests.svh`` under the define ``DNB_TESTS_<FILE>``. A coverage build
+defines ``DNB_TEST_BUILD`` and the groups it runs. The open simulator drops
+test tasks that no dispatch line calls, so each build compiles the helper
+tasks of every file but only its own tests. The main simulator defines no
+group and compiles every test. A new test file joins in ``dnb_tests.svh``
+with its include, its define in the list of all groups and its own dispatch
+block, and the coverage script finds it there.
+
+5.2 Coverage builds and runs
+----------------------------
+
+``make coverage`` packs the groups into four builds of about equal size by
+the lines of their test files, builds them side by side with the unit
+testbenches, and starts the runs of each build as soon as it is ready,
+longest cycle budget first. Every run of ``tests.list`` takes part, except
+the runs that need a random start state, which is an option of the main
+simulator only (random_init seeds 1 and 2, sweep_check seed 3). Only the
+data of passing runs is merged. The target fails on a failed build or run,
+on a test of ``tests.list`` that no group dispatches, below 90% of lines or
+of branches of ``rtl/``, on a missed required cover point and on an
+exclusion that matches no point. ``make test-vl`` runs the same builds and
+runs without the figures, and ``make test-vl TEST=name`` runs one test.
+
+The figures count the RTL files of ``rtl/dnb_acl.f`` only. Points are merged
+over instances, parameter sets and benches by file, line and kind, and a
+line counts as covered when every point on it was reached. Branches are the
+arms of if, case and conditional operators in procedural code.
+
+5.3 Exclusions
+--------------
+
+Lines and branches that no test can reach, or that are not the design's,
+are listed with their reasons in ``dv/coverage/exclusions.txt``. They are
+listed below.
+
+.. csv-table::
+   :header: File, Lines, Reason
+
+   dnb_secded_dec.v, 20 to 36, "Constant function of the position map, evaluated at elaboration only"
+   dnb_secded_enc.v, 17 to 31, "Constant function of the check masks, evaluated at elaboration only"
+
+5.4 Coverage results
+--------------------
+
+The whole suite has not yet run under the open simulator on this release,
+so the figures of 90% of lines and of branches and the hits of the cover
+points are not measured, and ``make coverage`` is expected to fail until
+they are. The builds and runs below were made with the steps of ``make
+coverage`` on a machine shared with other work, so their wall times are far
+longer than on an idle machine.
+
+.. csv-table::
+   :header: Step, Measured
+   :widths: 30, 70
+
+   "Build of one share, front end", "4.0 and 5.1 minutes of CPU time, single-threaded, for two shares of four test files each"
+   "Build of one share, compiler at -O0", "8.7 minutes of user CPU time for the share of four files, with two compile jobs"
+   "Build of one test, compiler at -Os", "Not finished for a build of the regs test alone. Its four compile jobs had each used 4.3 minutes of CPU time when they were stopped"
+   "Run of direct, seeds 1 and 2", "Passed, 29,000 cycles in 208 s of CPU time each"
+
+The two runs of direct alone reach 54.9% of the lines and 54.2% of the
+branches of ``rtl/``. The open simulator merges the instances of a
+generate loop into one cover point, so the cover properties per bank, per
+bank pair and per MALFORMED reason are written out one by one in
+``dnb_cover.sv``.
+
+5.5 Continuous integration
+--------------------------
+
+CI runs ``.ci/run``, which installs the Debian packages it uses, checks that
+every tool is on PATH and starts the steps side by side, each with its own
+share of the cores: ``make coverage`` with half of them, ``make test`` with
+a quarter, ``make lint``, ``make elab`` and ``make formal``. ``make
+mutants`` starts with half of the cores once ``make test`` has ended. Each
+step's log is printed when it ends, with its wall time and the CPU time of
+its processes. The run closes with the wall time, the core count, the CPU
+time of all steps, an estimate for two cores of half that CPU time, and the
+closing line of the top-level suite. It exits non-zero if any step failed.
+
+``.ci/run`` has not been run with the coverage step. The last run without
+it took 2,416 s on 8 cores (lint, elaboration and tests 981 s, then the
+mutants and the proofs 1,435 s). The time of the coverage step and the CPU
+time of each step are not measured yet, so the total on 8 cores and the
+estimate for 2 cores are not known.
 
 6 Formal Proofs
 ===============
