@@ -16,6 +16,7 @@
 `include "dnb_tests_broadcast.svh"
 `include "dnb_tests_reencode.svh"
 `include "dnb_tests_reencode_err.svh"
+`include "dnb_tests_scrub2.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -36,6 +37,7 @@
 `define DNB_TESTS_BROADCAST
 `define DNB_TESTS_REENCODE
 `define DNB_TESTS_REENCODE_ERR
+`define DNB_TESTS_SCRUB2
 `endif
 
 // Dispatch
@@ -115,6 +117,13 @@ task automatic run_test(string name, output bit found);
     "reencode_uncorrectable": test_reencode_uncorrectable();
     "reencode_reset":         test_reencode_reset();
     "reencode_exclusion":     test_reencode_exclusion();
+`endif
+`ifdef DNB_TESTS_SCRUB2
+    "scrub_races":            test_scrub_races();
+    "broadcast_slot":         test_broadcast_slot();
+    "scrub_load":             test_scrub_load();
+    "reencode_code_copy":     test_reencode_code_copy();
+    "reencode_code_uncorrectable": test_reencode_code_uncorrectable();
 `endif
     default:        found = 1'b0;
   endcase
