@@ -213,8 +213,13 @@ def main():
         print(f"no run of {' '.join(only_tests)} in {TESTS_LIST}")
         return 1
 
-    needed = sorted({group_of[run["name"]] for run in top_runs}, key=order.index)
-    builds = pack(needed, build_count) if needed else []
+    # The packing takes every group with runs, so that a build keeps its
+    # groups when only some tests are run.
+    listed = sorted({group_of[run["name"]] for run in runs if run["name"] in group_of},
+                    key=order.index)
+    needed = {group_of[run["name"]] for run in top_runs}
+    builds = [(name, members) for name, members in pack(listed, build_count)
+              if needed.intersection(members)]
     build_of_group = {group: name for name, members in builds for group in members}
     for run in top_runs:
         run["build"] = build_of_group[group_of[run["name"]]]
