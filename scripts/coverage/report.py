@@ -251,10 +251,12 @@ def main():
                 with open(file_name, encoding="utf-8", errors="replace") as source:
                     text = source.read().split("\n")
                 handle.write(f"== {file_name}\n")
+                def source(line):
+                    return text[line - 1].strip() if line <= len(text) else "(past the end)"
                 for line in missed:
-                    handle.write(f"line   {line:>5}: {text[line - 1].strip()}\n")
+                    handle.write(f"line   {line:>5}: {source(line)}\n")
                 for line, column, comment, _ in arms:
-                    handle.write(f"branch {line:>5} {comment:<6}: {text[line - 1].strip()}\n")
+                    handle.write(f"branch {line:>5} {comment:<6}: {source(line)}\n")
 
     # Cover points of the test plan
     run_hits = read_user_hits(arguments.runs) if arguments.runs else {}
