@@ -492,7 +492,7 @@ listed below.
 The whole suite has not yet run under the open simulator on this release,
 so the figures of 90% of lines and of branches and the hits of the cover
 points are not measured, and ``make coverage`` is expected to fail until
-they are. The builds and runs below were made with the steps of ``make
+they are. The builds and runs below were made with the commands of ``make
 coverage`` on a machine shared with other work, so their wall times are far
 longer than on an idle machine.
 
@@ -504,9 +504,15 @@ longer than on an idle machine.
    "Build of one share, compiler at -O0", "8.7 minutes of user CPU time for the share of four files, with two compile jobs"
    "Build of one test, compiler at -Os", "Not finished for a build of the regs test alone. Its four compile jobs had each used 4.3 minutes of CPU time when they were stopped"
    "Run of direct, seeds 1 and 2", "Passed, 29,000 cycles in 208 s of CPU time each"
+   "Run of reset_mid, seeds 1 and 2", "Passed in 62 s and 66 s of CPU time"
 
-The two runs of direct alone reach 54.9% of the lines and 54.2% of the
-branches of ``rtl/``. The open simulator merges the instances of a
+These four runs together reach 56.9% of the lines and 57.0% of the
+branches of ``rtl/``, measured on the scrubber before its split into three
+modules. Of the cover points they hit c_key_after_init (reset_mid),
+c_direct_write_in_flight (direct) and c_count_forward (both). They miss
+c_reset_while_waiting, which the test plan gives to reset_mid, so either
+reset_mid does not reach it on these seeds or the open simulator does not
+count that cover sequence. The open simulator merges the instances of a
 generate loop into one cover point, so the cover properties per bank, per
 bank pair and per MALFORMED reason are written out one by one in
 ``dnb_cover.sv``.
