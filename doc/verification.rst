@@ -505,14 +505,30 @@ longer than on an idle machine.
    "Build of one test, compiler at -Os", "Not finished for a build of the regs test alone. Its four compile jobs had each used 4.3 minutes of CPU time when they were stopped"
    "Run of direct, seeds 1 and 2", "Passed, 29,000 cycles in 208 s of CPU time each"
    "Run of reset_mid, seeds 1 and 2", "Passed in 62 s and 66 s of CPU time"
+   "Run of upsets, seeds 1 and 2", "Passed in 281 s and 267 s of CPU time"
+   "Run of sweep_access, seed 1", "Passed in 115 s of CPU time"
+   "Run of regs, seed 1", "Passed in 59 s of CPU time"
 
-These four runs together reach 56.9% of the lines and 57.0% of the
+These eight runs together reach 60.3% of the lines and 61.9% of the
 branches of ``rtl/``, measured on the scrubber before its split into three
-modules. Of the cover points they hit c_key_after_init (reset_mid),
-c_direct_write_in_flight (direct) and c_count_forward (both). They miss
-c_reset_while_waiting, which the test plan gives to reset_mid, so either
-reset_mid does not reach it on these seeds or the open simulator does not
-count that cover sequence. The open simulator merges the instances of a
+modules. The cover points that they hit are listed below with the runs that
+hit them.
+
+.. csv-table::
+   :header: Cover point, Runs
+   :widths: 40, 60
+
+   c_all_dont_care_wins_flagged, upsets
+   c_code_error_flagged, upsets
+   c_action_double_error, upsets
+   c_write_held_in_sweep, sweep_access
+   c_key_after_init, "reset_mid, sweep_access"
+   c_direct_write_in_flight, direct
+   c_count_forward, "direct, reset_mid, sweep_access, upsets"
+
+They miss c_reset_while_waiting, which the test plan gives to reset_mid, so
+either reset_mid does not reach it on these seeds or the open simulator does
+not count that cover sequence. The open simulator merges the instances of a
 generate loop into one cover point, so the cover properties per bank, per
 bank pair and per MALFORMED reason are written out one by one in
 ``dnb_cover.sv``.
