@@ -2,7 +2,10 @@
 // dnb_acl_top.v : Danube-ACL classifier top level
 // =============================================================================
 
-module dnb_acl_top (
+module dnb_acl_top #(
+    // Rows per bank, fewer only in the reduced-size layout build
+    parameter ROWS = 128
+) (
     input  wire          clk,
     input  wire          rst_n,
     output wire          irq,
@@ -84,7 +87,7 @@ module dnb_acl_top (
 `include "dnb_entry_defs.vh"
 `include "dnb_cmd_defs.vh"
 
-  localparam ENTRY_BITS = DNB_ENTRIES;
+  localparam ENTRY_BITS = DNB_BANKS * ROWS;
 
   // ===========================================================================
   // Reset
@@ -569,7 +572,7 @@ module dnb_acl_top (
   // ===========================================================================
   dnb_ta_array #(
       .BANKS (DNB_BANKS),
-      .ROWS  (DNB_ROWS),
+      .ROWS  (ROWS),
       .KEY_W (DNB_KEY_W)
   ) u_ta (
       .clk              (clk),
@@ -618,7 +621,7 @@ module dnb_acl_top (
   // ===========================================================================
   dnb_pr_resolver #(
       .BANKS (DNB_BANKS),
-      .ROWS  (DNB_ROWS)
+      .ROWS  (ROWS)
   ) u_pr (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -837,7 +840,7 @@ module dnb_acl_top (
   // ===========================================================================
   dnb_sc_scrub #(
       .BANKS (DNB_BANKS),
-      .ROWS  (DNB_ROWS)
+      .ROWS  (ROWS)
   ) u_sc (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -919,7 +922,7 @@ module dnb_acl_top (
   // ===========================================================================
   dnb_ms_sched #(
       .BANKS (DNB_BANKS),
-      .ROWS  (DNB_ROWS),
+      .ROWS  (ROWS),
       .KEY_W (DNB_KEY_W)
   ) u_ms (
       .clk             (clk),
@@ -1323,7 +1326,7 @@ module dnb_acl_top (
   // ===========================================================================
   dnb_ue_engine #(
       .BANKS (DNB_BANKS),
-      .ROWS  (DNB_ROWS),
+      .ROWS  (ROWS),
       .KEY_W (DNB_KEY_W)
   ) u_ue (
       .clk                 (clk),
