@@ -105,6 +105,14 @@ package dnb_tb_pkg;
   // Accepting edge to result edge, kept apart from the design's own constant
   localparam int RESULT_LATENCY   = 10;
 
+  // Rows per bank of the block under test. The gate-level run takes the
+  // netlist of the reduced size that layout uses.
+`ifdef DNB_TB_ROWS
+  localparam int TB_ROWS          = `DNB_TB_ROWS;
+`else
+  localparam int TB_ROWS          = DNB_ROWS;
+`endif
+
   // ===========================================================================
   // Types
   // ===========================================================================
@@ -959,7 +967,7 @@ package dnb_tb_pkg;
       bit [31:0] cmd;
       stage(value, mask, meta);
       cmd = '0;
-      cmd[DNB_ECMD_ROW+:10] = 10'(bank * DNB_ROWS + row);
+      cmd[DNB_ECMD_ROW+:10] = 10'(bank * TB_ROWS + row);
       cmd[DNB_ECMD_OP+:2]   = DNB_ECMD_WRITE;
       apb.write_ok(DNB_REG_ENTRY_CMD, cmd);
       rows_written++;
@@ -971,7 +979,7 @@ package dnb_tb_pkg;
       bit [31:0] cmd;
       bit [31:0] word;
       cmd = '0;
-      cmd[DNB_ECMD_ROW+:10] = 10'(bank * DNB_ROWS + row);
+      cmd[DNB_ECMD_ROW+:10] = 10'(bank * TB_ROWS + row);
       cmd[DNB_ECMD_OP+:2]   = DNB_ECMD_READ_ROW;
       apb.write_ok(DNB_REG_ENTRY_CMD, cmd);
       for (int w = 0; w < 5; w++) begin
@@ -1019,7 +1027,7 @@ package dnb_tb_pkg;
       for (int b = 0; b < DNB_BANKS; b++) begin
         if (!banks[b]) continue;
         if (profile == DNB_PROF_IPV6 && (b % 2) != 0) continue;
-        for (int r = 0; r < DNB_ROWS; r++) positions.push_back(b * DNB_ROWS + r);
+        for (int r = 0; r < TB_ROWS; r++) positions.push_back(b * TB_ROWS + r);
       end
 
       foreach (rules[i]) rule_entries(rules[i], entries);
@@ -1033,7 +1041,7 @@ package dnb_tb_pkg;
         write_action({rules[i].version, rules[i].rule_id}, rules[i].action);
         rules[i].handle = model_add_rule(rules[i]);
       end
-      foreach (entries[i]) write_entry(entries[i], positions[i] / DNB_ROWS, positions[i] % DNB_ROWS);
+      foreach (entries[i]) write_entry(entries[i], positions[i] / TB_ROWS, positions[i] % TB_ROWS);
       written = entries.size();
     endtask
   endclass

@@ -219,13 +219,19 @@ module tb_top;
   // ===========================================================================
   // Tests
   // ===========================================================================
+`ifdef DNB_GATE_LEVEL
+  `include "dnb_tests_gate.svh"
+`else
   `include "dnb_tests.svh"
+`endif
 
   // ===========================================================================
   // Array MOVE operations
   // ===========================================================================
-  // The one internal net that the rule tests observe
+  // The one internal net that the rule tests observe, which a netlist lacks
+`ifndef DNB_GATE_LEVEL
   always @(posedge clk) if (rst_n && ring != null && dut.ms_ta_op === DNB_OP_MOVE) ring.note_move(kif.cycle);
+`endif
 
   // ===========================================================================
   // Watchdog

@@ -16,6 +16,7 @@
 `include "dnb_tests_broadcast.svh"
 `include "dnb_tests_reencode.svh"
 `include "dnb_tests_reencode_err.svh"
+`include "dnb_tests_netlist.svh"
 
 // Dispatch
 task automatic run_test(string name, output bit found);
@@ -69,6 +70,8 @@ task automatic run_test(string name, output bit found);
     "reencode_uncorrectable": test_reencode_uncorrectable();
     "reencode_reset":         test_reencode_reset();
     "reencode_exclusion":     test_reencode_exclusion();
+    "reset_known":            test_reset_known();
+    "gate_ipv4":              test_gate_ipv4();
     default:        found = 1'b0;
   endcase
 endtask
