@@ -3,17 +3,30 @@
 # =============================================================================
 #
 # Run from the repository root as
-#   gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS [DEFINE ..]
+#   gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS [OPTION ..]
+# where an option is a macro to define, -GNAME=VALUE for a parameter of the
+# top, or -stages to keep the stage files that the equivalence check reads.
 # PDK_ROOT must point at the kit. Reports go to OUTDIR.
 
 # -----------------------------------------------------------------------------
 # Arguments
 # -----------------------------------------------------------------------------
 if {[llength $argv] < 5} {
-  error "usage: synth.tcl TOP FILELIST SDC OUTDIR THREADS \[DEFINE ..\]"
+  error "usage: synth.tcl TOP FILELIST SDC OUTDIR THREADS \[OPTION ..\]"
 }
 lassign $argv top filelist sdc outdir threads
-set defines [lrange $argv 5 end]
+set defines {}
+set parameters {}
+set stages 0
+foreach word [lrange $argv 5 end] {
+  if {[string match -G* $word]} {
+    lappend parameters [string range $word 2 end]
+  } elseif {$word eq "-stages"} {
+    set stages 1
+  } else {
+    lappend defines $word
+  }
+}
 
 if {![info exists ::env(PDK_ROOT)]} {
   error "PDK_ROOT is not set"
@@ -120,15 +133,22 @@ foreach dir $incdirs {
 foreach define $defines {
   lappend options -define $define
 }
+foreach parameter $parameters {
+  lappend options -parameter $parameter
+}
 read_rtl {*}$options {*}$sources
 read_sdc $sdc
 
-synthesize
+file mkdir $outdir
+if {$stages} {
+  synthesize -stages $outdir/stages
+} else {
+  synthesize
+}
 
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
-file mkdir $outdir
 write_netlist $outdir/$top.v
 report_results                          > $outdir/results.rpt
 report_worst_slack -max                 > $outdir/slack.rpt

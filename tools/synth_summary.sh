@@ -105,6 +105,9 @@ read -r endpoint startpoint levels path_slack < <(awk '
 if [[ $estimate =~ the\ clock\ of\ [0-9.]+\ ns\ is\ met\ with\ ([0-9.]+)\ ns\ to\ spare ]]; then
   met=met
   estimate_slack=${BASH_REMATCH[1]}
+elif [[ $estimate =~ the\ clock\ of\ [0-9.]+\ ns.*\ by\ ([0-9.]+)\ ns ]]; then
+  met="not met"
+  estimate_slack=-${BASH_REMATCH[1]}
 elif [[ $estimate =~ the\ clock\ of\ [0-9.]+\ ns ]]; then
   met="not met"
   estimate_slack=none
@@ -116,18 +119,18 @@ fi
 # Summary
 # -----------------------------------------------------------------------------
 {
-  printf '%-22s %s ns\n' "clock period" "$period"
-  printf '%-22s %s ns (%s)\n' "estimated slack" "$estimate_slack" "$met"
-  printf '%-22s %s ns, before repair\n' "worst setup slack" "$slack"
-  printf '%-22s %s ns\n' "total negative slack" "$tns"
-  printf '%-22s %s\n' "worst path start" "$startpoint"
-  printf '%-22s %s\n' "worst path end" "$endpoint"
-  printf '%-22s %s\n' "worst path levels" "$levels"
-  printf '%-22s %s\n' "cells" "$cells"
-  printf '%-22s %s\n' "registers" "$registers"
-  printf '%-22s %s um2\n' "area" "$area"
-  printf '%-22s %s\n' "register path" "$internal"
-  printf '%-22s %s\n' "layout estimate" "$estimate"
+  printf '%-26s %s ns\n' "clock period" "$period"
+  printf '%-26s %s ns (ideal clocks, wires by fan-out)\n' "worst slack before repair" "$slack"
+  printf '%-26s %s ns (%s, layout estimate with repair buffers)\n' "worst slack after repair" "$estimate_slack" "$met"
+  printf '%-26s %s ns, before repair\n' "total negative slack" "$tns"
+  printf '%-26s %s\n' "worst path start" "$startpoint"
+  printf '%-26s %s\n' "worst path end" "$endpoint"
+  printf '%-26s %s\n' "worst path levels" "$levels"
+  printf '%-26s %s\n' "cells" "$cells"
+  printf '%-26s %s\n' "registers" "$registers"
+  printf '%-26s %s um2\n' "area" "$area"
+  printf '%-26s %s\n' "register path" "$internal"
+  printf '%-26s %s\n' "layout estimate" "$estimate"
 } > "$outdir/summary.txt"
 cat "$outdir/summary.txt"
 

@@ -25,8 +25,12 @@ LINT_SLANG       := slang --quiet -Werror
 # Elaboration check
 # -----------------------------------------------------------------------------
 # Without the chip rules and --no-latches the reader passes latches, loops and
-# undriven or multiply driven nets.
-ELAB             := gatesyn lint --rules chip --no-latches
+# undriven or multiply driven nets. The clock gate wrapper holds the latch of
+# its simulation model by design, so once a source declares it the check
+# keeps it as a black box.
+CLOCK_GATE       := dnb_clk_gate
+CLOCK_GATE_FOUND := $(shell grep -lE '^[[:space:]]*module[[:space:]]+$(CLOCK_GATE)\b' rtl/*/*.v 2>/dev/null)
+ELAB             := gatesyn lint --rules chip --no-latches $(if $(CLOCK_GATE_FOUND),--blackbox $(CLOCK_GATE))
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -35,8 +39,17 @@ SYNTH_THREADS    ?= 8
 SYNTH             = gatesyn tools/synth.tcl
 SYNTH_SUMMARY    := tools/synth_summary.sh
 
+# Gate-level runs take the kit's cell models without their specify blocks.
+GATE_SIM_OPTIONS := -nospecify
+
 # -----------------------------------------------------------------------------
 # Layout and equivalence
 # -----------------------------------------------------------------------------
+# The stock OpenROAD-flow-scripts flow with laypnr in place of openroad, and
+# eqcheck on the routed netlist. LEC_BUDGET_S bounds a proof in seconds.
 ROUTER           := laypnr
 EQUIV            := eqcheck
+PNR_CORES        ?= 3
+PNR_FLOW         := tools/pnr_flow.sh
+LEC              := tools/lec.sh
+export LEC_BUDGET_S ?= 3600
