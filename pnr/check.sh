@@ -1,0 +1,91 @@
+#!/usr/bin/env bash
+# =============================================================================
+# check.sh : judge the layout reports against the sign-off targets
+# =============================================================================
+#
+# Usage: check.sh FLOWDIR SUMMARY
+# Fails on a missing report, a line it does not understand, an unrouted net,
+# a router DRC violation, or negative setup or hold slack at any corner.
+set -euo pipefail
+
+flow=$1
+summary=$2
+base=ihp-sg13g2/dnb_acl/base
+reports=$flow/reports/$base
+results=$flow/results/$base
+corners=(slow fast)
+
+fail() {
+  echo "pnr check: $*" >&2
+  exit 1
+}
+
+signoff=$reports/6_signoff.rpt
+drc=$reports/5_route_drc.rpt
+[[ -s $signoff ]] || fail "$signoff is missing or empty"
+[[ -f $drc ]] || fail "$drc is missing"
+for result in 6_final.v 6_final.gds 6_final.odb; do
+  [[ -s $results/$result ]] || fail "$results/$result is missing"
+done
+
+# -----------------------------------------------------------------------------
+# Sign-off figures
+# -----------------------------------------------------------------------------
+declare -A slack
+routed=""
+section=""
+ended=0
+while IFS= read -r line; do
+  if [[ $line =~ ^design\ [A-Za-z0-9_]+$ ]]; then
+    continue
+  elif [[ $line =~ ^corner\ ([a-z]+)\ (setup|hold)$ ]]; then
+    section="${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
+  elif [[ $line =~ ^worst\ slack\ (-?[0-9]+\.[0-9]+)$ && -n $section ]]; then
+    slack[$section]=${BASH_REMATCH[1]}
+    section=""
+  elif [[ $line =~ ^routed\ ([01])$ ]]; then
+    routed=${BASH_REMATCH[1]}
+  elif [[ $line == end ]]; then
+    ended=1
+  else
+    fail "unparsed line in $signoff: $line"
+  fi
+done < "$signoff"
+(( ended )) || fail "$signoff ends early"
+[[ -n $routed ]] || fail "no routing state in $signoff"
+
+# -----------------------------------------------------------------------------
+# Router DRC
+# -----------------------------------------------------------------------------
+violations=$(grep -c '^[[:space:]]*violation type' "$drc" || true)
+if (( violations == 0 )) && grep -q '[^[:space:]]' "$drc"; then
+  fail "$drc holds lines that are not violations"
+fi
+
+# -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+misses=()
+(( routed == 1 )) || misses+=("unrouted nets")
+(( violations == 0 )) || misses+=("$violations router DRC violations")
+{
+  printf '%-24s %s\n' "routed" "$([[ $routed == 1 ]] && echo "every net" || echo "NO")"
+  printf '%-24s %s\n' "router DRC violations" "$violations"
+  for corner in "${corners[@]}"; do
+    for check in setup hold; do
+      value=${slack[$corner $check]:-}
+      [[ -n $value ]] || fail "no $check slack at the $corner corner"
+      printf '%-24s %s ns\n' "$check slack, $corner" "$value"
+      if [[ $value == -* ]]; then
+        misses+=("negative $check slack at the $corner corner ($value ns)")
+      fi
+    done
+  done
+} > "$summary"
+cat "$summary"
+
+if (( ${#misses[@]} > 0 )); then
+  printf 'pnr check: %s\n' "${misses[@]}" >&2
+  exit 1
+fi
+echo "pnr check: passed"

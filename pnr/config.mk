@@ -1,0 +1,74 @@
+# =============================================================================
+# config.mk : layout settings of the reduced-size block
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+PNR_DIR              := $(abspath $(dir $(DESIGN_CONFIG)))
+
+export DESIGN_NAME      = dnb_acl_top
+export DESIGN_NICKNAME  = dnb_acl
+export PLATFORM         = ihp-sg13g2
+
+# The netlist comes from synthesis at the reduced size and is given by the
+# caller, so that the flow never synthesizes the design itself.
+ifeq ($(strip $(DNB_PNR_NETLIST)),)
+  $(error DNB_PNR_NETLIST must name the synthesized netlist)
+endif
+export SYNTH_NETLIST_FILES = $(DNB_PNR_NETLIST)
+export SDC_FILE            = $(PNR_DIR)/../syn/dnb_acl.sdc
+
+# Reset recovery and removal are timed throughout the layout. The floorplan
+# therefore removes the synthesis buffers instead of repairing timing,
+# because the reset net has no buffer tree until placement builds one.
+export DNB_RESET_TREE_BUILT = 1
+export REMOVE_ABC_BUFFERS   = 1
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNERS = slow fast
+
+# -----------------------------------------------------------------------------
+# SRAM macros
+# -----------------------------------------------------------------------------
+SRAM_DIR    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist \
+               RM_IHPSG13_1P_2048x64_c2_bm_bist \
+               RM_IHPSG13_1P_512x64_c2_bm_bist \
+               RM_IHPSG13_2P_1024x32_c2_bm_bist \
+               RM_IHPSG13_2P_512x32_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+export DIE_AREA         = 0 0 4200 4200
+export CORE_AREA        = 40 40 4160 4160
+export MACRO_PLACE_HALO = 30 30
+export PDN_TCL          = $(PNR_DIR)/pdn.tcl
+export PLACE_DENSITY    = 0.60
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+export HOLD_SLACK_MARGIN  = 0.2
+export SETUP_SLACK_MARGIN = 0.1
+export TNS_END_PERCENT    = 100
+
+# -----------------------------------------------------------------------------
+# Finishing
+# -----------------------------------------------------------------------------
+# Decap cells break the kit's rule M1.b, so rows are filled with fill cells.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# -----------------------------------------------------------------------------
+# Sign-off figures
+# -----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl

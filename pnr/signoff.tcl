@@ -1,0 +1,32 @@
+# =============================================================================
+# signoff.tcl : per-corner slacks and routing state of the final layout
+# =============================================================================
+# Runs at the end of the final report, with the extracted parasitics loaded,
+# and writes the figures that check.sh judges.
+
+set signoff_report $::env(REPORTS_DIR)/6_signoff.rpt
+set channel [open $signoff_report w]
+puts $channel "design $::env(DESIGN_NAME)"
+close $channel
+
+proc signoff_line { text } {
+  set channel [open $::signoff_report a]
+  puts $channel $text
+  close $channel
+}
+
+# -----------------------------------------------------------------------------
+# Timing by corner
+# -----------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  signoff_line "corner $corner setup"
+  report_worst_slack -max -corner $corner -digits 4 >> $signoff_report
+  signoff_line "corner $corner hold"
+  report_worst_slack -min -corner $corner -digits 4 >> $signoff_report
+}
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+signoff_line "routed [design_is_routed]"
+signoff_line "end"
