@@ -42,7 +42,8 @@ export SIM
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
 .PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one test-vl coverage \
-        $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all formal check-tools clean
+        $(addprefix unit-,$(UNIT_BENCHES)) elab synth build-check mutants mutants-all formal check-tools clean \
+        pnr pnr-synth pnr-layout pnr-check lec gls
 
 help:
 	@echo "Targets:"
@@ -54,6 +55,9 @@ help:
 	@echo "  coverage     line, branch and cover point coverage under Verilator"
 	@echo "  elab         elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "  synth        lint-synth, then full-size synthesis and timing at the slow corner"
+	@echo "  pnr          synthesis and layout at $(PNR_ROWS) rows per bank, report checks and lec"
+	@echo "  lec          equivalence of the routed netlist with the RTL at that size"
+	@echo "  gls          gate-level tests of the netlist at that size from unknown state"
 	@echo "  mutants      mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "  mutants-all  every mutant of the table"
 	@echo "  formal       proofs of the table invariants at 8 entries, and their assertions in simulation"
@@ -224,6 +228,81 @@ synth: lint-synth
 	$(SYNTH) $(TOP) $(FILELIST) $(SDC) $(BUILD)/synth $(SYNTH_THREADS) DNB_SRAM_MACROS \
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/synth.log; exit 1; }
 	$(SYNTH_SUMMARY) $(BUILD)/synth $(BUILD)/synth/synth.log
+
+# -----------------------------------------------------------------------------
+# Layout, equivalence and gate-level simulation at the reduced size
+# -----------------------------------------------------------------------------
+# The full array is about 3 million cells, too many to lay out on the machines
+# at hand, so layout, its equivalence check and the gate-level tests build the
+# same RTL with PNR_ROWS rows per bank. Every other size, the SRAM macros
+# included, stays as it is in the full block.
+PNR_ROWS      ?= 8
+PNR_BUILD     := $(BUILD)/pnr
+PNR_SYNTH     := $(PNR_BUILD)/synth
+PNR_NETLIST   := $(PNR_SYNTH)/$(TOP).v
+PNR_FLOW_DIR  := $(PNR_BUILD)/flow
+PNR_RESULTS   := $(PNR_FLOW_DIR)/results/ihp-sg13g2/dnb_acl/base
+PNR_OPTIONS   := DNB_SRAM_MACROS -GROWS=$(PNR_ROWS)
+RTL_SOURCES   := $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/*/*.f)
+
+CELL_MODEL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GATE_MODELS    := $(CELL_MODEL_DIR)/sg13g2_stdcell.v $(CELL_MODEL_DIR)/sg13g2_udp.v $(SRAM_MODELS)
+GATE_TESTS     ?= reset_known gate_ipv4
+GATE_PLUSARGS  ?= +KEYS=600 +CYCLES=200000
+GATE_SEED      ?= 1
+
+# Each step runs after the one before it, also under make -j.
+pnr:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-layout
+	$(MAKE) --no-print-directory pnr-check
+	$(MAKE) --no-print-directory lec
+
+pnr-synth: $(PNR_NETLIST)
+
+$(PNR_NETLIST): $(RTL_SOURCES) $(SDC) tools/synth.tcl
+	@rm -rf $(PNR_SYNTH)
+	@mkdir -p $(PNR_SYNTH)
+	$(SYNTH) $(TOP) $(FILELIST) $(SDC) $(PNR_SYNTH) $(SYNTH_THREADS) $(PNR_OPTIONS) -stages \
+	  > $(PNR_SYNTH)/synth.log 2>&1 || { tail -n 30 $(PNR_SYNTH)/synth.log; rm -f $@; exit 1; }
+	$(SYNTH_SUMMARY) $(PNR_SYNTH) $(PNR_SYNTH)/synth.log || { rm -f $@; exit 1; }
+
+pnr-layout: $(PNR_NETLIST)
+	@rm -rf $(PNR_FLOW_DIR)
+	@mkdir -p $(PNR_BUILD)
+	@echo "layout of $(PNR_NETLIST) with $(PNR_CORES) cores, log in $(PNR_BUILD)/flow.log"
+	@start=$$(date +%s); \
+	$(PNR_FLOW) pnr/config.mk $(PNR_FLOW_DIR) $(PNR_NETLIST) $(PNR_CORES) > $(PNR_BUILD)/flow.log 2>&1 || \
+	  { tail -n 40 $(PNR_BUILD)/flow.log; echo "layout: FAILED"; exit 1; }; \
+	echo "layout: finished in $$(( $$(date +%s) - start )) s"
+
+pnr-check:
+	pnr/check.sh $(PNR_FLOW_DIR) $(PNR_BUILD)/summary.txt
+
+# The routed netlist against the RTL at the same size
+lec:
+	$(LEC) $(PNR_BUILD)/lec $(TOP) $(FILELIST) $(PNR_RESULTS)/6_final.v $(PNR_SYNTH)/stages $(PNR_OPTIONS)
+
+# The synthesized netlist in the testbench, from unknown state, with the kit's
+# cell and SRAM models and without their timing
+gls: $(PNR_NETLIST) sram-models
+	@mkdir -p $(PNR_BUILD)/gls
+	@failed=0; \
+	for test in $(GATE_TESTS); do \
+	  log=$(PNR_BUILD)/gls/$$test.log; rc=0; start=$$(date +%s); \
+	  timeout $(TEST_TIMEOUT) $(SIM) $(GATE_SIM_OPTIONS) -f dv/tb/dnb_tb_gate.f +define+DNB_TB_ROWS=$(PNR_ROWS) \
+	    $(PNR_NETLIST) $(GATE_MODELS) dv/model/dnb_model.c --top tb_top --seed $(GATE_SEED) \
+	    +TEST=$$test $(GATE_PLUSARGS) > $$log 2>&1 || rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if (( rc == 0 )) && grep -qx "TEST PASSED: $$test" $$log && ! grep -q "TEST FAILED" $$log; then \
+	    echo "$$test on the netlist: passed in $$seconds s"; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "$$test on the netlist: FAILED in $$seconds s, exit $$rc ($$log)"; \
+	    grep -m 5 -E "ERROR|Error|error|check failed|watchdog" $$log | sed 's/^/  /' || true; \
+	  fi; \
+	done; \
+	(( failed == 0 ))
 
 # -----------------------------------------------------------------------------
 # Mutants
