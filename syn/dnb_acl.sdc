@@ -69,9 +69,10 @@ set_input_delay  -clock clk -min $port_min [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
 
 # Before placement the synchronized reset net drives every clear pin with no
-# buffer tree, so its recovery figure means nothing. Only data pins are timed
-# until the layout flow has built the reset tree and sets
-# DNB_RESET_TREE_BUILT.
+# buffer tree, so its recovery figure means nothing. Synthesis therefore times
+# data pins only. The layout flow sets DNB_RESET_TREE_BUILT and times recovery
+# and removal at every corner, and it repairs no timing before placement has
+# buffered the net.
 if {![info exists ::env(DNB_RESET_TREE_BUILT)]} {
   set_false_path -to [all_registers -async_pins]
 }
