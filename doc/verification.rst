@@ -177,6 +177,8 @@ testbenches they make up ``make test``, which reports their results.
    sweep_access, dv/tests, "Writes to each command register and to BANK_BIND made during the initialization sweep hold apb_pready low until the sweep ends, then execute, and their effect is still present afterwards. Other registers answer at once during the sweep. A key and an APB access in the first cycle after the sweep are served."
    reset_mid, dv/tests, "rst_n asserted in mid traffic and while an APB command waits. Outputs stay quiet through the reset and the synchronizer cycles, registers return to their reset values, the sweep runs again, no result of a key in flight appears, and a key and an APB access in the first cycle after the sweep are served."
    random_init, dv/tests, "Every flip-flop starts from random values before reset, then random traffic runs against the model, which shows that no behaviour relies on initial values."
+   reset_known, dv/tests, "Every flip-flop starts unknown. From the second clock edge of the first reset on, key_ready, res_valid, irq, apb_pready, apb_pslverr and the AXI valids and readies must be 0 or 1 at every edge, through the reset, the sweep and 200 keys. It also runs on the gate-level netlist (section 7)."
+   gate_ipv4, dv/tests, "rand_ipv4 sized to the rows of the block under test: random IPv4 rules fill about three quarters of the eight banks, then random keys are checked against the model, with the control outputs watched as in reset_known. It also runs on the gate-level netlist (section 7)."
    upsets, dv/tests, "Single-bit upsets of the value, priority, rule ID, version, poison, parity and state of a winning row, a different row each time, and a mask upset that turns an entry all don't-care, each forced while a key is offered in every cycle. Until the first key is answered as the model gives for the repaired row, a key may instead take the model's answer for the upset row, which is flagged with the profile's fail-safe action where that row wins, and no key may do so afterwards. The last such key, the corrected array record of the row and the repair must come within the bound of Interface Specification section 4.6, taken as three of the scrubber's guaranteed shares of one slot in twelve frames (288 cycles) plus a frame for each direct access made meanwhile. A READ_ROW issued at the upset may see the upset only before the record of the repair, and the row then reads back as written. At least one of the upsets must be seen flagged by a lookup. An action word with one bit upset gives corrected, unflagged results, reads back CORRECTED until the scrub rewrites it and clean from then on, and leaves one CORRECTED record in the error queue. With two bits upset it flags every lookup of the word, stays UNCORRECTABLE through a scrub pass with one record, and is repaired by a direct write. A code table upset in the active bank flags the IPv4 lookups until the entry is rewritten from its copy, and no lookup after the first unflagged one may be flagged again. A repair must come within the pass of its store given in the Interface Specification, section 4.7, plus one frame for each direct access made meanwhile, and never later than 2 ms. INT_STATUS, ENTRY_STATUS, ACTION_STATUS, CODE_STATUS and the source, kind, location, INFO and TIME of every record are checked, and the error queue must hold no other record."
    upsets_more, dv/tests, "Single-bit upsets of shadow words in every lane, at most four words at a time, read back by READ_SHADOW as corrected until a scrubber rewrites them and clean afterwards within the shadow scrub pass. Each is logged with its row and lane, and logged again only where the repeat memory of its source allows. Double-bit upsets in the shadow words of VALID rows read uncorrectable until the array scrubber rebuilds them from their rows within its pass of 8,192 cycles, plus a frame per direct access and per rebuild. Each is logged as uncorrectable and once as corrected, both naming its lane, and reads clean with the written contents afterwards and after a direct WRITE. A code table upset in layer 0 flags IPv6 and IPv4 lookups, and one in layer 1 IPv4 lookups only, until the entry is rewritten from its copy. An idle bank entry that is bad in both copies flags nothing, is left by the compare with an UNCORRECTABLE record, and makes a flip fail until software writes it again. An illegal state on a losing row flags nothing and is repaired, and the same upset flags the row's keys once the row wins, until the repair. A value or parity upset on the odd row of a winning IPv6 pair and a poison bit upset are judged as the row upsets of upsets. A poison bit written by direct WRITE flags every key that its row wins until the row is written again. A parity upset on a winning row whose shadow word takes a double-bit upset at the same moment must leave the row poisoned with good parity within the row bound, logged once as an uncorrectable shadow word and once as a poisoned row, with its shadow word rebuilt. The row must flag every key it wins, also after a full scrub pass, until software writes it again. Every record drained is checked against the repeat memory of its source. Other bounds and checks are those of upsets."
    flip_traffic, dv/tests, "Two code sets from the model's layering, rules with coded fields pinned to a phase where their codes differ, and six flips while a key is offered in every cycle. Keys accepted before a flip write get the old answer, keys after its completion the new one, and no key after a new answer gets an old one. A flip to a malformed bank under traffic is refused and changes nothing."
@@ -519,3 +521,42 @@ The limits of the proofs are listed below.
 * Lookups do not run in the harness. A lookup in flight never seeing a
   half-committed rule, the third invariant, is checked by ``dnb_rules_chk``
   in the top-level tests.
+
+7 Gate-Level Runs and Layout
+============================
+
+7.1 Reduced size
+----------------
+
+The block is laid out at 8 rows per bank (64 entries, 32 IPv6 pairs) in place
+of 128, through the ``ROWS`` parameter of ``dnb_acl_top``. Every other size is
+that of the full block: the rule IDs, the code tables, the 14 SRAM macros and
+their power grid, the rings and the counters. The full array is about 3 million
+cells, and the reduced one about 423,000, which the layout flow can take in
+under an hour on three cores. The synthesis, the layout, the equivalence check
+and the gate-level tests all use this netlist.
+
+7.2 Gate-level tests
+--------------------
+
+``make gls`` runs reset_known and gate_ipv4 of section 2 on the synthesized
+netlist at the reduced size, with the kit's cell and SRAM models and without
+their timing. The testbench is built with ``dv/tb/dnb_tb_gate.f``, which
+leaves out the bound checkers and every test that reads or forces an internal
+net, and sets the rows per bank of the testbench to those of the netlist.
+Every flip-flop of the netlist starts unknown.
+
+7.3 Sign-off checks
+-------------------
+
+``make pnr`` runs the steps below, and fails at the first that fails.
+
+.. csv-table::
+   :header: Target, Step, Pass condition
+   :widths: 16, 44, 40
+
+   pnr-synth, "Synthesis at the reduced size, with the stage files for the equivalence check", "The synthesizer's layout estimate meets 15.625 ns"
+   pnr-layout, "Floorplan, macro placement, power grid, placement, clock tree, routing and fill under the stock flow, at the slow and fast corners", "The flow ends without error"
+   pnr-check, "``pnr/check.sh`` on the per-corner report of ``pnr/signoff.tcl`` and the router's DRC report", "Every net routed, no router DRC violation, no negative setup or hold slack at either corner"
+   lec, "The routed netlist against the RTL at the same size", "A proof (exit 0) within the budget"
+
