@@ -3,15 +3,17 @@
 # pnr_flow.sh : layout of a netlist under the stock flow
 # =============================================================================
 #
-# Usage: pnr_flow.sh CONFIG WORKDIR NETLIST CORES
+# Usage: pnr_flow.sh CONFIG WORKDIR NETLIST CORES [resume]
 # Runs OpenROAD-flow-scripts from floorplan to the merged GDS with laypnr in
-# place of openroad, in one make call so that no stage runs twice.
+# place of openroad, in one make call so that no stage runs twice. With
+# resume, a run that stopped carries on from its last finished stage.
 set -euo pipefail
 
 config=$(realpath "$1")
 work=$2
 netlist=$(realpath "$3")
 cores=$4
+resume=${5:-}
 
 fail() {
   echo "pnr flow: $*" >&2
@@ -30,7 +32,17 @@ cd "$work"
 # abc inside the flow hangs on a long TMPDIR.
 export TMPDIR=/tmp
 
-make -f "$FLOW_HOME/Makefile" \
+# The flow's synthesis step copies the netlist anew, which makes every later
+# stage look out of date. A resumed run therefore tells make to take the copy
+# and its constraints as they are.
+keep=()
+if [[ $resume == resume ]]; then
+  results=$work/results/ihp-sg13g2/dnb_acl/base
+  [[ -s $results/1_2_yosys.v && -s $results/1_2_yosys.sdc ]] || fail "no earlier run to resume in $work"
+  keep=(-o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")
+fi
+
+make -f "$FLOW_HOME/Makefile" "${keep[@]}" \
   DESIGN_CONFIG="$config" \
   WORK_HOME="$work" \
   OPENROAD_EXE="$router" \
