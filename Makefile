@@ -267,12 +267,14 @@ $(PNR_NETLIST): $(RTL_SOURCES) $(SDC) tools/synth.tcl
 	  > $(PNR_SYNTH)/synth.log 2>&1 || { tail -n 30 $(PNR_SYNTH)/synth.log; rm -f $@; exit 1; }
 	$(SYNTH_SUMMARY) $(PNR_SYNTH) $(PNR_SYNTH)/synth.log || { rm -f $@; exit 1; }
 
+# PNR_RESUME=1 carries on a run that stopped, from its last finished stage.
 pnr-layout: $(PNR_NETLIST)
-	@rm -rf $(PNR_FLOW_DIR)
+	@$(if $(PNR_RESUME),,rm -rf $(PNR_FLOW_DIR) $(PNR_BUILD)/flow.log)
 	@mkdir -p $(PNR_BUILD)
 	@echo "layout of $(PNR_NETLIST) with $(PNR_CORES) cores, log in $(PNR_BUILD)/flow.log"
 	@start=$$(date +%s); \
-	$(PNR_FLOW) pnr/config.mk $(PNR_FLOW_DIR) $(PNR_NETLIST) $(PNR_CORES) > $(PNR_BUILD)/flow.log 2>&1 || \
+	$(PNR_FLOW) pnr/config.mk $(PNR_FLOW_DIR) $(PNR_NETLIST) $(PNR_CORES) $(if $(PNR_RESUME),resume) \
+	  >> $(PNR_BUILD)/flow.log 2>&1 || \
 	  { tail -n 40 $(PNR_BUILD)/flow.log; echo "layout: FAILED"; exit 1; }; \
 	echo "layout: finished in $$(( $$(date +%s) - start )) s"
 
