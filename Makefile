@@ -281,9 +281,12 @@ pnr-layout: $(PNR_NETLIST)
 pnr-check:
 	pnr/check.sh $(PNR_FLOW_DIR) $(PNR_BUILD)/summary.txt
 
-# The routed netlist against the RTL at the same size
+# The routed netlist against the RTL at the same size. LEC_NETLIST can name
+# another netlist of that size, such as the synthesized one.
+LEC_NETLIST ?= $(PNR_RESULTS)/6_final.v
+
 lec:
-	$(LEC) $(PNR_BUILD)/lec $(TOP) $(FILELIST) $(PNR_RESULTS)/6_final.v $(PNR_SYNTH)/stages $(PNR_OPTIONS)
+	$(LEC) $(PNR_BUILD)/lec $(TOP) $(FILELIST) $(LEC_NETLIST) $(PNR_SYNTH)/stages $(PNR_OPTIONS)
 
 # The synthesized netlist in the testbench, from unknown state, with the kit's
 # cell and SRAM models and without their timing
