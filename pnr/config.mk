@@ -63,6 +63,15 @@ export SETUP_SLACK_MARGIN = 0.1
 export TNS_END_PERCENT    = 100
 
 # -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+# Global routing leaves a few hot spots next to the macro pins and the port
+# rows over capacity. It is allowed to end so, and the detailed router, whose
+# violations the report check counts, has to clear them.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 \
+                           -allow_congestion -verbose
+
+# -----------------------------------------------------------------------------
 # Finishing
 # -----------------------------------------------------------------------------
 # Decap cells break the kit's rule M1.b, so rows are filled with fill cells.
