@@ -40,9 +40,14 @@ while IFS= read -r line; do
     continue
   elif [[ $line =~ ^corner\ ([a-z]+)\ (setup|hold)$ ]]; then
     section="${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
-  elif [[ $line =~ ^worst\ slack\ (-?[0-9]+\.[0-9]+)$ && -n $section ]]; then
-    slack[$section]=${BASH_REMATCH[1]}
-    section=""
+  elif [[ $line =~ ^Group\ +Slack$ || $line =~ ^-+$ || -z ${line// /} ]]; then
+    continue
+  elif [[ $line =~ ^([A-Za-z0-9_]+)\ +(-?[0-9]+\.[0-9]+)$ && -n $section ]]; then
+    # The worst of the path groups counts for the corner.
+    value=${BASH_REMATCH[2]}
+    if [[ -z ${slack[$section]:-} ]] || awk -v a="$value" -v b="${slack[$section]}" 'BEGIN { exit !(a < b) }'; then
+      slack[$section]=$value
+    fi
   elif [[ $line =~ ^routed\ ([01])$ ]]; then
     routed=${BASH_REMATCH[1]}
   elif [[ $line == end ]]; then

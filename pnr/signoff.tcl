@@ -18,11 +18,12 @@ proc signoff_line { text } {
 # -----------------------------------------------------------------------------
 # Timing by corner
 # -----------------------------------------------------------------------------
+# One slack per path group, the asynchronous reset checks among them
 foreach corner $::env(CORNERS) {
   signoff_line "corner $corner setup"
-  report_worst_slack -max -corner $corner -digits 4 >> $signoff_report
+  report_checks -path_delay max -corner $corner -format slack_only -digits 4 >> $signoff_report
   signoff_line "corner $corner hold"
-  report_worst_slack -min -corner $corner -digits 4 >> $signoff_report
+  report_checks -path_delay min -corner $corner -format slack_only -digits 4 >> $signoff_report
 }
 
 # -----------------------------------------------------------------------------
