@@ -533,8 +533,9 @@ of 128, through the ``ROWS`` parameter of ``dnb_acl_top``. Every other size is
 that of the full block: the rule IDs, the code tables, the 14 SRAM macros and
 their power grid, the rings and the counters. The full array is about 3 million
 cells, and the reduced netlist has 423,344 cells and 66,115 registers
-(``make pnr-synth``), which the flow can place and route on three cores. The
-synthesis, the layout, the equivalence check and the gate-level tests all use
+(``make pnr-synth``). On three cores of a loaded machine the flow took it
+through placement, clock tree synthesis and global routing in about an hour
+(section 7.4). The synthesis, the layout, the equivalence check and the gate-level tests all use
 this netlist.
 
 7.2 Gate-level tests
