@@ -574,6 +574,6 @@ measured it.
 
    make gls, "reset_known passed in 21 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 60 s (17 rules, 48 entries in 64 rows, 600 keys, 489 hits and 111 misses, no mismatch) on the synthesized netlist."
    make pnr-synth, "423,344 cells and 66,115 registers. Worst slack -0.149 ns before repair (the counter forward loop into data_p3[39]) and +0.03 ns after repair by the synthesizer's layout estimate."
-   make pnr-layout, "Not passed. With the flow's default global routing arguments, global routing failed with 4,785 gcell edges over capacity (GRT-0116), on 3.4% of the die and up to 288% of capacity next to the code table backing macro and along the port rows. After clock tree synthesis, with placement parasitics, the worst slacks were +0.313 ns setup and +0.370 ns hold at the slow corner and +1.971 ns setup and +0.200 ns hold at the fast corner, with 7,973 hold buffers. Resumed with congestion allowed, global routing finished, but its closing timing shows -5.36 ns setup at the slow corner (u_rs.record[1] to u_re.re_phase), -1.67 ns hold at the fast corner (u_re.u_backing.bk_fix_data[17] to u_re.re_code_table[152][17]) and -1.04 ns reset removal at the fast corner. Detailed routing had 14,666 violations in its fourth iteration when this release was written, and was stopped."
+   make pnr-layout, "Not passed. With the flow's default global routing arguments, global routing failed with 4,785 gcell edges over capacity (GRT-0116), on 3.4% of the die and up to 288% of capacity next to the code table backing macro and along the port rows. After clock tree synthesis, with placement parasitics, the worst slacks were +0.313 ns setup and +0.370 ns hold at the slow corner and +1.971 ns setup and +0.200 ns hold at the fast corner, with 7,973 hold buffers. Resumed with congestion allowed, global routing finished, but its closing timing shows -5.36 ns setup at the slow corner (u_rs.record[1] to u_re.re_phase), -1.67 ns hold at the fast corner (u_re.u_backing.bk_fix_data[17] to u_re.re_code_table[152][17]) and -1.04 ns reset removal at the fast corner. Detailed routing still had 13,606 violations in its fifth iteration after 16 minutes, and was stopped."
    make lec, "The synthesized netlist of the reduced size (``LEC_NETLIST=build/pnr/synth/dnb_acl_top.v``) was proved equal to the RTL in 1,356 s of wall time and 867 s of CPU time, with a peak of 3.0 GB, after the job's first start had left its stage ladder out for lack of time or memory. The proof compared 291 outputs and 4,094 macro pins, with 66,115 netlist registers against 67,394 register bits of the RTL, in mode replace with golden_x dont_care, which the reads past the end of the code table check require. The routed netlist has not been checked."
 
