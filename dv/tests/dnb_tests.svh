@@ -17,6 +17,7 @@
 `include "dnb_tests_reencode.svh"
 `include "dnb_tests_reencode_err.svh"
 `include "dnb_tests_scrub2.svh"
+`include "dnb_tests_netlist.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -38,6 +39,7 @@
 `define DNB_TESTS_REENCODE
 `define DNB_TESTS_REENCODE_ERR
 `define DNB_TESTS_SCRUB2
+`define DNB_TESTS_NETLIST
 `endif
 
 // Dispatch
@@ -124,6 +126,10 @@ task automatic run_test(string name, output bit found);
     "scrub_load":             test_scrub_load();
     "reencode_code_copy":     test_reencode_code_copy();
     "reencode_code_uncorrectable": test_reencode_code_uncorrectable();
+`endif
+`ifdef DNB_TESTS_NETLIST
+    "reset_known":            test_reset_known();
+    "gate_ipv4":              test_gate_ipv4();
 `endif
     default:        found = 1'b0;
   endcase
