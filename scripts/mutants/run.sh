@@ -17,7 +17,7 @@ table=${MUTANT_TABLE:-$here/mutants.tsv}
 waivers=$here/waivers.tsv
 jobs=${MUTANT_JOBS:-$(nproc)}
 
-# The mutants run side by side, so each test runs its seeds one after another
+# The mutants run side by side, so each test runs on one core
 export TEST_JOBS=1
 max_waived=2
 
@@ -41,13 +41,22 @@ mapfile -t rows < <(awk -F'\t' -v units="$units" '
 mkdir -p "$outdir/base"
 (cd "$root" && git ls-files -z --cached --others --exclude-standard | tar --null -T - -cf -) | tar -xf - -C "$outdir/base"
 
+# Each top-level test keeps only the first seed of its first line in the
+# copy's list, with that line's plusargs, so a mutant runs once against its
+# own test. Every copy below is made from this one.
+list=$outdir/base/dv/tests/tests.list
+awk '/^#/ || NF == 0 { print; next }
+     !($1 in seen) { seen[$1] = 1; split($2, seeds, ","); $2 = seeds[1]; print }' \
+  "$list" > "$list.one" && mv "$list.one" "$list"
+
 # -----------------------------------------------------------------------------
 # Baselines
 # -----------------------------------------------------------------------------
-# Every test named by a selected row must pass on the unmodified copy, and its
-# time there, twenty times over and at least five minutes, sets the wall-clock
-# limit of its mutants, because they run side by side and a mutant that fails
-# every lookup runs slower than the baseline.
+# Every test named by a selected row must pass on the unmodified copy, on the
+# same seed, and its time there, twenty times over and at least five minutes,
+# sets the wall-clock limit of its mutants, because they run side by side and
+# a mutant that fails every lookup runs slower than the baseline. Only the
+# testbench's own cycle watchdog ends a run as a kill.
 declare -A limit
 baseline_failed=0
 
