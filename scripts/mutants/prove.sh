@@ -71,7 +71,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 8
+cover: depth 24
 timeout 600
 
 [engines]
