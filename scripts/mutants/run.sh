@@ -60,11 +60,13 @@ awk '/^#/ || NF == 0 { print; next }
 declare -A limit
 baseline_failed=0
 
+# A shared machine can slow a baseline far past the list's usual run limit,
+# so the baselines get an hour each.
 run_baseline() {
   local test=$1
   local log=$outdir/baseline.${test//\//_}.log
   local start=$(date +%s)
-  if make -C "$outdir/base" --no-print-directory test-one TEST="$test" \
+  if TEST_RUN_TIMEOUT=3600 make -C "$outdir/base" --no-print-directory test-one TEST="$test" \
       BUILD="$outdir/base/build/${test//\//_}" > "$log" 2>&1; then
     echo $(( $(date +%s) - start )) > "$log.seconds"
   fi
@@ -131,7 +133,8 @@ run_one() {
         status=no-build
       else
         local rc=0
-        timeout "${limit[$test]}" make -C "$dir" --no-print-directory test-one TEST="$test" \
+        TEST_RUN_TIMEOUT=${limit[$test]} timeout "${limit[$test]}" \
+          make -C "$dir" --no-print-directory test-one TEST="$test" \
           BUILD="$dir/build" >> "$log" 2>&1 || rc=$?
         # A wall-clock limit inside the test target shows only in its log
         if (( rc == 0 )); then
