@@ -10,9 +10,7 @@ rtl/ms/dnb_ms_sched.v
 rtl/sc/dnb_sc_sram_scrub.v
 rtl/ss/dnb_ss_store.v
 formal/dnb_fv_env.sv
-formal/dnb_fv_order.sv
-formal/dnb_fv_count.sv
-formal/dnb_fv_slot.sv
+formal/dnb_fv_table.sv
 formal/dnb_fv_free.sv
 formal/dnb_fv_grant.sv
 formal/dnb_fv_progress.sv

@@ -3,28 +3,28 @@
 # =============================================================================
 
 [tasks]
-order_bmc order bmc
-count_bmc count bmc
-slot_bmc slot bmc
+table_order table bmc order
+table_count table bmc count
+table_cover table cover
 free_prove free prove
 grant_prove grant prove
 
 [options]
 bmc: mode bmc
-count_bmc: depth 60
-slot_bmc: depth 60
-order_bmc: depth 112
+table: depth 120
+cover: mode cover
 prove: mode prove
 prove: depth 12
 
 [engines]
 bmc: abc bmc3
+cover: smtbmc yices
 prove: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_order
-count: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_count
-slot: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_slot
+order: read_slang -D FORMAL -D ORDER_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
+count: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
+cover: read_slang -D FORMAL -D COVER_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
 free: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_free
 grant: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_grant
 prep -flatten
@@ -32,10 +32,11 @@ memory_map -formal
 opt -full
 techmap
 opt -fast
-# Registers without reset and RAM words start at zero, the state that the
-# sweeps leave, which keeps the unrolled model small. Undefined values left
-# by out-of-range selects become free inputs.
-setundef -zero -init
+# In the induction proofs registers without reset and RAM words start at
+# zero, the state that the sweeps leave. The table proofs leave them free and
+# constrain the start table by assumptions instead. Undefined values left by
+# out-of-range selects become free inputs.
+~table: setundef -zero -init
 setundef -anyseq
 opt -fast
 
@@ -66,9 +67,7 @@ dnb_fv_src.f
 ../rtl/sc/dnb_sc_sram_scrub.v
 ../rtl/ss/dnb_ss_store.v
 dnb_fv_env.sv
-dnb_fv_order.sv
-dnb_fv_count.sv
-dnb_fv_slot.sv
+dnb_fv_table.sv
 dnb_fv_free.sv
 dnb_fv_grant.sv
 dnb_fv_progress.sv

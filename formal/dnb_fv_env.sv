@@ -3,7 +3,9 @@
 // =============================================================================
 
 module dnb_fv_env #(
-    parameter int STIM_W = 96
+    parameter int STIM_W       = 96,
+    parameter bit FREE_START   = 1'b0,
+    parameter bit SHADOW_MODEL = 1'b0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -422,6 +424,11 @@ module dnb_fv_env #(
   // ===========================================================================
   // Ternary array, no lookups
   // ===========================================================================
+  // With a free start the rows keep the contents that the prover chose, so
+  // the array is never reset and the scheduler's sweep does not reach it.
+  wire                ta_rst_n = FREE_START ? 1'b1 : rst_n;
+  wire [DNB_OP_W-1:0] ta_op = (FREE_START && !ms_init_done) ? DNB_OP_NOP : ms_ta_op;
+
   // verilator lint_off PINCONNECTEMPTY
   dnb_ta_array #(
       .BANKS(BANKS),
@@ -429,7 +436,7 @@ module dnb_fv_env #(
       .KEY_W(KEY_W)
   ) u_ta (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (ta_rst_n),
       .kb_ta_key_s2    ({BANKS * KEY_W{1'b0}}),
       .kb_ta_bank_en_s2({BANKS{1'b0}}),
       .kb_ta_pair_s2   (1'b0),
@@ -443,7 +450,7 @@ module dnb_fv_env #(
       .ta_row_state    (ta_row_state),
       .ta_bank_empty   (),
       .ta_err_any      (ta_err_any),
-      .ms_ta_op        (ms_ta_op),
+      .ms_ta_op        (ta_op),
       .ms_ta_row       (ms_ta_row[AW-1:0]),
       .ms_ta_src_row   (ms_ta_src_row[AW-1:0]),
       .ms_ta_value     (ms_ta_value),
@@ -472,45 +479,83 @@ module dnb_fv_env #(
   // ===========================================================================
   // Shadow store, engine port only, scrub off
   // ===========================================================================
-  dnb_ss_store #(
-      .WORDS(ENTRIES)
-  ) u_ss (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ue_ss_req           (ue_ss_req),
-      .ue_ss_we            (ue_ss_we),
-      .ue_ss_addr          ({{(DNB_ENTRY_AW - AW) {1'b0}}, ue_ss_addr}),
-      .ue_ss_wdata         ({{(DNB_CONTENT_W - CONTENT_W) {1'b0}}, ue_ss_wdata}),
-      .ss_ue_ack           (ss_ue_ack),
-      .ss_ue_rvalid        (ss_ue_rvalid),
-      .ss_ue_rdata         (ss_ue_rdata),
-      .ss_ue_corrected     (ss_ue_corrected),
-      .ss_ue_uncorrectable (ss_ue_uncorrectable),
-      .sc_ss_req           (1'b0),
-      .sc_ss_we            (1'b0),
-      .sc_ss_addr          ({DNB_ENTRY_AW{1'b0}}),
-      .sc_ss_wdata         ({DNB_CONTENT_W{1'b0}}),
-      .ss_sc_ack           (),
-      .ss_sc_rvalid        (),
-      .ss_sc_rdata         (),
-      .ss_sc_corrected     (),
-      .ss_sc_uncorrectable (),
-      .hu_ss_req           (1'b0),
-      .hu_ss_we            (1'b0),
-      .hu_ss_addr          ({DNB_ENTRY_AW{1'b0}}),
-      .hu_ss_wdata         ({DNB_CONTENT_W{1'b0}}),
-      .ss_hu_ack           (),
-      .ss_hu_rvalid        (),
-      .ss_hu_rdata         (),
-      .ss_hu_corrected     (),
-      .ss_hu_uncorrectable (),
-      .ss_init_done        (ss_init_done),
-      .sc_scrub_en         (1'b0),
-      .ss_err_valid        (),
-      .ss_err_uncorrectable(),
-      .ss_err_addr         (),
-      .ss_err_lanes        ()
-  );
+  // The model has the store's engine port timing: ack in the request cycle,
+  // read data two cycles later, no ECC. Its words start free with FREE_START
+  // and zero otherwise, as the sweep leaves them.
+  if (SHADOW_MODEL) begin : g_shadow_model
+    logic [CONTENT_W-1:0] word_q      [ENTRIES];
+    logic [          1:0] read_q;
+    logic [CONTENT_W-1:0] data_q      [2];
+
+    wire                  word_rst_n = FREE_START ? 1'b1 : rst_n;
+
+    assign ss_ue_ack           = ue_ss_req;
+    assign ss_ue_rvalid        = read_q[1];
+    assign ss_ue_rdata         = {{(DNB_CONTENT_W - CONTENT_W) {1'b0}}, data_q[1]};
+    assign ss_ue_corrected     = 1'b0;
+    assign ss_ue_uncorrectable = 1'b0;
+    assign ss_init_done        = 1'b1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q    <= 2'b00;
+        data_q[0] <= '0;
+        data_q[1] <= '0;
+      end else begin
+        read_q    <= {read_q[0], ue_ss_req && !ue_ss_we};
+        data_q[0] <= word_q[ue_ss_addr];
+        if (read_q[0]) data_q[1] <= data_q[0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge word_rst_n) begin
+      if (!word_rst_n) begin
+        for (int entry = 0; entry < ENTRIES; entry++) word_q[entry] <= '0;
+      end else if (ue_ss_req && ue_ss_we) begin
+        word_q[ue_ss_addr] <= ue_ss_wdata;
+      end
+    end
+  end else begin : g_shadow_rtl
+    dnb_ss_store #(
+        .WORDS(ENTRIES)
+    ) u_ss (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .ue_ss_req           (ue_ss_req),
+        .ue_ss_we            (ue_ss_we),
+        .ue_ss_addr          ({{(DNB_ENTRY_AW - AW) {1'b0}}, ue_ss_addr}),
+        .ue_ss_wdata         ({{(DNB_CONTENT_W - CONTENT_W) {1'b0}}, ue_ss_wdata}),
+        .ss_ue_ack           (ss_ue_ack),
+        .ss_ue_rvalid        (ss_ue_rvalid),
+        .ss_ue_rdata         (ss_ue_rdata),
+        .ss_ue_corrected     (ss_ue_corrected),
+        .ss_ue_uncorrectable (ss_ue_uncorrectable),
+        .sc_ss_req           (1'b0),
+        .sc_ss_we            (1'b0),
+        .sc_ss_addr          ({DNB_ENTRY_AW{1'b0}}),
+        .sc_ss_wdata         ({DNB_CONTENT_W{1'b0}}),
+        .ss_sc_ack           (),
+        .ss_sc_rvalid        (),
+        .ss_sc_rdata         (),
+        .ss_sc_corrected     (),
+        .ss_sc_uncorrectable (),
+        .hu_ss_req           (1'b0),
+        .hu_ss_we            (1'b0),
+        .hu_ss_addr          ({DNB_ENTRY_AW{1'b0}}),
+        .hu_ss_wdata         ({DNB_CONTENT_W{1'b0}}),
+        .ss_hu_ack           (),
+        .ss_hu_rvalid        (),
+        .ss_hu_rdata         (),
+        .ss_hu_corrected     (),
+        .ss_hu_uncorrectable (),
+        .ss_init_done        (ss_init_done),
+        .sc_scrub_en         (1'b0),
+        .ss_err_valid        (),
+        .ss_err_uncorrectable(),
+        .ss_err_addr         (),
+        .ss_err_lanes        ()
+    );
+  end
   // verilator lint_on PINCONNECTEMPTY
 
   // ===========================================================================
@@ -537,11 +582,13 @@ module dnb_fv_env #(
   assign rt_ue_rvalid = rt_read_q[1];
   assign rt_ue_rdata  = rt_data_q[1];
 
+  // Words start free with FREE_START and zero otherwise
+  wire rt_word_rst_n = FREE_START ? 1'b1 : rst_n;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rt_held_q <= 1'b0;
-      rt_read_q <= 2'b00;
-      for (int rule = 0; rule < RULES; rule++) rt_word_q[rule] <= '0;
+      rt_held_q    <= 1'b0;
+      rt_read_q    <= 2'b00;
       rt_data_q[0] <= '0;
       rt_data_q[1] <= '0;
     end else begin
@@ -549,7 +596,14 @@ module dnb_fv_env #(
       rt_read_q    <= {rt_read_q[0], rt_ue_ack && !ue_rt_we};
       rt_data_q[0] <= rt_word_q[rt_index];
       rt_data_q[1] <= rt_data_q[0];
-      if (rt_ue_ack && ue_rt_we) rt_word_q[rt_index] <= ue_rt_wdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rt_word_rst_n) begin
+    if (!rt_word_rst_n) begin
+      for (int rule = 0; rule < RULES; rule++) rt_word_q[rule] <= '0;
+    end else if (rt_ue_ack && ue_rt_we) begin
+      rt_word_q[rt_index] <= ue_rt_wdata;
     end
   end
 
@@ -577,12 +631,16 @@ module dnb_fv_env #(
   logic [    KEY_W-1:0] row_value   [ENTRIES];
   logic [    KEY_W-1:0] row_mask    [ENTRIES];
   logic [DNB_PRI_W-1:0] row_priority[ENTRIES];
+  logic                 row_poison  [ENTRIES];
+  logic                 row_parity  [ENTRIES];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_view
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       assign row_value[bank*ROWS+row]    = u_ta.g_bank[bank].u_bank.ta_value_q[row];
       assign row_mask[bank*ROWS+row]     = u_ta.g_bank[bank].u_bank.ta_mask_q[row];
       assign row_priority[bank*ROWS+row] = u_ta.g_bank[bank].u_bank.ta_priority_q[row];
+      assign row_poison[bank*ROWS+row]   = u_ta.g_bank[bank].u_bank.ta_poison_q[row];
+      assign row_parity[bank*ROWS+row]   = u_ta.g_bank[bank].u_bank.ta_parity_q[row];
     end
   end
 
@@ -623,21 +681,36 @@ module dnb_fv_env #(
   // Invariant 1, overlapping VALID entries in precedence order
   // ===========================================================================
   // Position order is the row index within a profile, and the entry nearer
-  // the top must have the lower {priority, rule ID}.
-  logic order_ok;
+  // the top must have the lower {priority, rule ID}. Each pair of rows has
+  // its own result, upper row first.
+  logic [ENTRIES-1:0] pair_ok[ENTRIES];
+  logic               order_ok;
 
   always_comb begin
     order_ok = 1'b1;
     for (int upper = 0; upper < ENTRIES; upper++) begin
+      pair_ok[upper] = '1;
       for (int lower = upper + 1; lower < ENTRIES; lower++) begin
         if (is_entry(upper) && is_entry(lower) && bind_of(upper) == bind_of(lower)
             && state_of(upper) == DNB_ST_VALID && state_of(lower) == DNB_ST_VALID
             && rule_of(upper) != rule_of(lower) && overlaps(upper, lower)
             && {row_priority[upper], rule_of(upper)} >= {row_priority[lower], rule_of(lower)}) begin
+          pair_ok[upper][lower] = 1'b0;
           order_ok = 1'b0;
         end
       end
     end
+  end
+
+  // Everything that a row check reads of one row
+  localparam int ROW_VIEW_W = 2 * KEY_W + DNB_PRI_W + DNB_RID_W + 3 + DNB_STATE_W;
+
+  logic [ROW_VIEW_W-1:0] row_view[ENTRIES];
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_row_view
+    assign row_view[entry] = {row_value[entry], row_mask[entry], row_priority[entry],
+                              rule_of(entry), ta_row_version[entry], row_poison[entry],
+                              row_parity[entry], state_of(entry)};
   end
 
   // ===========================================================================
@@ -645,7 +718,9 @@ module dnb_fv_env #(
   // ===========================================================================
   // With the engine idle, a rule in use holds exactly its expansion count of
   // VALID entries in its live version and nothing else, a rule not in use
-  // holds no row, and every row of a bound bank is either FREE or owned.
+  // holds no row, and every row of a bound bank is either FREE or owned by a
+  // rule of the bank's profile. The profile codes are the binding codes less
+  // one.
   logic [RULES-1:0]   count_ok;
   logic [ENTRIES-1:0] owned;
   logic [ENTRIES-1:0] partition_ok;
@@ -653,41 +728,76 @@ module dnb_fv_env #(
   always_comb begin
     for (int rule = 0; rule < RULES; rule++) begin
       logic [DNB_RT_DATA_W-1:0] word;
-      int live;
-      int stray;
+      logic [9:0] live;
+      logic       stray;
       word  = rt_word_q[rule];
-      live  = 0;
-      stray = 0;
+      live  = 10'd0;
+      stray = 1'b0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (is_entry(entry) && rule_of(entry) == DNB_RID_W'(rule) && state_of(entry) != DNB_ST_FREE) begin
           if (word[DNB_RT_IN_USE] && state_of(entry) == DNB_ST_VALID
               && ta_row_version[entry] == word[DNB_RT_VERSION]) begin
-            live++;
+            live = live + 10'd1;
           end else begin
-            stray++;
+            stray = 1'b1;
           end
         end
       end
-      count_ok[rule] = stray == 0 && (!word[DNB_RT_IN_USE] || live == int'(word[DNB_RT_ENTRIES+:10]));
+      count_ok[rule] = !stray && (!word[DNB_RT_IN_USE] || live == word[DNB_RT_ENTRIES+:10]);
     end
 
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic [DNB_RT_DATA_W-1:0] word;
       word = rt_word_q[rule_of(entry)%RULES];
       owned[entry] = state_of(entry) == DNB_ST_VALID && rule_of(entry) < RULES
-                  && word[DNB_RT_IN_USE] && ta_row_version[entry] == word[DNB_RT_VERSION];
+                  && word[DNB_RT_IN_USE] && ta_row_version[entry] == word[DNB_RT_VERSION]
+                  && word[DNB_RT_PROFILE+:2] == bind_of(entry) - 2'd1;
       if (bind_of(entry) == DNB_BIND_NONE) begin
         partition_ok[entry] = ta_row_free[entry];
       end else if (!is_entry(entry)) begin
         // Odd half of an IPv6 pair follows its even half
         partition_ok[entry] = state_of(entry) == state_of(entry - ROWS)
                            && (ta_row_free[entry] || rule_of(entry) == rule_of(entry - ROWS)
-                               && ta_row_version[entry] == ta_row_version[entry - ROWS]);
+                               && ta_row_version[entry] == ta_row_version[entry - ROWS]
+                               && row_priority[entry] == row_priority[entry - ROWS]);
       end else begin
         partition_ok[entry] = ta_row_free[entry] != owned[entry];
       end
     end
   end
+
+  // Bookkeeping that the engine relies on between commands. Every row that
+  // is not FREE has its own shadow word, and no row has a parity error, an
+  // illegal state or poison, since no error is injected here.
+  logic [ENTRIES-1:0]   shadow_row_ok;
+  logic                 shadow_ok;
+  logic                 health_ok;
+  logic [CONTENT_W-1:0] shadow_word[ENTRIES];
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_shadow_view
+    if (SHADOW_MODEL) begin : g_model
+      assign shadow_word[entry] = g_shadow_model.word_q[entry];
+    end else begin : g_none
+      assign shadow_word[entry] = '0;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      shadow_row_ok[entry] = SHADOW_MODEL && (ta_row_free[entry]
+                          || shadow_word[entry] == {ta_row_version[entry], rule_of(entry),
+                                                    row_priority[entry], row_mask[entry],
+                                                    row_value[entry]});
+    end
+  end
+
+  assign shadow_ok = &shadow_row_ok;
+
+  assign health_ok = ta_row_error == '0;
+
+  // The whole table invariant, which a free start assumes and every idle
+  // cycle must show again
+  wire table_ok = order_ok && &count_ok && &partition_ok && shadow_ok && health_ok;
 
   // An engine row write or move lands only on FREE rows, and a move takes a
   // VALID source, so no slot is handed out twice.
@@ -798,6 +908,21 @@ module dnb_fv_env #(
       cmd_busy_q <= 1'b0;
     end else if (cmd_busy_q && cmd_age_q != 10'h3FF) begin
       cmd_age_q <= cmd_age_q + 10'd1;
+    end
+  end
+
+  // Completions, and those of commands that moved entries
+  wire        cpl_take = ue_hu_cpl_valid && pick_cpl_ready;
+  logic [1:0] cpl_count_q;
+  logic [1:0] cpl_moved_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_count_q <= 2'd0;
+      cpl_moved_q <= 2'd0;
+    end else if (cpl_take) begin
+      if (cpl_count_q != 2'd3) cpl_count_q <= cpl_count_q + 2'd1;
+      if (cpl_moved_q != 2'd3 && ue_hu_cpl_moves != 16'd0) cpl_moved_q <= cpl_moved_q + 2'd1;
     end
   end
 

@@ -22,9 +22,7 @@ dnb_ms_sched.v
 dnb_sc_sram_scrub.v
 dnb_ss_store.v
 dnb_fv_env.sv
-dnb_fv_order.sv
-dnb_fv_count.sv
-dnb_fv_slot.sv
+dnb_fv_table.sv
 dnb_fv_free.sv
 dnb_fv_grant.sv
 dnb_fv_progress.sv

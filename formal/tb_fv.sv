@@ -19,25 +19,12 @@ module tb_fv;
   // ===========================================================================
   // Harnesses, one stimulus
   // ===========================================================================
-  dnb_fv_order #(
-      .STIM_W(STIM_W)
-  ) u_order (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .stim (stim)
-  );
-
-  dnb_fv_count #(
-      .STIM_W(STIM_W)
-  ) u_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .stim (stim)
-  );
-
-  dnb_fv_slot #(
-      .STIM_W(STIM_W)
-  ) u_slot (
+  // The table harness starts from reset here, and from a free table only in
+  // the proofs.
+  dnb_fv_table #(
+      .STIM_W    (STIM_W),
+      .FREE_START(1'b0)
+  ) u_table (
       .clk  (clk),
       .rst_n(rst_n),
       .stim (stim)
@@ -124,20 +111,25 @@ module tb_fv;
   int modifies_ok;
   int moves;
   int longest;
+  int shortest_moved = 0;
   int commands;
 
   logic [3:0] cmd_opcode_q;
 
   always @(posedge clk) begin
-    if (rst_n && u_order.u_env.cmd_take) cmd_opcode_q <= u_order.u_env.cmd_record[3:0];
-    if (rst_n && u_order.u_env.cmd_busy_q && int'(u_order.u_env.cmd_age_q) > longest) begin
-      longest = int'(u_order.u_env.cmd_age_q);
+    if (rst_n && u_table.u_env.cmd_take) cmd_opcode_q <= u_table.u_env.cmd_record[3:0];
+    if (rst_n && u_table.u_env.cmd_busy_q && int'(u_table.u_env.cmd_age_q) > longest) begin
+      longest = int'(u_table.u_env.cmd_age_q);
     end
-    if (rst_n && u_order.u_env.ue_hu_cpl_valid && u_order.u_env.pick_cpl_ready) begin
+    if (rst_n && u_table.u_env.ue_hu_cpl_valid && u_table.u_env.pick_cpl_ready) begin
       commands++;
-      done[u_order.u_env.ue_hu_cpl_status]++;
-      moves += int'(u_order.u_env.ue_hu_cpl_moves);
-      if (u_order.u_env.ue_hu_cpl_status == DNB_CS_OK) begin
+      done[u_table.u_env.ue_hu_cpl_status]++;
+      moves += int'(u_table.u_env.ue_hu_cpl_moves);
+      if (u_table.u_env.ue_hu_cpl_moves != 0
+          && (shortest_moved == 0 || int'(u_table.u_env.cmd_age_q) < shortest_moved)) begin
+        shortest_moved = int'(u_table.u_env.cmd_age_q);
+      end
+      if (u_table.u_env.ue_hu_cpl_status == DNB_CS_OK) begin
         if (cmd_opcode_q == DNB_CMD_INSERT) inserts_ok++;
         if (cmd_opcode_q == DNB_CMD_DELETE) deletes_ok++;
         if (cmd_opcode_q == DNB_CMD_MODIFY) modifies_ok++;
@@ -169,11 +161,12 @@ module tb_fv;
     end
 
     $display("binding %b, %0d commands: %0d OK (%0d INSERT, %0d DELETE, %0d MODIFY), %0d MALFORMED,",
-             u_order.u_env.bind_q, commands, done[DNB_CS_OK], inserts_ok, deletes_ok, modifies_ok,
+             u_table.u_env.bind_q, commands, done[DNB_CS_OK], inserts_ok, deletes_ok, modifies_ok,
              done[DNB_CS_MALFORMED]);
-    $display("  %0d TABLE_FULL, %0d NO_SLOT, %0d NOT_FOUND, %0d EXISTS, %0d moves, longest command %0d cycles",
+    $display("  %0d TABLE_FULL, %0d NO_SLOT, %0d NOT_FOUND, %0d EXISTS, %0d moves, longest command %0d cycles,",
              done[DNB_CS_TABLE_FULL], done[DNB_CS_NO_SLOT], done[DNB_CS_NOT_FOUND],
              done[DNB_CS_EXISTS], moves, longest);
+    $display("  shortest command with a move %0d cycles", shortest_moved);
     if (inserts_ok == 0 || deletes_ok == 0) begin
       $error("no rule was inserted and deleted, so the properties were not exercised");
     end
