@@ -245,10 +245,9 @@ mutants-all:
 # The tasks of formal/dnb_fv.sby at 8 entries and 8-bit fields, then the same
 # properties as concurrent assertions in the simulator under random commands.
 # A task counts only when it ends in PASS, so a time-out, an undecided
-# induction or a bound not reached fails the target. order_bmc is left out,
-# because no two rules are VALID before its depth of 112 cycles is nearly
-# reached, and a run to that depth takes longer than the CI budget.
-FORMAL_TASKS   ?= free_prove grant_prove slot_bmc
+# induction, an unreached cover or a bound not reached fails the target. The
+# table tasks start from any table that meets the invariants.
+FORMAL_TASKS   ?= table_order table_count table_cover free_prove grant_prove
 FORMAL_SEEDS   ?= 1 2 3 4 5
 FORMAL_CYCLES  ?= 50000
 FORMAL_TIMEOUT ?= 1800
@@ -264,7 +263,8 @@ formal:
 	    > $$log 2>&1 || rc=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if (( rc == 0 )) && grep -q 'DONE (PASS, rc=0)' $$log; then \
-	    echo "$$task: passed in $$seconds s"; \
+	    cpu=$$(sed -n 's/.*summary: Elapsed process time.*(\([0-9]*\)).*/\1/p' $$log | tail -n 1); \
+	    echo "$$task: passed in $$seconds s, $${cpu:-?} s of processor time"; \
 	  else \
 	    failed=$$((failed + 1)); \
 	    echo "$$task: FAILED in $$seconds s, exit $$rc ($$log)"; \
