@@ -12,6 +12,9 @@ grant_prove grant prove
 [options]
 bmc: mode bmc
 table: depth 120
+# The order lemma assumes a registered value, which must not be moved to the
+# cycle that it describes.
+table: assume_early off
 cover: mode cover
 prove: mode prove
 prove: depth 12
