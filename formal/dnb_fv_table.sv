@@ -62,7 +62,8 @@ module dnb_fv_table #(
 
   // Lemmas
   // A check whose inputs did not change since the last cycle keeps its
-  // result. In the order task the order also held in the last cycle, either
+  // result, the inputs of a pair of rows including the other halves of
+  // IPv6 entries. In the order task the order also held in the last cycle, either
   // by the start assumption or because its check passed there, which a
   // shortest counterexample never contradicts. These are facts about the
   // harness and the array rather than the engine, and they spare the solver
@@ -118,7 +119,8 @@ module dnb_fv_table #(
         if (last_held_q) assume (&pair_last_q[upper]);
 `endif
         for (int lower = upper + 1; lower < ENTRIES; lower++) begin
-          if (bind_same && row_same[upper] && row_same[lower]) begin
+          if (bind_same && row_same[upper] && row_same[lower]
+              && row_same[(upper+ENTRIES/2)%ENTRIES] && row_same[(lower+ENTRIES/2)%ENTRIES]) begin
             assume (u_env.pair_ok[upper][lower] == pair_last_q[upper][lower]);
           end
         end
@@ -140,8 +142,10 @@ module dnb_fv_table #(
 
   // The start table meets every invariant by assumption, so the checks begin
   // with the first command. ORDER_ONLY and COUNT_ONLY split the checks
-  // between two proof tasks, and COVER_ONLY leaves them to those tasks.
-  always @(posedge clk) begin
+  // between two proof tasks, and COVER_ONLY leaves them to those tasks. The
+  // checks are combinational, because a clocked check is seen a cycle late,
+  // where the order lemma already assumes its result.
+  always @(*) begin
 `ifndef COVER_ONLY
 `ifndef COUNT_ONLY
     if (rst_n && ready && started_q) begin
