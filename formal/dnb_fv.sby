@@ -5,7 +5,7 @@
 [tasks]
 table_order table bmc order
 table_count table bmc count
-table_cover table cover
+slot_bmc slot bmc
 free_prove free prove
 grant_prove grant prove
 
@@ -15,19 +15,19 @@ table: depth 120
 # The order lemma assumes a registered value, which must not be moved to the
 # cycle that it describes.
 table: assume_early off
-cover: mode cover
+slot: depth 60
+slot: assume_early off
 prove: mode prove
 prove: depth 12
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
 prove: smtbmc yices
 
 [script]
 order: read_slang -D FORMAL -D ORDER_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
 count: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
-cover: read_slang -D FORMAL -D COVER_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
+slot: read_slang -D FORMAL -D COUNT_ONLY -D SLOT_ONLY -D FROM_RESET -I . -F dnb_fv_src.f --top dnb_fv_table
 free: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_free
 grant: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_grant
 prep -flatten

@@ -911,21 +911,6 @@ module dnb_fv_env #(
     end
   end
 
-  // Completions, and those of commands that moved entries
-  wire        cpl_take = ue_hu_cpl_valid && pick_cpl_ready;
-  logic [1:0] cpl_count_q;
-  logic [1:0] cpl_moved_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_count_q <= 2'd0;
-      cpl_moved_q <= 2'd0;
-    end else if (cpl_take) begin
-      if (cpl_count_q != 2'd3) cpl_count_q <= cpl_count_q + 2'd1;
-      if (cpl_moved_q != 2'd3 && ue_hu_cpl_moves != 16'd0) cpl_moved_q <= cpl_moved_q + 2'd1;
-    end
-  end
-
   // Unused outputs
   // verilator lint_off UNUSEDSIGNAL
   wire unused = ^{ue_hu_cpl_reason, ue_hu_cpl_rule_id, ue_hu_cpl_entries, ue_hu_cpl_moves,

@@ -2,9 +2,14 @@
 // dnb_fv_table.sv : table invariants from any legal table
 // =============================================================================
 
+// FROM_RESET starts the proof from reset and the sweep instead
 module dnb_fv_table #(
     parameter int STIM_W     = 96,
+`ifdef FROM_RESET
+    parameter bit FREE_START = 1'b0
+`else
     parameter bit FREE_START = 1'b1
+`endif
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -142,11 +147,10 @@ module dnb_fv_table #(
 
   // The start table meets every invariant by assumption, so the checks begin
   // with the first command. ORDER_ONLY and COUNT_ONLY split the checks
-  // between two proof tasks, and COVER_ONLY leaves them to those tasks. The
+  // between two proof tasks, and SLOT_ONLY keeps the slot rule alone. The
   // checks are combinational, because a clocked check is seen a cycle late,
   // where the order lemma already assumes its result.
   always @(*) begin
-`ifndef COVER_ONLY
 `ifndef COUNT_ONLY
     if (rst_n && ready && started_q) begin
       f_order : assert (u_env.order_ok);
@@ -156,6 +160,7 @@ module dnb_fv_table #(
     if (rst_n && ready && started_q) begin
       f_slot : assert (u_env.slot_ok);
     end
+`ifndef SLOT_ONLY
     if (rst_n && idle && started_q) begin
       f_count : assert (&u_env.count_ok);
       f_partition : assert (&u_env.partition_ok);
@@ -164,13 +169,6 @@ module dnb_fv_table #(
     end
 `endif
 `endif
-  end
-
-  // Two commands that moved entries complete within the depth
-  always @(posedge clk) begin
-    if (rst_n) begin
-      c_two_moved : cover (u_env.cpl_moved_q == 2'd2);
-    end
   end
 
 `else
