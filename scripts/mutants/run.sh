@@ -60,13 +60,13 @@ awk '/^#/ || NF == 0 { print; next }
 declare -A limit
 baseline_failed=0
 
-# A shared machine can slow a baseline far past the list's usual run limit,
-# so the baselines get an hour each.
+# A shared machine can slow a baseline far past the usual run limits of the
+# list and of the unit benches, so the baselines get an hour each.
 run_baseline() {
   local test=$1
   local log=$outdir/baseline.${test//\//_}.log
   local start=$(date +%s)
-  if TEST_RUN_TIMEOUT=3600 make -C "$outdir/base" --no-print-directory test-one TEST="$test" \
+  if TEST_RUN_TIMEOUT=3600 TEST_TIMEOUT=3600 make -C "$outdir/base" --no-print-directory test-one TEST="$test" \
       BUILD="$outdir/base/build/${test//\//_}" > "$log" 2>&1; then
     echo $(( $(date +%s) - start )) > "$log.seconds"
   fi
@@ -133,7 +133,7 @@ run_one() {
         status=no-build
       else
         local rc=0
-        TEST_RUN_TIMEOUT=${limit[$test]} timeout "${limit[$test]}" \
+        TEST_RUN_TIMEOUT=${limit[$test]} TEST_TIMEOUT=${limit[$test]} timeout "${limit[$test]}" \
           make -C "$dir" --no-print-directory test-one TEST="$test" \
           BUILD="$dir/build" >> "$log" 2>&1 || rc=$?
         # A wall-clock limit inside the test target shows only in its log
