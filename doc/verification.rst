@@ -391,12 +391,13 @@ its own tests pass.
 
 The table invariants are checked with SymbiYosys at 8 entries (two banks of
 four rows) and 8-bit port fields, with the engine's small key layout of 48
-bits per bank. Each proof has its own harness module under ``formal/``, and
-every harness instantiates the same environment ``dnb_fv_env``. A harness
-states its properties twice, as immediate assertions for the prover and as
-concurrent assertions for the simulator. ``make formal`` runs the proofs of
-``formal/dnb_fv.sby`` and then the simulation of section 6.3, and fails on
-any task that does not end in PASS.
+bits per bank. Every harness under ``formal/`` instantiates the same
+environment ``dnb_fv_env``, and each states its properties twice, as
+immediate assertions for the prover and as concurrent assertions for the
+simulator. ``make formal`` runs the tasks of ``formal/dnb_fv.sby`` and then
+the simulation of section 6.5, and fails on any task that does not end in
+PASS, so a time-out, an undecided induction or a bound not reached fails
+it.
 
 The parts of the environment are listed below.
 
@@ -406,15 +407,15 @@ The parts of the environment are listed below.
    "Update engine with placement, expander and free counts", "RTL"
    Ternary array, "RTL, no lookups"
    Maintenance scheduler, "RTL, the engine is the only requester"
-   Shadow rule store, "RTL with 8 words and its RAM wrapper's behavioural model, scrub off, engine port only"
+   Shadow rule store, "RTL with 8 words in the induction tasks. In dnb_fv_table (the table tasks and slot_bmc) a model of its engine port: ack in the request cycle, read data two cycles later, no check bits"
    Rule table, "Model of the engine port of dnb_ue_rtab: ack in the access cycle or one cycle later, read data two cycles after the ack, four words, no check bits"
    Action store, "Engine write acknowledged in the bubble's S7 cycle"
    Hit counters, "Clear acknowledged within 16 cycles of its request"
    Code table read, "Free inputs in every cycle"
-   "Scrubber, host, ring unit", "Absent. No error is injected and sc_ue_hard_fault is low"
+   "Scrubber, host, ring unit, re-encode sequencer", "Absent. No error is injected and sc_ue_hard_fault is low"
 
 The rule table is modelled because ``dnb_ue_rtab`` has 1,024 words and a
-1,024-cycle sweep with no size parameter, which no bounded proof can pass.
+1,024-cycle sweep with no size parameter.
 
 The prover picks a free stimulus vector in every cycle, which the environment
 turns into a command record and handshake delays. Commands are INSERT,
@@ -425,38 +426,74 @@ each half, the other bits zero. The bank binding is chosen once after reset
 among the legal bindings. The ring side takes a completion whenever the
 stimulus says so.
 
-Reset is asserted in the first cycle. Flip-flops without reset and the RAM
-words start at zero, which is the state that the sweeps of the scheduler and
-the shadow store leave, so behaviour from arbitrary contents before the
-sweeps is not part of these proofs.
+6.2 Start from any legal table
+------------------------------
 
-6.2 Properties and results
---------------------------
+The table tasks (``dnb_fv_table``) do not start from an empty table. The
+array is never reset and the scheduler's sweep is kept from it, and the rows,
+the rule table words and the shadow words keep the values that the prover
+picks until the engine takes its first command. Everything else is reset in
+the first cycle. The harness assumes that the start table meets every
+invariant below, so a bounded run covers the commands that follow any table
+that earlier commands can leave, and not only the first command after the
+sweep. slot_bmc uses the same harness from reset (FROM_RESET).
 
-The properties, their tasks and the results of ``make formal`` are listed
-below. A k-induction proof holds for every reachable state. A bounded proof
-holds for every stimulus up to its depth in cycles from reset and says
-nothing beyond it.
+The start table must meet the conditions below, which every idle cycle must
+show again.
 
 .. csv-table::
-   :header: Property, Harness, Task, Mode, Result
-   :widths: 40, 12, 12, 16, 20
+   :header: Condition, Check
+   :widths: 70, 30
 
-   "Overlapping VALID entries of different rules in one profile sit in precedence order, in every cycle after the sweep", dnb_fv_order, order_bmc, "Bounded, depth 112", "Not proved, not in make formal"
-   "With the engine idle, a rule in use holds exactly its expansion count of VALID entries in its live version and no other row, a rule not in use holds no row, and every row of a bound bank is either FREE or owned, the odd row of an IPv6 pair following its even row", dnb_fv_count, count_bmc, "Bounded, depth 60", "Passed in 659 s before the engine's service operations were added. On this release it did not finish within 1,800 s (twice, on a loaded machine), so it is not in make formal"
-   "An engine WRITE or MOVE lands only on FREE rows and a MOVE takes a VALID source", dnb_fv_slot, slot_bmc, "Bounded, depth 60", "Passed in 127 s"
-   "The engine's free counts equal the FREE rows of each profile two cycles earlier", dnb_fv_free, free_prove, "k-induction, k = 12", "Proved in 41 s"
-   "Every slot request of the engine is granted within 8 cycles", dnb_fv_grant, grant_prove, "k-induction, k = 12", "Proved in 86 s"
-   "A command completes within 448 cycles of its hand-off", dnb_fv_progress, none, "Simulation only", "Not proved"
+   "Overlapping VALID entries of different rules in one profile sit in precedence order", order_ok
+   "A rule in use holds exactly its entry count of VALID rows in its live version and no other row, and a rule not in use holds no row", count_ok
+   "Every row of a bound bank is FREE or owned by a rule of the bank's profile, every row of an unbound bank is FREE, and the odd row of an IPv6 pair has the state, rule ID, version and priority of its even row", partition_ok
+   "Every row that is not FREE has a shadow word equal to its contents, rule ID, priority and version", shadow_ok
+   "No row has a parity error, an illegal state or poison", health_ok
 
-The first command can commit a rule and return to idle at about cycle 50, so
-count_bmc checks the rows left by every first command that completes within
-60 cycles, an INSERT of a few entries included. A second rule cannot
-be committed before about cycle 90, so within 60 cycles order_bmc would find
-at most one rule VALID and check nothing. It is therefore set to 112 cycles,
-which takes longer than the CI budget, and is left out of ``make formal``. A
-MOVE needs an entry placed by an earlier command, so the MOVE half of
-slot_bmc is not reached within its depth either.
+Non-reset registers of the engine and placement start free as well. The
+harness also assumes facts that hold by construction and narrow no trace of
+the design: a check whose inputs did not change since the last cycle gives
+the same result, and in the order task the order held in the last cycle,
+which is either the start assumption or the check that passed there. Without
+them the solver spent minutes proving two copies of a check equal.
+
+6.3 Properties and results
+--------------------------
+
+The properties, their tasks and their results are listed below. Each task
+was run alone with the command that ``make formal`` uses, and the target was
+not run as a whole. A k-induction proof holds for every reachable state. A
+bounded proof holds for every stimulus up to its depth in cycles from its
+start and says nothing beyond it. Times are the processor times that
+SymbiYosys reports, on one core.
+
+.. csv-table::
+   :header: Property, Task, Mode, Result
+   :widths: 44, 14, 16, 26
+
+   "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 383 s, and the run was stopped in cycle 15. A command can start in cycle 10. Not in make formal"
+   "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 370 s, and the run was stopped in cycle 15. Not in make formal"
+   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 129 s"
+   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 79 s"
+   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 84 s"
+   "A command completes within 448 cycles of its hand-off", none, "Simulation only", "Not proved"
+
+The table tasks run only when named (``make formal FORMAL_TASKS=table_order``).
+Both were run with the machine shared by other work, at about a tenth of a
+core each, for about 40 minutes. Each cycle after the first command costs
+the solver more than the one before, from seconds to over a minute by cycle
+14, so neither would reach its depth within the time that CI can give.
+
+6.4 Depth
+---------
+
+The sweep ends about 10 cycles after reset, and in simulation the shortest
+command that moved an entry took 49 cycles from its hand-off to its
+completion. Two such commands in a row therefore need about 110 cycles, and
+the table tasks are set to 120. slot_bmc starts from reset, so its 60 cycles
+cover the first command after the sweep only, and no MOVE, since a MOVE needs
+an entry placed by an earlier command.
 
 The grant proof holds its own helpers as assertions: bank bindings are legal,
 the engine and the placement unit stay idle until the sweep ends, a waiting
@@ -468,54 +505,103 @@ The completion bound allows 24 slot operations (a search and a write for one
 new entry, three slots for each of the seven other rows moved, and the
 broadcast), each within two frames, and 64 cycles for the checks, the action
 write, the counter clear and the rule table write. It is checked by the
-simulation of section 6.3 only, because the bounded proofs end long before
-it.
+simulation of section 6.5 only.
 
-6.3 The same properties in simulation
+6.5 The same properties in simulation
 -------------------------------------
 
 ``formal/tb_fv.sv`` drives every harness with one random stimulus, biased
 towards legal records, narrow overlapping ranges and bound profiles. The
-concurrent assertions of the harnesses are checked in every cycle, and a run
-fails if no rule was inserted and deleted or if any completion is
-UNCORRECTABLE. The runs of ``make formal`` are listed below, each of 50,000
-cycles.
+table harness starts from reset here, with the shadow store model, and its
+concurrent assertions check the order and the slot rules in every cycle and
+the other conditions of section 6.2 in every idle cycle. A run fails if no
+rule was inserted and deleted or if any completion is UNCORRECTABLE. The runs
+of ``make formal`` are listed below, each of 50,000 cycles, run one by one
+with the target's command.
 
 .. csv-table::
-   :header: Seed, Binding, Commands, OK (INSERT / DELETE / MODIFY), NO_SLOT, Moves, Longest command
+   :header: Seed, Binding, Commands, OK (INSERT / DELETE / MODIFY), NO_SLOT, Moves, Longest command, Shortest with a move
 
-   1, "IPv6 pair", "3,512", "312 (151 / 150 / 11)", 0, 4, 99 cycles
-   2, "IPv4 on bank 0", "3,418", "357 (174 / 173 / 10)", 0, 13, 96 cycles
-   3, "Egress, IPv4", "3,018", "457 (224 / 223 / 10)", 1, 18, 94 cycles
-   4, "IPv4 on both", "2,768", "443 (211 / 210 / 22)", 3, 23, 159 cycles
-   5, "IPv4 on both", "2,919", "424 (201 / 201 / 22)", 2, 43, 156 cycles
+   1, "IPv6 pair", "3,512", "312 (151 / 150 / 11)", 0, 4, 99 cycles, 51 cycles
+   2, "IPv4 on bank 0", "3,416", "357 (174 / 173 / 10)", 0, 13, 96 cycles, 52 cycles
+   3, "Egress, IPv4", "3,017", "458 (224 / 223 / 11)", 0, 19, 94 cycles, 49 cycles
+   4, "IPv4 on both", "2,800", "438 (209 / 208 / 21)", 2, 18, 159 cycles, 50 cycles
+   5, "IPv4 on both", "2,908", "431 (203 / 203 / 25)", 0, 40, 156 cycles, 49 cycles
 
-Every assertion held in every run, so the order of overlapping entries held
-across 101 moves, and no command came near the completion bound. A copy of
-``dnb_ue_place.v`` whose free window ignores its lower bound fails
-``a_order`` in this simulation, a copy of ``dnb_ue_engine.v`` that records
-one entry more than the expansion fails ``a_count``, and a copy that takes
-every row of an odd bank as free fails ``a_slot`` and ``a_count``. These are
-deliberate test bugs, applied to copies outside the tree.
+Every assertion held in every run. A copy of the environment that hands the
+engine the inverted precedence vector of the overlap search fails
+``a_order`` in this simulation (seed 1). It is a deliberate test bug, applied
+to a copy outside the tree.
 
-6.4 Not proved
+6.6 Not proved
 --------------
 
 The limits of the proofs are listed below.
 
-* The precedence order of overlapping entries is not proved formally. It is
-  checked only by the simulation of section 6.3 and by the bound checker
-  ``dnb_rules_chk`` in the top-level tests.
-* The entry counts and the slot hand-out are proved only to 60 cycles, which
-  covers the first command after the sweep and no MOVE.
-* An unbounded proof of the counts by abc pdr ran for 15 minutes without
-  closing. A harness that starts from any table meeting the invariants and
-  checks one command would cover every later command with a bound of about
-  one command, and is not built.
-* The completion bound is checked in simulation only.
-* The rule table is a model of its engine port, so its check bits, sweep and
-  scrub are outside the proofs, and so are the scrubber, the host's direct
-  access and injected errors.
+* Neither invariant of the table is proved. The table tasks did not get
+  past the first cycles after the start of a command, so the precedence
+  order, the rule counts and the free rows are checked by the simulation of
+  section 6.5 and by the bound checker ``dnb_rules_chk`` in the top-level
+  tests. slot_bmc proves the slot rule for the first command after the
+  sweep only.
+* Had the table tasks reached their depth, they would hold for every command
+  sequence that fits in 120 cycles after any legal table, and a longer
+  command (the longest seen in simulation took 159 cycles) only as far as it
+  gets within them.
+* The start table is legal by assumption. That the empty table left by the
+  sweep is legal, and that the engine keeps it so from reset, is checked by
+  the simulation of section 6.5 only.
+* In dnb_fv_table the shadow store is a model of its engine port, so its
+  check bits, arbitration and sweep are outside them. The rule table is a
+  model in every task, so its check bits, sweep and scrub are outside the
+  proofs.
+* The re-encode sequencer's service operations (PLACE, RETIRE, UNPIN,
+  SETTLE), the scrubber, the host's direct access and injected errors are
+  not in the harness.
 * Lookups do not run in the harness. A lookup in flight never seeing a
   half-committed rule, the third invariant, is checked by ``dnb_rules_chk``
   in the top-level tests.
+* The completion bound is checked in simulation only.
+
+7 Mutants
+=========
+
+Each mutant of ``scripts/mutants/mutants.tsv`` is applied to its own copy of
+the tree and run against the test named in its row, on the first seed of
+that test's first line in ``dv/tests/tests.list`` and with that line's
+plusargs. The table has no column for seeds or plusargs, so a row cannot ask
+for a shorter run of its own. The unmodified copy runs every named test once
+on the same seed first, and a mutant is given 20 times its test's time there,
+or five minutes if that is longer. A mutant is killed only when its test
+fails, its cycle watchdog included. A build error, a line that is gone and a
+time-out are never kills. A survivor needs a proof of equivalence, which
+``scripts/mutants/prove.sh`` runs again on every run, or a waiver with its
+reason, and at most two are waived.
+
+The survivors are listed below.
+
+.. csv-table::
+   :header: Mutant, Outcome
+   :widths: 12, 88
+
+   M05, "Proved equal at the ports of dnb_hu_direct by its miter (abc pdr)"
+   M16, "Killed by upsets_more. With a code table upset a missed key returns all-ones winner fields, and dnb_as_chk finds the rule ID of a miss non-zero. Its earlier test, unit/pr, never met a flagged miss"
+   M27, "Proved at the ports of dnb_ms_sched at 2 banks of 4 rows (abc pdr): every output and register equal, and the source row equal in every MOVE. The premises that the host unit drives a zero source row and issues only NOP, WRITE and READ, and that the array, the scrubber's mirror and its row check read the source row only in a MOVE, are read from the RTL and not proved. The top has no size parameters, and a miter of the whole block at full size is out of reach"
+   M35, "Proved equal at the ports of dnb_hc_counters by its miter (abc pdr)"
+   M44, "Proved equal at the ports of dnb_hu_regs by its miter (abc pdr)"
+
+No mutant is waived.
+
+The runs of the 46 mutants on this release are listed below. The machine was
+shared with other work at a load average of 50 to 80 on 8 cores, so the
+times are far above those of an idle machine.
+
+.. csv-table::
+   :header: Run, Result, Time
+
+   "make mutants, MUTANT_JOBS=3", "38 killed, M05, M27, M35 and M44 proved equivalent, M37 and M39 ended by the unit bench's limit of 600 s, and M42 and M43 untested because the unit/ue baseline passed that limit too", "5,387 s"
+   "M42 and M43 again, with the bench limit lifted", "Both killed", "431 s"
+   "M37 and M39 again, with the bench limit lifted", "Both killed", "268 s"
+
+A time-out is not a kill, so the first run failed, and the runner now gives
+the unit benches the same limits as the top-level tests.
