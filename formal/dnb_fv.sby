@@ -3,17 +3,20 @@
 # =============================================================================
 
 [tasks]
-order_bmc order bmc
-count_bmc count bmc
+table_order table bmc order
+table_count table bmc count
 slot_bmc slot bmc
 free_prove free prove
 grant_prove grant prove
 
 [options]
 bmc: mode bmc
-count_bmc: depth 60
-slot_bmc: depth 60
-order_bmc: depth 112
+table: depth 120
+# The order lemma assumes a registered value, which must not be moved to the
+# cycle that it describes.
+table: assume_early off
+slot: depth 60
+slot: assume_early off
 prove: mode prove
 prove: depth 12
 
@@ -22,9 +25,9 @@ bmc: abc bmc3
 prove: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_order
-count: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_count
-slot: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_slot
+order: read_slang -D FORMAL -D ORDER_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
+count: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
+slot: read_slang -D FORMAL -D COUNT_ONLY -D SLOT_ONLY -D FROM_RESET -I . -F dnb_fv_src.f --top dnb_fv_table
 free: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_free
 grant: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_grant
 prep -flatten
@@ -32,10 +35,11 @@ memory_map -formal
 opt -full
 techmap
 opt -fast
-# Registers without reset and RAM words start at zero, the state that the
-# sweeps leave, which keeps the unrolled model small. Undefined values left
-# by out-of-range selects become free inputs.
-setundef -zero -init
+# In the induction proofs registers without reset and RAM words start at
+# zero, the state that the sweeps leave. The table proofs leave them free and
+# constrain the start table by assumptions instead. Undefined values left by
+# out-of-range selects become free inputs.
+~table: setundef -zero -init
 setundef -anyseq
 opt -fast
 
@@ -66,9 +70,7 @@ dnb_fv_src.f
 ../rtl/sc/dnb_sc_sram_scrub.v
 ../rtl/ss/dnb_ss_store.v
 dnb_fv_env.sv
-dnb_fv_order.sv
-dnb_fv_count.sv
-dnb_fv_slot.sv
+dnb_fv_table.sv
 dnb_fv_free.sv
 dnb_fv_grant.sv
 dnb_fv_progress.sv
