@@ -13,7 +13,10 @@
 # file's module of the same base name compares them with its own assertions,
 # proved unbounded by SymbiYosys (abc pdr). Its covers must all be reached too.
 # A Yosys script beside the miter with the same base name and .ys ending is
-# run on each copy before it is flattened, for example to cut out a RAM.
+# run on each copy before it is flattened, for example to cut out a RAM. A
+# file with the same base name and .engine ending replaces abc pdr by its
+# first line (a SymbiYosys engine) and sets the prove depth from its second,
+# for a miter whose invariant is k-inductive but slow for pdr.
 set -euo pipefail
 
 usage="usage: prove.sh [-m MITER] ID MODULE [FILE..]"
@@ -56,6 +59,13 @@ if [[ -n $miter ]]; then
   if [[ -f $root/${miter%.sv}.ys ]]; then
     prepare=$'\n'$(cat "$root/${miter%.sv}.ys")
   fi
+  engine="abc pdr"
+  prove_depth=""
+  if [[ -f $root/${miter%.sv}.engine ]]; then
+    { read -r engine; read -r prove_depth; } < "$root/${miter%.sv}.engine"
+    [[ -n $engine && $prove_depth =~ ^[0-9]+$ ]] || { echo "bad ${miter%.sv}.engine" >&2; exit 1; }
+    prove_depth=$'\n'"prove: depth $prove_depth"
+  fi
   names=""
   files=""
   for extra in "$@"; do
@@ -71,11 +81,11 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 24
+cover: depth 24$prove_depth
 timeout 600
 
 [engines]
-prove: abc pdr
+prove: $engine
 cover: smtbmc yices
 
 [script]
@@ -99,7 +109,7 @@ $root/$miter$files
 SCRIPT
 
   if (cd "$work" && sby -f "$top.sby") > "$work/prove.log" 2>&1; then
-    echo "$id: proved equivalent in $module by $top (abc pdr, unbounded)"
+    echo "$id: proved equivalent in $module by $top ($engine, unbounded)"
   else
     echo "$id: not proved (see ${work#"$root"/}/prove.log)"
     exit 1
