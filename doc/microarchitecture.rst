@@ -120,7 +120,10 @@ registered on the same edge and held until the next operation. A row in an
 illegal state takes part in an overlap search as it does in a search, so it
 is reported in ``ta_ovl_hit`` as well as in ``ta_ovl_err``. ``ta_ovl_prec`` is
 given for every row in scope and is meaningful only where ``ta_ovl_hit`` is
-set.
+set. A COMMIT, RETIRE or SWAP in a slot in which ``ta_err_any`` is high
+changes no row, so that a row upset in the broadcast slot cannot leave the
+rule partly committed or retired. MOVE, STATE and row writes are applied as
+usual in such a slot.
 
 .. csv-table::
    :header: Port, Dir, Width, Description
@@ -132,7 +135,7 @@ set.
    ta_row_version, out, BANKS*ROWS, "Version of every row"
    ta_row_error, out, BANKS*ROWS, "Parity error, illegal state code or poison of every row"
    ta_bank_empty, out, BANKS, "Every row of the bank is FREE"
-   ta_err_any, out, 1, "Some row has a parity error or an illegal state"
+   ta_err_any, out, 1, "Some row has a parity error or an illegal state. Combinational from the rows, and holds a broadcast in its own slot"
    ms_ta_op, in, 4, "DNB_OP_* code, NOP outside the slot"
    "ms_ta_row, ms_ta_src_row", in, "10, 10", "Row, and source row of MOVE"
    "ms_ta_value, ms_ta_mask", in, "2*KEY_W each", "Contents, high half for the odd row of a pair"
@@ -420,7 +423,10 @@ below.
 The mirror holds the 3-bit state code and two copies of the poison bit of
 every row in flip-flops. It decodes ``ms_ta_*`` in the slot cycle and
 applies WRITE, STATE, MOVE and the broadcasts with the array's own rules, so
-a broadcast skips a row whose ``ta_row_error`` is set. An entry with an
+a broadcast skips a row whose ``ta_row_error`` is set and is held whole in a
+slot in which ``ta_err_any`` is high. The mirror takes the array's
+``ta_err_any`` rather than an OR of ``ta_row_error``, which includes poison,
+because the two copies diverge if the conditions differ. An entry with an
 illegal code is looked up in ``ta_row_state`` and ``ta_row_error`` in a
 cycle without an array operation and rewritten in the next such cycle,
 provided the row itself has no fault. The lookup is registered because the
@@ -478,6 +484,7 @@ The ports are listed below. Rows are ``$clog2(BANKS*ROWS)`` bits wide.
    "ms_ta_op, ms_ta_row, ms_ta_src_row, ms_ta_rule_id, ms_ta_version, ms_ta_poison, ms_ta_state, ms_ta_pair", in, "4, row, row, 10, 1, 1, 3, 1", "Array operation stream, for the mirror and for cancelling"
    "ta_rd_value .. ta_rd_parity_err", in, "160, 160, 16, 10, 1, 1, 3, 1", "Row read, taken with ms_sc_rsp_valid"
    "ta_row_rule_id, ta_row_version, ta_row_error, ta_row_fault, ta_row_state", in, "per row 10, 1, 1, 1, 3", "Per-row array outputs"
+   ta_err_any, in, 1, "Array row error flag, holds a broadcast in the mirror in its own slot"
    "sc_ss_req, sc_ss_we, sc_ss_addr, sc_ss_wdata", out, "1, 1, row, 347", "Shadow store port, held until ss_sc_ack. A write turns into a read if the word was written since it was read"
    "ss_sc_ack, ss_sc_rvalid, ss_sc_rdata, ss_sc_corrected, ss_sc_uncorrectable", in, "1, 1, 347, 1, 1", "Shadow read result"
    "ss_ue_ack, ue_ss_we, ue_ss_addr, ss_hu_ack, hu_ss_we, hu_ss_addr", in, "1, 1, row each", "Shadow writes of the engine and host ports"

@@ -59,14 +59,19 @@ repair, which it applies whether a broadcast waits or not.
    poison bit from the mirror's two copies. The scrubber is granted every
    slot that the engine leaves idle, so a waiting broadcast is delayed by
    about two slots per row in error.
-3. If ``ta_err_any`` is high in the cycle after the broadcast slot, the rows
-   in error are repaired and the same broadcast is issued again. This closes
-   the case of an upset that lands in the broadcast slot itself. Repeating is
-   safe because COMMIT, RETIRE and SWAP leave a row that they have already
-   changed as it is.
+3. The array applies no broadcast in a slot in which ``ta_err_any`` is
+   high, and the mirror holds it under the same condition, so a rule is
+   never partly committed or retired. Despite rule 1 this happens when an
+   upset lands in the broadcast slot itself. If ``ta_err_any`` is high in
+   the cycle after the broadcast slot, the rows in error are repaired and
+   the same broadcast is issued again. A held broadcast always meets this
+   condition, because its slot carried no repair. Repeating is safe because
+   COMMIT, RETIRE and SWAP leave a row that they have already changed as it
+   is.
 4. The array applies no broadcast to a row whose ``ta_row_error`` is set,
-   and the mirror follows the same rule. Together with rule 1 this affects
-   only poisoned rows (rule 5) and the upset of rule 3.
+   and the mirror follows the same rule. Together with rules 1 and 3 this
+   affects only poisoned rows (rule 5). Poison does not raise
+   ``ta_err_any``, so a poisoned row never holds a broadcast.
 5. A PENDING or VALID row with a parity error whose shadow word is
    uncorrectable is poisoned. It is rewritten with its present contents,
    poison set, good parity and its mirror state, and the shadow word is

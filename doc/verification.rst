@@ -83,7 +83,7 @@ The checkers of this release are listed below.
    dnb_top_chk, "key_ready low before the sweep ends and in the blocked cycle of each frame and high otherwise, one blocked cycle per frame, a result exactly 10 cycles after each key and never without one, no search in the maintenance slot, array operations only in the slot, AXI4 valids low, key_ready, apb_pready, res_valid and irq low in reset"
    dnb_kb_chk, "Bundle loaded only on an accepting edge and held otherwise, sideband valid, tag, profile, lookup and code error flags, bank enables only for an accepted key, pair keys only for IPv6, IPv6 enables and bindings in bank pairs"
    dnb_re_chk, "Table access and flip handshakes, no table access during the flip check, the phase changing only on a successful flip, writes to the idle bank only, codes within range and zero in a cycle without a key"
-   dnb_ta_chk, "No search in the slot, defined operation codes, pair operations on even rows, legal state codes in the rows that an operation writes, a response after each operation only, pair hits at the even row"
+   dnb_ta_chk, "No search in the slot, defined operation codes, pair operations on even rows, legal state codes in the rows that an operation writes, no row changed by a broadcast in a slot with ta_err_any high, a response after each operation only, pair hits at the even row"
    dnb_pr_chk, "Sideband delayed by exactly four stages, a winner only after a hit and for every hit, the winner equal to the first hit in position order with that row's payload"
    dnb_as_chk, "Result latency and origin, known results, rule ID zero on a miss, the fail-safe action with its cause on every flagged result, sweep writes and length, host SRAM access only in the free cycle with its handshake"
    dnb_ms_chk, "Slot vector one-hot and advancing one stage per cycle with period 8, at most one grant and only in the slot, none before the sweep ends, grants only on request, responses one cycle after grants, host progress, the scrubber's share, every row swept before INIT_DONE"
@@ -740,7 +740,9 @@ The limits of the proofs are listed below.
   not in the harness.
 * Lookups do not run in the harness. A lookup in flight never seeing a
   half-committed rule, the third invariant, is checked by ``dnb_rules_chk``
-  in the top-level tests.
+  in the top-level tests. After a COMMIT or SWAP no row of its tag outside
+  error is left PENDING, and after one held by ``ta_err_any`` in its slot
+  no row of the tag has gone VALID.
 
 
 7 Gate-Level Runs and Layout

@@ -31,6 +31,7 @@ module dnb_rules_chk #(
     input logic [BANKS*ROWS*10-1:0] ta_row_rule_id,
     input logic [   BANKS*ROWS-1:0] ta_row_version,
     input logic [   BANKS*ROWS-1:0] ta_row_error,
+    input logic                     ta_err_any,
     input logic [              3:0] ms_ta_op,
     input logic [              9:0] ms_ta_row,
     input logic [              9:0] ms_ta_rule_id,
@@ -226,18 +227,31 @@ module dnb_rules_chk #(
   // ===========================================================================
   // No rule half committed
   // ===========================================================================
+  // A broadcast in a slot with a row fault is held whole, so after it no
+  // row of the rule may have gone VALID.
   logic commit_q;
+  logic held_q;
   logic pending_left;
+  logic valid_new;
 
   assign commit_q = (op_q == DNB_OP_COMMIT) || (op_q == DNB_OP_SWAP);
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= 1'b0;
+    else held_q <= ta_err_any;
+  end
+
   always_comb begin
     pending_left = 1'b0;
+    valid_new = 1'b0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       bit same_tag;
       same_tag = rule_of(entry) == tag_rule_q && ta_row_version[entry] == tag_version_q;
       if (same_tag && state_of(entry) == DNB_ST_PENDING && !ta_row_error[entry]) begin
         pending_left = 1'b1;
+      end
+      if (same_tag && state_of(entry) == DNB_ST_VALID && state_q[entry*3+:3] == DNB_ST_PENDING) begin
+        valid_new = 1'b1;
       end
     end
   end
@@ -255,8 +269,21 @@ module dnb_rules_chk #(
   endtask
 
   a_no_half_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_q |-> !pending_left)
+  assert property (@(posedge clk) disable iff (!rst_n) (commit_q && !held_q) |-> !pending_left)
   else report_half();
+
+  task automatic report_held();
+    logic [9:0] rule;
+    logic       version;
+    rule    = $sampled(tag_rule_q);
+    version = $sampled(tag_version_q);
+    report(K_HALF, $sformatf("rule %0d version %0d partly committed in a slot with a row fault",
+                             rule, version));
+  endtask
+
+  a_no_commit_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (commit_q && held_q) |-> !valid_new)
+  else report_held();
 
 `ifndef DNB_RULES_NO_ENGINE
 
@@ -507,6 +534,7 @@ bind dnb_acl_top dnb_rules_chk #(
     .ta_row_rule_id(ta_row_rule_id),
     .ta_row_version(ta_row_version),
     .ta_row_error  (ta_row_error),
+    .ta_err_any    (ta_err_any),
     .ms_ta_op      (ms_ta_op),
     .ms_ta_row     (ms_ta_row),
     .ms_ta_rule_id (ms_ta_rule_id),

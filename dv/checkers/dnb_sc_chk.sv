@@ -23,6 +23,7 @@ module dnb_sc_chk #(
     input logic [                   9:0] sc_rt_addr,
     input logic                          rt_sc_ack,
     input logic [                   3:0] ms_ta_op,
+    input logic                          ta_err_any,
     input logic [$clog2(BANKS*ROWS)-1:0] ms_ta_row,
     input logic [$clog2(BANKS*ROWS)-1:0] ms_ta_src_row,
     input logic [                   9:0] ms_ta_rule_id,
@@ -117,6 +118,33 @@ module dnb_sc_chk #(
   a_mirror_equal :
   assert property (@(posedge clk) disable iff (!rst_n) mirror_differs == '0)
   else $error("mirror differs from the array state");
+
+  // Broadcast hold in the mirror
+  // A mirror repair may write the row it repairs in the same cycle, so that
+  // row is left out.
+  wire op_broadcast = ms_ta_op == OP_COMMIT || ms_ta_op == OP_RETIRE || ms_ta_op == OP_SWAP;
+  logic [ENTRIES-1:0] mirror_pending;
+  logic [ENTRIES-1:0] mirror_live;
+  logic [ENTRIES-1:0] mirror_valid;
+  logic [ENTRIES-1:0] mirror_free;
+  logic [ENTRIES-1:0] mirror_repaired;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      mirror_pending[e] = mr_state[e*3+:3] == 3'b011;
+      mirror_valid[e] = mr_state[e*3+:3] == 3'b101;
+      mirror_free[e] = mr_state[e*3+:3] == 3'b000;
+      mirror_live[e] = mirror_pending[e] || mirror_valid[e];
+      mirror_repaired[e] = mr_repair && e == int'(mr_repair_row);
+    end
+  end
+
+  a_mirror_bcast_held_on_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_broadcast && ta_err_any) |=>
+      ~|(~$past(mirror_repaired)
+      & (($past(mirror_pending) & mirror_valid) | ($past(mirror_live) & mirror_free))))
+  else $error("mirror row changed by broadcast op %0d in a cycle with a row error", $past(ms_ta_op));
 
   // ===========================================================================
   // Cancelled corrections
@@ -304,6 +332,7 @@ bind dnb_sc_scrub dnb_sc_chk #(
     .sc_rt_addr      (sc_rt_addr),
     .rt_sc_ack       (rt_sc_ack),
     .ms_ta_op        (ms_ta_op),
+    .ta_err_any      (ta_err_any),
     .ms_ta_row       (ms_ta_row),
     .ms_ta_src_row   (ms_ta_src_row),
     .ms_ta_rule_id   (ms_ta_rule_id),

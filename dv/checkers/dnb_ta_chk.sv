@@ -18,6 +18,7 @@ module dnb_ta_chk #(
     input logic [                   9:0] ms_ta_rule_id,
     input logic                          ms_ta_pair,
     input logic                          ta_rsp_valid,
+    input logic                          ta_err_any,
     input logic [      BANKS*ROWS*3-1:0] row_state
 );
 
@@ -47,6 +48,9 @@ module dnb_ta_chk #(
   // A broadcast may change every live row of the rule, whatever its version.
   logic [ENTRIES-1:0] touched;
   logic [ENTRIES-1:0] illegal;
+  logic [ENTRIES-1:0] pending;
+  logic [ENTRIES-1:0] valid;
+  logic [ENTRIES-1:0] free;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -58,6 +62,9 @@ module dnb_ta_chk #(
       state = row_state[e*3+:3];
       live = state inside {DNB_ST_PENDING, DNB_ST_VALID};
       illegal[e] = !(state inside {DNB_ST_FREE, DNB_ST_PENDING, DNB_ST_VALID});
+      pending[e] = state == DNB_ST_PENDING;
+      valid[e] = state == DNB_ST_VALID;
+      free[e] = state == DNB_ST_FREE;
 
       dst_hit = (e == int'(ms_ta_row)) || (ms_ta_pair && e == int'(ms_ta_row) + ROWS);
       src_hit = (e == int'(ms_ta_src_row)) || (ms_ta_pair && e == int'(ms_ta_src_row) + ROWS);
@@ -98,6 +105,15 @@ module dnb_ta_chk #(
   a_legal_after_update :
   assert property (@(posedge clk) disable iff (!rst_n) op_update |=> ~|(illegal & $past(touched)))
   else $error("illegal state code in a row written by op %0d", $past(ms_ta_op));
+
+  // Broadcast hold
+  // The codes of FREE, PENDING and VALID differ in two bits, so a single-bit
+  // upset deposited in the same cycle cannot fire this check.
+  a_bcast_held_on_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_broadcast && ta_err_any) |=>
+      ~|(($past(pending) & valid) | ($past(pending | valid) & free)))
+  else $error("row changed by broadcast op %0d in a cycle with a row error", $past(ms_ta_op));
 
   // Response strobe
   // The sampled reset in the antecedent skips the releasing edge, on which the
@@ -149,6 +165,8 @@ module dnb_ta_chk #(
   c_move_in_place :
   cover property (@(posedge clk) disable iff (!rst_n)
       ms_ta_op == DNB_OP_MOVE && ms_ta_row == ms_ta_src_row);
+  c_broadcast_held :
+  cover property (@(posedge clk) disable iff (!rst_n) op_broadcast && ta_err_any && touched != '0);
   c_broadcast_hit :
   cover property (@(posedge clk) disable iff (!rst_n) op_broadcast && touched != '0);
   c_pair_search_hit :
@@ -172,5 +190,6 @@ bind dnb_ta_array dnb_ta_chk #(
     .ms_ta_rule_id   (ms_ta_rule_id),
     .ms_ta_pair      (ms_ta_pair),
     .ta_rsp_valid    (ta_rsp_valid),
+    .ta_err_any      (ta_err_any),
     .row_state       (row_state)
 );

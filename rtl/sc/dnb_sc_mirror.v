@@ -23,6 +23,7 @@ module dnb_sc_mirror #(
     input wire [BANKS*ROWS*10-1:0] ta_row_rule_id,
     input wire [   BANKS*ROWS-1:0] ta_row_version,
     input wire [   BANKS*ROWS-1:0] ta_row_error,
+    input wire                     ta_err_any,
 
     // Repair of one entry
     input wire                          mr_repair,
@@ -71,6 +72,9 @@ module dnb_sc_mirror #(
   wire content_op = op_write | op_move;
   wire [DNB_STATE_W-1:0] write_code = op_move ? DNB_ST_VALID : ms_ta_state;
 
+  // Broadcasts are held on the array's own condition, so the copies agree
+  wire bcast_en = ~ta_err_any;
+
   // A pair operation covers the same row of both banks of the pair
   wire [ENTRIES-1:0] dst_select = (ONE_HOT << ms_ta_row)
                                 | ({ENTRIES{ms_ta_pair}} & (ONE_HOT << (ms_ta_row ^ PAIR_BIT)));
@@ -93,8 +97,8 @@ module dnb_sc_mirror #(
       // Broadcasts skip rows in error, as the array does
       wire tag_hit = (ta_row_rule_id[e*DNB_RID_W+:DNB_RID_W] == ms_ta_rule_id) & ~ta_row_error[e];
       wire same_version = ta_row_version[e] == ms_ta_version;
-      wire to_valid = (op_commit | op_swap) & tag_hit & same_version & is_pending;
-      wire retire = same_version ? op_retire : op_swap;
+      wire to_valid = (op_commit | op_swap) & bcast_en & tag_hit & same_version & is_pending;
+      wire retire = bcast_en & (same_version ? op_retire : op_swap);
       wire to_free = (op_move & src_select[e]) | (tag_hit & (is_pending | is_valid) & retire);
       wire write_state = state_op & dst_select[e];
 

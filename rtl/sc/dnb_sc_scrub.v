@@ -52,6 +52,7 @@ module dnb_sc_scrub #(
     input wire [BANKS*ROWS*10-1:0] ta_row_rule_id,
     input wire [   BANKS*ROWS-1:0] ta_row_version,
     input wire [   BANKS*ROWS-1:0] ta_row_error,
+    input wire                     ta_err_any,
     input wire [   BANKS*ROWS-1:0] ta_row_fault,
     input wire [ BANKS*ROWS*3-1:0] ta_row_state,
 
@@ -158,6 +159,7 @@ module dnb_sc_scrub #(
       .ta_row_rule_id  (ta_row_rule_id),
       .ta_row_version  (ta_row_version),
       .ta_row_error    (ta_row_error),
+      .ta_err_any      (ta_err_any),
       .mr_repair       (mr_repair),
       .mr_repair_row   (mr_repair_row),
       .mr_repair_state (mr_repair_state),

@@ -80,6 +80,7 @@ module dnb_ta_array #(
   wire                   op_swap;
   wire                   op_move;
   wire                   op_state;
+  wire                   bcast_en;
   wire [    BANK_AW-1:0] dst_bank;
   wire [     ROW_AW-1:0] dst_row;
   wire [    BANK_AW-1:0] src_bank;
@@ -97,6 +98,12 @@ module dnb_ta_array #(
   assign op_swap       = ms_ta_op == DNB_OP_SWAP;
   assign op_move       = ms_ta_op == DNB_OP_MOVE;
   assign op_state      = ms_ta_op == DNB_OP_STATE;
+
+  // Broadcast hold
+  // A broadcast is held whole in a slot that sees a row fault, because the
+  // faulted row would miss the tag and leave its rule partly committed. The
+  // engine repeats the broadcast after the repair.
+  assign bcast_en      = ~ta_err_any;
 
   assign dst_bank      = ms_ta_row[ENTRY_AW-1:ROW_AW];
   assign dst_row       = ms_ta_row[ROW_AW-1:0];
@@ -178,9 +185,9 @@ module dnb_ta_array #(
           .ms_ta_rule_id   (ms_ta_rule_id),
           .ms_ta_version   (ms_ta_version),
           .ms_ta_poison    (ms_ta_poison),
-          .ta_commit       (op_commit | op_swap),
-          .ta_retire_same  (op_retire),
-          .ta_retire_other (op_swap),
+          .ta_commit       ((op_commit | op_swap) & bcast_en),
+          .ta_retire_same  (op_retire & bcast_en),
+          .ta_retire_other (op_swap & bcast_en),
           .ta_search_match (search_row[b*ROWS+:ROWS]),
           .ta_overlap_match(overlap_row[b*ROWS+:ROWS]),
           .ta_precedes     (precedes[b*ROWS+:ROWS]),

@@ -882,6 +882,7 @@ module dnb_acl_top #(
       .ta_row_rule_id      (ta_row_rule_id),
       .ta_row_version      (ta_row_version),
       .ta_row_error        (ta_row_error),
+      .ta_err_any          (ta_err_any),
       .ta_row_fault        (ta_row_fault),
       .ta_row_state        (ta_row_state),
       .sc_ss_req           (sc_ss_req),

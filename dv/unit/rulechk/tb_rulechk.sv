@@ -264,6 +264,7 @@ bind tb_rulechk_dut dnb_rules_chk #(
     .ta_row_rule_id(ta_row_rule_id),
     .ta_row_version(ta_row_version),
     .ta_row_error  (ta_row_error),
+    .ta_err_any    (ta_err_any),
     .ms_ta_op      (ms_ta_op),
     .ms_ta_row     (ms_ta_row),
     .ms_ta_rule_id (ms_ta_rule_id),

@@ -387,6 +387,7 @@ module tb_sc_bench #(
       .ta_row_rule_id     (ta_row_rule_id),
       .ta_row_version     (ta_row_version),
       .ta_row_error       (ta_row_error),
+      .ta_err_any         (ta_err_any),
       .ta_row_fault       (ta_row_fault),
       .ta_row_state       (ta_row_state),
       .sc_ss_req          (sc_ss_req),
@@ -737,6 +738,14 @@ module tb_sc_bench #(
   int engine_done = 0;
   int engine_commit_cycle = 0;
 
+  // A broadcast slot with a row in error, which the array holds
+  logic bcast_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bcast_held <= 1'b0;
+    else bcast_held <= ms_ta_op inside {DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP} && ta_err_any;
+  end
+
   // Rows of an operation: the row itself, or both rows of its pair
   function automatic int pair_row(int e, int half);
     return ((e / ROWS) & ~1) * ROWS + half * ROWS + e % ROWS;
@@ -779,24 +788,31 @@ module tb_sc_bench #(
         real_op = engine_queue.size() != 0;
         if (real_op) item = engine_queue.pop_front();
         else item = '{DNB_OP_OVERLAP, 0, 0, 1'b0, '0, '0, '0, 10'd0, 1'b0, DNB_ST_FREE};
-        // Broadcasts wait for rows in error to be repaired
-        if (item.op inside {DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP}) begin
-          while (ta_err_any) @(negedge clk);
-        end
-        ue_ms_op       = item.op;
-        ue_ms_row      = 10'(item.row);
-        ue_ms_src_row  = 10'(item.src_row);
-        ue_ms_pair     = item.pair;
-        ue_ms_value    = item.value;
-        ue_ms_mask     = item.mask;
-        ue_ms_priority = item.row_priority;
-        ue_ms_rule_id  = item.rule_id;
-        ue_ms_version  = item.version;
-        ue_ms_state    = item.state;
-        ue_ms_req      = 1'b1;
-        while (!(ms_ue_gnt && rst_n)) @(negedge clk);
-        @(negedge clk);
-        ue_ms_req = 1'b0;
+        // Broadcasts wait for rows in error to be repaired, and one held in
+        // its slot by a row error is repeated, as the engine does
+        do begin
+          if (item.op inside {DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP}) begin
+            while (ta_err_any) @(negedge clk);
+          end
+          ue_ms_op       = item.op;
+          ue_ms_row      = 10'(item.row);
+          ue_ms_src_row  = 10'(item.src_row);
+          ue_ms_pair     = item.pair;
+          ue_ms_value    = item.value;
+          ue_ms_mask     = item.mask;
+          ue_ms_priority = item.row_priority;
+          ue_ms_rule_id  = item.rule_id;
+          ue_ms_version  = item.version;
+          ue_ms_state    = item.state;
+          ue_ms_req      = 1'b1;
+          while (!(ms_ue_gnt && rst_n)) @(negedge clk);
+          @(negedge clk);
+          ue_ms_req = 1'b0;
+          if (item.op inside {DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP}) begin
+            @(posedge clk);
+            #1;
+          end
+        end while (item.op inside {DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP} && bcast_held);
         if (real_op) begin
           if (item.op inside {DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP}) begin
             engine_commit_cycle = cycle;

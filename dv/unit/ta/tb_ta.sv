@@ -145,6 +145,14 @@ module tb_ta_bench #(
     return parity_bad(e) || !legal_state(m_state[e]) || m_poison[e];
   endfunction
 
+  // A row fault anywhere, poison left out
+  function automatic logic any_fault();
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (parity_bad(e) || !legal_state(m_state[e])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic ternary_match(logic [KEY_W-1:0] key, int e);
     return ((key ^ m_value[e]) & ~m_mask[e]) == '0;
   endfunction
@@ -247,6 +255,7 @@ module tb_ta_bench #(
   int inject_count = 0;
   int clean_cycles = 0;
   int op_count[16];
+  int held_count[16];
 
   task automatic fail(string what);
     errors++;
@@ -505,6 +514,7 @@ module tb_ta_bench #(
   task automatic drive_op(logic [3:0] op);
     int e;
     int src;
+    logic held;
     drive_idle();
     ms_ta_op = op;
     x_rsp = 1'b1;
@@ -567,9 +577,12 @@ module tb_ta_bench #(
       DNB_OP_COMMIT, DNB_OP_RETIRE, DNB_OP_SWAP: begin
         ms_ta_rule_id = random_rule_id();
         ms_ta_version = 1'($urandom);
+        held = any_fault();
+        if (held) held_count[op]++;
         for (int i = 0; i < ENTRIES; i++) begin
-          // Rows in error keep their state under a broadcast
-          if (m_rule_id[i] == ms_ta_rule_id && !row_error(i)) begin
+          // Rows in error keep their state under a broadcast, and a slot
+          // with a row fault anywhere holds the whole broadcast
+          if (!held && m_rule_id[i] == ms_ta_rule_id && !row_error(i)) begin
             logic same = (m_version[i] == ms_ta_version);
             if (op == DNB_OP_COMMIT && same && m_state[i] == DNB_ST_PENDING)
               m_state[i] = DNB_ST_VALID;
@@ -812,6 +825,8 @@ module tb_ta_bench #(
         op_count[DNB_OP_WRITE], op_count[DNB_OP_READ], op_count[DNB_OP_OVERLAP],
         op_count[DNB_OP_COMMIT], op_count[DNB_OP_RETIRE], op_count[DNB_OP_SWAP],
         op_count[DNB_OP_MOVE], op_count[DNB_OP_STATE], op_count[DNB_OP_NOP]);
+    $display("tb_ta %m: broadcasts held on a row fault, commit %0d retire %0d swap %0d",
+             held_count[DNB_OP_COMMIT], held_count[DNB_OP_RETIRE], held_count[DNB_OP_SWAP]);
     $display("tb_ta %m: %0d checks, %0d errors", checks, errors);
     done = 1'b1;
   end
