@@ -132,7 +132,7 @@ listed below.
    :header: No., Severity, Failing case, Fix, Covered by
    :widths: 5, 8, 32, 32, 23
 
-   R10, High, "An upset changes the rule ID of a row of rule 5 to 4. DELETE 5 then retires nothing in that row, and the scrubber restores it as rule 5 VALID. The deleted rule is back. Deleting rule 4 instead frees a row of rule 5, and a COMMIT that misses an upset row leaves that prefix PENDING for good.", "No broadcast is issued while ta_err_any is high. The rows in error are first repaired from the shadow store and the state mirror. A broadcast in whose slot ta_err_any rises is repeated after the repair, which is safe because COMMIT, RETIRE and SWAP are idempotent. Rule Management Specification, section 2.", "tb_ta checks ta_err_any against its row model under random upsets. scrub_rows checks that single-bit rule ID and version upsets of a VALID row are restored from the shadow word, and that a two-bit rule ID upset, which parity misses, leaves the row FREE when the rule table does not hold the shadow's rule. unit/ue holds a COMMIT while a row is in error and repeats a COMMIT in whose slot an error rises. broadcast_upset checks at the top level that DELETE 5 and DELETE 4 act on their own rows only when a row of rule 5 claims rule 4 under the same version, and that no key matches rule 5 over a full scrub pass after its DELETE. Its COMMIT case upsets a row of another rule, not a PENDING row of the inserted rule. broadcast_slot forces the rule ID upset in the slot cycle of a COMMIT (on a PENDING row of the inserted rule), a SWAP and a RETIRE, found at the scheduler's output, and requires the broadcast to be repeated and every row to end as the model gives. dnb_scrub_race_chk asserts in every top-level test that no broadcast is granted while ta_err_any is high."
+   R10, High, "An upset changes the rule ID of a row of rule 5 to 4. DELETE 5 then retires nothing in that row, and the scrubber restores it as rule 5 VALID. The deleted rule is back. Deleting rule 4 instead frees a row of rule 5, and a COMMIT that misses an upset row leaves that prefix PENDING for good.", "No broadcast is issued while ta_err_any is high. The rows in error are first repaired from the shadow store and the state mirror. The array and the scrubber's mirror hold the whole broadcast in a slot in which ta_err_any is high, so the rule is never partly committed or retired, and the broadcast is repeated after the repair, which is safe because COMMIT, RETIRE and SWAP are idempotent. Rule Management Specification, section 2.", "tb_ta checks ta_err_any against its row model under random upsets. scrub_rows checks that single-bit rule ID and version upsets of a VALID row are restored from the shadow word, and that a two-bit rule ID upset, which parity misses, leaves the row FREE when the rule table does not hold the shadow's rule. unit/ue holds a COMMIT while a row is in error and repeats a COMMIT in whose slot an error rises. broadcast_upset checks at the top level that DELETE 5 and DELETE 4 act on their own rows only when a row of rule 5 claims rule 4 under the same version, and that no key matches rule 5 over a full scrub pass after its DELETE. Its COMMIT case upsets a row of another rule, not a PENDING row of the inserted rule. broadcast_slot forces the rule ID upset in the slot cycle of a COMMIT (on a PENDING row of the inserted rule), a SWAP and a RETIRE, found at the scheduler's output, and requires the broadcast to be repeated and every row to end as the model gives. dnb_scrub_race_chk asserts in every top-level test that no broadcast is granted while ta_err_any is high, and dnb_ta_chk and dnb_sc_chk that no row of the array or the mirror changes by a broadcast in a slot with ta_err_any high. tb_ta models the hold under random upsets."
    R11, High, "Placing a rule one prefix at a time moves the same blocking entries again for each prefix. At 90% occupancy a rule that overlaps three entries takes 60 moves, and an insert with its delete needs 182 slots against the 146 available, which breaks both the move limit and the insert rate.", "Only entries that overlap the new rule are moved, each at most once per command, because a moved entry leaves the set of rows that the command's overlap searches reported and joins the set of rows it has moved. A blocked candidate hands over to the entry that bounds it, in chains of up to eight. A placement that would break either limit ends in NO_SLOT. Rule Management Specification, section 3.", "move_limit counts the MOVE operations of each command at the array and requires them to equal MOVES and to stay within the existing entries that the rule overlaps. That a row moves at most once is not checked, because the test sees the operation but not its rows. The insert rate is measured by traffic_target."
    R12, High, "After the phase flip the sequencer still reads the list in system memory to finish the rule table and retire old entries. An AXI error there strands the re-encode with the old entries in place and a rule table that names the old version. A later DELETE then retires the stale version and leaves the live entries matching.", "Step 4 stores the new version and encoding of each listed rule in pending fields of its rule table word. The steps after the flip use on-chip state only and issue no AXI read. Rule Management Specification, section 4.", "reencode_axi_error fails the completion write after the flip and requires the flip, an OK completion after RESTART and DELETEs that remove every listed rule. It counts buffer reads only from the STATUS poll that shows the flip, so a read in the cycles before that poll is missed. The sequencer's bound checker asserts that no buffer read is requested after the flip, in unit/rs and in every top-level test."
    R13, Medium, "DELETE clears the rule's counters after the drain, and hits that the host has not yet read are lost.", "DELETE keeps the counters and completes only after the last increment of a lookup that matched the rule. INSERT clears the counters of its rule ID before its COMMIT. Rule Management Specification, section 5.", "delete_counters, which also reads zero after an INSERT over unread counts. A clear made after the COMMIT instead of before it is caught only when a hit falls between the two and before the next read."
