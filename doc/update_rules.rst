@@ -139,14 +139,41 @@ slots, or 42 moves at one overlap search and one MOVE each.
 3.2 Design rules
 ----------------
 
-Positions are row numbers inside the profile's banks, in bank order and then
-row order. For IPv6 the positions are the rows of the even bank of each pair,
-and a position is free only when both of its rows are FREE. The engine keeps
-two 1,024-bit vectors for the command: OV, the rows that any of its overlap
-searches reported, and MV, the rows that hold entries it has moved. An entry
-may be moved when its row is in OV and not in MV and has no parity error,
-illegal state or poison (both rows for a pair). The engine places the rule's
-entries one at a time as follows.
+Positions are numbered from 0 to PSIZE - 1 through the profile's banks in
+ascending bank order and then row order, so position p lies in row
+p mod ROWS of the profile's (p / ROWS)-th bank. For IPv6 the positions are
+the rows of the even bank of each pair, and a position is free only when
+both of its rows are FREE. PSIZE is ROWS times the number of the profile's
+banks (pairs for IPv6). Distances between positions are counted in
+positions, so a bank that belongs to another profile lies between two
+neighbouring positions without adding to their distance.
+
+The engine keeps two 1,024-bit vectors for the command: OV, the rows that
+any of its overlap searches reported, and MV, the rows that hold entries it
+has moved. An entry may be moved when its row is in OV and not in MV and
+has no parity error, illegal state or poison (both rows for a pair).
+
+Every new or moved entry is placed by rank. Its rank r is the number of the
+profile's positions that are not free, hold an entry of another rule and
+precede it in precedence (priority, then rule ID), found from the
+precedence output of its own overlap search. For the entries of the rule
+being placed, r also counts the entries of the rule already written by the
+command. The command's scale is fixed when its first entry is placed:
+
+* USED is the number of positions of the profile that are not free at that
+  moment, and E the number of entries of the rule (pairs for IPv6). For a
+  PLACE of a re-encode, E is the number of its new entries.
+* SCALE = floor(PSIZE x 65,536 / (USED + E)), found by a divider that steps
+  one quotient bit a cycle. USED + E never exceeds PSIZE after the free-row
+  check, and is at least 1.
+
+The rank position of an entry of rank r is
+t = min(floor((2r + 1) x SCALE / 131,072), PSIZE - 1), the middle of the
+r-th of USED + E equal shares of the profile. Where a rule places an entry
+in a window, it takes the free position of the window nearest t, and the
+lower of two positions at the same distance.
+
+The engine places the rule's entries one at a time as follows.
 
 1. The entry is searched in overlap mode with its value and mask, the rule's
    priority and rule ID as precedence, the profile's banks and the pair flag
@@ -155,30 +182,30 @@ entries one at a time as follows.
    The rows left are split into P, those that precede the entry, and F,
    those that follow it, and are added to OV.
 2. hi is the last position in P and lo the first position in F. A missing
-   hi lies before the profile's first position and a missing lo after its
-   last. The ends of the entry's window are the row after hi and the row
-   before lo, or the profile's first and last rows where hi or lo is
-   missing, and its middle is half the sum of its ends, rounded up.
-3. If a free position lies strictly between hi and lo, the entry is written
-   PENDING there, its shadow word first (for a pair the even row's word holds
-   the low half and the odd row's word the high half). The position is the
-   first free one at or after the middle of the window when hi or lo exists,
-   and the first free one of the window when neither does. When no free
-   position lies at or after the middle, the last free position of the
-   window is taken.
-4. Otherwise, if the entry at lo may be moved, a down chain is built from it
-   by rule 6, with the larger of lo and hi as its inner limit.
-5. Otherwise, or when the down chain fails, if the entry at hi may be moved,
-   an up chain is built from it, with the smaller of hi and lo as its inner
-   limit.
-6. The candidate's shadow words are read and it is searched in overlap mode
+   hi lies before position 0 and a missing lo after position PSIZE - 1. The
+   window of the entry is the positions strictly between hi and lo.
+3. If the window holds a free position, the entry is written PENDING at the
+   free position of the window nearest its rank position, its shadow word
+   first (for a pair the even row's word holds the low half and the odd
+   row's word the high half).
+4. Otherwise the engine tries chains. A down chain starts from the entry at
+   lo when lo exists and may be moved, with the larger of lo and hi as its
+   inner limit. An up chain starts from the entry at hi when hi exists and
+   may be moved, with the smaller of hi and lo as its inner limit. The side
+   tried first is the nearer one: with dd the distance from lo to the first
+   free position after lo and du the distance from hi to the last free
+   position before hi (unbounded where there is none), the down chain comes
+   first when dd <= du. When the first chain fails or cannot start, the
+   other is tried.
+5. A candidate's shadow words are read and it is searched in overlap mode
    with its own priority and rule ID, leaving out the rows of its own rule.
-   Its bound is the first row after it that it overlaps in a down chain, or
-   the last row before it in an up chain. Its window is the free positions
-   strictly between its inner limit and its bound.
+   Its rank comes from the same search. Its bound is the first row after it
+   that it overlaps in a down chain, or the last row before it in an up
+   chain. Its window is the free positions strictly between its inner limit
+   and its bound.
 
-   a. If the window holds a free position, the candidate moves to the last
-      one in a down chain or the first one in an up chain.
+   a. If the window holds a free position, the candidate moves to the free
+      position of its window nearest its own rank position.
    b. Otherwise, if the bound holds an entry that may be moved, lies beyond
       the inner limit (after it in a down chain, before it in an up chain)
       and the chain holds fewer than CHAIN_DEPTH candidates, the candidate
@@ -191,40 +218,39 @@ entries one at a time as follows.
    reverse order of their search, each into the row that the move before it
    freed. That row was its bound, so the rows between are free of entries
    that it overlaps and no further search is needed. Step 2 is then
-   repeated without a new search.
-7. Otherwise the command ends with NO_SLOT. One RETIRE of the new version
-   frees the entries already written, and moves made are kept.
-8. A MOVE writes the destination VALID and frees the source in one slot,
+   repeated without a new search, and the entry is placed by step 3.
+6. When neither chain finds room, the command ends with NO_SLOT. One RETIRE
+   of the new version frees the entries already written, and moves made are
+   kept.
+7. A MOVE writes the destination VALID and frees the source in one slot,
    after the destination's shadow words. The source leaves OV and the
    destination joins MV, so an entry written later into the source is never
    taken for a candidate. P or F, whichever holds the source, loses it and
    gains the destination. Because every destination lies inside the moved
    entry's own window, every row that it passes holds no entry of another
    rule that it overlaps, so the move keeps every lookup result.
-9. An overlap search whose result reports a row in error in the profile's
+8. OV takes rows only from a search that reported no row in error. An
+   overlap search whose result reports a row in error in the profile's
    banks is repeated once ``ta_err_any`` is low, with ``ue_sc_repair_wait``
    held high while the engine waits. An uncorrectable shadow word of a
-   candidate ends the command with UNCORRECTABLE after the RETIRE of step 7.
+   candidate ends the command with UNCORRECTABLE after the RETIRE of step 6.
    A stacked candidate whose row has gone into error by the time it is to
    move waits in the same way. If its row is still in error once
    ``ta_err_any`` is low, it is poisoned and the command ends with NO_SLOT,
    and a hard fault ends it as in section 2.2, rule 6.
-10. Every decision is made between two slots. The overlap result is encoded
-    in two registered stages, and the start of the window's search (its
-    middle or its first position) is registered with hi and lo. The window
-    of free positions is encoded in two more stages, one encoder finding the
-    first free position from the start and one the last free position, and
-    the next candidate's shadow words are read while its window is
-    searched. A stacked candidate's shadow words are read while the move
-    ahead of it waits for its slot. The chain stack is a shift register of
-    CHAIN_DEPTH - 1 rows, and no step searches a RAM.
+9. Every decision is made between two slots, in the cycles given by the
+   Danube-ACL Microarchitecture, section 3.12.3, and no step searches a RAM.
+   The rank is a population count in two registered stages, the rank
+   position one multiply by SCALE, and the nearest free position comes from
+   two-stage first-one and last-one encoders on the window. The chain stack
+   is a shift register of CHAIN_DEPTH - 1 rows.
 
 The chain parameters and slot costs are listed below.
 
 .. csv-table::
    :header: Item, Value
 
-   CHAIN_DEPTH, "8 candidates in one chain (parameter of ``dnb_ue_place``)"
+   CHAIN_DEPTH, "32 candidates in one chain (parameter of ``dnb_ue_place``)"
    Placement without moves, "2 slots (search and row write)"
    Chain of k candidates that finds room, "2k slots (k searches and k moves)"
    Chain of k candidates that fails, "k slots (searches only)"
@@ -232,37 +258,28 @@ The chain parameters and slot costs are listed below.
 Only entries that may be moved are taken as candidates, and a moved entry
 leaves OV at its source and sits in a row of MV, so it is not taken again in
 the same command. A command therefore moves at most the number of entries
-that overlap its rule, however deep its chains are. The limit rests on OV
-and MV alone, and destinations do not depend on how many of the rule's
-entries are still to be placed. A NO_SLOT completion reports ENTRIES as zero
-and MOVES as the moves made.
+that overlap its rule, however deep its chains are. A NO_SLOT completion
+reports ENTRIES as zero and MOVES as the moves made.
 
-An entry with a neighbor is placed in the middle of its window, so free rows
-stay on both sides of it. A later rule whose priority falls between the
-entry and one of its neighbors then still finds a free position between them
-without a move. Taking the first free position after hi instead packs
-entries that overlap one another into one block, and a rule that falls
-inside the block must move up to CHAIN_DEPTH entries to reach a free row.
-An entry without a neighbor overlaps no entry in the profile, so its
-position orders it against nothing. It takes the first free position of the
-profile, which keeps such entries together at the start and leaves the free
-rows at the end, where down moves reach them. The entries of one rule share
-their neighbors, so they fill the window from its middle towards lo and
-then from the middle back towards hi.
+The guarantees below follow from these rules.
 
-A down move takes the last free position of its window, and an up move the
-first, so the moved entry goes as far from the new entry as its window
-allows, and the free rows that it passes stay on the side of the rule's
-later entries. Every other candidate of a chain moves only as far as the row
-of the candidate after it, so a run of overlapping entries shifts by one
-entry towards the room that was found and the other free rows stay where
-they were.
+1. An entry whose window holds a free position is placed without a move.
+2. A rule that overlaps no entry of the profile is placed whenever the
+   profile has as many free positions as the rule has entries, because the
+   window of each of its entries is the whole profile.
+3. A NO_SLOT leaves none of the rule's entries in the array, and the moves
+   that it made keep every lookup result.
+4. No entry moves twice in one command.
 
-A chain stops at an entry that the rule does not overlap and after
-CHAIN_DEPTH candidates. An insert between entries that overlap one another
-and sit in adjacent rows therefore still ends with NO_SLOT when the nearest
-free position lies beyond eight of them in both directions or behind such an
-entry, even when the profile has free rows elsewhere.
+Rank placement keeps the profile close to precedence order with the free
+positions spread through it, so a later rule whose precedence falls between
+two entries finds a free position between them without a move more often
+than with packing. Because only entries that the rule overlaps may move, an
+insert can still end in NO_SLOT while the profile has free positions. The
+smallest such case has X overlapping only p and f in adjacent positions,
+with q overlapping p directly before it and g overlapping f directly after
+it, and neither q nor g overlapping X. No legal move opens a position
+between p and f.
 
 4 Re-encoding
 =============

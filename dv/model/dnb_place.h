@@ -1,0 +1,75 @@
+/* =============================================================================
+ * dnb_place.h : placement model of the update engine, DPI-C entry points
+ * ============================================================================= */
+
+#ifndef DNB_PLACE_H
+#define DNB_PLACE_H
+
+#include "svdpi.h"
+
+/* -----------------------------------------------------------------------------
+ * Sizes and codes
+ * ----------------------------------------------------------------------------- */
+#define DNB_PM_MAX_ROWS     1024
+#define DNB_PM_ENTRY_WORDS  10      /* 320 bits of value or mask */
+
+/* Row states */
+#define DNB_PM_FREE         0
+#define DNB_PM_PENDING      1
+#define DNB_PM_VALID        2
+
+/* Bank binding, as BANK_BIND */
+#define DNB_PM_UNBOUND      0
+#define DNB_PM_IPV4         1
+#define DNB_PM_IPV6         2
+#define DNB_PM_EGRESS       3
+
+/* Outcome of one entry placement */
+#define DNB_PM_PLACED       0
+#define DNB_PM_NO_SLOT      1
+
+/* -----------------------------------------------------------------------------
+ * Geometry and binding
+ * ----------------------------------------------------------------------------- */
+/* Empties the array. chain_depth is CHAIN_DEPTH of the rules. */
+void dnb_pm_init(int banks, int rows, int chain_depth);
+
+/* Binds a bank, as a BANK_BIND write while the bank is empty */
+void dnb_pm_bind(int bank, int binding);
+
+/* -----------------------------------------------------------------------------
+ * Commands
+ * ----------------------------------------------------------------------------- */
+/* Starts the placement of a rule's entries under its new version. entries is
+ * E of the rules (pairs for IPv6). The scale is fixed here. */
+void dnb_pm_begin(int binding, int rule_id, int version, int priority, int entries);
+
+/* Places one entry (value and mask of 320 bits, mask bit one is don't-care,
+ * the high 160 bits zero unless IPv6). Returns DNB_PM_PLACED or
+ * DNB_PM_NO_SLOT. After a NO_SLOT the caller ends the command with
+ * dnb_pm_retire of the new version. */
+int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask);
+
+/* Moves made since dnb_pm_begin */
+int dnb_pm_moves(void);
+
+/* Broadcasts on every row whose rule ID and version match */
+void dnb_pm_commit(int rule_id, int version);
+void dnb_pm_retire(int rule_id, int version);
+void dnb_pm_swap(int rule_id, int new_version);
+
+/* In-place rewrite of the phase bit (key bit 0) of every row of a rule and
+ * version: pinned to phase (value phase, mask 0) or unpinned (mask 1) */
+void dnb_pm_pin(int rule_id, int version, int phase);
+void dnb_pm_unpin(int rule_id, int version);
+
+/* -----------------------------------------------------------------------------
+ * Layout
+ * ----------------------------------------------------------------------------- */
+/* State of a row (row = bank x rows + index), with its rule ID and version */
+int dnb_pm_row(int row, int *rule_id, int *version);
+
+/* Free positions of a binding (pairs for IPv6) */
+int dnb_pm_free(int binding);
+
+#endif
