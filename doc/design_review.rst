@@ -77,7 +77,10 @@ concrete cases through the plan step by step and reported only faults that
 they could show with a failing case. The plan was corrected for findings R1
 to R9 before RTL was written. A second review of the corrected plan worked
 further cases through the rule-management units and the reset sweep, and
-gave findings R10 to R14. Nothing was simulated in either review.
+gave findings R10 to R14. Nothing was simulated in either review. A third
+review worked cases through the rank placement rules and gave findings R16
+to R21, and it also lists R15, the placement fault of the plan that those
+rules replaced.
 
 Findings R10 to R13 are settled as rules in the Danube-ACL Rule Management
 Specification, which binds the rule-management units. Finding R14 is settled
@@ -137,3 +140,23 @@ listed below.
    R12, High, "After the phase flip the sequencer still reads the list in system memory to finish the rule table and retire old entries. An AXI error there strands the re-encode with the old entries in place and a rule table that names the old version. A later DELETE then retires the stale version and leaves the live entries matching.", "Step 4 stores the new version and encoding of each listed rule in pending fields of its rule table word. The steps after the flip use on-chip state only and issue no AXI read. Rule Management Specification, section 4.", "reencode_axi_error fails the completion write after the flip and requires the flip, an OK completion after RESTART and DELETEs that remove every listed rule. It counts buffer reads only from the STATUS poll that shows the flip, so a read in the cycles before that poll is missed. The sequencer's bound checker asserts that no buffer read is requested after the flip, in unit/rs and in every top-level test."
    R13, Medium, "DELETE clears the rule's counters after the drain, and hits that the host has not yet read are lost.", "DELETE keeps the counters and completes only after the last increment of a lookup that matched the rule. INSERT clears the counters of its rule ID before its COMMIT. Rule Management Specification, section 5.", "delete_counters, which also reads zero after an INSERT over unread counts. A clear made after the COMMIT instead of before it is caught only when a hit falls between the two and before the next read."
    R14, High, "A direct entry write accepted while the reset sweep runs is erased when the sweep reaches its row. The entry is then missing with no error reported.", "The command registers and BANK_BIND hold apb_pready low until the sweep ends, and the command then executes (Interface Specification, section 5.3).", "sweep_access, and sweep_check for the sweep itself"
+
+5 Findings on Rank Placement
+============================
+
+The findings on the placement rules of the Danube-ACL Rule Management
+Specification, section 3.2, were worked by hand, and the fill counts of R21
+were taken from a placement model of those rules written for the review and
+kept out of the project.
+
+.. csv-table::
+   :header: No., Severity, Failing case, Fix, Covered by
+   :widths: 5, 8, 32, 32, 23
+
+   R15, Medium, "X overlaps only p at position 4, which precedes it, and f at position 5, which follows it. q at position 3 overlaps p and g at position 6 overlaps f, and neither q nor g overlaps X. p cannot pass q, f cannot pass g, and q and g may not move because X does not overlap them. The insert is refused while the profile has free positions.", "Rank placement with spread free rows and deeper two-way chains, refusal a designed outcome, every command compared with a placement model.", No test yet
+   R16, High, "An upset in a row of rule Y turns a cared bit into a don't-care bit, so the overlap search of an entry of X reports the row as overlapping, together with the row error. If OV took the row, the scrubber would repair it and a later chain could move it, although X does not overlap Y. The command would then move more entries than X overlaps.", "OV takes rows only from an overlap search that reported no row in error, and such a search is repeated after the repair. Section 3.2, rule 8 states this.", No test yet
+   R17, Medium, "During a MODIFY of rule 7 a row of its old version is poisoned and stays VALID, because no broadcast changes it. If the search of a new entry of rule 7 took the row, the row could be lo of an empty window. A poisoned row may not move, so the MODIFY would end with NO_SLOT on a row of the version that it replaces.", "Rows of the rule's own ID that are not FREE, poisoned rows included, are left out of the search, of P and F, of OV and of the rank. Section 3.2, step 1 states this for every own row that is not FREE. The step should name poisoned rows.", No test yet
+   R18, High, "A profile has 16 positions. f is inserted first and placed at 8. a1, a2 and a3, each of higher precedence than the one before and none overlapping another rule, follow at 4, 7 and 10. X, between a3 and f in precedence, overlaps only a3 and f, so hi is 10 and lo is 8. SCALE is 209,715 and dd and du are both 1, so the down chain runs with inner limit 10. f overlaps no other entry and has rank 3, so it moves to its rank position 11. Step 2 then gives hi 10 and lo 11, and step 3 finds no free position, a case that the rules do not cover. The up chain fails in the same way, because a3 moves to 6 and position 7 holds a2. X fits if f moves to 12. One chain also cannot help when two entries of F lie before hi.", "When hi lies after lo, the inner limit of a down chain is the first free position after hi and that of an up chain the last free position before lo, and the chain does not start when that position does not exist. The chain then leaves that position free for the entry. When the window still holds no free position after a chain, step 4 is applied again to the new hi and lo.", No test yet
+   R19, High, "Section 3.2 defines OV as the rows that any overlap search of the command reported, which includes the searches of candidates in step 5. Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, g at 6 overlaps f but not X, and positions 7 to 15 are free. The search of f puts g into OV, so g may move. The chain pushes f, moves g to 13 and f to 6, and X takes 5. The INSERT moves two entries while X overlaps one, and g does not overlap X at all.", "OV holds only the rows that the searches of the rule's own entries (step 1) reported. The search of a candidate adds no row to OV.", No test yet
+   R20, Medium, "Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, and positions 6 to 15 are free. The search of X reports no row in error, and an upset then lands in the row of f before step 4 decides. f has a parity error and may not be moved, no up chain exists because hi is missing, and the INSERT ends with NO_SLOT. The scrubber would have repaired f within about two slots, after which f moves to 6 and X takes 5. A stacked candidate in the same state is waited for under rule 8.", "A parity error or illegal state delays a move and does not forbid it. Every candidate, stacked or not, whose row is in error when it is checked or when it is to move is waited for as in rule 8, and only poison or a hard fault keeps it from moving.", No test yet
+   R21, Medium, "Rules that all overlap one another are inserted in precedence order into an empty profile of 1,024 positions. Each must follow every earlier entry and takes the free position nearest its rank position (512, 768, 853, 896, 921 and onwards), so the entries crowd the end of the profile. Inserts 46 to 49 move 27, 29, 32 and 32 entries. The 50th ends with NO_SLOT with 975 positions free, because positions 989 to 1,023 hold 35 entries in a row and a chain of 32 candidates up from position 1,023 finds no free position. In reverse order the 49th insert is refused in the same way at the start of the profile. The first refusal is NO_SLOT and not TABLE_FULL, although every entry overlaps the new rule and may move.", "An entry whose window is open on one side is placed next to its overlapping neighbour on the other side (the free position nearest hi + 1, or lo - 1), and an entry with an open window on both sides at the free position nearest position 0. A chain candidate that has no bound moves to the free position of its window nearest that end of the profile. The rank position is kept for windows bounded on both sides. The choice must be checked with the placement model on loads in precedence order, in reverse order and in random order.", No test yet
