@@ -149,8 +149,10 @@ positions, so a bank that belongs to another profile lies between two
 neighbouring positions without adding to their distance.
 
 The engine keeps two 1,024-bit vectors for the command: OV, the rows that
-any of its overlap searches reported, and MV, the rows that hold entries it
-has moved. An entry may be moved when its row is in OV and not in MV and
+the searches of the rule's own entries (step 1) reported, and MV, the rows
+that hold entries it has moved. The search of a chain candidate (step 5)
+adds no row to OV. An entry may be moved when its row is in OV and not in MV
+and
 has no parity error, illegal state or poison (both rows for a pair).
 
 Every new or moved entry is placed by rank. Its rank r is the number of the
@@ -178,7 +180,8 @@ The engine places the rule's entries one at a time as follows.
 1. The entry is searched in overlap mode with its value and mask, the rule's
    priority and rule ID as precedence, the profile's banks and the pair flag
    for IPv6. Rows that carry the rule's own ID and are not FREE (the old
-   version during a MODIFY and the entries already written) are left out.
+   version during a MODIFY, its poisoned rows included, and the entries
+   already written) are left out.
    The rows left are split into P, those that precede the entry, and F,
    those that follow it, and are added to OV.
 2. hi is the last position in P and lo the first position in F. A missing
@@ -197,6 +200,10 @@ The engine places the rule's entries one at a time as follows.
    position before hi (unbounded where there is none), the down chain comes
    first when dd <= du. When the first chain fails or cannot start, the
    other is tried.
+   When hi lies after lo, the inner limit of a down chain is instead the
+   first free position after hi and that of an up chain the last free
+   position before lo. Such a chain does not start when that position does
+   not exist, and it leaves that position free for the entry.
 5. A candidate's shadow words are read and it is searched in overlap mode
    with its own priority and rule ID, leaving out the rows of its own rule.
    Its rank comes from the same search. Its bound is the first row after it
@@ -218,7 +225,9 @@ The engine places the rule's entries one at a time as follows.
    reverse order of their search, each into the row that the move before it
    freed. That row was its bound, so the rows between are free of entries
    that it overlaps and no further search is needed. Step 2 is then
-   repeated without a new search, and the entry is placed by step 3.
+   repeated without a new search. If the window holds a free position, the
+   entry is placed by step 3, and otherwise step 4 is applied again to the
+   new hi and lo.
 6. When neither chain finds room, the command ends with NO_SLOT. One RETIRE
    of the new version frees the entries already written, and moves made are
    kept.
@@ -229,7 +238,7 @@ The engine places the rule's entries one at a time as follows.
    gains the destination. Because every destination lies inside the moved
    entry's own window, every row that it passes holds no entry of another
    rule that it overlaps, so the move keeps every lookup result.
-8. OV takes rows only from a search that reported no row in error. An
+8. OV takes rows only from a step 1 search that reported no row in error. An
    overlap search whose result reports a row in error in the profile's
    banks is repeated once ``ta_err_any`` is low, with ``ue_sc_repair_wait``
    held high while the engine waits. An uncorrectable shadow word of a
@@ -254,6 +263,7 @@ The chain parameters and slot costs are listed below.
    Placement without moves, "2 slots (search and row write)"
    Chain of k candidates that finds room, "2k slots (k searches and k moves)"
    Chain of k candidates that fails, "k slots (searches only)"
+   SCALE, "27 cycles of the divider at the start of a command, while the expansion runs"
 
 Only entries that may be moved are taken as candidates, and a moved entry
 leaves OV at its source and sits in a row of MV, so it is not taken again in
