@@ -263,7 +263,7 @@ The chain parameters and slot costs are listed below.
    Placement without moves, "2 slots (search and row write)"
    Chain of k candidates that finds room, "2k slots (k searches and k moves)"
    Chain of k candidates that fails, "k slots (searches only)"
-   SCALE, "27 cycles of the divider at the start of a command, while the expansion runs"
+   SCALE, "27 cycles of the divider before the first placement of a command"
 
 Only entries that may be moved are taken as candidates, and a moved entry
 leaves OV at its source and sits in a row of MV, so it is not taken again in
