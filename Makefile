@@ -338,9 +338,9 @@ formal:
 	  log=$(FORMAL_DIR)/sim_$$seed.log; rc=0; \
 	  timeout $(TEST_TIMEOUT) $(SIM) -f formal/dnb_fv.f formal/tb_fv.sv --top tb_fv --seed $$seed \
 	    +CYCLES=$(FORMAL_CYCLES) > $$log 2>&1 || rc=$$?; \
-	  if (( rc == 0 )) && grep -q '^binding' $$log; then \
+	  if (( rc == 0 )) && grep -q '^binding' $$log && grep -q '^placement' $$log; then \
 	    echo "simulation seed $$seed: passed"; \
-	    grep -A1 '^binding' $$log | sed 's/^/  /'; \
+	    grep -A1 -E '^(binding|placement)' $$log | sed 's/^/  /'; \
 	  else \
 	    failed=$$((failed + 1)); \
 	    echo "simulation seed $$seed: FAILED, exit $$rc ($$log)"; \

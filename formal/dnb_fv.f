@@ -14,3 +14,5 @@ formal/dnb_fv_table.sv
 formal/dnb_fv_free.sv
 formal/dnb_fv_grant.sv
 formal/dnb_fv_progress.sv
+formal/dnb_fv_place_env.sv
+formal/dnb_fv_place_table.sv

@@ -5,9 +5,12 @@
 [tasks]
 table_order table bmc order
 table_count table bmc count
-slot_bmc slot bmc
-free_prove free prove
-grant_prove grant prove
+slot_bmc slot bmc zinit
+free_prove free prove zinit
+grant_prove grant prove zinit
+place_order place pbmc porder
+place_count place pbmc pcount
+place_reach place reach
 
 [options]
 bmc: mode bmc
@@ -19,9 +22,14 @@ slot: depth 60
 slot: assume_early off
 prove: mode prove
 prove: depth 12
+place: depth 100
+reach: mode cover
+pbmc: mode bmc
 
 [engines]
 bmc: abc bmc3
+reach: smtbmc yices
+pbmc: smtbmc yices
 prove: smtbmc yices
 
 [script]
@@ -30,6 +38,9 @@ count: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_src.f --top dnb_fv_tabl
 slot: read_slang -D FORMAL -D COUNT_ONLY -D SLOT_ONLY -D FROM_RESET -I . -F dnb_fv_src.f --top dnb_fv_table
 free: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_free
 grant: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_grant
+porder: read_slang -D FORMAL -D ORDER_ONLY -I . -F dnb_fv_src.f --top dnb_fv_place_table
+pcount: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_src.f --top dnb_fv_place_table
+reach: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_place_table
 prep -flatten
 memory_map -formal
 opt -full
@@ -39,7 +50,7 @@ opt -fast
 # zero, the state that the sweeps leave. The table proofs leave them free and
 # constrain the start table by assumptions instead. Undefined values left by
 # out-of-range selects become free inputs.
-~table: setundef -zero -init
+zinit: setundef -zero -init
 setundef -anyseq
 opt -fast
 
@@ -74,3 +85,5 @@ dnb_fv_table.sv
 dnb_fv_free.sv
 dnb_fv_grant.sv
 dnb_fv_progress.sv
+dnb_fv_place_env.sv
+dnb_fv_place_table.sv

@@ -26,3 +26,5 @@ dnb_fv_table.sv
 dnb_fv_free.sv
 dnb_fv_grant.sv
 dnb_fv_progress.sv
+dnb_fv_place_env.sv
+dnb_fv_place_table.sv

@@ -11,6 +11,7 @@ module tb_fv;
   logic              clk = 1'b0;
   logic              rst_n = 1'b0;
   logic [STIM_W-1:0] stim = '0;
+  logic [      63:0] place_stim = '0;
 
   int                cycles = 20000;
 
@@ -28,6 +29,15 @@ module tb_fv;
       .clk  (clk),
       .rst_n(rst_n),
       .stim (stim)
+  );
+
+  dnb_fv_place_table #(
+      .STIM_W    (64),
+      .FREE_START(1'b0)
+  ) u_place (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .stim (place_stim)
   );
 
   dnb_fv_free #(
@@ -102,6 +112,30 @@ module tb_fv;
     return pick;
   endfunction
 
+  // Placement harness: ternary entries of 8 bits a half with about five
+  // don't-care bits, so that most pairs overlap and moves are common
+  function automatic logic [63:0] next_place_stim(input logic [3:0] binding);
+    logic [63:0] pick;
+    logic [15:0] mask;
+    int          roll;
+    pick       = '0;
+    pick[0]    = $urandom_range(99) < 40;
+    roll       = $urandom_range(99);
+    pick[2:1]  = (roll < 50) ? 2'd0 : (roll < 75) ? 2'd1 : 2'd2;
+    pick[4:3]  = 2'($urandom_range(3));
+    pick[6:5]  = 2'($urandom_range(2));
+    pick[8:7]  = 2'($urandom_range(3));
+    pick[10:9] = ($urandom_range(3) == 0) ? 2'($urandom_range(3)) : 2'($urandom_range(1));
+    for (int bit_index = 0; bit_index < 16; bit_index++) mask[bit_index] = $urandom_range(99) < 65;
+    pick[26:11] = 16'($urandom) & ~mask;
+    pick[42:27] = mask;
+    pick[43]    = $urandom_range(1);
+    pick[44]    = $urandom_range(9) < 7;
+    pick[48:45] = binding;
+    pick[63:49] = 15'($urandom);
+    return pick;
+  endfunction
+
   // ===========================================================================
   // Completion counts
   // ===========================================================================
@@ -137,11 +171,41 @@ module tb_fv;
     end
   end
 
+  int place_commands;
+  int place_ok;
+  int place_refused;
+  int place_moves;
+  int place_moved_commands;
+  int place_age;
+  int place_shortest_moved;
+
+  always @(posedge clk) begin
+    if (rst_n && u_place.u_env.cmd_take) place_age = 0;
+    else place_age++;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_place.u_env.cmd_end) begin
+      place_commands++;
+      if (u_place.u_env.cmd_failed_q) place_refused++;
+      else place_ok++;
+      if (u_place.u_env.cmd_op_q != 2'd1) begin
+        place_moves += int'(u_place.u_env.pl_moves);
+        if (!u_place.u_env.cmd_failed_q && u_place.u_env.pl_moves != 0) begin
+          place_moved_commands++;
+          if (place_shortest_moved == 0 || place_age < place_shortest_moved) place_shortest_moved = place_age;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Run
   // ===========================================================================
   initial begin
     logic [3:0] binding;
+    logic [3:0] place_binding;
+    int         place_roll;
     void'($value$plusargs("CYCLES=%d", cycles));
     case ($urandom_range(4))
       0: binding = 4'b0101;
@@ -151,13 +215,23 @@ module tb_fv;
       default: binding = 4'b0001;
     endcase
 
+    place_roll = $urandom_range(3);
+    case (place_roll)
+      0: place_binding = 4'b0101;
+      1: place_binding = 4'b1010;
+      2: place_binding = 4'b1101;
+      default: place_binding = 4'b0001;
+    endcase
+
     repeat (3) @(posedge clk);
     stim <= next_stim(binding);
+    place_stim <= next_place_stim(place_binding);
     @(posedge clk);
     rst_n <= 1'b1;
     repeat (cycles) begin
       @(posedge clk);
       stim <= next_stim(binding);
+      place_stim <= next_place_stim(place_binding);
     end
 
     $display("binding %b, %0d commands: %0d OK (%0d INSERT, %0d DELETE, %0d MODIFY), %0d MALFORMED,",
@@ -167,6 +241,13 @@ module tb_fv;
              done[DNB_CS_TABLE_FULL], done[DNB_CS_NO_SLOT], done[DNB_CS_NOT_FOUND],
              done[DNB_CS_EXISTS], moves, longest);
     $display("  shortest command with a move %0d cycles", shortest_moved);
+    $display("placement binding %b, %0d commands: %0d OK, %0d NO_SLOT, %0d moves, %0d commands with moves,",
+             u_place.u_env.bind_q, place_commands, place_ok, place_refused, place_moves,
+             place_moved_commands);
+    $display("  shortest command with a move %0d cycles", place_shortest_moved);
+    if (place_moved_commands == 0) begin
+      $error("no placement command moved an entry, so the placement properties were not exercised");
+    end
     if (inserts_ok == 0 || deletes_ok == 0) begin
       $error("no rule was inserted and deleted, so the properties were not exercised");
     end

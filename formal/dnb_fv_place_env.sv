@@ -1,0 +1,779 @@
+// =============================================================================
+// dnb_fv_place_env.sv : placement and array under a command driver
+// =============================================================================
+
+module dnb_fv_place_env #(
+    parameter int STIM_W     = 64,
+    parameter bit FREE_START = 1'b0
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [STIM_W-1:0] stim
+);
+
+  `include "dnb_params.vh"
+  `include "dnb_entry_defs.vh"
+  `include "dnb_key_defs.vh"
+
+  // ===========================================================================
+  // Proof size
+  // ===========================================================================
+  localparam int BANKS = 2;
+  localparam int ROWS = 4;
+  localparam int KEY_W = 8;
+  localparam int ENTRIES = BANKS * ROWS;
+  localparam int AW = $clog2(ENTRIES);
+  localparam int VALUE_W = 2 * KEY_W;
+  localparam int CONTENT_W = 2 * KEY_W + DNB_PRI_W + DNB_RID_W + 1;
+
+  // Rule IDs 0 to 3, priorities 0 to 3, up to four entries a rule
+  localparam int RULES = 4;
+  localparam int RULE_AW = 2;
+  localparam int PRI_USED = 2;
+  localparam int COUNT_W = 4;
+
+  // Completion codes of the placement
+  localparam logic [1:0] PL_OK = 2'd0;
+  localparam logic [1:0] PL_NO_SLOT = 2'd1;
+
+  // ===========================================================================
+  // Stimulus fields
+  // ===========================================================================
+  wire                 pick_valid = stim[0];
+  wire [          1:0] pick_opcode = stim[2:1];
+  wire [  RULE_AW-1:0] pick_rule = stim[4:3];
+  wire [          1:0] pick_profile = stim[6:5];
+  wire [ PRI_USED-1:0] pick_priority = stim[8:7];
+  wire [          1:0] pick_entries = stim[10:9];
+  wire [  VALUE_W-1:0] pick_value = stim[26:11];
+  wire [  VALUE_W-1:0] pick_mask = stim[42:27];
+  wire                 pick_grant = stim[43];
+  wire                 pick_go = stim[44];
+  wire [          3:0] pick_bind = stim[48:45];
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire [STIM_W-1:0] stim_unused = stim;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Registers that hold the start table are left without reset in a free
+  // start, so the prover picks their first values.
+  wire table_rst_n = FREE_START ? 1'b1 : rst_n;
+
+  // ===========================================================================
+  // Bank binding
+  // ===========================================================================
+  // The binding is taken from the stimulus once after reset, and an IPv6
+  // code on one bank only becomes IPv4.
+  logic [3:0] bind_q;
+  logic       bind_set_q;
+  logic [3:0] bind_legal;
+
+  always_comb begin
+    bind_legal = pick_bind;
+    if ((pick_bind[1:0] == DNB_BIND_IPV6) != (pick_bind[3:2] == DNB_BIND_IPV6)) begin
+      if (pick_bind[1:0] == DNB_BIND_IPV6) bind_legal[1:0] = DNB_BIND_IPV4;
+      if (pick_bind[3:2] == DNB_BIND_IPV6) bind_legal[3:2] = DNB_BIND_IPV4;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_set_q <= 1'b0;
+    end else begin
+      bind_set_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!bind_set_q) bind_q <= bind_legal;
+  end
+
+  wire bind_ok = (bind_q[1:0] == DNB_BIND_IPV6) == (bind_q[3:2] == DNB_BIND_IPV6);
+
+  function automatic logic [1:0] bind_of(input int entry);
+    return bind_q[2*(entry/ROWS)+:2];
+  endfunction
+
+  function automatic logic [BANKS-1:0] banks_of(input logic [1:0] profile);
+    logic [BANKS-1:0] banks;
+    for (int bank = 0; bank < BANKS; bank++) banks[bank] = bind_q[2*bank+:2] == profile + 2'd1;
+    return banks;
+  endfunction
+
+  // ===========================================================================
+  // Nets
+  // ===========================================================================
+  logic                           pl_clear;
+  logic                           pl_place;
+  logic                           pl_bcast;
+  logic                           pl_done;
+  logic [                    1:0] pl_status;
+  logic [                   15:0] pl_moves;
+  logic                           pl_idle;
+
+  logic                           ue_ms_req;
+  logic [           DNB_OP_W-1:0] ue_ms_op;
+  logic [                 AW-1:0] ue_ms_row;
+  logic [                 AW-1:0] ue_ms_src_row;
+  logic [            VALUE_W-1:0] ue_ms_value;
+  logic [            VALUE_W-1:0] ue_ms_mask;
+  logic [          DNB_PRI_W-1:0] ue_ms_priority;
+  logic [          DNB_RID_W-1:0] ue_ms_rule_id;
+  logic                           ue_ms_version;
+  logic                           ue_ms_poison;
+  logic [        DNB_STATE_W-1:0] ue_ms_state;
+  logic [              BANKS-1:0] ue_ms_bank_en;
+  logic                           ue_ms_pair;
+  logic                           ms_ue_gnt;
+  logic                           ms_ue_rsp_valid;
+
+  logic [           DNB_OP_W-1:0] ms_ta_op;
+  logic [                 AW-1:0] ms_ta_row;
+  logic [                 AW-1:0] ms_ta_src_row;
+  logic [            VALUE_W-1:0] ms_ta_value;
+  logic [            VALUE_W-1:0] ms_ta_mask;
+  logic [          DNB_PRI_W-1:0] ms_ta_priority;
+  logic [          DNB_RID_W-1:0] ms_ta_rule_id;
+  logic                           ms_ta_version;
+  logic                           ms_ta_poison;
+  logic [        DNB_STATE_W-1:0] ms_ta_state;
+  logic [              BANKS-1:0] ms_ta_bank_en;
+  logic                           ms_ta_pair;
+
+  logic [            ENTRIES-1:0] ta_ovl_hit;
+  logic [            ENTRIES-1:0] ta_ovl_prec;
+  logic                           ta_ovl_err;
+  logic                           ta_err_any;
+  logic [            ENTRIES-1:0] ta_row_free;
+  logic [  ENTRIES*DNB_RID_W-1:0] ta_row_rule_id;
+  logic [            ENTRIES-1:0] ta_row_version;
+  logic [            ENTRIES-1:0] ta_row_error;
+  logic [            ENTRIES-1:0] ta_row_fault;
+  logic [ENTRIES*DNB_STATE_W-1:0] ta_row_state;
+
+  logic                           ue_ss_req;
+  logic                           ue_ss_we;
+  logic [                 AW-1:0] ue_ss_addr;
+  logic [          CONTENT_W-1:0] ue_ss_wdata;
+  logic                           ss_ue_rvalid;
+  logic [          CONTENT_W-1:0] ss_ue_rdata;
+
+  // ===========================================================================
+  // Command driver
+  // ===========================================================================
+  // The driver stands for the engine. It takes a command from the stimulus
+  // when it is idle, places the rule's entries one at a time, and commits,
+  // swaps or retires with one broadcast. Each placement and broadcast starts
+  // in any cycle from the one the engine could use on, so every spacing
+  // that the engine gives is included.
+  localparam logic [2:0] D_IDLE = 3'd0;
+  localparam logic [2:0] D_PLACE = 3'd1;
+  localparam logic [2:0] D_PLACE_WAIT = 3'd2;
+  localparam logic [2:0] D_BCAST = 3'd3;
+  localparam logic [2:0] D_BCAST_WAIT = 3'd4;
+
+  localparam logic [1:0] OP_INSERT = 2'd0;
+  localparam logic [1:0] OP_DELETE = 2'd1;
+  localparam logic [1:0] OP_MODIFY = 2'd2;
+
+  logic [          2:0] drv_state;
+  logic [          1:0] cmd_op_q;
+  logic [  RULE_AW-1:0] cmd_rule_q;
+  logic [          1:0] cmd_profile_q;
+  logic [ PRI_USED-1:0] cmd_priority_q;
+  logic                 cmd_version_q;
+  logic [  COUNT_W-1:0] cmd_entries_q;
+  logic [  COUNT_W-1:0] cmd_placed_q;
+  logic                 cmd_failed_q;
+  logic [  VALUE_W-1:0] ent_value_q;
+  logic [  VALUE_W-1:0] ent_mask_q;
+  logic [DNB_OP_W-1:0]  bcast_op_q;
+  logic                 bcast_version_q;
+
+  // Rule ledger: the driver's record of every rule, as the rule table holds it
+  logic [RULES-1:0]     live_q;
+  logic [RULES-1:0]     version_q;
+  logic [        1:0]   profile_q [RULES];
+  logic [PRI_USED-1:0]  priority_q[RULES];
+  logic [ COUNT_W-1:0]  count_q   [RULES];
+
+  // Free positions of a profile, a pair counting once
+  function automatic logic [COUNT_W-1:0] free_of(input logic [1:0] profile);
+    logic [COUNT_W-1:0] free;
+    free = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (bind_of(entry) == profile + 2'd1) begin
+        if (profile + 2'd1 != DNB_BIND_IPV6) begin
+          free = free + COUNT_W'(ta_row_free[entry]);
+        end else if ((entry / ROWS) % 2 == 0) begin
+          free = free + COUNT_W'(ta_row_free[entry] & ta_row_free[entry+ROWS]);
+        end
+      end
+    end
+    return free;
+  endfunction
+
+  // Command decode, with the engine's refusals of a rule that is unknown or
+  // already in use, a profile without banks and too few free positions
+  wire [COUNT_W-1:0] pick_count = COUNT_W'(pick_entries) + 1'b1;
+  wire [        1:0] new_profile = (pick_opcode == OP_MODIFY) ? profile_q[pick_rule] : pick_profile;
+  wire               is_delete = pick_opcode == OP_DELETE;
+  wire               is_modify = pick_opcode == OP_MODIFY;
+  wire               pick_legal = is_delete ? live_q[pick_rule]
+                                : is_modify ? live_q[pick_rule] && free_of(new_profile) >= pick_count
+                                : !live_q[pick_rule] && pick_profile != 2'd3 && banks_of(pick_profile) != '0
+                                  && free_of(pick_profile) >= pick_count;
+
+  wire ready;
+  wire cmd_take = ready && (drv_state == D_IDLE) && pick_valid && pick_legal;
+  wire pair = cmd_profile_q + 2'd1 == DNB_BIND_IPV6;
+  wire [VALUE_W-1:0] half_keep = pair ? '1 : {{KEY_W{1'b0}}, {KEY_W{1'b1}}};
+
+  assign pl_clear = cmd_take;
+  assign pl_place = (drv_state == D_PLACE) && pl_idle && pick_go;
+  assign pl_bcast = (drv_state == D_BCAST) && pl_idle && pick_go;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drv_state       <= D_IDLE;
+      cmd_op_q        <= OP_INSERT;
+      cmd_rule_q      <= '0;
+      cmd_profile_q   <= '0;
+      cmd_priority_q  <= '0;
+      cmd_version_q   <= 1'b0;
+      cmd_entries_q   <= '0;
+      cmd_placed_q    <= '0;
+      cmd_failed_q    <= 1'b0;
+      ent_value_q     <= '0;
+      ent_mask_q      <= '0;
+      bcast_op_q      <= DNB_OP_NOP;
+      bcast_version_q <= 1'b0;
+    end else begin
+      case (drv_state)
+        D_IDLE: begin
+          if (cmd_take) begin
+            cmd_op_q       <= pick_opcode == 2'd3 ? OP_INSERT : pick_opcode;
+            cmd_rule_q     <= pick_rule;
+            cmd_profile_q  <= new_profile;
+            cmd_priority_q <= pick_priority;
+            cmd_entries_q  <= pick_count;
+            cmd_placed_q   <= '0;
+            cmd_failed_q   <= 1'b0;
+            cmd_version_q  <= ~version_q[pick_rule];
+            ent_value_q    <= pick_value;
+            ent_mask_q     <= pick_mask;
+            if (is_delete) begin
+              drv_state       <= D_BCAST;
+              bcast_op_q      <= DNB_OP_RETIRE;
+              bcast_version_q <= version_q[pick_rule];
+            end else begin
+              drv_state <= D_PLACE;
+            end
+          end
+        end
+
+        D_PLACE: begin
+          if (pl_place) drv_state <= D_PLACE_WAIT;
+        end
+
+        D_PLACE_WAIT: begin
+          if (pl_done) begin
+            if (pl_status == PL_OK) begin
+              cmd_placed_q <= cmd_placed_q + 1'b1;
+              ent_value_q  <= pick_value;
+              ent_mask_q   <= pick_mask;
+              if (cmd_placed_q + 1'b1 == cmd_entries_q) begin
+                drv_state       <= D_BCAST;
+                bcast_op_q      <= (cmd_op_q == OP_MODIFY) ? DNB_OP_SWAP : DNB_OP_COMMIT;
+                bcast_version_q <= cmd_version_q;
+              end else begin
+                drv_state <= D_PLACE;
+              end
+            end else begin
+              // Rollback of the rule's own entries
+              drv_state       <= D_BCAST;
+              cmd_failed_q    <= 1'b1;
+              bcast_op_q      <= DNB_OP_RETIRE;
+              bcast_version_q <= cmd_version_q;
+            end
+          end
+        end
+
+        D_BCAST: begin
+          if (pl_bcast) drv_state <= D_BCAST_WAIT;
+        end
+
+        D_BCAST_WAIT: begin
+          if (pl_done) drv_state <= D_IDLE;
+        end
+
+        default: drv_state <= D_IDLE;
+      endcase
+    end
+  end
+
+  wire cmd_end = (drv_state == D_BCAST_WAIT) && pl_done;
+
+  // Ledger update when the broadcast of a command completes
+  always_ff @(posedge clk or negedge table_rst_n) begin
+    if (!table_rst_n) begin
+      live_q    <= '0;
+      version_q <= '0;
+      for (int rule = 0; rule < RULES; rule++) begin
+        profile_q[rule]  <= '0;
+        priority_q[rule] <= '0;
+        count_q[rule]    <= '0;
+      end
+    end else if (cmd_end && !cmd_failed_q) begin
+      if (cmd_op_q == OP_DELETE) begin
+        live_q[cmd_rule_q]  <= 1'b0;
+        count_q[cmd_rule_q] <= '0;
+      end else begin
+        live_q[cmd_rule_q]     <= 1'b1;
+        version_q[cmd_rule_q]  <= cmd_version_q;
+        profile_q[cmd_rule_q]  <= cmd_profile_q;
+        priority_q[cmd_rule_q] <= cmd_priority_q;
+        count_q[cmd_rule_q]    <= cmd_entries_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Placement
+  // ===========================================================================
+  dnb_ue_place #(
+      .BANKS(BANKS),
+      .ROWS (ROWS),
+      .KEY_W(KEY_W)
+  ) u_place (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pl_clear           (pl_clear),
+      .pl_place           (pl_place),
+      .pl_bcast           (pl_bcast),
+      .pl_purge           (1'b0),
+      .pl_bcast_op        (bcast_op_q),
+      .pl_bcast_version   (bcast_version_q),
+      .pl_value           (ent_value_q & half_keep),
+      .pl_mask            (ent_mask_q & half_keep),
+      .pl_priority        (DNB_PRI_W'(cmd_priority_q)),
+      .pl_rule_id         (DNB_RID_W'(cmd_rule_q)),
+      .pl_version         (cmd_version_q),
+      .pl_pair            (pair),
+      .pl_bank_en         (banks_of(cmd_profile_q)),
+      .pl_done            (pl_done),
+      .pl_status          (pl_status),
+      .pl_moves           (pl_moves),
+      .pl_idle            (pl_idle),
+      .ue_sc_repair_wait  (),
+      .sc_ue_hard_fault   (1'b0),
+      .ta_ovl_hit         (ta_ovl_hit),
+      .ta_ovl_prec        (ta_ovl_prec),
+      .ta_ovl_err         (ta_ovl_err),
+      .ta_err_any         (ta_err_any),
+      .ta_row_free        (ta_row_free),
+      .ta_row_rule_id     (ta_row_rule_id),
+      .ta_row_error       (ta_row_error),
+      .ue_ms_req          (ue_ms_req),
+      .ue_ms_op           (ue_ms_op),
+      .ue_ms_row          (ue_ms_row),
+      .ue_ms_src_row      (ue_ms_src_row),
+      .ue_ms_value        (ue_ms_value),
+      .ue_ms_mask         (ue_ms_mask),
+      .ue_ms_priority     (ue_ms_priority),
+      .ue_ms_rule_id      (ue_ms_rule_id),
+      .ue_ms_version      (ue_ms_version),
+      .ue_ms_poison       (ue_ms_poison),
+      .ue_ms_state        (ue_ms_state),
+      .ue_ms_bank_en      (ue_ms_bank_en),
+      .ue_ms_pair         (ue_ms_pair),
+      .ms_ue_gnt          (ms_ue_gnt),
+      .ms_ue_rsp_valid    (ms_ue_rsp_valid),
+      .ue_ss_req          (ue_ss_req),
+      .ue_ss_we           (ue_ss_we),
+      .ue_ss_addr         (ue_ss_addr),
+      .ue_ss_wdata        (ue_ss_wdata),
+      .ss_ue_ack          (ue_ss_req),
+      .ss_ue_rvalid       (ss_ue_rvalid),
+      .ss_ue_rdata        (ss_ue_rdata),
+      .ss_ue_uncorrectable(1'b0)
+  );
+
+  // ===========================================================================
+  // Slot model
+  // ===========================================================================
+  // A request is granted in any cycle that the stimulus picks, the operation
+  // reaches the array from a register in the next cycle and the response
+  // follows one cycle later, as in the scheduler. The scheduler grants only
+  // in the slot of each frame and may give slots to the scrubber, so every
+  // grant it makes is one of these. From reset the model first writes every
+  // row FREE with zero contents, as the scheduler's sweep does.
+  logic          sweep_q;
+  logic          sweep_tail_q;
+  logic [AW-1:0] sweep_row_q;
+  logic          slot_q;
+
+  assign ready     = bind_set_q && !sweep_q && !sweep_tail_q;
+  assign ms_ue_gnt = ue_ms_req && pick_grant && ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q         <= !FREE_START;
+      sweep_tail_q    <= 1'b0;
+      sweep_row_q     <= '0;
+      slot_q          <= 1'b0;
+      ms_ue_rsp_valid <= 1'b0;
+      ms_ta_op        <= DNB_OP_NOP;
+      ms_ta_row       <= '0;
+      ms_ta_src_row   <= '0;
+      ms_ta_value     <= '0;
+      ms_ta_mask      <= '0;
+      ms_ta_priority  <= '0;
+      ms_ta_rule_id   <= '0;
+      ms_ta_version   <= 1'b0;
+      ms_ta_poison    <= 1'b0;
+      ms_ta_state     <= DNB_ST_FREE;
+      ms_ta_bank_en   <= '0;
+      ms_ta_pair      <= 1'b0;
+    end else if (sweep_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == AW'(ENTRIES - 1)) sweep_q <= 1'b0;
+      sweep_tail_q <= 1'b1;
+      ms_ta_op     <= DNB_OP_WRITE;
+      ms_ta_row    <= sweep_row_q;
+    end else begin
+      sweep_tail_q    <= 1'b0;
+      slot_q          <= ms_ue_gnt;
+      ms_ue_rsp_valid <= slot_q;
+      ms_ta_op        <= ms_ue_gnt ? ue_ms_op : DNB_OP_NOP;
+      ms_ta_row       <= ue_ms_row;
+      ms_ta_src_row   <= ue_ms_src_row;
+      ms_ta_value     <= ue_ms_value;
+      ms_ta_mask      <= ue_ms_mask;
+      ms_ta_priority  <= ue_ms_priority;
+      ms_ta_rule_id   <= ue_ms_rule_id;
+      ms_ta_version   <= ue_ms_version;
+      ms_ta_poison    <= ue_ms_poison;
+      ms_ta_state     <= ue_ms_state;
+      ms_ta_bank_en   <= ue_ms_bank_en;
+      ms_ta_pair      <= ue_ms_pair;
+    end
+  end
+
+  // ===========================================================================
+  // Ternary array, no lookups
+  // ===========================================================================
+  // verilator lint_off PINCONNECTEMPTY
+  dnb_ta_array #(
+      .BANKS(BANKS),
+      .ROWS (ROWS),
+      .KEY_W(KEY_W)
+  ) u_ta (
+      .clk             (clk),
+      .rst_n           (table_rst_n),
+      .kb_ta_key_s2    ({BANKS * KEY_W{1'b0}}),
+      .kb_ta_bank_en_s2({BANKS{1'b0}}),
+      .kb_ta_pair_s2   (1'b0),
+      .ta_hit_s3       (),
+      .ta_pair_s3      (),
+      .ta_row_rule_id  (ta_row_rule_id),
+      .ta_row_version  (ta_row_version),
+      .ta_row_error    (ta_row_error),
+      .ta_row_fault    (ta_row_fault),
+      .ta_row_free     (ta_row_free),
+      .ta_row_state    (ta_row_state),
+      .ta_bank_empty   (),
+      .ta_err_any      (ta_err_any),
+      .ms_ta_op        (ms_ta_op),
+      .ms_ta_row       (ms_ta_row),
+      .ms_ta_src_row   (ms_ta_src_row),
+      .ms_ta_value     (ms_ta_value),
+      .ms_ta_mask      (ms_ta_mask),
+      .ms_ta_priority  (ms_ta_priority),
+      .ms_ta_rule_id   (ms_ta_rule_id),
+      .ms_ta_version   (ms_ta_version),
+      .ms_ta_poison    (ms_ta_poison),
+      .ms_ta_state     (ms_ta_state),
+      .ms_ta_bank_en   (ms_ta_bank_en),
+      .ms_ta_pair      (ms_ta_pair),
+      .ta_rsp_valid    (),
+      .ta_rd_value     (),
+      .ta_rd_mask      (),
+      .ta_rd_priority  (),
+      .ta_rd_rule_id   (),
+      .ta_rd_version   (),
+      .ta_rd_poison    (),
+      .ta_rd_state     (),
+      .ta_rd_parity_err(),
+      .ta_ovl_hit      (ta_ovl_hit),
+      .ta_ovl_prec     (ta_ovl_prec),
+      .ta_ovl_err      (ta_ovl_err)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ===========================================================================
+  // Shadow store model
+  // ===========================================================================
+  // The engine port of the store: ack in the request cycle, read data two
+  // cycles later, no check bits. The engine has the first claim on the port,
+  // so it never waits.
+  logic [CONTENT_W-1:0] shadow_q[ENTRIES];
+  logic [          1:0] ss_read_q;
+  logic [CONTENT_W-1:0] ss_data_q[2];
+
+  assign ss_ue_rvalid = ss_read_q[1];
+  assign ss_ue_rdata  = ss_data_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_read_q    <= 2'b00;
+      ss_data_q[0] <= '0;
+      ss_data_q[1] <= '0;
+    end else begin
+      ss_read_q    <= {ss_read_q[0], ue_ss_req && !ue_ss_we};
+      ss_data_q[0] <= shadow_q[ue_ss_addr];
+      ss_data_q[1] <= ss_data_q[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge table_rst_n) begin
+    if (!table_rst_n) begin
+      for (int entry = 0; entry < ENTRIES; entry++) shadow_q[entry] <= '0;
+    end else if (ue_ss_req && ue_ss_we) begin
+      shadow_q[ue_ss_addr] <= ue_ss_wdata;
+    end
+  end
+
+  // ===========================================================================
+  // Row views
+  // ===========================================================================
+  logic [    KEY_W-1:0] row_value   [ENTRIES];
+  logic [    KEY_W-1:0] row_mask    [ENTRIES];
+  logic [DNB_PRI_W-1:0] row_priority[ENTRIES];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_view
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign row_value[bank*ROWS+row]    = u_ta.g_bank[bank].u_bank.ta_value_q[row];
+      assign row_mask[bank*ROWS+row]     = u_ta.g_bank[bank].u_bank.ta_mask_q[row];
+      assign row_priority[bank*ROWS+row] = u_ta.g_bank[bank].u_bank.ta_priority_q[row];
+    end
+  end
+
+  function automatic logic [DNB_STATE_W-1:0] state_of(input int entry);
+    return ta_row_state[entry*DNB_STATE_W+:DNB_STATE_W];
+  endfunction
+
+  function automatic logic [DNB_RID_W-1:0] rule_of(input int entry);
+    return ta_row_rule_id[entry*DNB_RID_W+:DNB_RID_W];
+  endfunction
+
+  // An entry is a row of a bound bank, or the even row of an IPv6 pair
+  function automatic logic is_entry(input int entry);
+    if (bind_of(entry) == DNB_BIND_NONE) return 1'b0;
+    if (bind_of(entry) == DNB_BIND_IPV6) return (entry / ROWS) % 2 == 0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic halves_overlap(input int first, input int second);
+    return ((row_value[first] ^ row_value[second]) & ~row_mask[first] & ~row_mask[second]) == '0;
+  endfunction
+
+  function automatic logic overlaps(input int first, input int second);
+    if (bind_of(first) == DNB_BIND_IPV6) begin
+      return halves_overlap(first, second) && halves_overlap(first + ROWS, second + ROWS);
+    end
+    return halves_overlap(first, second);
+  endfunction
+
+  // ===========================================================================
+  // Invariant 1, overlapping VALID entries in precedence order
+  // ===========================================================================
+  // Rows of a profile are numbered in position order, so of two overlapping
+  // VALID entries of different rules the upper row must hold the lower
+  // {priority, rule ID}. Each pair has its own result, upper row first.
+  logic [ENTRIES-1:0] pair_ok[ENTRIES];
+  logic               order_ok;
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int upper = 0; upper < ENTRIES; upper++) begin
+      pair_ok[upper] = '1;
+      for (int lower = upper + 1; lower < ENTRIES; lower++) begin
+        if (is_entry(upper) && is_entry(lower) && bind_of(upper) == bind_of(lower)
+            && state_of(upper) == DNB_ST_VALID && state_of(lower) == DNB_ST_VALID
+            && rule_of(upper) != rule_of(lower) && overlaps(upper, lower)
+            && {row_priority[upper], rule_of(upper)} >= {row_priority[lower], rule_of(lower)}) begin
+          pair_ok[upper][lower] = 1'b0;
+          order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A pair's result depends on its two entries alone, both rows of each for
+  // IPv6, and on the binding, which is fixed. The order therefore holds in
+  // every cycle when it holds at the start and, in every later cycle, for
+  // each pair with a row that changed since the cycle before. The proof
+  // checks this form, which spares the solver from proving that a pair whose
+  // rows did not change kept its result.
+  localparam int ROW_VIEW_W = 2 * KEY_W + DNB_PRI_W + DNB_RID_W + 1 + DNB_STATE_W;
+
+  logic [ROW_VIEW_W-1:0] row_view     [ENTRIES];
+  logic [ROW_VIEW_W-1:0] row_last_q   [ENTRIES];
+  logic [   ENTRIES-1:0] row_changed;
+  logic [   ENTRIES-1:0] entry_changed;
+  logic                  order_changed_ok;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_row_view
+    assign row_view[entry] = {row_value[entry], row_mask[entry], row_priority[entry],
+                              rule_of(entry), ta_row_version[entry], state_of(entry)};
+    assign row_changed[entry] = row_view[entry] != row_last_q[entry];
+    assign entry_changed[entry] = row_changed[entry] || row_changed[(entry+ROWS)%ENTRIES];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) row_last_q[entry] <= row_view[entry];
+  end
+
+  always_comb begin
+    order_changed_ok = 1'b1;
+    for (int upper = 0; upper < ENTRIES; upper++) begin
+      for (int lower = upper + 1; lower < ENTRIES; lower++) begin
+        if ((entry_changed[upper] || entry_changed[lower]) && !pair_ok[upper][lower]) order_changed_ok = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Invariant 2, entry counts and slot ownership
+  // ===========================================================================
+  // Between commands every rule holds exactly the entries that the ledger
+  // gives it, all VALID in its live version, in its profile's banks and with
+  // its priority, so every other position of the profile is FREE. The odd
+  // row of an IPv6 pair repeats its even row, and unbound banks are FREE.
+  logic [RULES-1:0]   count_ok;
+  logic [ENTRIES-1:0] owner_ok;
+
+  always_comb begin
+    for (int rule = 0; rule < RULES; rule++) begin
+      logic [COUNT_W-1:0] held;
+      held = '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (is_entry(entry) && !ta_row_free[entry] && rule_of(entry) == DNB_RID_W'(rule)) begin
+          held = held + 1'b1;
+        end
+      end
+      count_ok[rule] = held == count_q[rule] && (live_q[rule] || count_q[rule] == '0)
+                    && (!live_q[rule] || count_q[rule] != '0);
+    end
+
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      logic [RULE_AW-1:0] rule;
+      rule = rule_of(entry)[RULE_AW-1:0];
+      if (bind_of(entry) == DNB_BIND_NONE) begin
+        owner_ok[entry] = ta_row_free[entry];
+      end else if (!is_entry(entry)) begin
+        owner_ok[entry] = state_of(entry) == state_of(entry - ROWS)
+                       && (ta_row_free[entry] || rule_of(entry) == rule_of(entry - ROWS)
+                           && ta_row_version[entry] == ta_row_version[entry - ROWS]
+                           && row_priority[entry] == row_priority[entry - ROWS]);
+      end else begin
+        owner_ok[entry] = ta_row_free[entry]
+                       || state_of(entry) == DNB_ST_VALID && rule_of(entry) < RULES && live_q[rule]
+                          && ta_row_version[entry] == version_q[rule]
+                          && row_priority[entry] == DNB_PRI_W'(priority_q[rule])
+                          && bind_of(entry) == profile_q[rule] + 2'd1;
+      end
+    end
+  end
+
+  // Every row that is not FREE has its own shadow word, and no row has a
+  // parity error, an illegal state or poison, since no error is injected.
+  logic [ENTRIES-1:0] shadow_row_ok;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      shadow_row_ok[entry] = ta_row_free[entry]
+                          || shadow_q[entry] == {ta_row_version[entry], rule_of(entry),
+                                                 row_priority[entry], row_mask[entry],
+                                                 row_value[entry]};
+    end
+  end
+
+  wire shadow_ok = &shadow_row_ok;
+  wire health_ok = ta_row_error == '0;
+  wire count_all_ok = &count_ok && &owner_ok;
+
+  // The whole table invariant, which a free start assumes and every cycle
+  // between commands must show again
+  wire table_ok = bind_ok && order_ok && count_all_ok && shadow_ok && health_ok;
+  wire between = ready && (drv_state == D_IDLE);
+
+  // Nothing changes the table between commands, so the proof checks the
+  // table once, in the first cycle after each command.
+  logic ended_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= 1'b0;
+    end else begin
+      ended_q <= cmd_end;
+    end
+  end
+
+  wire settled = between && ended_q;
+
+  // A row write or MOVE lands only on FREE rows and a MOVE takes a VALID
+  // source, so no slot is handed out twice and none is lost.
+  logic slot_ok;
+
+  always_comb begin
+    int dst;
+    int src;
+    dst     = int'(ms_ta_row);
+    src     = int'(ms_ta_src_row);
+    slot_ok = 1'b1;
+    if (ready && (ms_ta_op == DNB_OP_WRITE || ms_ta_op == DNB_OP_MOVE)) begin
+      if (!ta_row_free[dst] || ms_ta_pair && (dst / ROWS % 2 != 0 || !ta_row_free[(dst+ROWS)%ENTRIES])) begin
+        slot_ok = 1'b0;
+      end
+    end
+    if (ready && ms_ta_op == DNB_OP_MOVE) begin
+      if (state_of(src) != DNB_ST_VALID || ms_ta_pair && state_of((src + ROWS) % ENTRIES) != DNB_ST_VALID) begin
+        slot_ok = 1'b0;
+      end
+    end
+  end
+
+  // No placement or broadcast fails for a reason other than NO_SLOT, since
+  // no error is injected
+  wire status_ok = !pl_done || pl_status == PL_OK || pl_status == PL_NO_SLOT && drv_state == D_PLACE_WAIT;
+
+  // Cycles before the first command, in which nothing changes the table
+  logic started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else if (cmd_take) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Commands completed
+  // ===========================================================================
+  // Commands that completed OK after at least one move, for the cover of the
+  // proof depth and for the simulation's report
+  logic [1:0] moved_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moved_done_q <= 2'd0;
+    end else if (cmd_end && !cmd_failed_q && cmd_op_q != OP_DELETE && pl_moves != 16'd0
+                 && moved_done_q != 2'd3) begin
+      moved_done_q <= moved_done_q + 2'd1;
+    end
+  end
+
+endmodule
