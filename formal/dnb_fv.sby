@@ -22,14 +22,14 @@ slot: depth 60
 slot: assume_early off
 prove: mode prove
 prove: depth 12
-place: depth 100
+place: depth 64
 reach: mode cover
 pbmc: mode bmc
 
 [engines]
 bmc: abc bmc3
-reach: smtbmc yices
-pbmc: smtbmc yices
+reach: smtbmc bitwuzla
+pbmc: smtbmc bitwuzla
 prove: smtbmc yices
 
 [script]
