@@ -194,12 +194,41 @@ function automatic void update_check_events();
   end
 endfunction
 
+// Sample keys of the target that the model gives to it, with the rules
+// held in the model only while they are judged
+function automatic int update_target_wins(dnb_stimulus stim, dnb_rule_t others[$],
+                                          dnb_rule_t target, int samples);
+  int won;
+  foreach (others[i]) others[i].handle = model_add_rule(others[i]);
+  target.handle = model_add_rule(target);
+  won = 0;
+  for (int n = 0; n < samples; n++) begin
+    dnb_packet_t p;
+    int profile;
+    int hit;
+    int rule_id;
+    int action;
+    int error;
+    p = stim.packet_from_rule(target, 1'b0);
+    if (dnb_model_lookup(int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr,
+                         int'(p.src_port), int'(p.dst_port), int'(p.protocol),
+                         int'(p.tcp_flags), int'(p.frag_flags), int'(p.ingress_port),
+                         int'(p.egress_port), int'(p.vlan_id), int'(p.vlan_pri), profile, hit,
+                         rule_id, action, error) == target.handle)
+      won++;
+  end
+  foreach (others[i]) dnb_model_rule_remove(others[i].handle);
+  dnb_model_rule_remove(target.handle);
+  return won;
+endfunction
+
 // =============================================================================
 // delete_counters
 // =============================================================================
 // Traffic hits a rule R in about half of the cycles while R is read and
-// cleared, deleted, refused and inserted again. Counts are checked against
-// the ledger once every result has been judged by the scoreboard.
+// cleared, deleted, refused and inserted again. R and the background rules
+// are drawn so that the model finds keys that R wins. Counts are checked
+// against the ledger once every result has been judged by the scoreboard.
 task automatic test_delete_counters();
   dnb_stimulus stim;
   dnb_rule_t others[$];
@@ -218,6 +247,9 @@ task automatic test_delete_counters();
   bit [31:0] status;
   longint start_edge;
   longint end_edge;
+  int background_ids[$];
+  int won;
+  int draws;
 
   cnt_env();
   stim = new();
@@ -232,20 +264,34 @@ task automatic test_delete_counters();
 
   // Rule set in precedence order, R last and with four entries. Inserts
   // are kept in that order because a rule that precedes a run of adjacent
-  // overlapping entries may end in NO_SLOT by the placement rules.
-  for (int i = 0; i < 12; i++)
-    others.push_back(rules_random_rule(stim, DNB_PROF_IPV4, take_rule_id(), stim.pick(2), 1'b0));
+  // overlapping entries may end in NO_SLOT by the placement rules. The
+  // background set and the place of R are drawn again until the model
+  // finds keys that R wins.
+  for (int i = 0; i < 12; i++) background_ids.push_back(take_rule_id());
+  id = take_rule_id();
+  draws = 0;
+  do begin
+    others.delete();
+    foreach (background_ids[i])
+      others.push_back(rules_random_rule(stim, DNB_PROF_IPV4, background_ids[i], stim.pick(2),
+                                         1'b0));
+    target = rule_any(DNB_PROF_IPV4, 1000, id, 1'b0, 32'h0000_0d01);
+    target.dst_addr = {96'h0, 8'd10, 8'(stim.pick(256)), 16'h0};
+    target.dst_len = 16;
+    target.src_lo = 16'd1;
+    target.src_hi = 16'd6;
+    won = update_target_wins(stim, others, target, 48);
+    draws++;
+  end while (won < 12 && draws < 40);
+  $display("delete_counters: R wins %0d of 48 sample keys by the model after %0d draws", won,
+           draws);
+  check(won >= 12, $sformatf("nothing to check: R wins %0d of 48 sample keys after %0d draws",
+                             won, draws));
   sort_rules(others);
   foreach (others[i]) begin
     rules_command(DNB_CMD_INSERT, others[i], cmd);
     rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "rule of the background set");
   end
-  id = take_rule_id();
-  target = rule_any(DNB_PROF_IPV4, 1000, id, 1'b0, 32'h0000_0d01);
-  target.dst_addr = {96'h0, 8'd10, 8'(stim.pick(256)), 16'h0};
-  target.dst_len = 16;
-  target.src_lo = 16'd1;
-  target.src_hi = 16'd6;
   rules_command(DNB_CMD_INSERT, target, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of R");
 
@@ -341,6 +387,7 @@ task automatic test_delete_counters();
               cnt_ledger.count_by(id, sb.fetch_at[first_delete] - 1);
   $display("delete_counters: %0d keys, %0d counted results of R in all, %0d inside the first DELETE's window, %0d reads",
            update_keys.size(), cnt_ledger.steps[id].size(), in_window, update_events.size());
+  check(cnt_ledger.steps[id].size() > 0, "no key that R wins by the model was sent");
   check(in_window > 0, "some counted results of R were accepted inside the first DELETE's window");
   rules_report("delete_counters");
 endtask
