@@ -677,9 +677,10 @@ endtask
 // scrub_load
 // =============================================================================
 // The scrub target measured with the engine taking its share of the slots:
-// DELETE and INSERT commands back to back on the IPv4 profile while a key is
-// offered in every cycle, and upsets of every kind of row bit, of the SRAMs
-// and of the code tables forced meanwhile. Rules that the upsets hit never
+// the IPv4 profile filled to 90%, DELETE and INSERT commands back to back on
+// it while a key is offered in every cycle, and upsets of every kind of row
+// bit, of the SRAMs and of the code tables forced meanwhile. Every upset row
+// is probed by keys that its rule wins. Rules that the upsets hit never
 // overlap the rules that come and go, so that no MOVE carries them.
 
 event            s2_lane_event;
@@ -718,6 +719,8 @@ typedef struct {
   longint     apply_edge;
   longint     upset_edge;
   longint     repaired_edge;
+  longint     corrupt_edge;
+  bit         clean_seen;
   s2_row_t    row;
   bit [447:0] word;
   string      what;
@@ -747,6 +750,176 @@ task automatic s2_restored(s2_upset_t u, output bit restored);
     end
   endcase
 endtask
+
+// Keys sent at row upsets. Each upset row is probed right after its upset
+// by keys that the model gives to its rule, which the traffic offers ahead
+// of its own keys. Their results are judged against the last edge on which
+// the row was seen corrupt.
+localparam int S2_PROBES        = 4;
+localparam int S2_PROBE_MARGIN  = 4;
+localparam int S2_FILL_REFUSALS = 64;
+
+typedef struct {
+  int        upset;
+  bit [15:0] tag;
+  longint    accept_edge;
+  bit [1:0]  profile;
+  bit        hit;
+  bit [9:0]  rule_id;
+  bit [31:0] action;
+  bit        error;
+  bit [31:0] model_action;
+} s2_probe_t;
+
+dnb_stimulus s2_probe_stim;
+dnb_packet_t s2_probe_keys[$];
+s2_probe_t   s2_probe_waiting[$];
+s2_probe_t   s2_probes[$];
+s2_probe_t   s2_probes_sent[$];
+int unsigned s2_probes_lost;
+bit          s2_probe_watching;
+
+// A key of the rule that the model says the rule wins, with its action
+function automatic bit s2_probe_key(int rule_id, output dnb_packet_t p, output bit [31:0] action);
+  for (int attempt = 0; attempt < 300; attempt++) begin
+    int profile;
+    int hit;
+    int winner;
+    int model_action;
+    int error;
+    p = s2_probe_stim.packet_from_rule(rules_known[rule_id], 1'b0);
+    void'(dnb_model_lookup(int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr,
+                           int'(p.src_port), int'(p.dst_port), int'(p.protocol),
+                           int'(p.tcp_flags), int'(p.frag_flags), int'(p.ingress_port),
+                           int'(p.egress_port), int'(p.vlan_id), int'(p.vlan_pri), profile, hit,
+                           winner, model_action, error));
+    if (hit != 0 && winner == rule_id && error == 0) begin
+      action = model_action;
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+function automatic void s2_probe(int index, int rule_id, int count);
+  for (int n = 0; n < count; n++) begin
+    dnb_packet_t p;
+    s2_probe_t w;
+    if (!s2_probe_key(rule_id, p, w.model_action)) begin
+      check(0, $sformatf("%s: the model gives rule %0d no key", s2_upsets[index].what, rule_id));
+      return;
+    end
+    w.upset = index;
+    s2_probe_keys.push_back(p);
+    s2_probe_waiting.push_back(w);
+  end
+endfunction
+
+// One key in every cycle, probes first, then keys near the known rules of
+// every profile and random keys
+bit s2_traffic_stop;
+bit s2_traffic_running;
+
+task automatic s2_traffic(dnb_stimulus stim);
+  dnb_packet_t buffer[$];
+  dnb_packet_t p;
+  bit probe;
+  s2_traffic_running = 1'b1;
+  while (!s2_traffic_stop) begin
+    probe = s2_probe_keys.size() > 0;
+    if (probe) begin
+      p = s2_probe_keys[0];
+    end else begin
+      if (buffer.size() == 0) begin
+        dnb_rule_t known[$];
+        foreach (rules_known[id]) known.push_back(rules_known[id]);
+        stim.mixed_keys(known, 64, 3'b111, buffer);
+      end
+      p = buffer[0];
+    end
+    p.tag = drv.next_tag;
+    drv.put(p, 1'b1);
+    @(posedge clk);
+    if (kif.valid === 1'b1 && kif.ready === 1'b1) begin
+      sb.expect_key(p, kif.cycle);
+      drv.accepted++;
+      drv.next_tag++;
+      if (probe) begin
+        s2_probe_t w;
+        void'(s2_probe_keys.pop_front());
+        w = s2_probe_waiting.pop_front();
+        w.tag = p.tag;
+        w.accept_edge = kif.cycle;
+        s2_probes_sent.push_back(w);
+      end else begin
+        void'(buffer.pop_front());
+      end
+    end
+  end
+  drv.put(p, 1'b0);
+  s2_traffic_running = 1'b0;
+endtask
+
+// Results of the probes, which come back in key order
+always @(posedge clk) begin
+  if (rst_n && s2_probe_watching && rif.valid === 1'b1) begin
+    while (s2_probes_sent.size() > 0 &&
+           kif.cycle - s2_probes_sent[0].accept_edge > 2 * RESULT_LATENCY) begin
+      void'(s2_probes_sent.pop_front());
+      s2_probes_lost++;
+    end
+    if (s2_probes_sent.size() > 0 && rif.tag === s2_probes_sent[0].tag) begin
+      s2_probe_t w;
+      w = s2_probes_sent.pop_front();
+      w.profile = rif.profile;
+      w.hit     = rif.hit;
+      w.rule_id = rif.rule_id;
+      w.action  = rif.action;
+      w.error   = rif.error;
+      s2_probes.push_back(w);
+    end
+  end
+end
+
+// Every probe whose key met its row corrupt: flagged with the fail-safe
+// action where the row parity or state shows the upset, the model's answer
+// where two bits of good parity hide it. Each upset row needs one such probe.
+function automatic void s2_probe_check(output int judged, output int flagged);
+  int judged_of[int];
+  judged = 0;
+  flagged = 0;
+  foreach (s2_probes[i]) begin
+    s2_probe_t w;
+    s2_upset_t u;
+    w = s2_probes[i];
+    u = s2_upsets[w.upset];
+    if (w.accept_edge + S2_PROBE_MARGIN > u.corrupt_edge) continue;
+    judged++;
+    if (!judged_of.exists(w.upset)) judged_of[w.upset] = 0;
+    judged_of[w.upset]++;
+    if (u.bit_b < 0) begin
+      bit named;
+      named = w.rule_id == 10'(u.rule_id) ||
+              (u.field == UPSET_RULE_ID && w.rule_id == 10'(u.rule_id ^ (1 << u.bit_a)));
+      check(w.hit && w.error && named && w.action == {30'h0, s2_failsafe[2*w.profile+:2]},
+            $sformatf("%s: key accepted on edge %0d gave hit %0b rule %0d action 0x%08h error %0b, the fail-safe action flagged expected",
+                      u.what, w.accept_edge, w.hit, w.rule_id, w.action, w.error));
+      if (w.error) flagged++;
+    end else begin
+      check(w.hit && !w.error && w.rule_id == 10'(u.rule_id) && w.action == w.model_action,
+            $sformatf("%s: key accepted on edge %0d gave hit %0b rule %0d action 0x%08h error %0b, the model's rule %0d action 0x%08h expected",
+                      u.what, w.accept_edge, w.hit, w.rule_id, w.action, w.error, u.rule_id,
+                      w.model_action));
+    end
+  end
+  foreach (s2_upsets[i])
+    if (s2_upsets[i].kind == S2_KIND_ROW)
+      check(judged_of.exists(i), $sformatf("%s: no probe key met the row before its repair",
+                                           s2_upsets[i].what));
+  check(s2_probes_lost == 0 && s2_probe_keys.size() == 0,
+        $sformatf("%0d probe results lost, %0d probe keys never accepted", s2_probes_lost,
+                  s2_probe_keys.size()));
+endfunction
 
 // Saves the contents and inverts the planned bits
 task automatic s2_apply(int index);
@@ -790,6 +963,8 @@ task automatic s2_apply(int index);
     end
   endcase
   u.upset_edge = kif.cycle;
+  u.corrupt_edge = kif.cycle;
+  if (u.kind == S2_KIND_ROW) s2_probe(index, u.rule_id, S2_PROBES);
   if (u.judged) begin
     u.allow_a = s2_allow(u.rule_id);
     if (u.kind == S2_KIND_ROW && u.field == UPSET_RULE_ID) u.allow_b = s2_allow(u.rule_id ^ (1 << u.bit_a));
@@ -812,6 +987,8 @@ function automatic void s2_plan(int kind, int address, int field, int bit_a, int
   u.apply_edge    = apply_edge;
   u.upset_edge    = -1;
   u.repaired_edge = -1;
+  u.corrupt_edge  = -1;
+  u.clean_seen    = 1'b0;
   u.what          = what;
   s2_upsets.push_back(u);
 endfunction
@@ -833,6 +1010,17 @@ task automatic s2_run_upsets(longint until_edge);
       s2_apply(order[next]);
       next++;
     end
+
+    // Rows checked in every cycle while their probes are in flight
+    foreach (s2_upsets[i]) begin
+      bit restored;
+      if (s2_upsets[i].kind != S2_KIND_ROW || s2_upsets[i].upset_edge < 0 ||
+          s2_upsets[i].clean_seen || kif.cycle - s2_upsets[i].upset_edge > 64)
+        continue;
+      s2_restored(s2_upsets[i], restored);
+      if (restored) s2_upsets[i].clean_seen = 1'b1;
+      else s2_upsets[i].corrupt_edge = kif.cycle;
+    end
     if (kif.cycle % DNB_FRAME != 0) continue;
     done = 0;
     foreach (s2_upsets[i]) begin
@@ -843,6 +1031,8 @@ task automatic s2_run_upsets(longint until_edge);
       end
       if (s2_upsets[i].upset_edge < 0) continue;
       s2_restored(s2_upsets[i], restored);
+      if (restored) s2_upsets[i].clean_seen = 1'b1;
+      else if (!s2_upsets[i].clean_seen) s2_upsets[i].corrupt_edge = kif.cycle;
       if (restored) begin
         s2_upsets[i].repaired_edge = kif.cycle;
         if (s2_upsets[i].allow_a >= 0) s2_allow_until[s2_upsets[i].allow_a] = kif.cycle;
@@ -938,6 +1128,9 @@ task automatic test_scrub_load();
   int longest_index;
   int unsigned frames;
   int never_read;
+  int refused;
+  int probes_judged;
+  int probes_flagged;
 
   stim = new();
   shuffle_rule_ids();
@@ -986,16 +1179,28 @@ task automatic test_scrub_load();
     if (ring.outstanding() >= 4) ring.collect(ring.completed + 1);
   end
   ring.collect_all();
-  while (dnb_model_free_rows(DNB_PROF_IPV4) > target_free) begin
+  refused = 0;
+  while (dnb_model_free_rows(DNB_PROF_IPV4) > target_free && refused < S2_FILL_REFUSALS) begin
     dnb_rule_t r;
     r = rules_single_range(stim, take_rule_id());
     r.proto_value = 8'd6;
     r.proto_mask = 8'h00;
     if (rule_expansion(r) > dnb_model_free_rows(DNB_PROF_IPV4) - target_free + 4) continue;
     rules_command(DNB_CMD_INSERT, r, cmd);
-    if (ring.result[cmd].status == DNB_CS_OK) s2_churn_live.push_back(int'(r.rule_id));
-    else break;
+    if (ring.result[cmd].status == DNB_CS_OK) begin
+      s2_churn_live.push_back(int'(r.rule_id));
+    end else begin
+      rules_known.delete(int'(r.rule_id));
+      refused++;
+    end
   end
+  $display("scrub_load: IPv4 profile filled to %0.1f%% (%0d of %0d rows), target 90%%, %0d inserts refused on the way",
+           100.0 * real'(4 * DNB_ROWS - dnb_model_free_rows(DNB_PROF_IPV4)) / real'(4 * DNB_ROWS),
+           4 * DNB_ROWS - dnb_model_free_rows(DNB_PROF_IPV4), 4 * DNB_ROWS, refused);
+  check(dnb_model_free_rows(DNB_PROF_IPV4) <= target_free,
+        $sformatf("IPv4 profile filled to %0d of %0d rows, 90%% (%0d) not reached after %0d refused inserts",
+                  4 * DNB_ROWS - dnb_model_free_rows(DNB_PROF_IPV4), 4 * DNB_ROWS,
+                  4 * DNB_ROWS - target_free, refused));
 
   // Rows of the rules that the upsets hit
   s2_scan(8'hff, "before the measurement");
@@ -1013,7 +1218,18 @@ task automatic test_scrub_load();
            rules_known.size(), dnb_model_free_rows(DNB_PROF_IPV4), 4 * DNB_ROWS, kif.cycle);
 
   // Load: keys in every cycle and commands back to back
-  rules_traffic_start(stim, 100);
+  s2_probe_stim = stim;
+  s2_probe_keys.delete();
+  s2_probe_waiting.delete();
+  s2_probes.delete();
+  s2_probes_sent.delete();
+  s2_probes_lost = 0;
+  s2_probe_watching = 1'b1;
+  s2_traffic_stop = 1'b0;
+  s2_traffic_running = 1'b1;
+  fork
+    s2_traffic(stim);
+  join_none
   s2_churn_stop = 1'b0;
   fork
     s2_churn(stim);
@@ -1111,7 +1327,11 @@ task automatic test_scrub_load();
   s2_gap_armed = 1'b0;
   s2_churn_stop = 1'b1;
   wait (!s2_churn_running);
-  rules_traffic_stop();
+  s2_traffic_stop = 1'b1;
+  wait (!s2_traffic_running);
+  drain();
+  repeat (2) @(posedge clk);
+  s2_probe_watching = 1'b0;
   sb.settle();
 
   // Figures
@@ -1149,7 +1369,11 @@ task automatic test_scrub_load();
     $display("scrub_load: %0d upsets, longest upset-to-repair time %0d cycles (%0.3f ms, limit %0d), %s",
              s2_upsets.size(), longest, real'(longest) / 64000.0, SCRUB_LIMIT_CYCLES,
              s2_upsets[longest_index].what);
-  $display("scrub_load: %0d flagged results of corrupt rows taken", s2_taken);
+  s2_probe_check(probes_judged, probes_flagged);
+  $display("scrub_load: %0d flagged results of corrupt rows taken, %0d probe keys sent, %0d met their row corrupt, %0d of them flagged",
+           s2_taken, s2_probes.size(), probes_judged, probes_flagged);
+  check(keys_end > keys_before && inserts_end > inserts_before && deletes_end > deletes_before,
+        "keys, inserts and deletes completed under load");
   check(end_cycle - start_cycle > SCRUB_LIMIT_CYCLES, "load held for longer than the limit");
   check(s2_longest_gap > 0 && s2_longest_gap <= SCRUB_LIMIT_CYCLES,
         "every row read again by the scrubber within the limit");
