@@ -106,6 +106,59 @@ function automatic int cnt_hit_rule(dnb_stimulus stim, dnb_rule_t rules[$], int 
   return -1;
 endfunction
 
+// Model winners of sample keys, by handle: keys drawn from every rule and
+// random IPv4 keys. Returns the number of sample keys that hit.
+function automatic int cnt_tally(dnb_stimulus stim, dnb_rule_t rules[$], int keys,
+                                 ref int wins[int]);
+  int sampled;
+  wins.delete();
+  sampled = 0;
+  for (int n = 0; n < keys; n++) begin
+    dnb_packet_t p;
+    int handle;
+    int profile;
+    int hit;
+    int rule_id;
+    int action;
+    int error;
+    p = n % 2 == 0 ? stim.packet_from_rule(rules[stim.pick(rules.size())], 1'b0) :
+                     stim.random_packet(DNB_PROF_IPV4);
+    handle = dnb_model_lookup(int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr,
+                              int'(p.src_port), int'(p.dst_port), int'(p.protocol),
+                              int'(p.tcp_flags), int'(p.frag_flags), int'(p.ingress_port),
+                              int'(p.egress_port), int'(p.vlan_id), int'(p.vlan_pri), profile,
+                              hit, rule_id, action, error);
+    if (hit == 0) continue;
+    sampled++;
+    if (!wins.exists(handle)) wins[handle] = 0;
+    wins[handle]++;
+  end
+  return sampled;
+endfunction
+
+// Rules that contain every sample key are taken out of the set, because
+// they would win every key that no rule before them takes. Each rule is put
+// alone into the model while it is judged.
+function automatic int cnt_drop_sweepers(dnb_stimulus stim, ref dnb_rule_t rules[$]);
+  dnb_rule_t single[$];
+  int wins[int];
+  int dropped;
+  dropped = 0;
+  dnb_model_config(int'(cfg_profile_en | 3'b001), int'(cfg_bank_bind), int'(cfg_failsafe));
+  for (int i = rules.size() - 1; i >= 0; i--) begin
+    single.delete();
+    single.push_back(rules[i]);
+    single[0].handle = model_add_rule(single[0]);
+    if (cnt_tally(stim, rules, 16 * rules.size(), wins) == 16 * rules.size()) begin
+      rules.delete(i);
+      dropped++;
+    end
+    dnb_model_rule_remove(single[0].handle);
+  end
+  dnb_model_config(int'(cfg_profile_en), int'(cfg_bank_bind), int'(cfg_failsafe));
+  return dropped;
+endfunction
+
 task automatic cnt_pause(bit pause);
   bit [31:0] status;
   int polls;
@@ -162,18 +215,29 @@ endtask
 // counters_random
 // =============================================================================
 // Random IPv4 rules on all banks, a key offered in every cycle, runs of one
-// key back to back, and lengths 0 and 65535. The counts of every rule ID are
-// then read and must equal the ledger built from the model's answers.
+// key back to back, and lengths 0 and 65535. Rules that contain every key
+// are kept out of the set, every rule that the model finds a winning key for
+// is sent such keys, and one of them has a double-bit error in its action
+// word. The counts of every rule ID are then read and must equal the ledger
+// built from the model's answers.
 task automatic test_counters_random();
   dnb_stimulus stim;
   dnb_rule_t rules[$];
   dnb_packet_t packets[$];
+  dnb_packet_t won[int][$];
+  int winners[$];
+  int wins[int];
   dnb_rule_t flagged_rule;
+  int flagged_index;
   int written;
+  int dropped;
+  int sampled;
+  int most;
   int keys;
   int sent;
   int runs;
   int longest_run;
+  int uncounted;
   bit [10:0] flagged_addr;
   bit [38:0] flagged_word;
 
@@ -193,35 +257,70 @@ task automatic test_counters_random();
   random_result_words();
   set_bank_bind(16'h5555);
   random_rules(stim, DNB_PROF_IPV4, 50 + stim.pick(31), 260, 31, 12, rules);
+  dropped = cnt_drop_sweepers(stim, rules);
   writer.place_rules(rules, banks_of(DNB_PROF_IPV4), written);
   set_profile_en(3'b001);
-  $display("counters_random: %0d rules, %0d entries", rules.size(), written);
+  $display("counters_random: %0d rules, %0d entries, %0d rules that contain every sample key left out",
+           rules.size(), written, dropped);
 
-  // Flagged results are not counted: a double-bit error in one action word
-  flagged_rule = rules[winning_rule(stim, rules)];
+  // Keys that each rule wins, by the model
+  foreach (rules[i]) begin
+    for (int n = 0; n < 4; n++) begin
+      dnb_packet_t p;
+      if (!cnt_key_for(stim, rules[i], p)) break;
+      won[i].push_back(p);
+    end
+    if (won.exists(i) && won[i].size() > 0) winners.push_back(i);
+  end
+  sampled = cnt_tally(stim, rules, 2000, wins);
+  most = 0;
+  foreach (wins[h]) if (wins[h] > most) most = wins[h];
+  $display("counters_random: %0d of %0d rules win keys, %0d of 2000 sample keys hit, at most %0d won by one rule",
+           winners.size(), rules.size(), sampled, most);
+  if (winners.size() < 2) begin
+    check(0, $sformatf("nothing to check: %0d rules win keys, at least 2 needed", winners.size()));
+    return;
+  end
+
+  // Flagged results are not counted: a double-bit error in the action word
+  // of a rule that wins some keys, while the other winners take the rest
+  flagged_index = winners[stim.pick(winners.size())];
+  flagged_rule = rules[flagged_index];
   flagged_addr = {flagged_rule.version, flagged_rule.rule_id};
   flagged_word = dut.u_as.u_ram.mem[flagged_addr];
   dut.u_as.u_ram.mem[flagged_addr] = flagged_word ^ 39'h1 ^ (39'h1 << 20);
   dnb_model_action_fault(int'(flagged_addr), FAULT_DOUBLE);
 
-  // Traffic
-  sent = 0;
+  // Keys of every winner first, in random order
+  packets.delete();
+  foreach (winners[n]) begin
+    dnb_packet_t own[$];
+    own = won[winners[n]];
+    foreach (own[k]) packets.push_back(own[k]);
+  end
+  packets.shuffle();
+  foreach (packets[i]) packets[i].frame_len = dnb_count_driver::random_length();
+  cnt_drv.drive_all(packets);
+  sent = packets.size();
+
+  // Traffic, opening with a run of one key
   runs = 0;
   longest_run = 0;
   while (sent < keys) begin
     packets.delete();
-    if (stim.chance(35)) begin
+    if (runs == 0 || stim.chance(35)) begin
       dnb_packet_t p;
+      dnb_packet_t choices[$];
       int length;
-      if (cnt_key_for(stim, rules[stim.pick(rules.size())], p)) begin
-        length = 20 + stim.pick(stim.chance(20) ? 400 : 60);
-        for (int n = 0; n < length; n++) begin
-          p.frame_len = dnb_count_driver::random_length();
-          packets.push_back(p);
-        end
-        runs++;
-        if (length > longest_run) longest_run = length;
+      choices = won[winners[stim.pick(winners.size())]];
+      p = choices[stim.pick(choices.size())];
+      length = 20 + stim.pick(stim.chance(20) ? 400 : 60);
+      for (int n = 0; n < length; n++) begin
+        p.frame_len = dnb_count_driver::random_length();
+        packets.push_back(p);
       end
+      runs++;
+      if (length > longest_run) longest_run = length;
     end else begin
       stim.mixed_keys(rules, 100 + stim.pick(200), 3'b101, packets);
       foreach (packets[i]) packets[i].frame_len = dnb_count_driver::random_length();
@@ -230,12 +329,25 @@ task automatic test_counters_random();
     sent += packets.size();
   end
   cnt_settle();
-  $display("counters_random: %0d keys, %0d counted, %0d runs of one key, longest %0d",
-           cnt_drv.accepted, cnt_ledger.counted, runs, longest_run);
+  $display("counters_random: %0d keys, %0d counted, %0d flagged, %0d runs of one key, longest %0d",
+           cnt_drv.accepted, cnt_ledger.counted, sb.flagged, runs, longest_run);
   check(runs > 0 && cnt_ledger.counted > 0, "counted hits and runs of one key");
   check(sb.flagged > 0, "flagged results of the rule with the uncorrectable action word");
   check(cnt_ledger.steps[flagged_rule.rule_id].size() == 0,
         "the rule with the uncorrectable action word is never counted by the model");
+
+  // Every winner but the flagged one is counted
+  uncounted = 0;
+  foreach (winners[n]) begin
+    int id;
+    if (winners[n] == flagged_index) continue;
+    id = int'(rules[winners[n]].rule_id);
+    if (cnt_ledger.steps[id].size() == 0) uncounted++;
+    check(cnt_ledger.steps[id].size() > 0,
+          $sformatf("rule %0d wins keys by the model but none was counted", id));
+  end
+  $display("counters_random: %0d winning rules counted, %0d not counted, rule %0d flagged",
+           winners.size() - 1 - uncounted, uncounted, flagged_rule.rule_id);
 
   // Every rule ID, then a read without CLEAR twice, then with CLEAR
   for (int id = 0; id < 1024; id++) cnt_expect_exact(id, 1'b0, "after traffic");
@@ -344,6 +456,7 @@ task automatic test_counters_clear();
   $display("counters_clear: %0d reads (%0d with CLEAR) over %0d hits, %0d packets and %0d bytes read",
            reads_done, clears, cnt_ledger.steps[id].size(), sum_packets, sum_bytes);
   check(clears > 0, "reads with CLEAR under traffic");
+  check(cnt_ledger.steps[id].size() > 0, $sformatf("nothing to check: rule %0d was never hit", id));
   $display("counters_clear: longest CNT_CMD %0d cycles from setup to completion",
            cnt_host.longest_wait);
   check(cnt_host.longest_wait <= 32 + 2, $sformatf("CNT_CMD took %0d cycles, 32 allowed",
@@ -422,6 +535,10 @@ task automatic test_counters_upset();
   cnt_settle();
   cnt_expect_exact(single_id, 1'b0, "before the upsets");
   cnt_expect_exact(double_id, 1'b0, "before the upsets");
+  check(cnt_ledger.steps[single_id].size() > 0 && cnt_ledger.steps[double_id].size() > 0,
+        $sformatf("nothing to check: rules %0d and %0d counted %0d and %0d hits before the upsets",
+                  single_id, double_id, cnt_ledger.steps[single_id].size(),
+                  cnt_ledger.steps[double_id].size()));
 
   // Single-bit upsets, then traffic
   cnt_word_flip(single_id, stim.pick(CNT_WORD_BITS), -1);
