@@ -66,7 +66,8 @@ function automatic void single_entry_rules(dnb_stimulus stim, int profile, int c
   end
 endfunction
 
-// A rule that the model says wins at least one key built from it
+// A rule that the model says wins at least one key built from it. A set in
+// which none is found leaves the caller nothing to check and fails.
 function automatic int winning_rule(dnb_stimulus stim, dnb_rule_t rules[$]);
   for (int attempt = 0; attempt < 200; attempt++) begin
     int index;
@@ -85,6 +86,7 @@ function automatic int winning_rule(dnb_stimulus stim, dnb_rule_t rules[$]);
                          rule_id, action, error) == rules[index].handle)
       return index;
   end
+  check(0, $sformatf("nothing to check: none of %0d rules won a key built from it", rules.size()));
   return stim.pick(rules.size());
 endfunction
 
@@ -335,6 +337,28 @@ task automatic test_direct();
            images.num(), actions.num(), either_taken);
 endtask
 
+// Keys that the model gives to a rule
+function automatic int direct_keys_won(dnb_packet_t packets[$], int rule_id);
+  int won;
+  won = 0;
+  foreach (packets[n]) begin
+    dnb_packet_t p;
+    int profile;
+    int hit;
+    int winner;
+    int action;
+    int error;
+    p = packets[n];
+    void'(dnb_model_lookup(int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr,
+                           int'(p.src_port), int'(p.dst_port), int'(p.protocol),
+                           int'(p.tcp_flags), int'(p.frag_flags), int'(p.ingress_port),
+                           int'(p.egress_port), int'(p.vlan_id), int'(p.vlan_pri), profile, hit,
+                           winner, action, error));
+    if (hit != 0 && winner == rule_id) won++;
+  end
+  return won;
+endfunction
+
 // A row rewritten with the rule's other version and a new action, under a
 // stream of keys that hit it
 task automatic direct_write_in_flight(dnb_stimulus stim, ref dnb_rule_t rules[$]);
@@ -353,6 +377,9 @@ task automatic direct_write_in_flight(dnb_stimulus stim, ref dnb_rule_t rules[$]
   new_rule.action = ~old_rule.action;
   writer.write_action({new_rule.version, new_rule.rule_id}, new_rule.action);
   for (int n = 0; n < 120; n++) packets.push_back(stim.packet_from_rule(old_rule, 1'b0));
+  check(direct_keys_won(packets, int'(old_rule.rule_id)) > 0,
+        $sformatf("nothing to check: rule %0d wins none of the keys sent across its row write",
+                  old_rule.rule_id));
 
   // Keys that hit another rule first are not part of the race
   either_alt.hit     = 1'b1;
@@ -395,6 +422,9 @@ task automatic direct_action_in_flight(dnb_stimulus stim, ref dnb_rule_t rules[$
   r = rules[index];
   new_action = $urandom;
   for (int n = 0; n < 120; n++) packets.push_back(stim.packet_from_rule(r, 1'b0));
+  check(direct_keys_won(packets, int'(r.rule_id)) > 0,
+        $sformatf("nothing to check: rule %0d wins none of the keys sent across its action write",
+                  r.rule_id));
   either_alt.hit     = 1'b1;
   either_alt.rule_id = r.rule_id;
   either_alt.action  = new_action;
