@@ -20,6 +20,12 @@ Concurrent assertions sit in checkers bound to the RTL. Every test runs in
 the simulator on fixed seeds with assertions on, and fails on any $error,
 failed assertion or expiry of its cycle watchdog.
 
+A test builds the case that it checks from the model's answers, whatever
+the seed. Keys meant to hit a rule are taken only where the model gives them
+to that rule, and rule sets are drawn again where the model finds none. A
+test that counts its cases (keys that a rule wins, counted hits, flagged
+results of a row in error) fails with a message when it finds none.
+
 The parts of the environment are listed below.
 
 .. csv-table::
@@ -183,7 +189,7 @@ testbenches they make up ``make test``, which reports their results.
    range_coded, dv/tb, "Code tables loaded from the model's layering, rules with coded port fields in both layers (layer 0 only for IPv6) and keys on and next to each bound. The tables are loaded into the idle bank and made active by a flip. A flip to a bank with overlapping slots is refused with PSLVERR and the phase stays."
    throughput, dv/tb, "A key offered in each cycle for many frames. Exactly seven keys must be accepted in every frame of eight (56 M lookups/s at 64 MHz against the required 53.6 M lookups/s), with a fixed latency of 10 cycles and results in key order."
    regs, dv/tests, "Reset values and access types of all registers, the ring, counter and error queue windows included, byte strobes, PSLVERR for unmapped offsets and writes to read-only registers, RW1C and the event-and-clear collision in INT_STATUS, irq against INT_ENABLE, refusal of direct commands, BANK_BIND and ring base and size writes while not paused, the three BANK_BIND refusals, refused ring sizes and indices, and the error queue records of a corrected and an uncorrectable action word read."
-   direct, dv/tests, "Entry WRITE, READ_ROW and READ_SHADOW on single and paired rows, action and code table reads and writes, refusal of STATE 3 and OP 3, and the order of a direct row write against the lookups around it and of an action write against a lookup of the same word."
+   direct, dv/tests, "Entry WRITE, READ_ROW and READ_SHADOW on single and paired rows, action and code table reads and writes, refusal of STATE 3 and OP 3, and the order of a direct row write against the lookups around it and of an action write against a lookup of the same word. The keys sent across each write must include keys that the model gives to the written rule."
    sweep_access, dv/tests, "Writes to each command register and to BANK_BIND made during the initialization sweep hold apb_pready low until the sweep ends, then execute, and their effect is still present afterwards. Other registers answer at once during the sweep. A key and an APB access in the first cycle after the sweep are served."
    reset_mid, dv/tests, "rst_n asserted in mid traffic and while an APB command waits. Outputs stay quiet through the reset and the synchronizer cycles, registers return to their reset values, the sweep runs again, no result of a key in flight appears, and a key and an APB access in the first cycle after the sweep are served."
    random_init, dv/tests, "Every flip-flop starts from random values before reset, then random traffic runs against the model, which shows that no behaviour relies on initial values."
@@ -202,7 +208,7 @@ testbenches they make up ``make test``, which reports their results.
    ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
-   delete_counters, dv/tests, "(R13) A rule R of four entries takes about half of the keys, offered in every cycle, while it is read and cleared, deleted, refused with MALFORMED and EXISTS, and inserted again, twice. Counts are checked against a ledger built from the model's answer for each key under the first table of its window that gives its result. Right after each DELETE completes, R must read the counts of every lookup that matched it, those accepted inside the DELETE's window included, and a MALFORMED INSERT must leave them. An INSERT over unread counts reads zero before the first hit, and reads under traffic must be a prefix of the ledger. Some counted results of R must be accepted inside the first DELETE's window."
+   delete_counters, dv/tests, "(R13) A rule R of four entries takes about half of the keys, offered in every cycle, while it is read and cleared, deleted, refused with MALFORMED and EXISTS, and inserted again, twice. Counts are checked against a ledger built from the model's answer for each key under the first table of its window that gives its result. Right after each DELETE completes, R must read the counts of every lookup that matched it, those accepted inside the DELETE's window included, and a MALFORMED INSERT must leave them. An INSERT over unread counts reads zero before the first hit, and reads under traffic must be a prefix of the ledger. Some counted results of R must be accepted inside the first DELETE's window. The background rules and the address of R are drawn again, up to 40 times, until R wins at least 12 of 48 keys built from it by the model, and keys that R wins must be counted in the ledger."
    move_chain_bank, dv/tests, "A profile of three banks whose first two are filled in row order with single-entry rules. The last rows of each full bank hold rules that only a new rule of 4 or 30 entries overlaps, after a rule that precedes it, so each entry of the new rule takes one down move into bank 2. Both inserts run with a key offered in every cycle, must be OK with MOVES equal to the entry count and to the MOVE operations seen on ms_ta_op, and must leave every row where Rule Management Specification section 3.2 places it. Keys of every moved rule must then return the new rule."
    broadcast_upset, dv/tests, "(R10) Rules 4 and 5 overlap on two IPv4 banks with a key offered in every cycle. A single-bit upset turns a row of rule 5 into one that claims rule 4 under the same version, forced after the fetch of DELETE 5 has started and again, on another row, after that of DELETE 4, while the record is still arriving. After DELETE 5 no row of rule 5 is left and no key matches it over a full scrub pass of 100,000 cycles, while rule 4 keeps all its rows and wins keys. After DELETE 4 rule 5 keeps all 30 rows. In three rounds a row of rule 5 is upset to rule 7 at 16 to 43 cycles before the expected completion of INSERT 7, and every entry of rule 7 must be VALID with rule 5 whole. Each completion must be OK, each upset row must have a corrected ARRAY record, and the error queue may hold no other record. Rows are read by READ_ROW with the engine paused. Inside a command window a result may also be flagged with the fail-safe action when it names the rule ID of the upset row. The time of the COMMIT or RETIRE is not visible, so the test does not show that an upset came before the broadcast."
 
@@ -262,9 +268,9 @@ The tests are listed below.
    :header: Test, Checks
    :widths: 16, 84
 
-   counters_random, "Random IPv4 rules on all banks, runs of up to 419 identical keys back to back, mixed hits, misses and egress keys of a disabled profile, and frame lengths 0 and 65535. A rule whose action word has a double-bit error is hit and must not be counted. Every rule ID is then read through CNT_CMD and must equal the ledger with CNT_STATUS zero. A read without CLEAR is repeated, then a read with CLEAR and a read of zero follow. CNT_CMD is also written while CTRL.PAUSE is clear. The counter window's access types, strobes and unmapped offsets are checked."
-   counters_clear, "One rule is hit by a key in every accepted cycle while it is read at random moments, three in four reads with CLEAR, at least 300 times and for longer than one counter scrub pass of 65,536 cycles. Each read must be a prefix of the ledger, and the sum of the reads with CLEAR and the final count must equal the model's total."
-   counters_upset, "A single-bit upset in a counter word that keys hit is corrected and counting goes on with no increment lost. One in a word that no key hits is recorded by the counter scrub within the limit and then reads clean. A double-bit upset reads UNCORRECTABLE in CNT_STATUS, is recorded as uncorrectable with ERR_UNCORRECTABLE, and after a read with CLEAR the word counts from zero again. A reset in mid traffic follows, with a CNT_CMD written during the sweep that completes at its end with zero counts and a key held through the sweep that is accepted in the first cycle after it."
+   counters_random, "Random IPv4 rules on all banks, runs of up to 419 identical keys back to back, mixed hits, misses and egress keys of a disabled profile, and frame lengths 0 and 65535. A rule that contains every key of a sample, judged alone in the model, is left out of the set. Every rule that the model gives a key is first sent up to four keys that it wins, and runs use these keys. A rule whose action word has a double-bit error is chosen among them, so it wins some keys and not all, is hit and must not be counted. Every other such rule must be counted, and a set in which fewer than two rules win keys fails. Every rule ID is then read through CNT_CMD and must equal the ledger with CNT_STATUS zero. A read without CLEAR is repeated, then a read with CLEAR and a read of zero follow. CNT_CMD is also written while CTRL.PAUSE is clear. The counter window's access types, strobes and unmapped offsets are checked."
+   counters_clear, "One rule is hit by a key in every accepted cycle while it is read at random moments, three in four reads with CLEAR, at least 300 times and for longer than one counter scrub pass of 65,536 cycles. Each read must be a prefix of the ledger, and the sum of the reads with CLEAR and the final count must equal the model's total. The rule must have counted hits."
+   counters_upset, "Both words that keys hit must have counted hits before the upsets. A single-bit upset in a counter word that keys hit is corrected and counting goes on with no increment lost. One in a word that no key hits is recorded by the counter scrub within the limit and then reads clean. A double-bit upset reads UNCORRECTABLE in CNT_STATUS, is recorded as uncorrectable with ERR_UNCORRECTABLE, and after a read with CLEAR the word counts from zero again. A reset in mid traffic follows, with a CNT_CMD written during the sweep that completes at its end with zero counts and a key held through the sweep that is accepted in the first cycle after it."
    scrub_rows, "Single-bit upsets of value, mask, priority, poison, parity and state bits on winning IPv4 rows, of all eight kinds on egress rows that no key reaches and on FREE rows, and the mask upset of an entry whose one cared bit is the phase bit, which then matches every key. Two-bit upsets, which keep parity good, of a value and of a rule ID in egress rows are found by the pass. Each row must be recorded, repaired within the limit and read back as written, except that the row whose rule ID no longer names the rule of its shadow word must end FREE with the shadow contents, because direct writes leave the rule table without the rule. After the repairs every result must equal the model's."
    scrub_target, "24 two-bit upsets, which keep parity good, at random times over 120,000 cycles in egress rows that no key reaches, so that only the compare of the scrub pass finds them, while back-to-back READ_ROW commands take most maintenance slots in place of the engine. Reports the longest time from upset to record and to repair and the share of slots that the commands took, and fails beyond the limit."
    scrub_sram, "Single-bit upsets in action words (unused and hit by keys), in shadow words (VALID and FREE rows) and in rule table words must be repaired within the limit. A double-bit upset in a rule table word must be recorded as uncorrectable. A double-bit upset in an action word must be recorded as uncorrectable and still read uncorrectable. A double-bit upset in a shadow word of a VALID row must be recorded as uncorrectable by the read that finds it, then rebuilt with the row's contents and recorded as corrected."
@@ -357,30 +363,32 @@ The tests are listed below.
 
    scrub_races, "(R1, R7) Two IPv4 banks with a rule of 30 entries on a protocol of its own and six other rules. The COMMIT of its INSERT, held on a PENDING row, the SWAP of its MODIFY, held on a VALID row of the old version, and the RETIRE of its DELETE, held on a VALID row, must each land between a scrubber read of the held row and its correction. The rule must then hold 30 VALID rows of one version after the COMMIT and after the SWAP and none after the RETIRE, the held row must be VALID with the contents that the engine wrote after the COMMIT and FREE after the SWAP and the RETIRE, every result must pass the update scoreboard, with flagged results of the rule allowed while its row is in error, and the error queue may hold only corrected ARRAY records of the held rows. The live rule whose counter word the counter scrub reaches next, found from the scrub's address in the counter pipeline, is then hit by a key in every accepted cycle until the scrub has passed that word. The word must read the model's count exactly, and the scrub must have met an increment of the word in the pipeline."
    broadcast_slot, "(R10) The same table. In the slot cycle of the COMMIT of an INSERT of the 30-entry rule, of the SWAP of its MODIFY and of the RETIRE of its DELETE, found as the engine's operation on ms_ta_op, one rule ID bit of a row of the rule is inverted: a PENDING row for the COMMIT and a VALID row of the old version for the SWAP and the RETIRE. ta_err_any must be high in the cycle after the slot and the broadcast must be issued again. The rule must then hold 30 VALID rows after the COMMIT, all of the new version after the SWAP with the upset row FREE, and none after the RETIRE, and the error queue may hold only corrected ARRAY records of the upset rows."
-   scrub_load, "The scrub target under load. IPv4 on banks 0 to 3 is filled towards 90% with single-range rules, until a command ends in NO_SLOT, and egress takes banks 4 to 7. DELETE and INSERT commands then follow each other with up to eight outstanding while a key is offered in every cycle, for at least 130,000 cycles. Rules that upsets hit have protocols that no other rule uses, so no MOVE carries them. In the first 40,000 cycles 48 upsets are forced at random times: 16 two-bit upsets of value or priority bits of egress rows, which only the pass finds, a single-bit upset of each kind of row bit in an egress row and in an IPv4 row that keys win, and single-bit upsets of four action words, shadow words, rule table words, counter words and idle code table entries. Each upset is polled in its storage once a frame, and the time to repair must not exceed 128,000 cycles. The scrubber's reads of each row are timed at the scheduler, and the longest time between two reads of one row must not exceed 128,000 cycles, nor may a row go unread in the last 128,000 cycles. Flagged results naming an upset row's rule are taken only while that row is in error, and at least one must be seen. The share of the maintenance slots taken by the engine and by the scrubber is reported."
+   scrub_load, "The scrub target under load. IPv4 on banks 0 to 3 is filled to 90% with single-range rules, trying further rules after a NO_SLOT up to 64 refusals, and the fill must reach 90%. Egress takes banks 4 to 7. DELETE and INSERT commands then follow each other with up to eight outstanding while a key is offered in every cycle, for at least 130,000 cycles. Rules that upsets hit have protocols that no other rule uses, so no MOVE carries them. In the first 40,000 cycles 48 upsets are forced at random times: 16 two-bit upsets of value or priority bits of egress rows, which only the pass finds, a single-bit upset of each kind of row bit in an egress row and in an IPv4 row that keys win, and single-bit upsets of four action words, shadow words, rule table words, counter words and idle code table entries. Each upset row is probed by four keys that the model gives to its rule, offered ahead of the traffic from the cycle after the upset. The row is compared with its saved contents in every cycle for 64 cycles after its upset and once a frame afterwards. A probe accepted at least 4 cycles before the last edge on which its row was seen corrupt must come back flagged with the fail-safe action and the rule ID as stored where the upset shows in parity or state, and must equal the model's answer where two bits keep parity good. Every upset row needs at least one such probe. Each upset is polled in its storage once a frame, and the time to repair must not exceed 128,000 cycles. The scrubber's reads of each row are timed at the scheduler, and the longest time between two reads of one row must not exceed 128,000 cycles, nor may a row go unread in the last 128,000 cycles. Flagged results naming an upset row's rule are taken only while that row is in error, and at least one must be seen. Keys, inserts and deletes must complete under load, and the share of the maintenance slots taken by the engine and by the scrubber is reported."
    reencode_code_copy, "(Interface Specification, section 8.7, check 10) A rule coded on source layer 1 slot 2, whose range the new tables keep, and a rule coded on destination layer 1 slot 1, which they narrow. Bit 0 of LO in the first rule's active entry is inverted just after the compare with the backing copy has read the entry, and a REENCODE that lists only the second rule is posted. The entry must still be in error when the completion is written, and the completion must be OK with a flip, because the check takes the value of the backing copy. Within one compare pass the entry must be rewritten and logged once as a corrected CODE_TABLE record. Listed as a known issue, because the block ends the command in LIST_MISSING."
    reencode_code_uncorrectable, "(section 8.7, check 10) The same rules. The parity bit of the first rule's active entry and two bits of its backing copy are inverted, and the model is told that the entry cannot be read. The REENCODE must end in UNCORRECTABLE without a flip, with both copies unchanged and the active entry still reading a parity error. Within one compare pass the entry must be logged once as an uncorrectable CODE_TABLE record and left as it is. Once the testbench has restored both copies, the same command must complete OK and every rule must hold its entries. Listed as a known issue, because the block completes the command with OK."
 
 The figures below were measured by ``make test-one TEST=scrub_load`` on
-seeds 1 and 2, in 64 MHz cycles of simulation.
+seeds 1 to 4, in 64 MHz cycles of simulation.
 
 .. csv-table::
-   :header: Figure, Seed 1, Seed 2, Required
+   :header: Figure, Seed 1, Seed 2, Seed 3, Seed 4, Required
 
-   IPv4 occupancy at the start of the load, "87.3% (65 of 512 rows free)", "85.2% (76 free)", \-
-   Lookups, "56.00 M lookups/s", "56.00 M lookups/s", "53.6 M lookups/s"
-   Inserts and deletes completed with OK in 130,000 cycles, "466 and 475 (229,415 inserts/s)", "451 and 459 (222,031 inserts/s)", "50,000 inserts/s"
-   NO_SLOT completions, 127, 129, \-
-   "Maintenance slots taken by the engine, by the scrubber", "71%, 28%", "72%, 27%", \-
-   Longest time between two scrubber reads of one row, "31,248 cycles (0.49 ms)", "31,144 cycles (0.49 ms)", "128,000 cycles (2 ms)"
-   Longest time from upset to repair, "62,193 cycles, a counter word", "63,937 cycles, a counter word", "128,000 cycles (2 ms)"
-   Flagged results of rows in error, 1, 3, "at least 1"
+   IPv4 occupancy at the start of the load, "90.0% (51 of 512 rows free)", "90.6% (48 free)", "90.2% (50 free)", "90.8% (47 free)", "90%"
+   Inserts refused while filling, 3, 8, 1, 7, \-
+   Lookups, "56.00 M lookups/s", "56.00 M lookups/s", "56.00 M lookups/s", "56.00 M lookups/s", "53.6 M lookups/s"
+   Inserts and deletes completed with OK in 130,000 cycles, "450 and 465 (221,538 inserts/s)", "469 and 476 (230,892 inserts/s)", "446 and 455 (219,569 inserts/s)", "445 and 451 (219,077 inserts/s)", "50,000 inserts/s"
+   NO_SLOT completions, 150, 178, 153, 132, \-
+   "Maintenance slots taken by the engine, by the scrubber", "71%, 28%", "70%, 29%", "71%, 28%", "72%, 27%", \-
+   Longest time between two scrubber reads of one row, "31,104 cycles (0.49 ms)", "30,120 cycles (0.47 ms)", "30,712 cycles (0.48 ms)", "32,048 cycles (0.50 ms)", "128,000 cycles (2 ms)"
+   Longest time from upset to repair, "41,637 cycles, a counter word", "53,646 cycles, a counter word", "61,046 cycles, a counter word", "37,426 cycles, a counter word", "128,000 cycles (2 ms)"
+   "Probe keys sent, met their row corrupt, flagged", "128, 128, 64", "128, 128, 64", "128, 128, 64", "128, 128, 64", "at least one met per upset row"
+   Flagged results of rows in error, 65, 66, 65, 69, "at least 1"
 
 Under back-to-back commands the engine took about 71% of the slots, not
 the 11 in 12 that it may take, because it did not request every slot. The
 pass at the scrubber's guaranteed share alone (98,304 cycles) is therefore
-measured by unit/sc only. A run took about 600 s of wall-clock time on a
-loaded machine, which is the limit of one run in ``dv/run_tests.sh``.
+measured by unit/sc only. A run took 187 s to 301 s of wall-clock time on a
+loaded machine, against the limit of 600 s for one run in ``dv/run_tests.sh``.
 
 3 Cover Points
 ==============
