@@ -367,8 +367,9 @@ The tests are listed below.
    reencode_code_copy, "(Interface Specification, section 8.7, check 10) A rule coded on source layer 1 slot 2, whose range the new tables keep, and a rule coded on destination layer 1 slot 1, which they narrow. Bit 0 of LO in the first rule's active entry is inverted just after the compare with the backing copy has read the entry, and a REENCODE that lists only the second rule is posted. The entry must still be in error when the completion is written, and the completion must be OK with a flip, because the check takes the value of the backing copy. Within one compare pass the entry must be rewritten and logged once as a corrected CODE_TABLE record. Listed as a known issue, because the block ends the command in LIST_MISSING."
    reencode_code_uncorrectable, "(section 8.7, check 10) The same rules. The parity bit of the first rule's active entry and two bits of its backing copy are inverted, and the model is told that the entry cannot be read. The REENCODE must end in UNCORRECTABLE without a flip, with both copies unchanged and the active entry still reading a parity error. Within one compare pass the entry must be logged once as an uncorrectable CODE_TABLE record and left as it is. Once the testbench has restored both copies, the same command must complete OK and every rule must hold its entries. Listed as a known issue, because the block completes the command with OK."
 
-The figures below were measured by ``make test-one TEST=scrub_load`` on
-seeds 1 to 4, in 64 MHz cycles of simulation.
+The figures below were measured on seeds 1 to 4 by ``dv/run_tests.sh
+scrub_load``, the runs of ``make test-one TEST=scrub_load``, in 64 MHz cycles
+of simulation.
 
 .. csv-table::
    :header: Figure, Seed 1, Seed 2, Seed 3, Seed 4, Required
