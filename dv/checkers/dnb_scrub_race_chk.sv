@@ -27,6 +27,9 @@ module dnb_scrub_race_chk #(
     input logic                          sc_ss_we,
     input logic [$clog2(BANKS*ROWS)-1:0] sc_ss_addr,
     input logic                          ss_sc_ack,
+    input logic                          ss_sc_rvalid,
+    input logic                          ss_sc_corrected,
+    input logic                          ss_sc_uncorrectable,
     input logic                          ss_ue_ack,
     input logic                          ue_ss_we,
     input logic [$clog2(BANKS*ROWS)-1:0] ue_ss_addr,
@@ -145,6 +148,42 @@ module dnb_scrub_race_chk #(
       ss_sc_ack && sc_ss_we && shadow_armed && shadow_stale |-> sc_ss_addr != shadow_addr)
   else $error("scrubber wrote shadow word %0d back after the engine had written it", sc_ss_addr);
 
+  // Engine write of a word whose read found a single-bit error, after that
+  // read and before the scrubber's write-back of the word. The read result
+  // comes two cycles after the ack, so the write may come first.
+  logic due_open;
+  logic due_corrected;
+  logic due_written;
+  logic due_counted;
+
+  wire due_write = due_open && ss_ue_ack && ue_ss_we && ue_ss_addr == shadow_addr;
+  wire due_flag = ss_sc_rvalid && ss_sc_corrected && !ss_sc_uncorrectable;
+  wire due_race = due_open && !due_counted && (due_written || due_write) && (due_corrected || due_flag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_open      <= 1'b0;
+      due_corrected <= 1'b0;
+      due_written   <= 1'b0;
+      due_counted   <= 1'b0;
+    end else if (shadow_read) begin
+      due_open      <= 1'b1;
+      due_corrected <= 1'b0;
+      due_written   <= 1'b0;
+      due_counted   <= 1'b0;
+    end else begin
+      if (ss_sc_ack && sc_ss_we && sc_ss_addr == shadow_addr) due_open <= 1'b0;
+      if (ss_sc_rvalid) due_corrected <= due_flag;
+      if (due_write) due_written <= 1'b1;
+      if (due_race) due_counted <= 1'b1;
+    end
+  end
+
+  a_no_write_back_after_due_race :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      due_counted && ss_sc_ack && sc_ss_we |-> sc_ss_addr != shadow_addr)
+  else $error("scrubber wrote corrected shadow word %0d back over the engine's write", sc_ss_addr);
+
   // ===========================================================================
   // Counts for the tests
   // ===========================================================================
@@ -154,6 +193,8 @@ module dnb_scrub_race_chk #(
   int unsigned races_retire;
   int unsigned races_swap;
   int unsigned races_shadow;
+  int unsigned races_shadow_corrected;
+  int race_shadow_addr;
   int unsigned counter_meets;
   int counter_scrub_addr;
   int unsigned broadcasts;
@@ -173,6 +214,8 @@ module dnb_scrub_race_chk #(
       races_retire            <= 0;
       races_swap              <= 0;
       races_shadow            <= 0;
+      races_shadow_corrected  <= 0;
+      race_shadow_addr        <= -1;
       counter_meets           <= 0;
       counter_scrub_addr      <= -1;
       broadcasts              <= 0;
@@ -186,6 +229,10 @@ module dnb_scrub_race_chk #(
       if (race_now && ms_ta_op == OP_RETIRE) races_retire <= races_retire + 1;
       if (race_now && ms_ta_op == OP_SWAP) races_swap <= races_swap + 1;
       if (shadow_race) races_shadow <= races_shadow + 1;
+      if (due_race) begin
+        races_shadow_corrected <= races_shadow_corrected + 1;
+        race_shadow_addr       <= int'(shadow_addr);
+      end
       if (counter_scrub_meets) counter_meets <= counter_meets + 1;
       if (counter_scrub) counter_scrub_addr <= int'(hc_addr_p2);
       if (other_broadcast) broadcasts <= broadcasts + 1;
@@ -206,6 +253,8 @@ module dnb_scrub_race_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) race_now && ms_ta_op == OP_SWAP);
   c_engine_write_under_write_back :
   cover property (@(posedge clk) disable iff (!rst_n) shadow_race);
+  c_engine_write_before_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) due_race);
   c_counter_scrub_meets_count :
   cover property (@(posedge clk) disable iff (!rst_n) counter_scrub_meets);
   c_error_in_broadcast_slot :
@@ -217,33 +266,36 @@ bind dnb_acl_top dnb_scrub_race_chk #(
     .BANKS(DNB_BANKS),
     .ROWS (DNB_ROWS)
 ) u_scrub_race_chk (
-    .clk            (clk),
-    .rst_n          (rst_sync_n),
-    .ue_ms_req      (ue_ms_req),
-    .ue_ms_op       (ue_ms_op),
-    .ue_ms_rule_id  (ue_ms_rule_id),
-    .ms_ue_gnt      (ms_ue_gnt),
-    .sc_ms_req      (sc_ms_req),
-    .sc_ms_op       (sc_ms_op),
-    .sc_ms_row      (sc_ms_row),
-    .ms_sc_gnt      (ms_sc_gnt),
-    .ms_sc_rsp_valid(ms_sc_rsp_valid),
-    .ms_hu_gnt      (ms_hu_gnt),
-    .ms_ta_op       (ms_ta_op),
-    .ms_ta_row      (ms_ta_row),
-    .ms_ta_rule_id  (ms_ta_rule_id),
-    .ta_err_any     (ta_err_any),
-    .ta_rd_rule_id  (ta_rd_rule_id),
-    .sc_ss_req      (sc_ss_req),
-    .sc_ss_we       (sc_ss_we),
-    .sc_ss_addr     (sc_ss_addr),
-    .ss_sc_ack      (ss_sc_ack),
-    .ss_ue_ack      (ss_ue_ack),
-    .ue_ss_we       (ue_ss_we),
-    .ue_ss_addr     (ue_ss_addr),
-    .hc_valid_p2    (u_hc.valid_p2),
-    .hc_op_p2       (u_hc.op_p2),
-    .hc_match_p2    (u_hc.match_p2),
-    .hc_addr_p2     (u_hc.addr_p2),
-    .hc_clear_p2    (u_hc.clear_p2)
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .ue_ms_req          (ue_ms_req),
+    .ue_ms_op           (ue_ms_op),
+    .ue_ms_rule_id      (ue_ms_rule_id),
+    .ms_ue_gnt          (ms_ue_gnt),
+    .sc_ms_req          (sc_ms_req),
+    .sc_ms_op           (sc_ms_op),
+    .sc_ms_row          (sc_ms_row),
+    .ms_sc_gnt          (ms_sc_gnt),
+    .ms_sc_rsp_valid    (ms_sc_rsp_valid),
+    .ms_hu_gnt          (ms_hu_gnt),
+    .ms_ta_op           (ms_ta_op),
+    .ms_ta_row          (ms_ta_row),
+    .ms_ta_rule_id      (ms_ta_rule_id),
+    .ta_err_any         (ta_err_any),
+    .ta_rd_rule_id      (ta_rd_rule_id),
+    .sc_ss_req          (sc_ss_req),
+    .sc_ss_we           (sc_ss_we),
+    .sc_ss_addr         (sc_ss_addr),
+    .ss_sc_ack          (ss_sc_ack),
+    .ss_sc_rvalid       (ss_sc_rvalid),
+    .ss_sc_corrected    (ss_sc_corrected),
+    .ss_sc_uncorrectable(ss_sc_uncorrectable),
+    .ss_ue_ack          (ss_ue_ack),
+    .ue_ss_we           (ue_ss_we),
+    .ue_ss_addr         (ue_ss_addr),
+    .hc_valid_p2        (u_hc.valid_p2),
+    .hc_op_p2           (u_hc.op_p2),
+    .hc_match_p2        (u_hc.match_p2),
+    .hc_addr_p2         (u_hc.addr_p2),
+    .hc_clear_p2        (u_hc.clear_p2)
 );

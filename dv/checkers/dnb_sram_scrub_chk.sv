@@ -93,12 +93,64 @@ module dnb_sram_scrub_chk #(
   else $error("write-back over a word written after the scrub read");
 
   // ===========================================================================
+  // Races
+  // ===========================================================================
+  // A write by another port to a word whose scrub read found a single-bit
+  // error, after the read grant and before the write-back. The read result
+  // may come after the write.
+  logic race_open;
+  logic [AW-1:0] race_word;
+  logic race_corrected;
+  logic race_written;
+  logic race_counted;
+  int unsigned races;
+  int race_addr;
+
+  wire race_write = race_open && sc_wr_seen && sc_wr_addr == race_word;
+  wire race_flag = sc_rvalid && sc_corrected && !sc_uncorrectable;
+  wire race = race_open && !race_counted && (race_written || race_write) && (race_corrected || race_flag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      race_open      <= 1'b0;
+      race_word      <= '0;
+      race_corrected <= 1'b0;
+      race_written   <= 1'b0;
+      race_counted   <= 1'b0;
+      races          <= 0;
+      race_addr      <= -1;
+    end else begin
+      if (sc_gnt && !sc_we) begin
+        race_open      <= 1'b1;
+        race_word      <= sc_addr;
+        race_corrected <= 1'b0;
+        race_written   <= 1'b0;
+        race_counted   <= 1'b0;
+      end else begin
+        if (sc_gnt && sc_we) race_open <= 1'b0;
+        if (sc_rvalid) race_corrected <= race_flag;
+        if (race_write) race_written <= 1'b1;
+        if (race) race_counted <= 1'b1;
+      end
+      if (race) begin
+        races     <= races + 1;
+        race_addr <= int'(race_word);
+      end
+    end
+  end
+
+  a_no_write_back_after_race :
+  assert property (@(posedge clk) disable iff (!rst_n) race_counted && sc_gnt |-> !sc_we)
+  else $error("scrub wrote word %0d back after another port wrote it", race_word);
+
+  // ===========================================================================
   // Coverage
   // ===========================================================================
 
   c_write_back : cover property (@(posedge clk) disable iff (!rst_n) sc_gnt && sc_we);
   c_dropped : cover property (@(posedge clk) disable iff (!rst_n) sc_we && sc_stale);
   c_uncorrectable : cover property (@(posedge clk) disable iff (!rst_n) sc_rvalid && sc_uncorrectable);
+  c_write_before_write_back : cover property (@(posedge clk) disable iff (!rst_n) race);
   c_write_in_wait : cover property (@(posedge clk) disable iff (!rst_n)
       !sc_req && sc_wr_seen && sc_wr_addr == sc_addr);
 
