@@ -18,6 +18,7 @@
 `include "dnb_tests_reencode_err.svh"
 `include "dnb_tests_scrub2.svh"
 `include "dnb_tests_netlist.svh"
+`include "dnb_tests_races.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -40,6 +41,7 @@
 `define DNB_TESTS_REENCODE_ERR
 `define DNB_TESTS_SCRUB2
 `define DNB_TESTS_NETLIST
+`define DNB_TESTS_RACES
 `endif
 
 // Dispatch
@@ -130,6 +132,11 @@ task automatic run_test(string name, output bit found);
 `ifdef DNB_TESTS_NETLIST
     "reset_known":            test_reset_known();
     "gate_ipv4":              test_gate_ipv4();
+`endif
+`ifdef DNB_TESTS_RACES
+    "scrub_shadow_race":      test_scrub_shadow_race();
+    "shadow_store_race":      test_shadow_store_race();
+    "action_store_race":      test_action_store_race();
 `endif
     default:        found = 1'b0;
   endcase
