@@ -7,6 +7,11 @@
 
 #include "svdpi.h"
 
+/* The simulator may build the model as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* -----------------------------------------------------------------------------
  * Sizes and codes
  * ----------------------------------------------------------------------------- */
@@ -71,5 +76,47 @@ int dnb_pm_row(int row, int *rule_id, int *version);
 
 /* Free positions of a binding (pairs for IPv6) */
 int dnb_pm_free(int binding);
+
+/* -----------------------------------------------------------------------------
+ * Sweep build
+ * ----------------------------------------------------------------------------- */
+/* Other placement policies, for the standalone sweep only. The DPI build
+ * always follows the rules as written. */
+#ifdef DNB_PLACE_STANDALONE
+#include <stdint.h>
+
+#define DNB_PM_RANK           0     /* rank position, nearest free */
+#define DNB_PM_MIDDLE         1     /* earlier rules: middle of the window */
+#define DNB_PM_ROUND_CENTRE   0     /* t = (2r + 1) x SCALE / 131,072 */
+#define DNB_PM_ROUND_START    1     /* t = r x SCALE / 65,536 */
+#define DNB_PM_SIDE_NEARER    0
+#define DNB_PM_SIDE_DOWN      1
+
+typedef struct {
+    int placement;
+    int rounding;
+    int sides;
+} dnb_pm_policy_t;
+
+typedef struct {
+    int64_t searches;
+    int64_t writes;
+    int64_t moves;
+    int64_t chains_found;
+    int64_t chains_failed;
+    int64_t candidates_found;
+    int64_t candidates_failed;
+    int64_t chain_longest;
+    int64_t window_passes;
+} dnb_pm_tally_t;
+
+void dnb_pm_policy(const dnb_pm_policy_t *chosen);
+void dnb_pm_depth(int depth);
+void dnb_pm_tally(dnb_pm_tally_t *out, int clear);
+#endif
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif
