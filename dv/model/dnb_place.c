@@ -36,7 +36,6 @@ static int      profile_binding;
 static int      profile_size;
 static int      profile_words;
 static int      position_row[DNB_PM_MAX_ROWS];
-static int      row_position[DNB_PM_MAX_ROWS];
 
 /* Command */
 static int      command_rule;
@@ -77,7 +76,6 @@ static void profile_map(int binding)
     profile_binding = binding;
     profile_size = 0;
     profile_words = binding == DNB_PM_IPV6 ? DNB_PM_ENTRY_WORDS : DNB_PM_ENTRY_WORDS / 2;
-    for (index = 0; index < DNB_PM_MAX_ROWS; index++) row_position[index] = NONE;
 
     for (bank = 0; bank < bank_count; bank++) {
         if (bank_binding[bank] != binding) continue;
@@ -87,7 +85,6 @@ static void profile_map(int binding)
         }
         for (index = 0; index < rows_per_bank; index++) {
             int row = bank * rows_per_bank + index;
-            row_position[row] = profile_size;
             position_row[profile_size++] = row;
         }
     }
@@ -170,8 +167,10 @@ typedef struct {
 } search_t;
 
 /* Overlap search of one entry over the profile, leaving out the rows of
- * rule_id. Every reported row joins OV. With mark set, the reported rows
- * also fill P and F. around is the position whose neighbours are wanted. */
+ * rule_id. around is the position whose neighbours are wanted. Only the
+ * searches of the rule's own entries (mark set) fill OV, P and F. A
+ * candidate's search adds nothing to OV, because OV must hold only entries
+ * that overlap the rule, which bounds the moves of a command by them. */
 static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int priority,
                                int rule_id, int mark, int around)
 {
@@ -195,8 +194,8 @@ static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int 
         if (before) result.rank++;
         if (!entries_overlap(value, mask, row->value, row->mask)) continue;
 
-        overlap_rows[position_row[position]] = 1;
         if (mark) {
+            overlap_rows[position_row[position]] = 1;
             if (before) in_precede[position] = 1;
             else in_follow[position] = 1;
         }
@@ -378,6 +377,12 @@ static int run_chain(int down, int start, int inner)
 
         TALLY(chains_failed, 1);
         TALLY(candidates_failed, depth);
+#ifdef DNB_PLACE_STANDALONE
+        if (bound < 0 || bound >= profile_size) tally.failed_end++;
+        else if (!movable(bound)) tally.failed_blocked++;
+        else if (down ? bound <= limit : bound >= limit) tally.failed_inner++;
+        else tally.failed_depth++;
+#endif
         return 0;
     }
 }
@@ -429,6 +434,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
     uint32_t entry_mask[DNB_PM_ENTRY_WORDS];
     search_t found;
     int word;
+    int moved;
 
     for (word = 0; word < DNB_PM_ENTRY_WORDS; word++) {
         entry_value[word] = (uint32_t)value[word];
@@ -437,6 +443,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
     if (profile_size == 0) return DNB_PM_NO_SLOT;
 
     found = overlap_search(entry_value, entry_mask, command_priority, command_rule, 1, NONE);
+    moved = 0;
 
     /* A chain that found room can still leave the window without a free
      * position when P and F interleave, so the window is looked at again
@@ -465,6 +472,8 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
             TALLY(writes, 1);
             return DNB_PM_PLACED;
         }
+        if (moved) TALLY(window_passes, 1);
+        else if (high > low) TALLY(crossed, 1);
 
         if (low < profile_size) {
             position = first_free(low, profile_size);
@@ -487,8 +496,13 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
             if (high != NONE && movable(high)) done = run_chain(0, high, high < low ? high : low);
             if (!done && low < profile_size && movable(low)) done = run_chain(1, low, low > high ? low : high);
         }
-        if (!done) return DNB_PM_NO_SLOT;
-        TALLY(window_passes, 1);
+        if (!done) {
+#ifdef DNB_PLACE_STANDALONE
+            if (!(low < profile_size && movable(low)) && !(high != NONE && movable(high))) tally.no_start++;
+#endif
+            return DNB_PM_NO_SLOT;
+        }
+        moved = 1;
     }
 }
 
@@ -582,19 +596,16 @@ int dnb_pm_free(int binding)
     int saved_size = profile_size;
     int saved_words = profile_words;
     int saved_position[DNB_PM_MAX_ROWS];
-    int saved_row[DNB_PM_MAX_ROWS];
     int count;
 
     /* The command's profile map is kept across the count */
     memcpy(saved_position, position_row, sizeof(saved_position));
-    memcpy(saved_row, row_position, sizeof(saved_row));
     profile_map(binding);
     count = profile_size - used_positions();
     profile_binding = saved_binding;
     profile_size = saved_size;
     profile_words = saved_words;
     memcpy(position_row, saved_position, sizeof(saved_position));
-    memcpy(row_position, saved_row, sizeof(saved_row));
     return count;
 }
 
@@ -607,9 +618,27 @@ void dnb_pm_policy(const dnb_pm_policy_t *chosen)
     policy = *chosen;
 }
 
-void dnb_pm_depth(int depth)
+int dnb_pm_entry(int row, uint32_t *value, uint32_t *mask, int *priority)
 {
-    chain_depth = depth < 1 ? 1 : depth;
+    if (row < 0 || row >= bank_count * rows_per_bank) return DNB_PM_FREE;
+    memcpy(value, array_rows[row].value, sizeof(array_rows[row].value));
+    memcpy(mask, array_rows[row].mask, sizeof(array_rows[row].mask));
+    *priority = array_rows[row].priority;
+    return array_rows[row].state;
+}
+
+void dnb_pm_load(int row, int state, int rule_id, int version, int priority, const uint32_t *value,
+                 const uint32_t *mask)
+{
+    row_t *target;
+    if (row < 0 || row >= bank_count * rows_per_bank) return;
+    target = &array_rows[row];
+    target->state = state;
+    target->rule_id = rule_id;
+    target->version = version;
+    target->priority = priority;
+    memcpy(target->value, value, sizeof(target->value));
+    memcpy(target->mask, mask, sizeof(target->mask));
 }
 
 void dnb_pm_tally(dnb_pm_tally_t *out, int clear)

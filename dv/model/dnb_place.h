@@ -107,12 +107,22 @@ typedef struct {
     int64_t candidates_found;
     int64_t candidates_failed;
     int64_t chain_longest;
-    int64_t window_passes;
+    int64_t window_passes;     /* window still full after a chain */
+    int64_t failed_end;        /* chain reached the end of the profile */
+    int64_t failed_blocked;    /* bound not in OV or already moved */
+    int64_t failed_inner;      /* bound not beyond the inner limit */
+    int64_t failed_depth;      /* CHAIN_DEPTH candidates */
+    int64_t no_start;          /* neither chain could start */
+    int64_t crossed;           /* full window with hi after lo */
 } dnb_pm_tally_t;
 
 void dnb_pm_policy(const dnb_pm_policy_t *chosen);
-void dnb_pm_depth(int depth);
 void dnb_pm_tally(dnb_pm_tally_t *out, int clear);
+
+/* Direct row write and read, the whole pair at an even row */
+void dnb_pm_load(int row, int state, int rule_id, int version, int priority, const uint32_t *value,
+                 const uint32_t *mask);
+int  dnb_pm_entry(int row, uint32_t *value, uint32_t *mask, int *priority);
 #endif
 
 #ifdef __cplusplus
