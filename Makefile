@@ -43,7 +43,7 @@ export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
 .PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one test-vl coverage \
         $(addprefix unit-,$(UNIT_BENCHES)) elab synth synth-unit build-check mutants mutants-all formal check-tools clean \
-        pnr pnr-synth pnr-layout pnr-check lec gls
+        pnr pnr-synth pnr-layout pnr-check lec gls place-model
 
 help:
 	@echo "Targets:"
@@ -62,6 +62,7 @@ help:
 	@echo "  mutants      mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "  mutants-all  every mutant of the table"
 	@echo "  formal       proofs of the table invariants at 8 entries, and their assertions in simulation"
+	@echo "  place-model  self-checks of the placement model, then its sweep of placement policies"
 	@echo "  clean        remove $(BUILD)"
 	@echo "Outputs go under $(BUILD)/."
 
@@ -348,6 +349,21 @@ formal:
 	  fi; \
 	done; \
 	(( failed == 0 ))
+
+# -----------------------------------------------------------------------------
+# Placement model sweep
+# -----------------------------------------------------------------------------
+# The placement model built alone, with its self-checks and a sweep of the
+# placement policies over the traffic, re-encode, fill and move-limit loads.
+PLACE_DIR    := $(BUILD)/place
+PLACE_CFLAGS := -std=c99 -Wall -Wextra -Werror -O2 -DDNB_PLACE_STANDALONE \
+                -Idv/model -Idv/model/standalone
+PLACE_ARGS   ?=
+
+place-model:
+	@mkdir -p $(PLACE_DIR)
+	$(CC) $(PLACE_CFLAGS) dv/model/dnb_place_sweep.c dv/model/dnb_place.c -o $(PLACE_DIR)/dnb_place_sweep
+	$(PLACE_DIR)/dnb_place_sweep $(PLACE_ARGS) | tee $(PLACE_DIR)/sweep.txt
 
 # Every command that CI uses must be on PATH.
 check-tools:

@@ -1,0 +1,1748 @@
+/* =============================================================================
+ * dnb_place_sweep.c : placement policy sweep and model self-checks
+ * ============================================================================= */
+
+#include <inttypes.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "dnb_place.h"
+
+/* =============================================================================
+ * Key layout and sizes
+ * ============================================================================= */
+#define WORDS          DNB_PM_ENTRY_WORDS
+#define RULE_IDS       1024
+#define MAX_ENTRIES    900
+#define LAYER_SLOTS    64
+
+#define PROFILE_IPV4   0
+#define PROFILE_IPV6   1
+#define PROFILE_EGRESS 2
+
+/* IPv4 and egress keys */
+#define K4_SRC_ADDR    1
+#define K4_DST_ADDR    33
+#define K4_SRC_PORT    65
+#define K4_DST_PORT    81
+#define K4_PROTO       97
+#define K4_SRC_CODE0   105
+#define K4_SRC_CODE1   112
+#define K4_DST_CODE0   119
+#define K4_DST_CODE1   126
+#define K4_TCP_FLAGS   133
+#define K4_FRAG        139
+#define K4_PORT_ID     141
+#define K4_VLAN_ID     145
+#define K4_VLAN_PRI    157
+#define KE_IP_VERSION  157
+
+/* IPv6 key */
+#define K6_SRC_ADDR    1
+#define K6_DST_ADDR    129
+#define K6_SRC_PORT    257
+#define K6_DST_PORT    273
+#define K6_NEXT_HDR    289
+#define K6_SRC_CODE0   297
+#define K6_DST_CODE0   304
+#define K6_PORT_ID     311
+#define K6_SYN         315
+#define K6_ACK         316
+#define K6_RST         317
+#define K6_FRAG        318
+
+/* TCP flag bits of the 6-bit field */
+#define TCP_SYN        1
+#define TCP_RST        2
+#define TCP_ACK        4
+
+/* Outcomes of a command */
+#define CMD_OK         0
+#define CMD_NO_SLOT    1
+#define CMD_TABLE_FULL 2
+
+/* Occupancy target of the traffic workload, 90% of 1,024 */
+#define TRAFFIC_FREE   102
+
+/* =============================================================================
+ * Random numbers
+ * ============================================================================= */
+static uint64_t random_state;
+
+static void random_seed(uint64_t seed)
+{
+    random_state = seed * 0x9e3779b97f4a7c15ull + 0x2545f4914f6cdd1dull;
+}
+
+static uint32_t random_word(void)
+{
+    uint64_t z;
+    random_state += 0x9e3779b97f4a7c15ull;
+    z = random_state;
+    z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
+    z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
+    return (uint32_t)((z ^ (z >> 31)) >> 32);
+}
+
+static int pick(int n)
+{
+    return (int)(random_word() % (uint32_t)n);
+}
+
+static int chance(int percent)
+{
+    return pick(100) < percent;
+}
+
+/* =============================================================================
+ * Rules
+ * ============================================================================= */
+typedef struct {
+    int      profile;
+    int      priority;
+    int      rule_id;
+    int      version;
+    uint32_t src_addr[4];
+    int      src_len;
+    uint32_t dst_addr[4];
+    int      dst_len;
+    int      port_lo[2];
+    int      port_hi[2];
+    int      layer[2];
+    int      code[2];
+    int      proto_value;
+    int      proto_mask;
+    int      flags_value;
+    int      flags_mask;
+    int      frag_value;
+    int      frag_mask;
+    int      port_value;
+    int      port_mask;
+    int      vlan_value;
+    int      vlan_mask;
+    int      pri_value;
+    int      pri_mask;
+    int      ipver_value;
+    int      ipver_mask;
+} rule_t;
+
+typedef struct {
+    uint32_t value[WORDS];
+    uint32_t mask[WORDS];
+} entry_t;
+
+/* Pools of one stimulus object */
+static uint32_t addr_pool[8][4];
+static int      port_pool[8];
+static int      proto_pool[4];
+
+static void pools_draw(void)
+{
+    int i;
+    int word;
+    static const int ports[6] = {22, 53, 80, 443, 1024, 8080};
+    for (i = 0; i < 8; i++)
+        for (word = 0; word < 4; word++) addr_pool[i][word] = random_word();
+    for (i = 0; i < 6; i++) port_pool[i] = ports[i];
+    port_pool[6] = (int)(random_word() & 0xffff);
+    port_pool[7] = (int)(random_word() & 0xffff);
+    proto_pool[0] = 6;
+    proto_pool[1] = 17;
+    proto_pool[2] = 1;
+    proto_pool[3] = (int)(random_word() & 0xff);
+}
+
+static rule_t rule_any(int profile, int priority, int rule_id, int version)
+{
+    rule_t r;
+    memset(&r, 0, sizeof(r));
+    r.profile = profile;
+    r.priority = priority;
+    r.rule_id = rule_id;
+    r.version = version;
+    r.port_lo[0] = r.port_lo[1] = 0;
+    r.port_hi[0] = r.port_hi[1] = 0xffff;
+    r.layer[0] = r.layer[1] = -1;
+    r.proto_mask = 0xff;
+    r.flags_mask = 0x3f;
+    r.frag_mask = 0x3;
+    r.port_mask = 0xf;
+    r.vlan_mask = 0xfff;
+    r.pri_mask = 0x7;
+    r.ipver_mask = 1;
+    return r;
+}
+
+static void random_range(int *lo, int *hi)
+{
+    int span;
+    int base;
+    switch (pick(6)) {
+    case 0: span = 1 + pick(8); break;
+    case 1: span = 1 + pick(64); break;
+    case 2: span = 1 + pick(1024); break;
+    case 3: span = 1 + pick(16384); break;
+    case 4: span = 1 + pick(65535); break;
+    default: span = 2 + pick(300); break;
+    }
+    base = pick(65536 - span + 1);
+    *lo = base;
+    *hi = base + span - 1;
+    if (chance(10)) {
+        *lo = 1024;
+        *hi = 0xffff;
+    }
+}
+
+static void random_port_field(int any_percent, int *lo, int *hi)
+{
+    int p = pick(100);
+    if (p < any_percent) {
+        *lo = 0;
+        *hi = 0xffff;
+    } else if (p < any_percent + (100 - any_percent) / 3) {
+        *lo = port_pool[pick(8)];
+        *hi = *lo;
+    } else {
+        random_range(lo, hi);
+    }
+}
+
+static int random_prefix_length(int profile)
+{
+    static const int six[5] = {32, 48, 64, 96, 128};
+    static const int four[4] = {8, 16, 24, 32};
+    int choice = pick(6);
+    if (profile == PROFILE_IPV6) return choice < 5 ? six[choice] : 1 + pick(128);
+    return choice < 4 ? four[choice] : 1 + pick(32);
+}
+
+static void pool_address(int profile, uint32_t *addr)
+{
+    int index = pick(8);
+    memcpy(addr, addr_pool[index], 4 * sizeof(uint32_t));
+    if (profile != PROFILE_IPV6) addr[1] = addr[2] = addr[3] = 0;
+}
+
+static rule_t random_rule(int profile, int priority, int rule_id)
+{
+    rule_t r = rule_any(profile, priority, rule_id, (int)(random_word() & 1));
+    if (chance(60)) {
+        pool_address(profile, r.src_addr);
+        r.src_len = random_prefix_length(profile);
+    }
+    if (chance(60)) {
+        pool_address(profile, r.dst_addr);
+        r.dst_len = random_prefix_length(profile);
+    }
+    random_port_field(45, &r.port_lo[0], &r.port_hi[0]);
+    random_port_field(40, &r.port_lo[1], &r.port_hi[1]);
+    if (chance(50)) {
+        r.proto_value = proto_pool[pick(4)];
+        r.proto_mask = chance(85) ? 0 : (int)(random_word() & 0xff);
+    }
+    if (chance(20)) {
+        r.flags_value = (int)(random_word() & 0x3f);
+        r.flags_mask = (int)((random_word() | random_word()) & 0x3f);
+    }
+    if (chance(10)) {
+        r.frag_value = (int)(random_word() & 3);
+        r.frag_mask = (int)(random_word() & 3);
+    }
+    if (chance(15)) {
+        r.port_value = (int)(random_word() & 0xf);
+        r.port_mask = chance(70) ? 0 : (int)(random_word() & 0xf);
+    }
+    if (chance(15)) {
+        r.vlan_value = (int)(random_word() & 0xfff);
+        r.vlan_mask = chance(60) ? 0 : 0xf;
+    }
+    if (chance(10)) {
+        r.pri_value = (int)(random_word() & 7);
+        r.pri_mask = 0;
+    }
+    if (profile == PROFILE_EGRESS && chance(30)) {
+        r.ipver_value = (int)(random_word() & 1);
+        r.ipver_mask = 0;
+        if (r.ipver_value) {
+            r.src_len = 0;
+            r.dst_len = 0;
+        }
+    }
+    return r;
+}
+
+/* Single-range rule of the traffic test */
+static rule_t single_range_rule(int rule_id)
+{
+    rule_t r = random_rule(PROFILE_IPV4, pick(1000), rule_id);
+    r.port_lo[0] = 0;
+    r.port_hi[0] = 0xffff;
+    do random_range(&r.port_lo[1], &r.port_hi[1]);
+    while (r.port_lo[1] == 0 && r.port_hi[1] == 0xffff);
+    return r;
+}
+
+/* =============================================================================
+ * Prefixes and entries
+ * ============================================================================= */
+/* Minimal prefix cover of [lo, hi] on 16 bits, in ascending order */
+static int range_prefixes(int lo, int hi, int *value, int *mask)
+{
+    int count = 0;
+    long low = lo;
+    while (low <= hi) {
+        int size = 1;
+        while (size < 65536 && (low & (2 * size - 1)) == 0 && low + 2 * size - 1 <= hi) size *= 2;
+        value[count] = (int)low;
+        mask[count] = size - 1;
+        count++;
+        low += size;
+    }
+    return count;
+}
+
+static int field_count(const rule_t *r, int field)
+{
+    int value[32];
+    int mask[32];
+    if (r->layer[field] >= 0) return 1;
+    return range_prefixes(r->port_lo[field], r->port_hi[field], value, mask);
+}
+
+static int rule_expansion(const rule_t *r)
+{
+    return field_count(r, 0) * field_count(r, 1);
+}
+
+static void put_bits(uint32_t *vector, int lsb, int width, uint32_t bits)
+{
+    int i;
+    for (i = 0; i < width; i++) {
+        int bit = lsb + i;
+        uint32_t one = 1u << (bit % 32);
+        if ((bits >> i) & 1u) vector[bit / 32] |= one;
+        else vector[bit / 32] &= ~one;
+    }
+}
+
+/* Field with value and don't-care mask, the value cleared where don't-care */
+static void put_field(entry_t *e, int lsb, int width, uint32_t value, uint32_t mask)
+{
+    put_bits(e->value, lsb, width, value & ~mask);
+    put_bits(e->mask, lsb, width, mask);
+}
+
+static void put_address(entry_t *e, int lsb, int width, const uint32_t *addr, int length)
+{
+    int word;
+    for (word = 0; word < width / 32; word++) {
+        int low_bit = word * 32;
+        uint32_t mask;
+        int cared = length - (width - low_bit - 32);
+        if (cared <= 0) mask = 0xffffffffu;
+        else if (cared >= 32) mask = 0;
+        else mask = (1u << (32 - cared)) - 1u;
+        put_field(e, lsb + low_bit, 32, addr[word], mask);
+    }
+}
+
+static entry_t build_entry(const rule_t *r, int sp_value, int sp_mask, int dp_value, int dp_mask)
+{
+    entry_t e;
+    int i;
+    memset(&e, 0, sizeof(e));
+    if (r->profile == PROFILE_IPV6) {
+        for (i = 0; i < WORDS; i++) e.mask[i] = 0xffffffffu;
+        put_address(&e, K6_SRC_ADDR, 128, r->src_addr, r->src_len);
+        put_address(&e, K6_DST_ADDR, 128, r->dst_addr, r->dst_len);
+        if (r->layer[0] >= 0) put_field(&e, K6_SRC_CODE0, 7, (uint32_t)r->code[0], 0);
+        else put_field(&e, K6_SRC_PORT, 16, (uint32_t)sp_value, (uint32_t)sp_mask);
+        if (r->layer[1] >= 0) put_field(&e, K6_DST_CODE0, 7, (uint32_t)r->code[1], 0);
+        else put_field(&e, K6_DST_PORT, 16, (uint32_t)dp_value, (uint32_t)dp_mask);
+        put_field(&e, K6_NEXT_HDR, 8, (uint32_t)r->proto_value, (uint32_t)r->proto_mask);
+        put_field(&e, K6_PORT_ID, 4, (uint32_t)r->port_value, (uint32_t)r->port_mask);
+        put_field(&e, K6_SYN, 1, (uint32_t)(r->flags_value >> TCP_SYN), (uint32_t)(r->flags_mask >> TCP_SYN) & 1u);
+        put_field(&e, K6_ACK, 1, (uint32_t)(r->flags_value >> TCP_ACK), (uint32_t)(r->flags_mask >> TCP_ACK) & 1u);
+        put_field(&e, K6_RST, 1, (uint32_t)(r->flags_value >> TCP_RST), (uint32_t)(r->flags_mask >> TCP_RST) & 1u);
+        put_field(&e, K6_FRAG, 2, (uint32_t)r->frag_value, (uint32_t)r->frag_mask);
+        return e;
+    }
+
+    for (i = 0; i < WORDS / 2; i++) e.mask[i] = 0xffffffffu;
+    put_address(&e, K4_SRC_ADDR, 32, r->src_addr, r->src_len);
+    put_address(&e, K4_DST_ADDR, 32, r->dst_addr, r->dst_len);
+    if (r->layer[0] >= 0) put_field(&e, r->layer[0] ? K4_SRC_CODE1 : K4_SRC_CODE0, 7, (uint32_t)r->code[0], 0);
+    else put_field(&e, K4_SRC_PORT, 16, (uint32_t)sp_value, (uint32_t)sp_mask);
+    if (r->layer[1] >= 0) put_field(&e, r->layer[1] ? K4_DST_CODE1 : K4_DST_CODE0, 7, (uint32_t)r->code[1], 0);
+    else put_field(&e, K4_DST_PORT, 16, (uint32_t)dp_value, (uint32_t)dp_mask);
+    put_field(&e, K4_PROTO, 8, (uint32_t)r->proto_value, (uint32_t)r->proto_mask);
+    put_field(&e, K4_TCP_FLAGS, 6, (uint32_t)r->flags_value, (uint32_t)r->flags_mask);
+    put_field(&e, K4_FRAG, 2, (uint32_t)r->frag_value, (uint32_t)r->frag_mask);
+    put_field(&e, K4_PORT_ID, 4, (uint32_t)r->port_value, (uint32_t)r->port_mask);
+    put_field(&e, K4_VLAN_ID, 12, (uint32_t)r->vlan_value, (uint32_t)r->vlan_mask);
+    if (r->profile == PROFILE_IPV4) put_field(&e, K4_VLAN_PRI, 3, (uint32_t)r->pri_value, (uint32_t)r->pri_mask);
+    else put_field(&e, KE_IP_VERSION, 1, (uint32_t)r->ipver_value, (uint32_t)r->ipver_mask);
+    return e;
+}
+
+/* Every entry of a rule, source prefixes outer, destination inner */
+static int rule_entries(const rule_t *r, entry_t *entries)
+{
+    int sv[32];
+    int sm[32];
+    int dv[32];
+    int dm[32];
+    int sn;
+    int dn;
+    int i;
+    int j;
+    int count = 0;
+    if (r->layer[0] >= 0) {
+        sn = 1;
+        sv[0] = 0;
+        sm[0] = 0xffff;
+    } else {
+        sn = range_prefixes(r->port_lo[0], r->port_hi[0], sv, sm);
+    }
+    if (r->layer[1] >= 0) {
+        dn = 1;
+        dv[0] = 0;
+        dm[0] = 0xffff;
+    } else {
+        dn = range_prefixes(r->port_lo[1], r->port_hi[1], dv, dm);
+    }
+    for (i = 0; i < sn; i++)
+        for (j = 0; j < dn; j++) entries[count++] = build_entry(r, sv[i], sm[i], dv[j], dm[j]);
+    return count;
+}
+
+/* =============================================================================
+ * Table and checks
+ * ============================================================================= */
+static int table_banks;
+static int table_rows;
+static int table_binding[8];
+static int check_failures;
+
+static rule_t live_rules[RULE_IDS];
+static int    live[RULE_IDS];
+static int    live_entries[RULE_IDS];
+
+#define CHECK(condition, ...)                                         \
+    do {                                                              \
+        if (!(condition)) {                                           \
+            check_failures++;                                         \
+            if (check_failures <= 20) {                               \
+                printf("CHECK FAILED: " __VA_ARGS__);                 \
+                printf("\n");                                         \
+            }                                                         \
+        }                                                             \
+    } while (0)
+
+static int binding_of(int profile)
+{
+    return profile == PROFILE_IPV4 ? DNB_PM_IPV4 : profile == PROFILE_IPV6 ? DNB_PM_IPV6 : DNB_PM_EGRESS;
+}
+
+static void table_init(int banks, int rows, int depth, const int *binding)
+{
+    int bank;
+    table_banks = banks;
+    table_rows = rows;
+    dnb_pm_init(banks, rows, depth);
+    for (bank = 0; bank < banks; bank++) {
+        table_binding[bank] = binding[bank];
+        dnb_pm_bind(bank, binding[bank]);
+    }
+    memset(live, 0, sizeof(live));
+}
+
+/* Rows of the positions of a binding, found here from the bank map */
+static int profile_rows(int binding, int *rows)
+{
+    int bank;
+    int index;
+    int count = 0;
+    for (bank = 0; bank < table_banks; bank++) {
+        if (table_binding[bank] != binding) continue;
+        if (binding == DNB_PM_IPV6 &&
+            (bank % 2 != 0 || bank + 1 >= table_banks || table_binding[bank + 1] != DNB_PM_IPV6))
+            continue;
+        for (index = 0; index < table_rows; index++) rows[count++] = bank * table_rows + index;
+    }
+    return count;
+}
+
+static int overlap(const uint32_t *value_a, const uint32_t *mask_a, const uint32_t *value_b,
+                   const uint32_t *mask_b, int words)
+{
+    int word;
+    for (word = 0; word < words; word++)
+        if ((value_a[word] ^ value_b[word]) & ~mask_a[word] & ~mask_b[word]) return 0;
+    return 1;
+}
+
+static int precedes(int priority_a, int rule_a, int priority_b, int rule_b)
+{
+    if (priority_a != priority_b) return priority_a < priority_b;
+    return rule_a < rule_b;
+}
+
+/* Overlapping entries of other rules in position order, every row of a
+ * live rule VALID and counted, no other row in use */
+static void table_check(const char *where)
+{
+    static const int bindings[3] = {DNB_PM_IPV4, DNB_PM_IPV6, DNB_PM_EGRESS};
+    static int rows[DNB_PM_MAX_ROWS];
+    static uint32_t value[DNB_PM_MAX_ROWS][WORDS];
+    static uint32_t mask[DNB_PM_MAX_ROWS][WORDS];
+    static int priority[DNB_PM_MAX_ROWS];
+    static int rule[DNB_PM_MAX_ROWS];
+    int counted[RULE_IDS];
+    int b;
+    int id;
+    int row;
+
+    memset(counted, 0, sizeof(counted));
+    for (row = 0; row < table_banks * table_rows; row++) {
+        int rule_id;
+        int version;
+        int state = dnb_pm_row(row, &rule_id, &version);
+        if (state == DNB_PM_FREE) continue;
+        CHECK(state == DNB_PM_VALID, "%s: row %d PENDING outside a command", where, row);
+        CHECK(rule_id >= 0 && rule_id < RULE_IDS && live[rule_id], "%s: row %d of rule %d, not live",
+              where, row, rule_id);
+        if (rule_id >= 0 && rule_id < RULE_IDS) {
+            CHECK(version == live_rules[rule_id].version, "%s: row %d of rule %d version %d, live %d",
+                  where, row, rule_id, version, live_rules[rule_id].version);
+            counted[rule_id]++;
+        }
+    }
+    for (id = 0; id < RULE_IDS; id++) {
+        int rows_expected = live[id] ? live_entries[id] : 0;
+        if (live[id] && live_rules[id].profile == PROFILE_IPV6) rows_expected *= 2;
+        CHECK(counted[id] == rows_expected, "%s: rule %d holds %d rows, expected %d", where, id,
+              counted[id], rows_expected);
+    }
+
+    for (b = 0; b < 3; b++) {
+        int count = profile_rows(bindings[b], rows);
+        int words = bindings[b] == DNB_PM_IPV6 ? WORDS : WORDS / 2;
+        int used = 0;
+        int i;
+        int j;
+        for (i = 0; i < count; i++) {
+            int version;
+            if (dnb_pm_entry(rows[i], value[used], mask[used], &priority[used]) == DNB_PM_FREE) continue;
+            dnb_pm_row(rows[i], &rule[used], &version);
+            used++;
+        }
+        for (i = 0; i < used; i++)
+            for (j = i + 1; j < used; j++) {
+                if (rule[i] == rule[j]) continue;
+                if (!overlap(value[i], mask[i], value[j], mask[j], words)) continue;
+                CHECK(precedes(priority[i], rule[i], priority[j], rule[j]),
+                      "%s: rule %d (priority %d) sits before overlapping rule %d (priority %d)", where,
+                      rule[i], priority[i], rule[j], priority[j]);
+            }
+    }
+}
+
+/* Entries of other rules that the rule overlaps */
+static int overlapped_entries(const rule_t *r, const entry_t *entries, int count)
+{
+    static int rows[DNB_PM_MAX_ROWS];
+    int binding = binding_of(r->profile);
+    int total = profile_rows(binding, rows);
+    int words = binding == DNB_PM_IPV6 ? WORDS : WORDS / 2;
+    int overlapped = 0;
+    int i;
+    int k;
+    for (i = 0; i < total; i++) {
+        uint32_t value[WORDS];
+        uint32_t mask[WORDS];
+        int priority;
+        int rule_id;
+        int version;
+        if (dnb_pm_entry(rows[i], value, mask, &priority) == DNB_PM_FREE) continue;
+        dnb_pm_row(rows[i], &rule_id, &version);
+        if (rule_id == r->rule_id) continue;
+        for (k = 0; k < count; k++)
+            if (overlap(value, mask, entries[k].value, entries[k].mask, words)) {
+                overlapped++;
+                break;
+            }
+    }
+    return overlapped;
+}
+
+/* =============================================================================
+ * Commands
+ * ============================================================================= */
+typedef struct {
+    int64_t inserts;
+    int64_t ok;
+    int64_t no_slot;
+    int64_t table_full;
+    int64_t moves;
+    int64_t slots;
+    int64_t retires;
+    int64_t chains;
+    int64_t chain_candidates;
+    int64_t chain_longest;
+    int64_t window_passes;
+    int64_t failed_end;
+    int64_t failed_blocked;
+    int64_t failed_inner;
+    int64_t failed_depth;
+    int64_t no_start;
+    int64_t crossed;
+} count_t;
+
+static entry_t command_entries[MAX_ENTRIES];
+
+static void tally_into(count_t *count, int broadcasts)
+{
+    dnb_pm_tally_t t;
+    dnb_pm_tally(&t, 1);
+    count->slots += t.searches + t.writes + t.moves + broadcasts;
+    count->chains += t.chains_found;
+    count->chain_candidates += t.candidates_found;
+    if (t.chain_longest > count->chain_longest) count->chain_longest = t.chain_longest;
+    count->window_passes += t.window_passes;
+    count->failed_end += t.failed_end;
+    count->failed_blocked += t.failed_blocked;
+    count->failed_inner += t.failed_inner;
+    count->failed_depth += t.failed_depth;
+    count->no_start += t.no_start;
+    count->crossed += t.crossed;
+}
+
+static int position_free(int binding, int row)
+{
+    int rule_id;
+    int version;
+    if (dnb_pm_row(row, &rule_id, &version) != DNB_PM_FREE) return 0;
+    if (binding == DNB_PM_IPV6 && dnb_pm_row(row + table_rows, &rule_id, &version) != DNB_PM_FREE) return 0;
+    return 1;
+}
+
+/* Whether the window of an entry, found here from the rows, holds a free
+ * position (guarantee 1 then asks for a placement without a move) */
+static int window_has_free(const rule_t *r, const entry_t *e)
+{
+    static int rows[DNB_PM_MAX_ROWS];
+    int binding = binding_of(r->profile);
+    int total = profile_rows(binding, rows);
+    int words = binding == DNB_PM_IPV6 ? WORDS : WORDS / 2;
+    int high = -1;
+    int low = total;
+    int i;
+    for (i = 0; i < total; i++) {
+        uint32_t value[WORDS];
+        uint32_t mask[WORDS];
+        int priority;
+        int rule_id;
+        int version;
+        if (position_free(binding, rows[i])) continue;
+        dnb_pm_entry(rows[i], value, mask, &priority);
+        dnb_pm_row(rows[i], &rule_id, &version);
+        if (rule_id == r->rule_id || !overlap(value, mask, e->value, e->mask, words)) continue;
+        if (precedes(priority, rule_id, r->priority, r->rule_id)) high = i;
+        else if (low == total) low = i;
+    }
+    for (i = high + 1; i < low; i++)
+        if (position_free(binding, rows[i])) return 1;
+    return 0;
+}
+
+/* Places the entries of a rule under its version. phase below zero leaves
+ * the phase bit as built, otherwise the entries are pinned to it. */
+static int place_entries(const rule_t *r, const entry_t *entries, int count, int phase)
+{
+    int i;
+    int binding = binding_of(r->profile);
+    int overlapped = overlapped_entries(r, entries, count);
+
+    dnb_pm_begin(binding, r->rule_id, r->version, r->priority, count);
+    for (i = 0; i < count; i++) {
+        entry_t e = entries[i];
+        if (phase >= 0) {
+            put_bits(e.value, 0, 1, (uint32_t)phase);
+            put_bits(e.mask, 0, 1, 0);
+        }
+        int room = window_has_free(r, &e);
+        int moves_before = dnb_pm_moves();
+        int placed = dnb_pm_place(e.value, e.mask) == DNB_PM_PLACED;
+        CHECK(!room || (placed && dnb_pm_moves() == moves_before),
+              "rule %d entry %d had a free position in its window but was %s", r->rule_id, i,
+              placed ? "placed with moves" : "refused");
+        if (!placed) {
+            CHECK(dnb_pm_moves() <= overlapped, "rule %d made %d moves over %d overlapped entries",
+                  r->rule_id, dnb_pm_moves(), overlapped);
+            return CMD_NO_SLOT;
+        }
+    }
+    CHECK(dnb_pm_moves() <= overlapped, "rule %d made %d moves over %d overlapped entries", r->rule_id,
+          dnb_pm_moves(), overlapped);
+    return CMD_OK;
+}
+
+static int rule_insert(rule_t *r, count_t *count)
+{
+    int entries = rule_entries(r, command_entries);
+    int outcome;
+    int rows_left;
+    int row;
+
+    count->inserts++;
+    if (entries > dnb_pm_free(binding_of(r->profile))) {
+        count->table_full++;
+        return CMD_TABLE_FULL;
+    }
+    outcome = place_entries(r, command_entries, entries, -1);
+    count->moves += dnb_pm_moves();
+    if (outcome == CMD_NO_SLOT) {
+        dnb_pm_retire(r->rule_id, r->version);
+        tally_into(count, 1);
+        count->no_slot++;
+        rows_left = 0;
+        for (row = 0; row < table_banks * table_rows; row++) {
+            int rule_id;
+            int version;
+            if (dnb_pm_row(row, &rule_id, &version) != DNB_PM_FREE && rule_id == r->rule_id) rows_left++;
+        }
+        CHECK(rows_left == 0, "NO_SLOT of rule %d left %d rows", r->rule_id, rows_left);
+        return CMD_NO_SLOT;
+    }
+    dnb_pm_commit(r->rule_id, r->version);
+    tally_into(count, 1);
+    count->ok++;
+    live_rules[r->rule_id] = *r;
+    live[r->rule_id] = 1;
+    live_entries[r->rule_id] = entries;
+    return CMD_OK;
+}
+
+static void rule_delete(int rule_id, count_t *count)
+{
+    dnb_pm_retire(rule_id, live_rules[rule_id].version);
+    live[rule_id] = 0;
+    count->retires++;
+    count->slots++;
+}
+
+static int free_rule_id(void)
+{
+    int id;
+    int tries;
+    for (tries = 0; tries < 4096; tries++) {
+        id = pick(RULE_IDS);
+        if (!live[id]) return id;
+    }
+    for (id = 0; id < RULE_IDS; id++)
+        if (!live[id]) return id;
+    return -1;
+}
+
+/* =============================================================================
+ * Policies
+ * ============================================================================= */
+typedef struct {
+    const char *name;
+    int         placement;
+    int         rounding;
+    int         sides;
+    int         depth;
+} policy_t;
+
+static const policy_t policies[] = {
+    {"rules, depth 32", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 32},
+    {"depth 8", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 8},
+    {"depth 16", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 16},
+    {"depth 64", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 64},
+    {"start rounding", DNB_PM_RANK, DNB_PM_ROUND_START, DNB_PM_SIDE_NEARER, 32},
+    {"down side first", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 32},
+    {"earlier, depth 8", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 8},
+    {"earlier, depth 32", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 32},
+};
+#define POLICIES ((int)(sizeof(policies) / sizeof(policies[0])))
+
+static const policy_t *active_policy;
+
+static void policy_apply(const policy_t *p)
+{
+    dnb_pm_policy_t chosen;
+    dnb_pm_tally_t clear;
+    chosen.placement = p->placement;
+    chosen.rounding = p->rounding;
+    chosen.sides = p->sides;
+    dnb_pm_policy(&chosen);
+    dnb_pm_tally(&clear, 1);
+    active_policy = p;
+}
+
+static void table_setup(int banks, int rows, const int *binding)
+{
+    table_init(banks, rows, active_policy->depth, binding);
+}
+
+/* =============================================================================
+ * Workload: traffic
+ * ============================================================================= */
+typedef struct {
+    count_t count;
+    int     rounds;
+    int     rounds_below;
+    int     fill_refused;
+} traffic_t;
+
+static void traffic_run(int seed, int rounds, traffic_t *result)
+{
+    static const int binding[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+    count_t fill;
+    int round;
+
+    random_seed((uint64_t)seed);
+    pools_draw();
+    table_setup(8, 128, binding);
+    memset(&fill, 0, sizeof(fill));
+
+    /* Fill to 90%, in bulk and then one small rule at a time */
+    while (dnb_pm_free(DNB_PM_IPV4) > TRAFFIC_FREE + 24) {
+        rule_t r = single_range_rule(free_rule_id());
+        if (rule_expansion(&r) > 12) continue;
+        rule_insert(&r, &fill);
+    }
+    while (dnb_pm_free(DNB_PM_IPV4) > TRAFFIC_FREE) {
+        rule_t r = single_range_rule(free_rule_id());
+        if (rule_expansion(&r) > dnb_pm_free(DNB_PM_IPV4) - TRAFFIC_FREE + 4) continue;
+        rule_insert(&r, &fill);
+    }
+    result->fill_refused += (int)(fill.no_slot + fill.table_full);
+    table_check("traffic fill");
+
+    /* Delete one live rule, then insert until back at 90% */
+    for (round = 0; round < rounds; round++) {
+        int ids[RULE_IDS];
+        int count = 0;
+        int id;
+        int attempts = 0;
+        for (id = 0; id < RULE_IDS; id++)
+            if (live[id]) ids[count++] = id;
+        if (count > 0) rule_delete(ids[pick(count)], &result->count);
+        while (dnb_pm_free(DNB_PM_IPV4) > TRAFFIC_FREE && attempts < 200) {
+            rule_t r = single_range_rule(free_rule_id());
+            rule_insert(&r, &result->count);
+            attempts++;
+        }
+        result->rounds++;
+        if (dnb_pm_free(DNB_PM_IPV4) > TRAFFIC_FREE) result->rounds_below++;
+        if (round % 25 == 24) table_check("traffic rounds");
+    }
+    table_check("traffic end");
+}
+
+/* =============================================================================
+ * Workload: re-encode
+ * ============================================================================= */
+typedef struct {
+    int count;
+    int lo[LAYER_SLOTS];
+    int hi[LAYER_SLOTS];
+} layer_t;
+
+/* Tables of both port fields, two layers each */
+typedef struct {
+    layer_t layer[2][2];
+} tables_t;
+
+typedef struct {
+    int     commands;
+    int     ok;
+    int     no_slot;
+    int     table_full;
+    int     places;
+    int     places_failed;
+    int     listed;
+    int     failed_by_profile[3];
+    count_t inserts;
+    count_t place_count;
+    int64_t moves;
+} reencode_t;
+
+static tables_t active_tables;
+static int      phase;
+
+/* Ascending upper bound, then descending lower bound */
+static int range_compare(const void *a, const void *b)
+{
+    const int *x = (const int *)a;
+    const int *y = (const int *)b;
+    if (x[1] != y[1]) return x[1] < y[1] ? -1 : 1;
+    if (x[0] != y[0]) return x[0] > y[0] ? -1 : 1;
+    return 0;
+}
+
+/* Greedy maximum set of disjoint ranges for layer 0, then for layer 1 from
+ * the ranges left, as the reference model layers them */
+static void tables_layer(int field, int (*ranges)[2], int count, tables_t *tables)
+{
+    int taken[RULE_IDS * 2 + 64];
+    int distinct = 0;
+    int i;
+    int l;
+    qsort(ranges, (size_t)count, sizeof(ranges[0]), range_compare);
+    for (i = 0; i < count; i++) {
+        if (distinct > 0 && ranges[i][0] == ranges[distinct - 1][0] && ranges[i][1] == ranges[distinct - 1][1])
+            continue;
+        ranges[distinct][0] = ranges[i][0];
+        ranges[distinct][1] = ranges[i][1];
+        taken[distinct++] = 0;
+    }
+    for (l = 0; l < 2; l++) {
+        layer_t *layer = &tables->layer[field][l];
+        int last_hi = -1;
+        layer->count = 0;
+        for (i = 0; i < distinct && layer->count < LAYER_SLOTS; i++) {
+            if (taken[i] || ranges[i][0] <= last_hi) continue;
+            taken[i] = 1;
+            layer->lo[layer->count] = ranges[i][0];
+            layer->hi[layer->count] = ranges[i][1];
+            layer->count++;
+            last_hi = ranges[i][1];
+        }
+    }
+}
+
+static int tables_find(const tables_t *tables, int field, int lo, int hi, int max_layer, int *layer,
+                       int *code)
+{
+    int l;
+    int slot;
+    for (l = 0; l <= max_layer; l++)
+        for (slot = 0; slot < tables->layer[field][l].count; slot++)
+            if (tables->layer[field][l].lo[slot] == lo && tables->layer[field][l].hi[slot] == hi) {
+                *layer = l;
+                *code = slot + 1;
+                return 1;
+            }
+    return 0;
+}
+
+static int max_layer(int profile)
+{
+    return profile == PROFILE_IPV6 ? 0 : 1;
+}
+
+static void field_put(rule_t *r, int field, int lo, int hi, int layer, int code)
+{
+    r->port_lo[field] = lo;
+    r->port_hi[field] = hi;
+    r->layer[field] = layer;
+    r->code[field] = code;
+}
+
+static rule_t reencode_rule(int profile, int rule_id, int entries_max, int coded_percent)
+{
+    rule_t r;
+    int f;
+    do {
+        r = random_rule(profile, pick(64), rule_id);
+        for (f = 0; f < 2; f++) {
+            int choice = pick(100);
+            field_put(&r, f, 0, 0xffff, -1, 0);
+            if (choice < coded_percent) {
+                int layer = pick(max_layer(profile) + 1);
+                int slots = active_tables.layer[f][layer].count;
+                if (slots > 0) {
+                    int slot = pick(slots);
+                    field_put(&r, f, active_tables.layer[f][layer].lo[slot],
+                              active_tables.layer[f][layer].hi[slot], layer, slot + 1);
+                }
+            } else if (choice < coded_percent + 35) {
+                int lo;
+                int hi;
+                do random_range(&lo, &hi);
+                while (lo == 0 && hi == 0xffff);
+                field_put(&r, f, lo, hi, -1, 0);
+            }
+        }
+    } while (rule_expansion(&r) > entries_max);
+    return r;
+}
+
+static rule_t reencode_recode(const tables_t *tables, const rule_t *r, int entries_max)
+{
+    rule_t next;
+    int attempts = 0;
+    int f;
+    do {
+        next = *r;
+        for (f = 0; f < 2; f++) {
+            int layer;
+            int code;
+            int found = tables_find(tables, f, r->port_lo[f], r->port_hi[f], max_layer(r->profile),
+                                    &layer, &code);
+            if (r->layer[f] >= 0) {
+                if (found && !chance(25)) field_put(&next, f, r->port_lo[f], r->port_hi[f], layer, code);
+                else field_put(&next, f, r->port_lo[f], r->port_hi[f], -1, 0);
+            } else if (!(r->port_lo[f] == 0 && r->port_hi[f] == 0xffff)) {
+                if (found && chance(40)) {
+                    field_put(&next, f, r->port_lo[f], r->port_hi[f], layer, code);
+                } else if (chance(20)) {
+                    int lo;
+                    int hi;
+                    do random_range(&lo, &hi);
+                    while (lo == 0 && hi == 0xffff);
+                    field_put(&next, f, lo, hi, -1, 0);
+                }
+            }
+        }
+        attempts++;
+    } while (rule_expansion(&next) > entries_max && attempts < 20);
+
+    if (rule_expansion(&next) > entries_max) {
+        next = *r;
+        for (f = 0; f < 2; f++) {
+            int layer;
+            int code;
+            if (r->layer[f] < 0) continue;
+            if (tables_find(tables, f, r->port_lo[f], r->port_hi[f], max_layer(r->profile), &layer, &code))
+                field_put(&next, f, r->port_lo[f], r->port_hi[f], layer, code);
+            else field_put(&next, f, r->port_lo[f], r->port_hi[f], -1, 0);
+        }
+    }
+    return next;
+}
+
+/* A coded field must be listed when its code or layer changes */
+static int reencode_required(const tables_t *tables, const rule_t *r)
+{
+    int f;
+    for (f = 0; f < 2; f++) {
+        int layer;
+        int code;
+        if (r->layer[f] < 0) continue;
+        if (!tables_find(tables, f, r->port_lo[f], r->port_hi[f], max_layer(r->profile), &layer, &code))
+            return 1;
+        if (layer != r->layer[f] || code != r->code[f]) return 1;
+    }
+    return 0;
+}
+
+typedef struct {
+    tables_t tables;
+    int      count;
+    int      id[RULE_IDS];
+    rule_t   next[RULE_IDS];
+} plan_t;
+
+static void reencode_plan(plan_t *plan, int entries_max)
+{
+    static int ranges[2][RULE_IDS * 2 + 64][2];
+    int counts[2] = {0, 0};
+    int extra = 6 + pick(10);
+    int f;
+    int i;
+    int id;
+
+    for (f = 0; f < 2; f++)
+        for (i = 0; i < extra; i++) {
+            random_range(&ranges[f][counts[f]][0], &ranges[f][counts[f]][1]);
+            counts[f]++;
+        }
+    for (id = 0; id < RULE_IDS; id++) {
+        if (!live[id]) continue;
+        for (f = 0; f < 2; f++) {
+            const rule_t *r = &live_rules[id];
+            if (r->layer[f] >= 0 ||
+                (r->layer[f] < 0 && !(r->port_lo[f] == 0 && r->port_hi[f] == 0xffff) && chance(40))) {
+                ranges[f][counts[f]][0] = r->port_lo[f];
+                ranges[f][counts[f]][1] = r->port_hi[f];
+                counts[f]++;
+            }
+        }
+    }
+    for (f = 0; f < 2; f++) tables_layer(f, ranges[f], counts[f], &plan->tables);
+
+    plan->count = 0;
+    for (id = 0; id < RULE_IDS; id++) {
+        if (!live[id]) continue;
+        if (reencode_required(&plan->tables, &live_rules[id]) || chance(30)) plan->id[plan->count++] = id;
+    }
+    for (i = plan->count - 1; i > 0; i--) {
+        int j = pick(i + 1);
+        int swap = plan->id[i];
+        plan->id[i] = plan->id[j];
+        plan->id[j] = swap;
+    }
+    for (i = 0; i < plan->count; i++) {
+        plan->next[i] = reencode_recode(&plan->tables, &live_rules[plan->id[i]], entries_max);
+        plan->next[i].version = 1 - live_rules[plan->id[i]].version;
+    }
+}
+
+static int plan_fits(const plan_t *plan)
+{
+    int sum[3] = {0, 0, 0};
+    int p;
+    int i;
+    for (i = 0; i < plan->count; i++) sum[plan->next[i].profile] += rule_expansion(&plan->next[i]);
+    for (p = 0; p < 3; p++)
+        if (sum[p] > dnb_pm_free(binding_of(p))) return 0;
+    return 1;
+}
+
+/* PLACE of every listed rule, then the flip and both passes, or the
+ * rollback of a failed PLACE */
+static int reencode_apply(const plan_t *plan, reencode_t *result)
+{
+    int placed = 0;
+    int committed = 0;
+    int i;
+
+    for (i = 0; i < plan->count; i++) {
+        const rule_t *old_rule = &live_rules[plan->id[i]];
+        const rule_t *new_rule = &plan->next[i];
+        int entries = rule_entries(new_rule, command_entries);
+        int outcome;
+
+        dnb_pm_pin(old_rule->rule_id, old_rule->version, phase);
+        placed++;
+        outcome = place_entries(new_rule, command_entries, entries, 1 - phase);
+        result->places++;
+        result->moves += dnb_pm_moves();
+        if (outcome != CMD_OK) {
+            int k;
+            result->places_failed++;
+            result->failed_by_profile[new_rule->profile]++;
+            dnb_pm_retire(new_rule->rule_id, new_rule->version);
+            for (k = 0; k < committed; k++) dnb_pm_retire(plan->next[k].rule_id, plan->next[k].version);
+            for (k = 0; k < placed; k++) dnb_pm_unpin(live_rules[plan->id[k]].rule_id, live_rules[plan->id[k]].version);
+            tally_into(&result->place_count, 0);
+            return CMD_NO_SLOT;
+        }
+        dnb_pm_commit(new_rule->rule_id, new_rule->version);
+        committed++;
+    }
+    tally_into(&result->place_count, 0);
+
+    phase = 1 - phase;
+    for (i = 0; i < plan->count; i++) dnb_pm_retire(plan->id[i], live_rules[plan->id[i]].version);
+    for (i = 0; i < plan->count; i++) {
+        dnb_pm_unpin(plan->id[i], plan->next[i].version);
+        live_rules[plan->id[i]] = plan->next[i];
+        live_entries[plan->id[i]] = rule_expansion(&plan->next[i]);
+    }
+    active_tables = plan->tables;
+    return CMD_OK;
+}
+
+static void reencode_run(int seed, int rounds, int rules, reencode_t *result)
+{
+    static const int binding[8] = {1, 1, 1, 1, 2, 2, 3, 3};
+    static int ranges[2][24][2];
+    static plan_t plan;
+    int f;
+    int n;
+    int round;
+
+    random_seed((uint64_t)seed + 100000);
+    pools_draw();
+    table_setup(8, 128, binding);
+    phase = 0;
+
+    for (f = 0; f < 2; f++)
+        for (n = 0; n < 24; n++) random_range(&ranges[f][n][0], &ranges[f][n][1]);
+    for (f = 0; f < 2; f++) tables_layer(f, ranges[f], 24, &active_tables);
+
+    for (n = 0; n < rules; n++) {
+        rule_t r = reencode_rule(n % 3, free_rule_id(), 8, 45);
+        rule_insert(&r, &result->inserts);
+    }
+    table_check("reencode inserts");
+
+    for (round = 0; round < rounds; round++) {
+        int attempts = 0;
+        int fits;
+        do {
+            reencode_plan(&plan, 8);
+            fits = plan_fits(&plan);
+            attempts++;
+        } while (!fits && attempts < 5);
+
+        result->commands++;
+        if (!fits) {
+            result->table_full++;
+        } else {
+            result->listed += plan.count;
+            if (reencode_apply(&plan, result) == CMD_OK) result->ok++;
+            else result->no_slot++;
+        }
+        table_check("reencode round");
+
+        if (chance(60)) {
+            rule_t r = reencode_rule(pick(3), free_rule_id(), 8, 0);
+            rule_insert(&r, &result->inserts);
+        }
+    }
+    table_check("reencode end");
+}
+
+/* =============================================================================
+ * Workload: fill
+ * ============================================================================= */
+#define SET_RANDOM   0
+#define SET_ALL      1
+#define SET_NONE     2
+#define FILL_RULES   1024
+
+typedef struct {
+    int runs;
+    int filled;          /* every position used before the first refusal */
+    int refused_full;    /* first refusal TABLE_FULL */
+    int refused_slot;    /* first refusal NO_SLOT */
+    int64_t free_at_refusal;
+    int free_most;
+    int64_t moves;
+} fill_t;
+
+static rule_t fill_rules[FILL_RULES];
+
+static int rule_order(const void *a, const void *b)
+{
+    const rule_t *x = (const rule_t *)a;
+    const rule_t *y = (const rule_t *)b;
+    if (precedes(x->priority, x->rule_id, y->priority, y->rule_id)) return -1;
+    if (precedes(y->priority, y->rule_id, x->priority, x->rule_id)) return 1;
+    return 0;
+}
+
+static int fill_set(int set, int positions)
+{
+    int count = 0;
+    int total = 0;
+    int ids[RULE_IDS];
+    int i;
+    for (i = 0; i < RULE_IDS; i++) ids[i] = i;
+    for (i = RULE_IDS - 1; i > 0; i--) {
+        int j = pick(i + 1);
+        int swap = ids[i];
+        ids[i] = ids[j];
+        ids[j] = swap;
+    }
+    while (count < FILL_RULES && total < positions + 64) {
+        rule_t r;
+        if (set == SET_RANDOM) {
+            do r = random_rule(PROFILE_IPV4, pick(1000), ids[count]);
+            while (rule_expansion(&r) > 8);
+        } else {
+            r = rule_any(PROFILE_IPV4, count, ids[count], 0);
+            if (set == SET_NONE) {
+                r.vlan_value = count;
+                r.vlan_mask = 0;
+            }
+        }
+        total += rule_expansion(&r);
+        fill_rules[count++] = r;
+    }
+    return count;
+}
+
+static void fill_run(int seed, int banks, int set, int reverse, fill_t *result)
+{
+    static const int binding[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+    count_t count;
+    int rules;
+    int i;
+    int positions = banks * 128;
+
+    random_seed((uint64_t)seed + 200000);
+    pools_draw();
+    table_setup(banks, 128, binding);
+    memset(&count, 0, sizeof(count));
+    rules = fill_set(set, positions);
+    qsort(fill_rules, (size_t)rules, sizeof(rule_t), rule_order);
+    if (reverse)
+        for (i = 0; i < rules / 2; i++) {
+            rule_t swap = fill_rules[i];
+            fill_rules[i] = fill_rules[rules - 1 - i];
+            fill_rules[rules - 1 - i] = swap;
+        }
+
+    result->runs++;
+    for (i = 0; i < rules; i++) {
+        int free_before = dnb_pm_free(DNB_PM_IPV4);
+        int outcome = rule_insert(&fill_rules[i], &count);
+        if (outcome == CMD_OK) continue;
+        if (free_before == 0) result->filled++;
+        if (outcome == CMD_TABLE_FULL) result->refused_full++;
+        else result->refused_slot++;
+        result->free_at_refusal += free_before;
+        if (free_before > result->free_most) result->free_most = free_before;
+        break;
+    }
+    if (i == rules) result->filled += dnb_pm_free(DNB_PM_IPV4) == 0;
+    result->moves += count.moves;
+    table_check("fill");
+}
+
+/* =============================================================================
+ * Workload: move limit
+ * ============================================================================= */
+typedef struct {
+    int runs;
+    int refused_before;
+    int ok;
+    int no_slot;
+    int64_t moves;
+    int moves_most;
+    int64_t overlapped;
+} limit_t;
+
+static void limit_run(int seed, int all_overlap, limit_t *result)
+{
+    static const int binding[8] = {1, 0, 0, 0, 0, 0, 0, 0};
+    count_t count;
+    rule_t big;
+    int i;
+    int outcome;
+    int moves_before;
+
+    random_seed((uint64_t)seed + 300000);
+    pools_draw();
+    table_setup(8, 128, binding);
+    memset(&count, 0, sizeof(count));
+    for (i = 0; i < 90; i++) {
+        rule_t r = rule_any(PROFILE_IPV4, 100 + pick(900), free_rule_id(), 0);
+        if (!all_overlap && chance(50)) {
+            r.port_lo[1] = pick(4096);
+            r.port_hi[1] = r.port_lo[1];
+        }
+        rule_insert(&r, &count);
+    }
+    result->refused_before += (int)(count.no_slot + count.table_full);
+
+    big = rule_any(PROFILE_IPV4, 0, free_rule_id(), 0);
+    big.port_lo[0] = 1;
+    big.port_hi[0] = 65534;
+    moves_before = (int)count.moves;
+    rule_entries(&big, command_entries);
+    result->overlapped += overlapped_entries(&big, command_entries, rule_expansion(&big));
+    outcome = rule_insert(&big, &count);
+    result->runs++;
+    if (outcome == CMD_OK) result->ok++;
+    else result->no_slot++;
+    result->moves += count.moves - moves_before;
+    if (count.moves - moves_before > result->moves_most) result->moves_most = (int)(count.moves - moves_before);
+    table_check("move limit");
+}
+
+/* =============================================================================
+ * Self-checks
+ * ============================================================================= */
+static int self_failures;
+
+#define SELF(condition, ...)                                          \
+    do {                                                              \
+        if (!(condition)) {                                           \
+            self_failures++;                                          \
+            printf("SELF-CHECK FAILED: " __VA_ARGS__);                \
+            printf("\n");                                             \
+        }                                                             \
+    } while (0)
+
+/* Entry over a few low key bits, care holding a one where it cares */
+static entry_t small_entry(uint32_t value, uint32_t care, int pair)
+{
+    entry_t e;
+    int i;
+    memset(&e, 0, sizeof(e));
+    for (i = 0; i < (pair ? WORDS : WORDS / 2); i++) e.mask[i] = 0xffffffffu;
+    e.value[0] = value & care;
+    e.mask[0] = ~care;
+    return e;
+}
+
+static void small_load(int row, int rule_id, int priority, entry_t e)
+{
+    dnb_pm_load(row, DNB_PM_VALID, rule_id, 0, priority, e.value, e.mask);
+}
+
+/* Places the entries and leaves them PENDING, or retires them */
+static int small_place(int binding, int rule_id, int version, int priority, const entry_t *e, int count)
+{
+    int i;
+    dnb_pm_begin(binding, rule_id, version, priority, count);
+    for (i = 0; i < count; i++) {
+        svBitVecVal value[WORDS];
+        svBitVecVal mask[WORDS];
+        memcpy(value, e[i].value, sizeof(value));
+        memcpy(mask, e[i].mask, sizeof(mask));
+        if (dnb_pm_place(value, mask) != DNB_PM_PLACED) {
+            dnb_pm_retire(rule_id, version);
+            return CMD_NO_SLOT;
+        }
+    }
+    return CMD_OK;
+}
+
+static int row_rule(int row)
+{
+    int rule_id;
+    int version;
+    if (dnb_pm_row(row, &rule_id, &version) == DNB_PM_FREE) return -1;
+    return rule_id;
+}
+
+static int row_state(int row)
+{
+    int rule_id;
+    int version;
+    return dnb_pm_row(row, &rule_id, &version);
+}
+
+static int rows_of(int rule_id, int rows)
+{
+    int row;
+    int count = 0;
+    for (row = 0; row < rows; row++) count += row_rule(row) == rule_id;
+    return count;
+}
+
+/* q p f g in rows 3 to 6 of a 16-row bank. p and f care about nothing, q
+ * about bit 2 = 1 and g about bit 3 = 1. */
+static void layout_qpfg(void)
+{
+    static const int binding[1] = {DNB_PM_IPV4};
+    table_init(1, 16, 32, binding);
+    small_load(3, 1, 10, small_entry(0x4, 0x4, 0));
+    small_load(4, 2, 20, small_entry(0, 0, 0));
+    small_load(5, 3, 40, small_entry(0, 0, 0));
+    small_load(6, 4, 50, small_entry(0x8, 0x8, 0));
+}
+
+static void self_check(void)
+{
+    static const policy_t rules = {"rules", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 32};
+    static const policy_t earlier = {"earlier", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 8};
+    static const int one_bank[1] = {DNB_PM_IPV4};
+    entry_t e[3];
+    int outcome;
+    int i;
+
+    policy_apply(&rules);
+
+    /* Empty bank: one entry at PSIZE / 2, three disjoint ones at their shares */
+    table_init(1, 128, 32, one_bank);
+    e[0] = small_entry(0, 0, 0);
+    outcome = small_place(DNB_PM_IPV4, 5, 0, 10, e, 1);
+    SELF(outcome == CMD_OK && row_rule(64) == 5 && row_state(64) == DNB_PM_PENDING,
+         "one entry into an empty bank is not PENDING at row 64");
+    dnb_pm_commit(5, 0);
+    SELF(row_state(64) == DNB_PM_VALID, "COMMIT left row 64 %d", row_state(64));
+    table_init(1, 128, 32, one_bank);
+    for (i = 0; i < 3; i++) e[i] = small_entry((uint32_t)i << 1, 0x6, 0);
+    outcome = small_place(DNB_PM_IPV4, 6, 0, 10, e, 3);
+    SELF(outcome == CMD_OK && row_rule(21) == 6 && row_rule(63) == 6 && row_rule(106) == 6,
+         "three disjoint entries into an empty bank are not at rows 21, 63 and 106");
+
+    /* Two free positions at the same distance from t: the lower one */
+    table_init(1, 16, 32, one_bank);
+    small_load(2, 50, 500, small_entry(0x20, 0x20, 0));
+    small_load(8, 51, 500, small_entry(0x20, 0x20, 0));
+    e[0] = small_entry(0, 0x20, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 1);
+    SELF(outcome == CMD_OK && row_rule(1) == 9, "tie between rows 1 and 3 not taken at row 1");
+
+    /* Nearer side first: the up chain is one position nearer */
+    table_init(1, 16, 32, one_bank);
+    small_load(6, 1, 10, small_entry(0, 0x20, 0));
+    small_load(7, 2, 20, small_entry(0, 0x20, 0));
+    small_load(8, 3, 500, small_entry(0x20, 0x20, 0));
+    e[0] = small_entry(0, 0x20, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 15, e, 1);
+    SELF(outcome == CMD_OK && dnb_pm_moves() == 1 && row_rule(2) == 1 && row_rule(6) == 9 && row_rule(7) == 2,
+         "nearer up chain: rows 2, 6 and 7 hold %d %d %d", row_rule(2), row_rule(6), row_rule(7));
+
+    /* Minimal NO_SLOT: X overlaps p and f only, q and g block both chains */
+    layout_qpfg();
+    e[0] = small_entry(0, 0xc, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 1);
+    SELF(outcome == CMD_NO_SLOT && dnb_pm_moves() == 0, "minimal case gave %d with %d moves", outcome,
+         dnb_pm_moves());
+    SELF(row_rule(3) == 1 && row_rule(4) == 2 && row_rule(5) == 3 && row_rule(6) == 4 &&
+         rows_of(9, 16) == 0 && dnb_pm_free(DNB_PM_IPV4) == 12,
+         "minimal case changed the layout");
+
+    /* Down chain: X overlaps g as well, so f and g move down */
+    layout_qpfg();
+    e[0] = small_entry(0, 0x4, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 1);
+    SELF(outcome == CMD_OK && dnb_pm_moves() == 2, "down chain gave %d with %d moves", outcome,
+         dnb_pm_moves());
+    SELF(row_rule(4) == 2 && row_rule(5) == 9 && row_rule(6) == 3 && row_rule(11) == 4,
+         "down chain layout %d %d %d %d", row_rule(4), row_rule(5), row_rule(6), row_rule(11));
+    SELF(row_state(5) == DNB_PM_PENDING && row_state(6) == DNB_PM_VALID &&
+         row_state(11) == DNB_PM_VALID && row_state(7) == DNB_PM_FREE,
+         "down chain row states");
+
+    /* Both sides at the same distance: the down chain first */
+    layout_qpfg();
+    e[0] = small_entry(0, 0, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 1);
+    SELF(outcome == CMD_OK && row_rule(3) == 1 && row_rule(5) == 9 && row_rule(6) == 3 && row_rule(11) == 4,
+         "tie of the sides: rows 3, 5, 6 and 11 hold %d %d %d %d", row_rule(3), row_rule(5), row_rule(6),
+         row_rule(11));
+
+    /* A chain of CHAIN_DEPTH candidates finds room, one more is refused */
+    for (i = 4; i <= 5; i++) {
+        int k;
+        table_init(1, 16, i, one_bank);
+        for (k = 0; k < 6; k++) small_load(k, 20 + k, 10 * k, small_entry(0, 0, 0));
+        e[0] = small_entry(0, 0, 0);
+        outcome = small_place(DNB_PM_IPV4, 9, 0, 5, e, 1);
+        SELF(i == 5 ? outcome == CMD_OK && dnb_pm_moves() == 5 && row_rule(1) == 9
+                    : outcome == CMD_NO_SLOT && dnb_pm_moves() == 0,
+             "chain of 5 candidates at CHAIN_DEPTH %d gave %d with %d moves", i, outcome, dnb_pm_moves());
+    }
+
+    /* Up chain across banks 0 and 2, bank 1 belonging to the egress profile */
+    {
+        static const int split[3] = {DNB_PM_IPV4, DNB_PM_EGRESS, DNB_PM_IPV4};
+        table_init(3, 16, 32, split);
+        small_load(15, 1, 10, small_entry(0, 0x20, 0));
+        small_load(32, 2, 20, small_entry(0, 0x20, 0));
+        small_load(33, 3, 40, small_entry(0, 0x20, 0));
+        for (i = 34; i < 48; i++) small_load(i, 100 + i, 500, small_entry(0x20, 0x20, 0));
+        small_load(16, 200, 0, small_entry(0, 0, 0));
+        e[0] = small_entry(0, 0x20, 0);
+        outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 1);
+        SELF(outcome == CMD_OK && dnb_pm_moves() == 2, "up chain gave %d with %d moves", outcome,
+             dnb_pm_moves());
+        SELF(row_rule(0) == 1 && row_rule(15) == 2 && row_rule(32) == 9 && row_rule(33) == 3 &&
+             row_rule(16) == 200 && rows_of(9, 48) == 1,
+             "up chain layout %d %d %d %d", row_rule(0), row_rule(15), row_rule(32), row_rule(33));
+    }
+
+    /* IPv6 pairs: both rows written, the high half decides the overlap, and
+     * a position with one row in use is not free */
+    {
+        static const int pairs[2] = {DNB_PM_IPV6, DNB_PM_IPV6};
+        entry_t high_one;
+        entry_t high_zero;
+        entry_t any;
+        table_init(2, 16, 32, pairs);
+        high_one = small_entry(0, 0, 1);
+        high_one.value[6] = 0x100;
+        high_one.mask[6] = ~0x100u;
+        high_zero = small_entry(0, 0, 1);
+        high_zero.mask[6] = ~0x100u;
+        any = small_entry(0, 0, 1);
+        outcome = small_place(DNB_PM_IPV6, 1, 0, 10, &high_one, 1);
+        dnb_pm_commit(1, 0);
+        SELF(outcome == CMD_OK && row_rule(8) == 1 && row_rule(24) == 1 && row_state(24) == DNB_PM_VALID,
+             "IPv6 entry not in rows 8 and 24");
+        outcome = small_place(DNB_PM_IPV6, 2, 0, 5, &any, 1);
+        dnb_pm_commit(2, 0);
+        SELF(outcome == CMD_OK && row_rule(4) == 2 && row_rule(20) == 2, "IPv6 entry not in rows 4 and 20");
+        outcome = small_place(DNB_PM_IPV6, 3, 0, 12, &high_zero, 1);
+        dnb_pm_commit(3, 0);
+        SELF(outcome == CMD_OK && row_rule(13) == 3 && row_rule(29) == 3,
+             "IPv6 entry that differs in the high half not at rows 13 and 29 (%d)", rows_of(3, 32));
+        small_load(18, 50, 0, any);
+        SELF(dnb_pm_free(DNB_PM_IPV6) == 12, "IPv6 free positions %d, expected 12", dnb_pm_free(DNB_PM_IPV6));
+    }
+
+    /* Pinned to opposite phases, X overlaps nothing and is placed */
+    layout_qpfg();
+    dnb_pm_pin(2, 0, 0);
+    dnb_pm_pin(3, 0, 0);
+    {
+        uint32_t value[WORDS];
+        uint32_t mask[WORDS];
+        int priority;
+        dnb_pm_entry(4, value, mask, &priority);
+        SELF((value[0] & 1) == 0 && (mask[0] & 1) == 0, "pin to phase 0");
+        e[0] = small_entry(1, 0xd, 0);
+        outcome = small_place(DNB_PM_IPV4, 9, 1, 30, e, 1);
+        SELF(outcome == CMD_OK && dnb_pm_moves() == 0 && rows_of(9, 16) == 1,
+             "entry pinned to the other phase not placed");
+        dnb_pm_commit(9, 1);
+        dnb_pm_unpin(9, 1);
+        for (i = 0; i < 16; i++)
+            if (row_rule(i) == 9) dnb_pm_entry(i, value, mask, &priority);
+        SELF((value[0] & 1) == 0 && (mask[0] & 1) == 1, "unpin");
+        dnb_pm_pin(9, 1, 1);
+        for (i = 0; i < 16; i++)
+            if (row_rule(i) == 9) dnb_pm_entry(i, value, mask, &priority);
+        SELF((value[0] & 1) == 1 && (mask[0] & 1) == 0, "pin to phase 1");
+    }
+
+    /* MODIFY: the new version PENDING beside the old, then SWAP */
+    table_init(1, 16, 32, one_bank);
+    e[0] = small_entry(0, 0, 0);
+    small_place(DNB_PM_IPV4, 7, 0, 10, e, 1);
+    dnb_pm_commit(7, 0);
+    e[0] = small_entry(0x2, 0x2, 0);
+    e[1] = small_entry(0x0, 0x2, 0);
+    outcome = small_place(DNB_PM_IPV4, 7, 1, 10, e, 2);
+    SELF(outcome == CMD_OK && rows_of(7, 16) == 3 && row_state(8) == DNB_PM_VALID, "MODIFY placement");
+    dnb_pm_swap(7, 1);
+    SELF(rows_of(7, 16) == 2 && row_state(8) == DNB_PM_FREE, "SWAP left %d rows", rows_of(7, 16));
+    for (i = 0; i < 16; i++)
+        if (row_rule(i) == 7) SELF(row_state(i) == DNB_PM_VALID, "SWAP left row %d not VALID", i);
+    dnb_pm_retire(7, 1);
+    SELF(dnb_pm_free(DNB_PM_IPV4) == 16, "RETIRE left rows in use");
+
+    /* Earlier rules: the first free position when there is no neighbour */
+    policy_apply(&earlier);
+    table_init(1, 16, 8, one_bank);
+    e[0] = small_entry(0, 0, 0);
+    outcome = small_place(DNB_PM_IPV4, 5, 0, 10, e, 1);
+    SELF(outcome == CMD_OK && row_rule(0) == 5, "earlier rules: first entry not at row 0");
+    policy_apply(&rules);
+}
+
+/* =============================================================================
+ * Main
+ * ============================================================================= */
+static double ratio(int64_t part, int64_t whole)
+{
+    return whole > 0 ? (double)part / (double)whole : 0.0;
+}
+
+static const char *set_names[3] = {"random (<= 8 entries)", "all overlapping", "none overlapping"};
+
+int main(int argc, char **argv)
+{
+    int traffic_seeds = 25;
+    int traffic_rounds = 200;
+    int reencode_seeds = 1000;
+    int limit_seeds = 500;
+    int fill_seeds = 20;
+    int p;
+    int seed;
+    count_t causes[POLICIES];
+    int fill_refused[POLICIES];
+    int failed_profile[POLICIES][3];
+    int i;
+
+    if (argc > 1 && strcmp(argv[1], "quick") == 0) {
+        traffic_seeds = 2;
+        traffic_rounds = 50;
+        reencode_seeds = 20;
+        limit_seeds = 10;
+        fill_seeds = 2;
+    }
+
+    self_check();
+    printf("Self-checks: %s\n\n", self_failures ? "FAILED" : "passed");
+    if (self_failures) return 1;
+
+    /* Traffic */
+    printf("Traffic: IPv4 on 8 banks, 90%% occupancy, %d seeds x %d rounds of one DELETE and\n"
+           "single-range INSERTs back to 90%%. Moves and slots per OK insert, slots with the DELETE.\n\n",
+           traffic_seeds, traffic_rounds);
+    printf("%-18s %8s %8s %8s %7s %6s %6s %7s %6s %5s\n", "Policy", "Inserts", "OK", "NO_SLOT", "Rate",
+           "Moves", "Chain", "Longest", "Slots", "90%");
+    for (p = 0; p < POLICIES; p++) {
+        traffic_t t;
+        memset(&t, 0, sizeof(t));
+        policy_apply(&policies[p]);
+        for (seed = 1; seed <= traffic_seeds; seed++) traffic_run(seed, traffic_rounds, &t);
+        fill_refused[p] = t.fill_refused;
+        printf("%-18s %8" PRId64 " %8" PRId64 " %8" PRId64 " %6.2f%% %6.2f %6.2f %7" PRId64 " %6.1f %5s\n",
+               policies[p].name, t.count.inserts, t.count.ok, t.count.no_slot,
+               100.0 * ratio(t.count.no_slot, t.count.inserts), ratio(t.count.moves, t.count.ok),
+               ratio(t.count.chain_candidates, t.count.chains), t.count.chain_longest,
+               ratio(t.count.slots, t.count.ok), t.rounds_below == 0 ? "held" : "NOT");
+        causes[p] = t.count;
+    }
+    printf("\nFailed chains of the traffic rounds by cause, and commands in which no chain could\n"
+           "start or the window stayed full after a chain. Refused: NO_SLOT and TABLE_FULL of the fill.\n\n");
+    printf("%-18s %6s %8s %6s %6s %8s %8s %10s %8s %8s\n", "Policy", "End", "Blocked", "Inner", "Depth",
+           "No start", "Crossed", "Full again", "Refused", "TBL_FULL");
+    for (p = 0; p < POLICIES; p++) {
+        printf("%-18s %6" PRId64 " %8" PRId64 " %6" PRId64 " %6" PRId64 " %8" PRId64 " %8" PRId64 " %10" PRId64
+               " %8d %8" PRId64 "\n", policies[p].name, causes[p].failed_end, causes[p].failed_blocked,
+               causes[p].failed_inner, causes[p].failed_depth, causes[p].no_start, causes[p].crossed,
+               causes[p].window_passes,
+               fill_refused[p], causes[p].table_full);
+    }
+
+    /* Re-encode */
+    printf("\nRe-encode: 36 rules of the three profiles, 5 REENCODE rounds each, %d seeds.\n\n",
+           reencode_seeds);
+    printf("%-18s %8s %6s %8s %10s %7s %9s %6s %9s\n", "Policy", "Commands", "OK", "NO_SLOT", "TABLE_FULL",
+           "PLACEs", "Failed", "Moves", "INS fail");
+    for (p = 0; p < POLICIES; p++) {
+        reencode_t r;
+        memset(&r, 0, sizeof(r));
+        policy_apply(&policies[p]);
+        for (seed = 1; seed <= reencode_seeds; seed++) reencode_run(seed, 5, 36, &r);
+        printf("%-18s %8d %6d %8d %10d %7d %9d %6" PRId64 " %4" PRId64 "/%" PRId64 "\n", policies[p].name,
+               r.commands, r.ok, r.no_slot, r.table_full, r.places, r.places_failed, r.moves,
+               r.inserts.no_slot, r.inserts.inserts);
+        causes[p] = r.place_count;
+        for (i = 0; i < 3; i++) failed_profile[p][i] = r.failed_by_profile[i];
+    }
+    printf("\nFailed PLACE operations by profile, and failed chains of the PLACE operations by cause.\n\n");
+    printf("%-18s %6s %6s %6s %6s %8s %6s %6s %8s %8s %10s\n", "Policy", "IPv4", "IPv6", "Egress", "End",
+           "Blocked", "Inner", "Depth", "No start", "Crossed", "Full again");
+    for (p = 0; p < POLICIES; p++)
+        printf("%-18s %6d %6d %6d %6" PRId64 " %8" PRId64 " %6" PRId64 " %6" PRId64 " %8" PRId64 " %8" PRId64
+               " %10" PRId64 "\n", policies[p].name, failed_profile[p][0], failed_profile[p][1],
+               failed_profile[p][2], causes[p].failed_end, causes[p].failed_blocked, causes[p].failed_inner,
+               causes[p].failed_depth, causes[p].no_start, causes[p].crossed, causes[p].window_passes);
+
+    /* Fill */
+    printf("\nFill: rules in precedence order and reverse order into an empty profile until the\n"
+           "first refusal, %d seeds for random rules. Full: every position used before it.\n\n",
+           fill_seeds);
+    printf("%-18s %-22s %5s %-8s %5s %10s %8s %9s %7s\n", "Policy", "Rules", "Banks", "Order", "Runs",
+           "TABLE_FULL", "NO_SLOT", "Free most", "Full");
+    for (p = 0; p < POLICIES; p++) {
+        int set;
+        int banks;
+        int reverse;
+        policy_apply(&policies[p]);
+        for (set = 0; set < 3; set++)
+            for (banks = 1; banks <= 8; banks += 7)
+                for (reverse = 0; reverse < 2; reverse++) {
+                    fill_t f;
+                    int seeds = set == SET_RANDOM ? fill_seeds : 1;
+                    memset(&f, 0, sizeof(f));
+                    for (seed = 1; seed <= seeds; seed++) fill_run(seed, banks, set, reverse, &f);
+                    printf("%-18s %-22s %5d %-8s %5d %10d %8d %9d %4d/%-2d\n", p == 0 || set + banks + reverse == 1 ? policies[p].name : "",
+                           set_names[set], banks, reverse ? "reverse" : "forward", f.runs, f.refused_full,
+                           f.refused_slot, f.free_most, f.filled, f.runs);
+                }
+    }
+
+    /* Move limit */
+    printf("\nMove limit: 90 rules into one bank in random priority order, then a 30-entry rule\n"
+           "ahead of all of them, %d seeds. Test rules: half with an exact destination port.\n\n",
+           limit_seeds);
+    printf("%-18s %-12s %5s %5s %8s %11s %10s %10s\n", "Policy", "Rules", "Runs", "OK", "NO_SLOT",
+           "Moves mean", "Moves most", "Overlapped");
+    for (p = 0; p < POLICIES; p++) {
+        int all;
+        policy_apply(&policies[p]);
+        for (all = 0; all < 2; all++) {
+            limit_t l;
+            memset(&l, 0, sizeof(l));
+            for (seed = 1; seed <= limit_seeds; seed++) limit_run(seed, all, &l);
+            printf("%-18s %-12s %5d %5d %8d %11.1f %10d %10.1f\n", all ? "" : policies[p].name,
+                   all ? "all overlap" : "test", l.runs, l.ok, l.no_slot, ratio(l.moves, l.runs),
+                   l.moves_most, ratio(l.overlapped, l.runs));
+            if (l.refused_before) printf("%-18s   %d of the 90 rules refused\n", "", l.refused_before);
+        }
+    }
+
+    printf("\nInvariant checks: %s (%d failed)\n", check_failures ? "FAILED" : "passed", check_failures);
+    return check_failures ? 1 : 0;
+}
