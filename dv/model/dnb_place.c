@@ -53,7 +53,7 @@ static unsigned char in_follow[DNB_PM_MAX_ROWS];
 
 /* Policy and tally */
 #ifdef DNB_PLACE_STANDALONE
-static dnb_pm_policy_t policy = {DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER};
+static dnb_pm_policy_t policy = {DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0};
 static dnb_pm_tally_t  tally;
 #define TALLY(field, amount) (tally.field += (amount))
 #else
@@ -394,7 +394,7 @@ void dnb_pm_init(int banks, int rows, int depth)
 {
     memset(array_rows, 0, sizeof(array_rows));
     memset(bank_binding, 0, sizeof(bank_binding));
-    bank_count = banks > BANKS_MAX ? BANKS_MAX : banks;
+    bank_count = banks > BANKS_MAX ? BANKS_MAX : banks < 1 ? 1 : banks;
     rows_per_bank = rows;
     if (bank_count * rows_per_bank > DNB_PM_MAX_ROWS) rows_per_bank = DNB_PM_MAX_ROWS / bank_count;
     chain_depth = depth < 1 ? 1 : depth;
@@ -474,6 +474,9 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
         }
         if (moved) TALLY(window_passes, 1);
         else if (high > low) TALLY(crossed, 1);
+#ifdef DNB_PLACE_STANDALONE
+        if (moved && policy.single_chain) return DNB_PM_NO_SLOT;
+#endif
 
         if (low < profile_size) {
             position = first_free(low, profile_size);

@@ -96,6 +96,7 @@ typedef struct {
     int placement;
     int rounding;
     int sides;
+    int single_chain;       /* NO_SLOT when the window is full after a chain */
 } dnb_pm_policy_t;
 
 typedef struct {

@@ -755,18 +755,20 @@ typedef struct {
     int         placement;
     int         rounding;
     int         sides;
+    int         single_chain;
     int         depth;
 } policy_t;
 
 static const policy_t policies[] = {
-    {"rules, depth 32", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 32},
-    {"depth 8", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 8},
-    {"depth 16", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 16},
-    {"depth 64", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 64},
-    {"start rounding", DNB_PM_RANK, DNB_PM_ROUND_START, DNB_PM_SIDE_NEARER, 32},
-    {"down side first", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 32},
-    {"earlier, depth 8", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 8},
-    {"earlier, depth 32", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 32},
+    {"rules, depth 32",   DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 32},
+    {"depth 8",           DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 8},
+    {"depth 16",          DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 16},
+    {"depth 64",          DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 64},
+    {"start rounding",    DNB_PM_RANK,   DNB_PM_ROUND_START,  DNB_PM_SIDE_NEARER, 0, 32},
+    {"down side first",   DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN,   0, 32},
+    {"one chain pass",    DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 1, 32},
+    {"earlier, depth 8",  DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN,   0, 8},
+    {"earlier, depth 32", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN,   0, 32},
 };
 #define POLICIES ((int)(sizeof(policies) / sizeof(policies[0])))
 
@@ -779,6 +781,7 @@ static void policy_apply(const policy_t *p)
     chosen.placement = p->placement;
     chosen.rounding = p->rounding;
     chosen.sides = p->sides;
+    chosen.single_chain = p->single_chain;
     dnb_pm_policy(&chosen);
     dnb_pm_tally(&clear, 1);
     active_policy = p;
@@ -1427,8 +1430,8 @@ static void layout_qpfg(void)
 
 static void self_check(void)
 {
-    static const policy_t rules = {"rules", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 32};
-    static const policy_t earlier = {"earlier", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 8};
+    static const policy_t rules = {"rules", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 32};
+    static const policy_t earlier = {"earlier", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 0, 8};
     static const int one_bank[1] = {DNB_PM_IPV4};
     entry_t e[3];
     int outcome;
@@ -1700,27 +1703,30 @@ int main(int argc, char **argv)
                causes[p].failed_depth, causes[p].no_start, causes[p].crossed, causes[p].window_passes);
 
     /* Fill */
-    printf("\nFill: rules in precedence order and reverse order into an empty profile until the\n"
-           "first refusal, %d seeds for random rules. Full: every position used before it.\n\n",
+    printf("\nFill: rules in precedence order (forward) and in reverse order into an empty profile\n"
+           "until the first refusal, %d seeds for random rules. Each order gives the runs whose first\n"
+           "refusal was TABLE_FULL, NO_SLOT, or none with every position used, and the most free\n"
+           "positions at a first refusal.\n\n",
            fill_seeds);
-    printf("%-18s %-22s %5s %-8s %5s %10s %8s %9s %7s\n", "Policy", "Rules", "Banks", "Order", "Runs",
-           "TABLE_FULL", "NO_SLOT", "Free most", "Full");
+    printf("%-18s %-22s %5s   %-20s   %-20s\n", "Policy", "Rules", "Banks", "Forward T/N/full free",
+           "Reverse T/N/full free");
     for (p = 0; p < POLICIES; p++) {
         int set;
         int banks;
-        int reverse;
         policy_apply(&policies[p]);
         for (set = 0; set < 3; set++)
-            for (banks = 1; banks <= 8; banks += 7)
-                for (reverse = 0; reverse < 2; reverse++) {
-                    fill_t f;
-                    int seeds = set == SET_RANDOM ? fill_seeds : 1;
-                    memset(&f, 0, sizeof(f));
-                    for (seed = 1; seed <= seeds; seed++) fill_run(seed, banks, set, reverse, &f);
-                    printf("%-18s %-22s %5d %-8s %5d %10d %8d %9d %4d/%-2d\n", p == 0 || set + banks + reverse == 1 ? policies[p].name : "",
-                           set_names[set], banks, reverse ? "reverse" : "forward", f.runs, f.refused_full,
-                           f.refused_slot, f.free_most, f.filled, f.runs);
-                }
+            for (banks = 1; banks <= 8; banks += 7) {
+                fill_t f[2];
+                int reverse;
+                int seeds = set == SET_RANDOM ? fill_seeds : 1;
+                memset(f, 0, sizeof(f));
+                for (reverse = 0; reverse < 2; reverse++)
+                    for (seed = 1; seed <= seeds; seed++) fill_run(seed, banks, set, reverse, &f[reverse]);
+                printf("%-18s %-22s %5d   %2d/%2d/%2d %4d of %-4d   %2d/%2d/%2d %4d of %-4d\n",
+                       set == 0 && banks == 1 ? policies[p].name : "", set_names[set], banks,
+                       f[0].refused_full, f[0].refused_slot, f[0].filled, f[0].free_most, banks * 128,
+                       f[1].refused_full, f[1].refused_slot, f[1].filled, f[1].free_most, banks * 128);
+            }
     }
 
     /* Move limit */
