@@ -78,26 +78,48 @@ int dnb_pm_row(int row, int *rule_id, int *version);
 int dnb_pm_free(int binding);
 
 /* -----------------------------------------------------------------------------
- * Sweep build
+ * Placement policies
  * ----------------------------------------------------------------------------- */
-/* Other placement policies, for the standalone sweep only. The DPI build
- * always follows the rules as written. */
-#ifdef DNB_PLACE_STANDALONE
-#include <stdint.h>
+/* Target of a new entry */
+#define DNB_PM_TARGET_RANK    0     /* rank position */
+#define DNB_PM_TARGET_SHAPE   1     /* rank when both neighbours exist, else next to the one that does, else position 0 */
+#define DNB_PM_TARGET_OPEN    2     /* as SHAPE, but the rank position when neither neighbour exists */
+#define DNB_PM_TARGET_MIDDLE  3     /* earlier rules: middle of the window */
+#define DNB_PM_TARGET_SKEW    5     /* rank scaled to the whole profile from the open side */
+#define DNB_PM_TARGET_LEAN    6     /* as SHAPE, but the rank position without neighbours unless the profile is empty */
+#define DNB_PM_TARGET_SOFT    4     /* as SHAPE, and without neighbours next to the entries of other rules around its rank */
 
-#define DNB_PM_RANK           0     /* rank position, nearest free */
-#define DNB_PM_MIDDLE         1     /* earlier rules: middle of the window */
+/* Destination of a chain candidate */
+#define DNB_PM_MOVE_RANK      0     /* rank position */
+#define DNB_PM_MOVE_SHAPE     1     /* rank position, the far end of the profile without a bound */
+#define DNB_PM_MOVE_FAR       2     /* farthest free position of the window */
+
+/* Destination of a stacked candidate */
+#define DNB_PM_UNWIND_FREED   0     /* the row that the move before it freed */
+#define DNB_PM_UNWIND_FAR     1     /* farthest free position before its next overlapped row */
+
 #define DNB_PM_ROUND_CENTRE   0     /* t = (2r + 1) x SCALE / 131,072 */
 #define DNB_PM_ROUND_START    1     /* t = r x SCALE / 65,536 */
 #define DNB_PM_SIDE_NEARER    0
 #define DNB_PM_SIDE_DOWN      1
 
 typedef struct {
-    int placement;
+    int target;
+    int move;
+    int unwind;
+    int gather;             /* push while the window holds fewer free positions than entries left */
     int rounding;
     int sides;
     int single_chain;       /* NO_SLOT when the window is full after a chain */
 } dnb_pm_policy_t;
+
+/* -----------------------------------------------------------------------------
+ * Sweep build
+ * ----------------------------------------------------------------------------- */
+/* Other placement policies, for the standalone sweep only. The DPI build
+ * always follows the default policy. */
+#ifdef DNB_PLACE_STANDALONE
+#include <stdint.h>
 
 typedef struct {
     int64_t searches;
@@ -117,6 +139,7 @@ typedef struct {
     int64_t crossed;           /* full window with hi after lo */
 } dnb_pm_tally_t;
 
+/* A null policy restores the default */
 void dnb_pm_policy(const dnb_pm_policy_t *chosen);
 void dnb_pm_tally(dnb_pm_tally_t *out, int clear);
 

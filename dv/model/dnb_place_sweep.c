@@ -13,7 +13,8 @@
  * Key layout and sizes
  * ============================================================================= */
 #define WORDS          DNB_PM_ENTRY_WORDS
-#define RULE_IDS       1024
+#define RULE_IDS       2048    /* the fills use more IDs than the array has positions */
+#define ID_SPACE       1024
 #define MAX_ENTRIES    900
 #define LAYER_SLOTS    64
 
@@ -739,10 +740,10 @@ static int free_rule_id(void)
     int id;
     int tries;
     for (tries = 0; tries < 4096; tries++) {
-        id = pick(RULE_IDS);
+        id = pick(ID_SPACE);
         if (!live[id]) return id;
     }
-    for (id = 0; id < RULE_IDS; id++)
+    for (id = 0; id < ID_SPACE; id++)
         if (!live[id]) return id;
     return -1;
 }
@@ -752,23 +753,45 @@ static int free_rule_id(void)
  * ============================================================================= */
 typedef struct {
     const char *name;
-    int         placement;
-    int         rounding;
-    int         sides;
-    int         single_chain;
+    int         target;
+    int         move;
+    int         unwind;
+    int         gather;
     int         depth;
 } policy_t;
 
+#define T_RANK   DNB_PM_TARGET_RANK
+#define T_SHAPE  DNB_PM_TARGET_SHAPE
+#define T_OPEN   DNB_PM_TARGET_OPEN
+#define T_MIDDLE DNB_PM_TARGET_MIDDLE
+#define M_RANK   DNB_PM_MOVE_RANK
+#define M_SHAPE  DNB_PM_MOVE_SHAPE
+#define M_FAR    DNB_PM_MOVE_FAR
+#define U_FREED  DNB_PM_UNWIND_FREED
+#define U_FAR    DNB_PM_UNWIND_FAR
+
+#define T_SOFT   DNB_PM_TARGET_SOFT
+#define T_SKEW   DNB_PM_TARGET_SKEW
+#define T_LEAN   DNB_PM_TARGET_LEAN
+
 static const policy_t policies[] = {
-    {"rules, depth 32",   DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 32},
-    {"depth 8",           DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 8},
-    {"depth 16",          DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 16},
-    {"depth 64",          DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 64},
-    {"start rounding",    DNB_PM_RANK,   DNB_PM_ROUND_START,  DNB_PM_SIDE_NEARER, 0, 32},
-    {"down side first",   DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN,   0, 32},
-    {"one chain pass",    DNB_PM_RANK,   DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 1, 32},
-    {"earlier, depth 8",  DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN,   0, 8},
-    {"earlier, depth 32", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN,   0, 32},
+    {"A rules",          T_RANK,   M_RANK,  U_FREED, 0, 32},
+    {"B shape",          T_SHAPE,  M_SHAPE, U_FREED, 0, 32},
+    {"C far",            T_RANK,   M_FAR,   U_FREED, 0, 32},
+    {"D shape far",      T_SHAPE,  M_FAR,   U_FREED, 0, 32},
+    {"E1 C gather",      T_RANK,   M_FAR,   U_FAR,   1, 32},
+    {"E2 D gather",      T_SHAPE,  M_FAR,   U_FAR,   1, 32},
+    {"E3 soft far",      T_SOFT,   M_FAR,   U_FREED, 0, 32},
+    {"E4 soft gather",   T_SOFT,   M_FAR,   U_FAR,   1, 32},
+    {"E5 soft shape",    T_SOFT,   M_SHAPE, U_FREED, 0, 32},
+    {"E6 skew far",      T_SKEW,   M_FAR,   U_FREED, 0, 32},
+    {"E7 skew shape",    T_SKEW,   M_SHAPE, U_FREED, 0, 32},
+    {"E8 skew gather",   T_SKEW,   M_FAR,   U_FAR,   1, 32},
+    {"E7 depth 64",      T_SKEW,   M_SHAPE, U_FREED, 0, 64},
+    {"E9 lean shape",    T_LEAN,   M_SHAPE, U_FREED, 0, 32},
+    {"E10 lean far",     T_LEAN,   M_FAR,   U_FREED, 0, 32},
+    {"E11 lean gather",  T_LEAN,   M_FAR,   U_FAR,   1, 32},
+    {"earlier, depth 8", T_MIDDLE, M_FAR,   U_FREED, 0, 8},
 };
 #define POLICIES ((int)(sizeof(policies) / sizeof(policies[0])))
 
@@ -778,10 +801,13 @@ static void policy_apply(const policy_t *p)
 {
     dnb_pm_policy_t chosen;
     dnb_pm_tally_t clear;
-    chosen.placement = p->placement;
-    chosen.rounding = p->rounding;
-    chosen.sides = p->sides;
-    chosen.single_chain = p->single_chain;
+    chosen.target = p->target;
+    chosen.move = p->move;
+    chosen.unwind = p->unwind;
+    chosen.gather = p->gather;
+    chosen.rounding = DNB_PM_ROUND_CENTRE;
+    chosen.sides = DNB_PM_SIDE_NEARER;
+    chosen.single_chain = 0;
     dnb_pm_policy(&chosen);
     dnb_pm_tally(&clear, 1);
     active_policy = p;
@@ -871,6 +897,7 @@ typedef struct {
     int     places_failed;
     int     listed;
     int     failed_by_profile[3];
+    int     sparse;             /* dense rounds that began below the least share */
     count_t inserts;
     count_t place_count;
     int64_t moves;
@@ -1195,22 +1222,127 @@ static void reencode_run(int seed, int rounds, int rules, reencode_t *result)
     table_check("reencode end");
 }
 
+/* Profiles of the dense re-encode load are filled to this share and back */
+#define DENSE_PERCENT  88
+#define DENSE_LEAST    85
+
+static int profile_size_of(int profile)
+{
+    static int rows[DNB_PM_MAX_ROWS];
+    return profile_rows(binding_of(profile), rows);
+}
+
+static void dense_fill(int percent, reencode_t *result)
+{
+    int profile;
+    for (profile = 0; profile < 3; profile++) {
+        int size = profile_size_of(profile);
+        int attempts = 0;
+        while (dnb_pm_free(binding_of(profile)) * 100 > size * (100 - percent) && attempts < 4000) {
+            int room = dnb_pm_free(binding_of(profile)) - size * (100 - percent) / 100;
+            rule_t r = reencode_rule(profile, free_rule_id(), 8, 20);
+            attempts++;
+            if (rule_expansion(&r) > room + 2) continue;
+            rule_insert(&r, &result->inserts);
+        }
+    }
+}
+
+/* Listed rules keep the active tables, so that no coded rule has to be
+ * listed, and are dropped from the end of the list until the new entries of
+ * each profile fit its free positions */
+static void dense_plan(plan_t *plan)
+{
+    int sum[3] = {0, 0, 0};
+    int id;
+    int i;
+    int kept;
+
+    plan->tables = active_tables;
+    plan->count = 0;
+    for (id = 0; id < ID_SPACE; id++)
+        if (live[id] && chance(5)) plan->id[plan->count++] = id;
+    for (i = plan->count - 1; i > 0; i--) {
+        int j = pick(i + 1);
+        int swap = plan->id[i];
+        plan->id[i] = plan->id[j];
+        plan->id[j] = swap;
+    }
+    kept = 0;
+    for (i = 0; i < plan->count; i++) {
+        rule_t next = reencode_recode(&plan->tables, &live_rules[plan->id[i]], 8);
+        int profile = next.profile;
+        int need = rule_expansion(&next);
+        if (sum[profile] + need > dnb_pm_free(binding_of(profile))) continue;
+        sum[profile] += need;
+        next.version = 1 - live_rules[plan->id[i]].version;
+        plan->id[kept] = plan->id[i];
+        plan->next[kept] = next;
+        kept++;
+    }
+    plan->count = kept;
+}
+
+static void dense_run(int seed, int rounds, reencode_t *result)
+{
+    static const int binding[8] = {1, 1, 1, 1, 2, 2, 3, 3};
+    static int ranges[2][24][2];
+    static plan_t plan;
+    int f;
+    int n;
+    int round;
+
+    random_seed((uint64_t)seed + 400000);
+    pools_draw();
+    table_setup(8, 128, binding);
+    phase = 0;
+    for (f = 0; f < 2; f++)
+        for (n = 0; n < 24; n++) random_range(&ranges[f][n][0], &ranges[f][n][1]);
+    for (f = 0; f < 2; f++) tables_layer(f, ranges[f], 24, &active_tables);
+
+    dense_fill(DENSE_PERCENT, result);
+    table_check("dense inserts");
+
+    for (round = 0; round < rounds; round++) {
+        int profile;
+        int dense = 1;
+        for (profile = 0; profile < 3; profile++) {
+            int size = profile_size_of(profile);
+            if ((size - dnb_pm_free(binding_of(profile))) * 100 < size * DENSE_LEAST) dense = 0;
+        }
+        if (!dense) result->sparse++;
+        dense_plan(&plan);
+        if (plan.count == 0) continue;
+        result->commands++;
+        result->listed += plan.count;
+        if (reencode_apply(&plan, result) == CMD_OK) result->ok++;
+        else result->no_slot++;
+        table_check("dense round");
+        dense_fill(DENSE_PERCENT, result);
+    }
+    table_check("dense end");
+}
+
 /* =============================================================================
  * Workload: fill
  * ============================================================================= */
-#define SET_RANDOM   0
-#define SET_ALL      1
-#define SET_NONE     2
-#define FILL_RULES   1024
+#define SET_RANDOM   0     /* generator rules as drawn */
+#define SET_SINGLE   1     /* generator rules of one entry */
+#define SET_SMALL    2     /* generator rules of at most 8 entries */
+#define SET_ALL      3
+#define SET_NONE     4
+#define SETS         5
+#define FILL_RULES   RULE_IDS
 
 typedef struct {
     int runs;
     int filled;          /* every position used before the first refusal */
     int refused_full;    /* first refusal TABLE_FULL */
     int refused_slot;    /* first refusal NO_SLOT */
-    int64_t free_at_refusal;
-    int free_most;
+    int free_slot_most;  /* most free positions at a first NO_SLOT */
+    int free_full_most;  /* most free positions at a first TABLE_FULL */
     int64_t moves;
+    int64_t ok;
 } fill_t;
 
 static rule_t fill_rules[FILL_RULES];
@@ -1226,9 +1358,9 @@ static int rule_order(const void *a, const void *b)
 
 static int fill_set(int set, int positions)
 {
+    static int ids[RULE_IDS];
     int count = 0;
     int total = 0;
-    int ids[RULE_IDS];
     int i;
     for (i = 0; i < RULE_IDS; i++) ids[i] = i;
     for (i = RULE_IDS - 1; i > 0; i--) {
@@ -1240,13 +1372,17 @@ static int fill_set(int set, int positions)
     while (count < FILL_RULES && total < positions + 64) {
         rule_t r;
         if (set == SET_RANDOM) {
+            r = random_rule(PROFILE_IPV4, pick(1000), ids[count]);
+        } else if (set == SET_SINGLE || set == SET_SMALL) {
             do r = random_rule(PROFILE_IPV4, pick(1000), ids[count]);
-            while (rule_expansion(&r) > 8);
+            while (rule_expansion(&r) > (set == SET_SINGLE ? 1 : 8));
         } else {
             r = rule_any(PROFILE_IPV4, count, ids[count], 0);
             if (set == SET_NONE) {
-                r.vlan_value = count;
+                r.vlan_value = count & 0xfff;
                 r.vlan_mask = 0;
+                r.pri_value = count >> 12;
+                r.pri_mask = 0;
             }
         }
         total += rule_expansion(&r);
@@ -1282,14 +1418,18 @@ static void fill_run(int seed, int banks, int set, int reverse, fill_t *result)
         int outcome = rule_insert(&fill_rules[i], &count);
         if (outcome == CMD_OK) continue;
         if (free_before == 0) result->filled++;
-        if (outcome == CMD_TABLE_FULL) result->refused_full++;
-        else result->refused_slot++;
-        result->free_at_refusal += free_before;
-        if (free_before > result->free_most) result->free_most = free_before;
+        if (outcome == CMD_TABLE_FULL) {
+            result->refused_full++;
+            if (free_before > result->free_full_most) result->free_full_most = free_before;
+        } else {
+            result->refused_slot++;
+            if (free_before > result->free_slot_most) result->free_slot_most = free_before;
+        }
         break;
     }
     if (i == rules) result->filled += dnb_pm_free(DNB_PM_IPV4) == 0;
     result->moves += count.moves;
+    result->ok += count.ok;
     table_check("fill");
 }
 
@@ -1428,10 +1568,23 @@ static void layout_qpfg(void)
     small_load(6, 4, 50, small_entry(0x8, 0x8, 0));
 }
 
+/* The crossed window: f at 8 placed first, then a1, a2 and a3 at 4, 7 and
+ * 10, each ahead of the one before in precedence and none overlapping
+ * another. Bits 1 and 2 tell them apart. */
+static void layout_crossed(void)
+{
+    static const int binding[1] = {DNB_PM_IPV4};
+    table_init(1, 16, 32, binding);
+    small_load(8, 4, 50, small_entry(0x2, 0x6, 0));
+    small_load(4, 1, 30, small_entry(0x0, 0x6, 0));
+    small_load(7, 2, 20, small_entry(0x4, 0x6, 0));
+    small_load(10, 3, 10, small_entry(0x6, 0x6, 0));
+}
+
 static void self_check(void)
 {
-    static const policy_t rules = {"rules", DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0, 32};
-    static const policy_t earlier = {"earlier", DNB_PM_MIDDLE, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_DOWN, 0, 8};
+    static const policy_t rules = {"rules", T_RANK, M_RANK, U_FREED, 0, 32};
+    static const policy_t earlier = {"earlier", T_MIDDLE, M_FAR, U_FREED, 0, 8};
     static const int one_bank[1] = {DNB_PM_IPV4};
     entry_t e[3];
     int outcome;
@@ -1470,6 +1623,31 @@ static void self_check(void)
     outcome = small_place(DNB_PM_IPV4, 9, 0, 15, e, 1);
     SELF(outcome == CMD_OK && dnb_pm_moves() == 1 && row_rule(2) == 1 && row_rule(6) == 9 && row_rule(7) == 2,
          "nearer up chain: rows 2, 6 and 7 hold %d %d %d", row_rule(2), row_rule(6), row_rule(7));
+
+    /* hi after lo: f at 8 and a1 a2 a3 at 4 7 10, X overlapping a3 and f
+     * only. The down chain's inner limit is 11, the first free position
+     * after hi, so f moves to 12 and leaves 11 to X. */
+    layout_crossed();
+    e[0] = small_entry(0x2, 0x2, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 40, e, 1);
+    SELF(outcome == CMD_OK && dnb_pm_moves() == 1, "crossed window gave %d with %d moves", outcome,
+         dnb_pm_moves());
+    SELF(row_rule(4) == 1 && row_rule(7) == 2 && row_rule(10) == 3 && row_rule(11) == 9 && row_rule(12) == 4 &&
+         row_state(8) == DNB_PM_FREE && row_state(11) == DNB_PM_PENDING,
+         "crossed window layout 8 to 12: %d %d %d %d %d", row_rule(8), row_rule(9), row_rule(10), row_rule(11),
+         row_rule(12));
+
+    /* The same with 11 to 15 taken: no free position after hi, so the down
+     * chain does not start. The up chain stops at 6, the last free
+     * position before lo, and a3 moves to its rank position 0. */
+    layout_crossed();
+    for (i = 11; i < 16; i++) small_load(i, 20 + i, 60, small_entry(0x10, 0x10, 0));
+    e[0] = small_entry(0x2, 0x2, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 40, e, 1);
+    SELF(outcome == CMD_OK && dnb_pm_moves() == 1 && row_rule(0) == 3 && row_rule(5) == 9 && row_rule(8) == 4 &&
+         row_state(10) == DNB_PM_FREE,
+         "crossed window without room after hi: rows 0, 5, 8 and 10 hold %d %d %d %d", row_rule(0), row_rule(5),
+         row_rule(8), row_rule(10));
 
     /* Minimal NO_SLOT: X overlaps p and f only, q and g block both chains */
     layout_qpfg();
@@ -1618,33 +1796,83 @@ static double ratio(int64_t part, int64_t whole)
     return whole > 0 ? (double)part / (double)whole : 0.0;
 }
 
-static const char *set_names[3] = {"random (<= 8 entries)", "all overlapping", "none overlapping"};
+static const char *set_names[SETS] = {"random, as drawn", "random, one entry", "random, <= 8 entries",
+                                      "all overlapping", "none overlapping"};
+
+typedef struct {
+    traffic_t  traffic;
+    reencode_t reencode;
+    reencode_t dense;
+    fill_t     fill[SETS][2][2];    /* set, 1 or 8 banks, forward or reverse */
+    limit_t    limit[2];            /* test rules, all overlapping */
+} outcome_t;
+
+static outcome_t outcomes[POLICIES];
+
+static int fill_meets(const fill_t *f)
+{
+    return f->refused_slot == 0;
+}
 
 int main(int argc, char **argv)
 {
-    int traffic_seeds = 25;
+    int traffic_seeds = 10;
     int traffic_rounds = 200;
-    int reencode_seeds = 1000;
-    int limit_seeds = 500;
-    int fill_seeds = 20;
+    int reencode_seeds = 200;
+    int dense_seeds = 30;
+    int limit_seeds = 100;
+    int fill_seeds = 10;
+    int only = -1;
     int p;
     int seed;
-    count_t causes[POLICIES];
-    int fill_refused[POLICIES];
-    int failed_profile[POLICIES][3];
     int i;
 
-    if (argc > 1 && strcmp(argv[1], "quick") == 0) {
-        traffic_seeds = 2;
-        traffic_rounds = 50;
-        reencode_seeds = 20;
-        limit_seeds = 10;
-        fill_seeds = 2;
+    for (i = 1; i < argc; i++) {
+        if (strcmp(argv[i], "quick") == 0) {
+            traffic_seeds = 2;
+            traffic_rounds = 50;
+            reencode_seeds = 20;
+            dense_seeds = 10;
+            limit_seeds = 10;
+            fill_seeds = 2;
+        } else if (strcmp(argv[i], "large") == 0) {
+            traffic_seeds = 25;
+            traffic_rounds = 200;
+            reencode_seeds = 1000;
+            dense_seeds = 300;
+            limit_seeds = 500;
+            fill_seeds = 20;
+        } else if (strncmp(argv[i], "policy=", 7) == 0) {
+            only = atoi(argv[i] + 7);
+        }
     }
 
     self_check();
     printf("Self-checks: %s\n\n", self_failures ? "FAILED" : "passed");
     if (self_failures) return 1;
+
+    for (p = 0; p < POLICIES; p++) {
+        outcome_t *o = &outcomes[p];
+        int set;
+        int size;
+        int order;
+        int all;
+        if (only >= 0 && p != only) continue;
+        memset(o, 0, sizeof(*o));
+        policy_apply(&policies[p]);
+        for (seed = 1; seed <= traffic_seeds; seed++) traffic_run(seed, traffic_rounds, &o->traffic);
+        for (seed = 1; seed <= reencode_seeds; seed++) reencode_run(seed, 5, 36, &o->reencode);
+        for (seed = 1; seed <= dense_seeds; seed++) dense_run(seed, 5, &o->dense);
+        for (set = 0; set < SETS; set++)
+            for (size = 0; size < 2; size++)
+                for (order = 0; order < 2; order++) {
+                    int seeds = set == SET_ALL || set == SET_NONE ? 1 : fill_seeds;
+                    for (seed = 1; seed <= seeds; seed++)
+                        fill_run(seed, size ? 8 : 1, set, order, &o->fill[set][size][order]);
+                }
+        for (all = 0; all < 2; all++)
+            for (seed = 1; seed <= limit_seeds; seed++) limit_run(seed, all, &o->limit[all]);
+    }
 
     /* Traffic */
     printf("Traffic: IPv4 on 8 banks, 90%% occupancy, %d seeds x %d rounds of one DELETE and\n"
@@ -1653,79 +1881,63 @@ int main(int argc, char **argv)
     printf("%-18s %8s %8s %8s %7s %6s %6s %7s %6s %5s\n", "Policy", "Inserts", "OK", "NO_SLOT", "Rate",
            "Moves", "Chain", "Longest", "Slots", "90%");
     for (p = 0; p < POLICIES; p++) {
-        traffic_t t;
-        memset(&t, 0, sizeof(t));
-        policy_apply(&policies[p]);
-        for (seed = 1; seed <= traffic_seeds; seed++) traffic_run(seed, traffic_rounds, &t);
-        fill_refused[p] = t.fill_refused;
+        const traffic_t *t = &outcomes[p].traffic;
+        if (only >= 0 && p != only) continue;
         printf("%-18s %8" PRId64 " %8" PRId64 " %8" PRId64 " %6.2f%% %6.2f %6.2f %7" PRId64 " %6.1f %5s\n",
-               policies[p].name, t.count.inserts, t.count.ok, t.count.no_slot,
-               100.0 * ratio(t.count.no_slot, t.count.inserts), ratio(t.count.moves, t.count.ok),
-               ratio(t.count.chain_candidates, t.count.chains), t.count.chain_longest,
-               ratio(t.count.slots, t.count.ok), t.rounds_below == 0 ? "held" : "NOT");
-        causes[p] = t.count;
+               policies[p].name, t->count.inserts, t->count.ok, t->count.no_slot,
+               100.0 * ratio(t->count.no_slot, t->count.inserts), ratio(t->count.moves, t->count.ok),
+               ratio(t->count.chain_candidates, t->count.chains), t->count.chain_longest,
+               ratio(t->count.slots, t->count.ok), t->rounds_below == 0 ? "held" : "NOT");
     }
     printf("\nFailed chains of the traffic rounds by cause, and commands in which no chain could\n"
            "start or the window stayed full after a chain. Refused: NO_SLOT and TABLE_FULL of the fill.\n\n");
-    printf("%-18s %6s %8s %6s %6s %8s %8s %10s %8s %8s\n", "Policy", "End", "Blocked", "Inner", "Depth",
-           "No start", "Crossed", "Full again", "Refused", "TBL_FULL");
+    printf("%-18s %6s %8s %6s %6s %8s %8s %10s %8s\n", "Policy", "End", "Blocked", "Inner", "Depth",
+           "No start", "Crossed", "Full again", "Refused");
     for (p = 0; p < POLICIES; p++) {
+        const count_t *c = &outcomes[p].traffic.count;
+        if (only >= 0 && p != only) continue;
         printf("%-18s %6" PRId64 " %8" PRId64 " %6" PRId64 " %6" PRId64 " %8" PRId64 " %8" PRId64 " %10" PRId64
-               " %8d %8" PRId64 "\n", policies[p].name, causes[p].failed_end, causes[p].failed_blocked,
-               causes[p].failed_inner, causes[p].failed_depth, causes[p].no_start, causes[p].crossed,
-               causes[p].window_passes,
-               fill_refused[p], causes[p].table_full);
+               " %8d\n", policies[p].name, c->failed_end, c->failed_blocked, c->failed_inner, c->failed_depth,
+               c->no_start, c->crossed, c->window_passes, outcomes[p].traffic.fill_refused);
     }
 
     /* Re-encode */
-    printf("\nRe-encode: 36 rules of the three profiles, 5 REENCODE rounds each, %d seeds.\n\n",
-           reencode_seeds);
-    printf("%-18s %8s %6s %8s %10s %7s %9s %6s %9s\n", "Policy", "Commands", "OK", "NO_SLOT", "TABLE_FULL",
-           "PLACEs", "Failed", "Moves", "INS fail");
+    printf("\nRe-encode: 36 rules of the three profiles and 5 REENCODE rounds, %d seeds (sparse), and\n"
+           "the profiles at %d%% or more with 5 rounds whose listed rules fit, %d seeds (dense).\n\n",
+           reencode_seeds, DENSE_LEAST, dense_seeds);
+    printf("%-18s %-7s %8s %6s %8s %10s %7s %7s %6s %6s %6s %9s\n", "Policy", "Load", "Commands", "OK",
+           "NO_SLOT", "TABLE_FULL", "PLACEs", "Moves", "IPv4", "IPv6", "Egress", "INS fail");
     for (p = 0; p < POLICIES; p++) {
-        reencode_t r;
-        memset(&r, 0, sizeof(r));
-        policy_apply(&policies[p]);
-        for (seed = 1; seed <= reencode_seeds; seed++) reencode_run(seed, 5, 36, &r);
-        printf("%-18s %8d %6d %8d %10d %7d %9d %6" PRId64 " %4" PRId64 "/%" PRId64 "\n", policies[p].name,
-               r.commands, r.ok, r.no_slot, r.table_full, r.places, r.places_failed, r.moves,
-               r.inserts.no_slot, r.inserts.inserts);
-        causes[p] = r.place_count;
-        for (i = 0; i < 3; i++) failed_profile[p][i] = r.failed_by_profile[i];
+        int dense;
+        if (only >= 0 && p != only) continue;
+        for (dense = 0; dense < 2; dense++) {
+            const reencode_t *r = dense ? &outcomes[p].dense : &outcomes[p].reencode;
+            printf("%-18s %-7s %8d %6d %8d %10d %7d %7" PRId64 " %6d %6d %6d %4" PRId64 "/%" PRId64 "\n",
+                   dense ? "" : policies[p].name, dense ? "dense" : "sparse", r->commands, r->ok, r->no_slot,
+                   r->table_full, r->places, r->moves, r->failed_by_profile[0], r->failed_by_profile[1],
+                   r->failed_by_profile[2], r->inserts.no_slot, r->inserts.inserts);
+            if (dense && r->sparse) printf("%-18s   %d rounds began below %d%%\n", "", r->sparse, DENSE_LEAST);
+        }
     }
-    printf("\nFailed PLACE operations by profile, and failed chains of the PLACE operations by cause.\n\n");
-    printf("%-18s %6s %6s %6s %6s %8s %6s %6s %8s %8s %10s\n", "Policy", "IPv4", "IPv6", "Egress", "End",
-           "Blocked", "Inner", "Depth", "No start", "Crossed", "Full again");
-    for (p = 0; p < POLICIES; p++)
-        printf("%-18s %6d %6d %6d %6" PRId64 " %8" PRId64 " %6" PRId64 " %6" PRId64 " %8" PRId64 " %8" PRId64
-               " %10" PRId64 "\n", policies[p].name, failed_profile[p][0], failed_profile[p][1],
-               failed_profile[p][2], causes[p].failed_end, causes[p].failed_blocked, causes[p].failed_inner,
-               causes[p].failed_depth, causes[p].no_start, causes[p].crossed, causes[p].window_passes);
 
     /* Fill */
     printf("\nFill: rules in precedence order (forward) and in reverse order into an empty profile\n"
-           "until the first refusal, %d seeds for random rules. Each order gives the runs whose first\n"
-           "refusal was TABLE_FULL, NO_SLOT, or none with every position used, and the most free\n"
-           "positions at a first refusal.\n\n",
-           fill_seeds);
-    printf("%-18s %-22s %5s   %-20s   %-20s\n", "Policy", "Rules", "Banks", "Forward T/N/full free",
-           "Reverse T/N/full free");
+           "until the first refusal, %d seeds for generator rules. Each order gives the runs whose\n"
+           "first refusal was TABLE_FULL and NO_SLOT, and the most free positions at a first NO_SLOT\n"
+           "(N) and at a first TABLE_FULL (T).\n\n", fill_seeds);
+    printf("%-18s %-22s %5s   %-24s   %-24s\n", "Policy", "Rules", "Banks", "Forward TF/NS  N free  T free",
+           "Reverse TF/NS  N free  T free");
     for (p = 0; p < POLICIES; p++) {
         int set;
-        int banks;
-        policy_apply(&policies[p]);
-        for (set = 0; set < 3; set++)
-            for (banks = 1; banks <= 8; banks += 7) {
-                fill_t f[2];
-                int reverse;
-                int seeds = set == SET_RANDOM ? fill_seeds : 1;
-                memset(f, 0, sizeof(f));
-                for (reverse = 0; reverse < 2; reverse++)
-                    for (seed = 1; seed <= seeds; seed++) fill_run(seed, banks, set, reverse, &f[reverse]);
-                printf("%-18s %-22s %5d   %2d/%2d/%2d %4d of %-4d   %2d/%2d/%2d %4d of %-4d\n",
-                       set == 0 && banks == 1 ? policies[p].name : "", set_names[set], banks,
-                       f[0].refused_full, f[0].refused_slot, f[0].filled, f[0].free_most, banks * 128,
-                       f[1].refused_full, f[1].refused_slot, f[1].filled, f[1].free_most, banks * 128);
+        int size;
+        if (only >= 0 && p != only) continue;
+        for (set = 0; set < SETS; set++)
+            for (size = 0; size < 2; size++) {
+                const fill_t *f = outcomes[p].fill[set][size];
+                printf("%-18s %-22s %5d   %3d/%-3d %6d %7d     %3d/%-3d %6d %7d\n",
+                       set == 0 && size == 0 ? policies[p].name : "", set_names[set], size ? 8 : 1,
+                       f[0].refused_full, f[0].refused_slot, f[0].free_slot_most, f[0].free_full_most,
+                       f[1].refused_full, f[1].refused_slot, f[1].free_slot_most, f[1].free_full_most);
             }
     }
 
@@ -1733,20 +1945,39 @@ int main(int argc, char **argv)
     printf("\nMove limit: 90 rules into one bank in random priority order, then a 30-entry rule\n"
            "ahead of all of them, %d seeds. Test rules: half with an exact destination port.\n\n",
            limit_seeds);
-    printf("%-18s %-12s %5s %5s %8s %11s %10s %10s\n", "Policy", "Rules", "Runs", "OK", "NO_SLOT",
-           "Moves mean", "Moves most", "Overlapped");
+    printf("%-18s %-12s %5s %5s %8s %11s %10s %10s %8s\n", "Policy", "Rules", "Runs", "OK", "NO_SLOT",
+           "Moves mean", "Moves most", "Overlapped", "Refused");
     for (p = 0; p < POLICIES; p++) {
         int all;
-        policy_apply(&policies[p]);
+        if (only >= 0 && p != only) continue;
         for (all = 0; all < 2; all++) {
-            limit_t l;
-            memset(&l, 0, sizeof(l));
-            for (seed = 1; seed <= limit_seeds; seed++) limit_run(seed, all, &l);
-            printf("%-18s %-12s %5d %5d %8d %11.1f %10d %10.1f\n", all ? "" : policies[p].name,
-                   all ? "all overlap" : "test", l.runs, l.ok, l.no_slot, ratio(l.moves, l.runs),
-                   l.moves_most, ratio(l.overlapped, l.runs));
-            if (l.refused_before) printf("%-18s   %d of the 90 rules refused\n", "", l.refused_before);
+            const limit_t *l = &outcomes[p].limit[all];
+            printf("%-18s %-12s %5d %5d %8d %11.1f %10d %10.1f %8d\n", all ? "" : policies[p].name,
+                   all ? "all overlap" : "test", l->runs, l->ok, l->no_slot, ratio(l->moves, l->runs),
+                   l->moves_most, ratio(l->overlapped, l->runs), l->refused_before);
         }
+    }
+
+    /* Summary */
+    printf("\nSummary. G3: fill cells (rule set x 1 or 8 banks x order) whose first refusal was never\n"
+           "NO_SLOT, of 20. RE: NO_SLOT of REENCODE commands. ML: 30-entry rule placed. TR: traffic.\n\n");
+    printf("%-18s %5s %12s %12s %10s %10s %8s %6s %6s\n", "Policy", "G3", "RE sparse", "RE dense", "ML test",
+           "ML all", "TR rate", "Moves", "Slots");
+    for (p = 0; p < POLICIES; p++) {
+        const outcome_t *o = &outcomes[p];
+        int cells = 0;
+        int set;
+        int size;
+        int order;
+        if (only >= 0 && p != only) continue;
+        for (set = 0; set < SETS; set++)
+            for (size = 0; size < 2; size++)
+                for (order = 0; order < 2; order++) cells += fill_meets(&o->fill[set][size][order]);
+        printf("%-18s %2d/20 %5d/%-6d %5d/%-6d %4d/%-5d %4d/%-5d %7.2f%% %6.2f %6.1f\n", policies[p].name, cells,
+               o->reencode.no_slot, o->reencode.commands, o->dense.no_slot, o->dense.commands, o->limit[0].ok,
+               o->limit[0].runs, o->limit[1].ok, o->limit[1].runs,
+               100.0 * ratio(o->traffic.count.no_slot, o->traffic.count.inserts),
+               ratio(o->traffic.count.moves, o->traffic.count.ok), ratio(o->traffic.count.slots, o->traffic.count.ok));
     }
 
     printf("\nInvariant checks: %s (%d failed)\n", check_failures ? "FAILED" : "passed", check_failures);
