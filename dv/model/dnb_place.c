@@ -59,7 +59,7 @@ static unsigned char in_precede[DNB_PM_MAX_ROWS];
 static unsigned char in_follow[DNB_PM_MAX_ROWS];
 
 /* Policy and tally */
-static const dnb_pm_policy_t policy_default = {DNB_PM_TARGET_RANK, DNB_PM_MOVE_RANK, DNB_PM_UNWIND_FREED, 0,
+static const dnb_pm_policy_t policy_default = {DNB_PM_TARGET_SKEW, DNB_PM_MOVE_SHAPE, DNB_PM_UNWIND_FREED, 0,
                                                DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0};
 static dnb_pm_policy_t policy = policy_default;
 #ifdef DNB_PLACE_STANDALONE

@@ -1779,6 +1779,78 @@ static void self_check(void)
     dnb_pm_retire(7, 1);
     SELF(dnb_pm_free(DNB_PM_IPV4) == 16, "RETIRE left rows in use");
 
+    /* Default policy: mutually overlapping rules in precedence order take
+     * positions 0 to 15 without a move */
+    dnb_pm_policy(NULL);
+    table_init(1, 16, 32, one_bank);
+    e[0] = small_entry(0, 0, 0);
+    for (i = 0; i < 16; i++) {
+        outcome = small_place(DNB_PM_IPV4, 100 + i, 0, 10 + i, e, 1);
+        dnb_pm_commit(100 + i, 0);
+        SELF(outcome == CMD_OK && dnb_pm_moves() == 0 && row_rule(i) == 100 + i,
+             "default, precedence order: rule %d gave %d with %d moves, not at %d", 100 + i, outcome,
+             dnb_pm_moves(), i);
+    }
+
+    /* In reverse order the first rule moves once, to 15, and rule k takes
+     * 16 - k */
+    table_init(1, 16, 32, one_bank);
+    {
+        int moves = 0;
+        for (i = 0; i < 16; i++) {
+            outcome = small_place(DNB_PM_IPV4, 100 + i, 0, 50 - i, e, 1);
+            dnb_pm_commit(100 + i, 0);
+            moves += dnb_pm_moves();
+            SELF(outcome == CMD_OK, "default, reverse order: rule %d refused", 100 + i);
+        }
+        SELF(moves == 1 && row_rule(15) == 100 && row_rule(0) == 115 && row_rule(14) == 101 && row_rule(7) == 108,
+             "default, reverse order: %d moves, rows 0, 7, 14 and 15 hold %d %d %d %d", moves, row_rule(0),
+             row_rule(7), row_rule(14), row_rule(15));
+    }
+
+    /* No neighbours: after the last entry of another rule ahead of it, before
+     * the first behind it, or at the rank position between both */
+    table_init(1, 16, 32, one_bank);
+    small_load(5, 1, 10, small_entry(0x2, 0x6, 0));
+    e[0] = small_entry(0x4, 0x6, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
+    SELF(outcome == CMD_OK && row_rule(6) == 9, "default, no neighbours, one entry ahead: not at 6");
+    table_init(1, 16, 32, one_bank);
+    small_load(5, 1, 30, small_entry(0x2, 0x6, 0));
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
+    SELF(outcome == CMD_OK && row_rule(4) == 9, "default, no neighbours, one entry behind: not at 4");
+    table_init(1, 16, 32, one_bank);
+    small_load(5, 1, 10, small_entry(0x2, 0x6, 0));
+    small_load(9, 2, 30, small_entry(0x2, 0x6, 0));
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
+    SELF(outcome == CMD_OK && row_rule(7) == 9, "default, no neighbours, entries on both sides: not at 7");
+
+    /* Only hi: the target is r itself. P at 1 and three entries ahead of X
+     * that it does not overlap give r = 4. */
+    table_init(1, 16, 32, one_bank);
+    small_load(1, 1, 10, small_entry(0x2, 0x2, 0));
+    for (i = 10; i < 13; i++) small_load(i, 20 + i, 5, small_entry(0x4, 0x6, 0));
+    e[0] = small_entry(0x2, 0x2, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
+    SELF(outcome == CMD_OK && row_rule(4) == 9, "default, only hi: not at 4");
+
+    /* Only lo: the target is r + PSIZE - USED - E, here 0 + 16 - 3 - 1 = 12 */
+    table_init(1, 16, 32, one_bank);
+    small_load(14, 1, 30, small_entry(0x2, 0x2, 0));
+    small_load(2, 2, 40, small_entry(0x4, 0x6, 0));
+    small_load(3, 3, 40, small_entry(0x4, 0x6, 0));
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
+    SELF(outcome == CMD_OK && row_rule(12) == 9, "default, only lo: not at 12");
+
+    /* A candidate without a bound goes to the far end of the profile */
+    table_init(1, 16, 32, one_bank);
+    small_load(0, 1, 30, small_entry(0x2, 0x2, 0));
+    e[0] = small_entry(0x2, 0x2, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
+    SELF(outcome == CMD_OK && dnb_pm_moves() == 1 && row_rule(15) == 1 && row_rule(14) == 9,
+         "default, candidate without a bound: rows 14 and 15 hold %d %d", row_rule(14), row_rule(15));
+    policy_apply(&rules);
+
     /* Earlier rules: the first free position when there is no neighbour */
     policy_apply(&earlier);
     table_init(1, 16, 8, one_bank);
