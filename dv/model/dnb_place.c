@@ -59,7 +59,7 @@ static unsigned char in_precede[DNB_PM_MAX_ROWS];
 static unsigned char in_follow[DNB_PM_MAX_ROWS];
 
 /* Policy and tally */
-static const dnb_pm_policy_t policy_default = {DNB_PM_TARGET_SKEW, DNB_PM_MOVE_SHAPE, DNB_PM_UNWIND_FREED, 0,
+static const dnb_pm_policy_t policy_default = {DNB_PM_TARGET_ENDS, DNB_PM_MOVE_FAR, DNB_PM_UNWIND_FREED, 0,
                                                DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0};
 static dnb_pm_policy_t policy = policy_default;
 #ifdef DNB_PLACE_STANDALONE
@@ -323,6 +323,17 @@ static int entry_destination(int low, int high, int rank)
     switch (policy.target) {
     case DNB_PM_TARGET_MIDDLE:
         return middle_free(low, high);
+    case DNB_PM_TARGET_ENDS:
+        if (any_before == NONE && any_after == profile_size) return first_free(low, high);
+        if (any_after == profile_size) {
+            int found = first_free(any_before > low ? any_before : low, high);
+            return found != NONE ? found : first_free(low, high);
+        }
+        if (any_before == NONE) {
+            int found = last_free(low, any_after < high ? any_after : high);
+            return found != NONE ? found : last_free(low, high);
+        }
+        break;
     case DNB_PM_TARGET_LEAN:
         if (open_low && open_high) {
             if (any_before == NONE && any_after == profile_size) return first_free(low, high);

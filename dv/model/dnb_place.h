@@ -87,6 +87,7 @@ int dnb_pm_free(int binding);
 #define DNB_PM_TARGET_MIDDLE  3     /* earlier rules: middle of the window */
 #define DNB_PM_TARGET_SKEW    5     /* rank scaled to the whole profile from the open side */
 #define DNB_PM_TARGET_LEAN    6     /* as SHAPE, but the rank position without neighbours unless the profile is empty */
+#define DNB_PM_TARGET_ENDS    7     /* rank position, but next to the other rules when ahead of or behind all of them */
 #define DNB_PM_TARGET_SOFT    4     /* as SHAPE, and without neighbours next to the entries of other rules around its rank */
 
 /* Destination of a chain candidate */

@@ -773,6 +773,7 @@ typedef struct {
 #define T_SOFT   DNB_PM_TARGET_SOFT
 #define T_SKEW   DNB_PM_TARGET_SKEW
 #define T_LEAN   DNB_PM_TARGET_LEAN
+#define T_ENDS   DNB_PM_TARGET_ENDS
 
 static const policy_t policies[] = {
     {"A rules",          T_RANK,   M_RANK,  U_FREED, 0, 32},
@@ -791,6 +792,10 @@ static const policy_t policies[] = {
     {"E9 lean shape",    T_LEAN,   M_SHAPE, U_FREED, 0, 32},
     {"E10 lean far",     T_LEAN,   M_FAR,   U_FREED, 0, 32},
     {"E11 lean gather",  T_LEAN,   M_FAR,   U_FAR,   1, 32},
+    {"E12 ends shape",   T_ENDS,   M_SHAPE, U_FREED, 0, 32},
+    {"E13 ends far",     T_ENDS,   M_FAR,   U_FREED, 0, 32},
+    {"E14 ends gather",  T_ENDS,   M_FAR,   U_FAR,   1, 32},
+    {"E13 depth 64",     T_ENDS,   M_FAR,   U_FREED, 0, 64},
     {"earlier, depth 8", T_MIDDLE, M_FAR,   U_FREED, 0, 8},
 };
 #define POLICIES ((int)(sizeof(policies) / sizeof(policies[0])))
@@ -1808,39 +1813,56 @@ static void self_check(void)
              row_rule(7), row_rule(14), row_rule(15));
     }
 
-    /* No neighbours: after the last entry of another rule ahead of it, before
-     * the first behind it, or at the rank position between both */
+    /* Ahead of or behind every other rule: next to the nearest of them, and
+     * between rules at the rank position */
     table_init(1, 16, 32, one_bank);
     small_load(5, 1, 10, small_entry(0x2, 0x6, 0));
     e[0] = small_entry(0x4, 0x6, 0);
     outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
-    SELF(outcome == CMD_OK && row_rule(6) == 9, "default, no neighbours, one entry ahead: not at 6");
+    SELF(outcome == CMD_OK && row_rule(6) == 9, "default, behind every rule: not at 6");
     table_init(1, 16, 32, one_bank);
     small_load(5, 1, 30, small_entry(0x2, 0x6, 0));
     outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
-    SELF(outcome == CMD_OK && row_rule(4) == 9, "default, no neighbours, one entry behind: not at 4");
+    SELF(outcome == CMD_OK && row_rule(4) == 9, "default, ahead of every rule: not at 4");
     table_init(1, 16, 32, one_bank);
     small_load(5, 1, 10, small_entry(0x2, 0x6, 0));
     small_load(9, 2, 30, small_entry(0x2, 0x6, 0));
     outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
-    SELF(outcome == CMD_OK && row_rule(7) == 9, "default, no neighbours, entries on both sides: not at 7");
+    SELF(outcome == CMD_OK && row_rule(7) == 9, "default, between rules: not at the rank position 7");
 
-    /* Only hi: the target is r itself. P at 1 and three entries ahead of X
-     * that it does not overlap give r = 4. */
+    /* hi at 1 and three rules ahead at 10 to 12 that X does not overlap: X
+     * follows every rule and takes 13. With a rule behind it at 14 the
+     * rank position 11 applies, and 9 is the lower of the two nearest. */
     table_init(1, 16, 32, one_bank);
     small_load(1, 1, 10, small_entry(0x2, 0x2, 0));
     for (i = 10; i < 13; i++) small_load(i, 20 + i, 5, small_entry(0x4, 0x6, 0));
     e[0] = small_entry(0x2, 0x2, 0);
     outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
-    SELF(outcome == CMD_OK && row_rule(4) == 9, "default, only hi: not at 4");
+    SELF(outcome == CMD_OK && row_rule(13) == 9, "default, only hi and behind every rule: not at 13");
+    dnb_pm_retire(9, 0);
+    small_load(14, 40, 40, small_entry(0x4, 0x6, 0));
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
+    SELF(outcome == CMD_OK && row_rule(9) == 9, "default, only hi with a rule behind: not at 9");
 
-    /* Only lo: the target is r + PSIZE - USED - E, here 0 + 16 - 3 - 1 = 12 */
+    /* lo at 14 and rules behind at 2 and 3: X is ahead of every rule and
+     * takes 1 */
     table_init(1, 16, 32, one_bank);
     small_load(14, 1, 30, small_entry(0x2, 0x2, 0));
     small_load(2, 2, 40, small_entry(0x4, 0x6, 0));
     small_load(3, 3, 40, small_entry(0x4, 0x6, 0));
     outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
-    SELF(outcome == CMD_OK && row_rule(12) == 9, "default, only lo: not at 12");
+    SELF(outcome == CMD_OK && row_rule(1) == 9, "default, only lo and ahead of every rule: not at 1");
+
+    /* A candidate moves to the farthest free position of its window: f at 5
+     * goes to 11 before its bound g at 12, and X takes its rank position 6 */
+    table_init(1, 16, 32, one_bank);
+    small_load(4, 1, 10, small_entry(0, 0, 0));
+    small_load(5, 2, 50, small_entry(0, 0, 0));
+    small_load(12, 3, 60, small_entry(0, 0x2, 0));
+    e[0] = small_entry(0x2, 0x2, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 20, e, 1);
+    SELF(outcome == CMD_OK && dnb_pm_moves() == 1 && row_rule(11) == 2 && row_rule(6) == 9,
+         "default, farthest move: rows 6 and 11 hold %d %d", row_rule(6), row_rule(11));
 
     /* A candidate without a bound goes to the far end of the profile */
     table_init(1, 16, 32, one_bank);
