@@ -155,7 +155,7 @@ adds no row to OV. An entry may be moved when its row is in OV and not in MV
 and
 has no parity error, illegal state or poison (both rows for a pair).
 
-Every new or moved entry is placed by rank. Its rank r is the number of the
+A new entry is placed by rank. Its rank r is the number of the
 profile's positions that are not free, hold an entry of another rule and
 precede it in precedence (priority, then rule ID), found from the
 precedence output of its own overlap search. For the entries of the rule
@@ -171,9 +171,22 @@ command. The command's scale is fixed when its first entry is placed:
 
 The rank position of an entry of rank r is
 t = min(floor((2r + 1) x SCALE / 131,072), PSIZE - 1), the middle of the
-r-th of USED + E equal shares of the profile. Where a rule places an entry
-in a window, it takes the free position of the window nearest t, and the
-lower of two positions at the same distance.
+r-th of USED + E equal shares of the profile. The precedence output of the
+entry's own search also gives ab, the last position that holds an entry of
+another rule preceding the entry, and af, the first position that holds an
+entry of another rule following it. The target of a new entry in its window
+is chosen as follows.
+
+* When ab and af both exist, the free position of the window nearest t, and
+  the lower of two positions at the same distance.
+* When only ab exists, the first free position of the window after ab, or
+  the first free position of the window when none lies after ab.
+* When only af exists, the last free position of the window before af, or
+  the last free position of the window when none lies before af.
+* When neither exists, the first free position of the window.
+
+An entry that precedes or follows every entry of the other rules is
+therefore packed next to them, and the others are spread by rank.
 
 The engine places the rule's entries one at a time as follows.
 
@@ -187,9 +200,8 @@ The engine places the rule's entries one at a time as follows.
 2. hi is the last position in P and lo the first position in F. A missing
    hi lies before position 0 and a missing lo after position PSIZE - 1. The
    window of the entry is the positions strictly between hi and lo.
-3. If the window holds a free position, the entry is written PENDING at the
-   free position of the window nearest its rank position, its shadow word
-   first (for a pair the even row's word holds the low half and the odd
+3. If the window holds a free position, the entry is written PENDING at its
+   target, its shadow word first (for a pair the even row's word holds the low half and the odd
    row's word the high half).
 4. Otherwise the engine tries chains. A down chain starts from the entry at
    lo when lo exists and may be moved, with the larger of lo and hi as its
@@ -206,13 +218,14 @@ The engine places the rule's entries one at a time as follows.
    not exist, and it leaves that position free for the entry.
 5. A candidate's shadow words are read and it is searched in overlap mode
    with its own priority and rule ID, leaving out the rows of its own rule.
-   Its rank comes from the same search. Its bound is the first row after it
+   Its bound is the first row after it
    that it overlaps in a down chain, or the last row before it in an up
    chain. Its window is the free positions strictly between its inner limit
    and its bound.
 
-   a. If the window holds a free position, the candidate moves to the free
-      position of its window nearest its own rank position.
+   a. If the window holds a free position, the candidate moves to the
+      farthest free position of its window, the last one in a down chain and
+      the first one in an up chain.
    b. Otherwise, if the bound holds an entry that may be moved, lies beyond
       the inner limit (after it in a down chain, before it in an up chain)
       and the chain holds fewer than CHAIN_DEPTH candidates, the candidate
@@ -250,8 +263,9 @@ The engine places the rule's entries one at a time as follows.
 9. Every decision is made between two slots, in the cycles given by the
    Danube-ACL Microarchitecture, section 3.12.3, and no step searches a RAM.
    The rank is a population count in two registered stages, the rank
-   position one multiply by SCALE, and the nearest free position comes from
-   two-stage first-one and last-one encoders on the window. The chain stack
+   position one multiply by SCALE, ab and af come from a last-one and a
+   first-one encoder on the precedence output of the search, and the target
+   comes from two-stage first-one and last-one encoders on the window. The chain stack
    is a shift register of CHAIN_DEPTH - 1 rows.
 
 The chain parameters and slot costs are listed below.
@@ -290,6 +304,55 @@ smallest such case has X overlapping only p and f in adjacent positions,
 with q overlapping p directly before it and g overlapping f directly after
 it, and neither q nor g overlapping X. No legal move opens a position
 between p and f.
+
+3.3 Choice of the rules
+-----------------------
+
+The rules were chosen with the placement model of the testbench, which is
+written from this section and runs alone under ``make place-model``. The
+figures below were measured by ``make place-model PLACE_ARGS=large`` over
+four loads. The fill load inserts rules in precedence order and in reverse
+order into an empty profile of one bank and of eight banks, for five rule
+sets (random rules as the testbench draws them, the same with at most eight
+entries and with one entry, rules that all overlap one another and rules
+that overlap nothing), and counts the 20 cases whose first refusal is
+TABLE_FULL in every seed. The re-encode load runs 5,000 REENCODE commands on
+sparsely filled profiles. The traffic load deletes a rule and inserts
+single-range rules until the profile is back at 90% occupancy, over 5,000
+rounds. The move load inserts a 30-entry rule ahead of 90 rules that overlap
+one another in one bank, over 500 seeds.
+
+.. csv-table::
+   :header: Policy, Fills to TABLE_FULL, Re-encode NO_SLOT, Traffic NO_SLOT, Moves per insert, Move load placed
+
+   "Rank targets, candidates to their rank position", 4 of 20, "1,500", 21.8%, 1.22, 0
+   "Targets by window shape, candidates to their rank position", 14 of 20, "4,058", 25.7%, 2.60, 0
+   "Rank targets, candidates to the farthest position", 4 of 20, "1,549", 18.1%, 1.49, 3
+   "Targets by window shape, candidates to the farthest position", 14 of 20, "4,103", 26.7%, 2.73, 32
+   "Rank targets skewed towards an open side", 17 of 20, "3,546", 19.7%, 1.80, 3
+   "Ends packed, candidates to their rank position", 17 of 20, "2,191", 19.5%, 1.51, 2
+   "Ends packed, candidates to the farthest position (chosen)", 17 of 20, "2,175", 18.1%, 1.39, 6
+   "Middle of the window, CHAIN_DEPTH 8 (earlier rules)", 4 of 20, "1,532", 24.1%, 2.41, 80
+
+The chosen rules fill every position before a TABLE_FULL refusal in both
+orders for single-entry rules, for rules that all overlap one another and
+for rules that overlap nothing, and in precedence order for every rule set.
+Placing an entry that precedes or follows every other entry at a rank
+position leaves it in the middle of the free positions, so that rules
+loaded in precedence order crowd the end of the profile and are refused
+with NO_SLOT after about 45 rules of 1,024 positions. The chosen rules also
+give the lowest traffic NO_SLOT rate, at 22.7 slots per successful insert
+against the budget of about 146.
+
+The choice has costs. Loads of multi-entry rules in reverse order still end
+in NO_SLOT with free positions (one bank and eight banks), random inserts
+into a lightly filled profile are refused more often than with rank targets
+alone (7.8% against 0.5% in the re-encode load), and re-encodes are refused
+more often (2,175 of 5,000 against 1,500). A CHAIN_DEPTH of 64 gave the same
+figures as 32. No policy measured places the move load's 30-entry rule in
+more than a few of the seeds, and no policy completes re-encodes of
+profiles filled to 85% or more, because the chains stop at entries that the
+rule does not overlap.
 
 4 Re-encoding
 =============
