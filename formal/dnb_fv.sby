@@ -60,6 +60,8 @@ dnb_fv_src.f
 ../rtl/ue/dnb_ue_chain.v
 ../rtl/ue/dnb_ue_place.v
 ../rtl/ue/dnb_ue_pin.v
+../rtl/ue/dnb_ue_intake.v
+../rtl/ue/dnb_ue_control.v
 ../rtl/ue/dnb_ue_engine.v
 ../rtl/common/dnb_secded_enc.v
 ../rtl/common/dnb_secded_dec.v

@@ -37,7 +37,7 @@ module dnb_fv_grant #(
       f_grant : assert (u_env.req_wait_q < 4'd8);
       // The harness has no re-encode sequencer, so no service operation and
       // no in-place rewrite ever starts
-      f_no_service : assert (!u_env.u_ue.svc_q && u_env.u_ue.state < 5'd18 && u_env.u_ue.pn_idle);
+      f_no_service : assert (!u_env.u_ue.u_intake.svc_q && u_env.u_ue.u_control.state < 5'd18 && u_env.u_ue.pn_idle);
     end
   end
 
@@ -57,7 +57,7 @@ module dnb_fv_grant #(
 
   a_no_service :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !u_env.u_ue.svc_q && u_env.u_ue.state < 5'd18 && u_env.u_ue.pn_idle);
+                   !u_env.u_ue.u_intake.svc_q && u_env.u_ue.u_control.state < 5'd18 && u_env.u_ue.pn_idle);
 
 `endif
 

@@ -12,6 +12,8 @@ dnb_ue_bounds.v
 dnb_ue_chain.v
 dnb_ue_place.v
 dnb_ue_pin.v
+dnb_ue_intake.v
+dnb_ue_control.v
 dnb_ue_engine.v
 dnb_secded_enc.v
 dnb_secded_dec.v

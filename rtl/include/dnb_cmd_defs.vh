@@ -111,6 +111,9 @@ localparam DNB_RTF_LAYER          = 2;
 localparam DNB_RTF_CODE           = 3;      // 7 bits
 localparam DNB_RTF_W              = 10;
 
+// Entries of a rule (pairs for IPv6), as counted by the engine
+localparam DNB_UE_COUNT_W         = 10;
+
 // Re-encode record: W0 holds OPCODE and TAG only, W3 to W15 are zero
 localparam DNB_CMDF_RE_BUF        = 64;     // W1[39:0], byte address
 localparam DNB_RE_BUF_W           = 40;

@@ -11,4 +11,6 @@ rtl/ue/dnb_ue_bounds.v
 rtl/ue/dnb_ue_chain.v
 rtl/ue/dnb_ue_place.v
 rtl/ue/dnb_ue_pin.v
+rtl/ue/dnb_ue_intake.v
+rtl/ue/dnb_ue_control.v
 rtl/ue/dnb_ue_engine.v

@@ -1055,7 +1055,7 @@ module tb_ue;
       guard++;
       if (guard > CMD_TIMEOUT) begin
         $error("watchdog: no completion after %0d cycles, engine state %0d, placement state %0d, repair wait %0d, faults %0d",
-               CMD_TIMEOUT, dut.state, dut.u_place.state, ue_sc_repair_wait, $countones(ta_row_fault));
+               CMD_TIMEOUT, dut.u_control.state, dut.u_place.state, ue_sc_repair_wait, $countones(ta_row_fault));
         $finish;
       end
       if (ue_hu_cpl_valid) begin
@@ -1830,7 +1830,7 @@ module tb_ue;
     hu_ue_cmd_valid <= 1'b0;
     wait_for = 200 + $urandom % 2000;
     repeat (wait_for) @(posedge clk);
-    $display("  reset %0d cycles after the hand-over, engine state %0d", wait_for, dut.state);
+    $display("  reset %0d cycles after the hand-over, engine state %0d", wait_for, dut.u_control.state);
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
     if (ue_hu_cmd_ready || ue_hu_cpl_valid || ue_ms_req || ue_ss_req || ue_rt_req || ue_as_req) begin

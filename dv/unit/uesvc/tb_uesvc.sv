@@ -1279,7 +1279,7 @@ module tb_uesvc;
     forever begin
       @(posedge clk);
       if (++guard > OP_TIMEOUT) begin
-        $error("watchdog: no completion after %0d cycles, engine state %0d", OP_TIMEOUT, dut.state);
+        $error("watchdog: no completion after %0d cycles, engine state %0d", OP_TIMEOUT, dut.u_control.state);
         $finish;
       end
       if (ue_hu_cpl_valid) begin
@@ -1338,7 +1338,7 @@ module tb_uesvc;
       @(posedge clk);
       if (++guard > OP_TIMEOUT) begin
         $error("watchdog: no done after %0d cycles, engine state %0d, pin state %0d", OP_TIMEOUT,
-               dut.state, dut.u_pin.state);
+               dut.u_control.state, dut.u_pin.state);
         $finish;
       end
       if (ue_rs_done) break;
