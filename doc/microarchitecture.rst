@@ -28,7 +28,7 @@ accepting edge is stage 0.
    Host unit, hu\_, "dnb_hu_regs, dnb_hu_stage, dnb_hu_direct", "APB4 registers, direct access staging and sequencing, interrupt, register windows"
    Ring unit, hu\_, "dnb_hu_ring, dnb_hu_ring_fetch, dnb_hu_ring_cpl", "Ring registers, command fetch and completion write over AXI4"
    Hit counters, hc\_, dnb_hc_counters, "1,024 packet and byte counters, read-modify-write pipeline, read-and-clear"
-   Update engine, ue\_, "dnb_ue_engine, dnb_ue_check, dnb_ue_fields, dnb_ue_entry, dnb_ue_place, dnb_ue_chain, dnb_ue_bounds, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
+   Update engine, ue\_, "dnb_ue_engine, dnb_ue_intake, dnb_ue_control, dnb_ue_check, dnb_ue_fields, dnb_ue_entry, dnb_ue_place, dnb_ue_chain, dnb_ue_bounds, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
    Re-encode sequencer, rs\_, "dnb_rs_seq, dnb_rs_place, dnb_rs_list, dnb_rs_check, dnb_rs_finish, dnb_rs_vec", "REENCODE buffer reads, code table load and checks, list checks against the rule table, rule vectors, engine operations, phase flip"
    Command dispatch, top\_, dnb_top_arb, "Ring records to the engine or the sequencer, completion select, shared rule table and code table ports"
    Rule table, rt\_, dnb_ue_rtab, "1,024 x 128 SRAM with SECDED, initialization sweep, background scrub"
@@ -527,6 +527,15 @@ Management Specification, section 3.2, and every broadcast, and the in-place
 rewrite unit ``dnb_ue_pin``. The scheduler and shadow store ports belong to
 the rewrite unit while it is busy and to the placement unit otherwise, and
 the two are never busy together.
+
+The engine's own logic is held in the three modules below.
+
+.. csv-table::
+   :header: Module, Contents
+
+   ``dnb_ue_engine``, "Ports, range expander, free row counts and check 15, profile banks, entry assembly and entry register, placement and rewrite units, scheduler and shadow store port select"
+   ``dnb_ue_intake``, "Record and service operation registers, checks 1 to 9 in ``dnb_ue_check``, port fields, check 10 on the code bank port"
+   ``dnb_ue_control``, "Command states, rule table words, action store, counter clear and rule table requests, completion and ``ue_rs_`` reports"
 
 A command or service operation passes the states below.
 
