@@ -50,6 +50,7 @@ module dnb_fv_place_env #(
   wire                 pick_grant = stim[43];
   wire                 pick_go = stim[44];
   wire [          3:0] pick_bind = stim[48:45];
+  wire                 pick_shadow = stim[49];
 
   // verilator lint_off UNUSEDSIGNAL
   wire [STIM_W-1:0] stim_unused = stim;
@@ -152,6 +153,7 @@ module dnb_fv_place_env #(
   logic [ENTRIES*DNB_STATE_W-1:0] ta_row_state;
 
   logic                           ue_ss_req;
+  logic                           ss_ue_ack;
   logic                           ue_ss_we;
   logic [                 AW-1:0] ue_ss_addr;
   logic [          CONTENT_W-1:0] ue_ss_wdata;
@@ -393,7 +395,7 @@ module dnb_fv_place_env #(
       .ue_ss_we           (ue_ss_we),
       .ue_ss_addr         (ue_ss_addr),
       .ue_ss_wdata        (ue_ss_wdata),
-      .ss_ue_ack          (ue_ss_req),
+      .ss_ue_ack          (ss_ue_ack),
       .ss_ue_rvalid       (ss_ue_rvalid),
       .ss_ue_rdata        (ss_ue_rdata),
       .ss_ue_uncorrectable(1'b0)
@@ -514,9 +516,12 @@ module dnb_fv_place_env #(
   // ===========================================================================
   // Shadow store model
   // ===========================================================================
-  // The engine port of the store: ack in the request cycle, read data two
-  // cycles later, no check bits. The engine has the first claim on the port,
-  // so it never waits.
+  // The engine port of the store: ack in any cycle that the stimulus picks,
+  // read data two cycles after the ack, no check bits. The store puts the
+  // engine first but gives a cycle to its background scrub now and then, so
+  // an engine request can wait.
+  assign ss_ue_ack = ue_ss_req && pick_shadow;
+
   logic [CONTENT_W-1:0] shadow_q[ENTRIES];
   logic [          1:0] ss_read_q;
   logic [CONTENT_W-1:0] ss_data_q[2];
@@ -530,7 +535,7 @@ module dnb_fv_place_env #(
       ss_data_q[0] <= '0;
       ss_data_q[1] <= '0;
     end else begin
-      ss_read_q    <= {ss_read_q[0], ue_ss_req && !ue_ss_we};
+      ss_read_q    <= {ss_read_q[0], ss_ue_ack && !ue_ss_we};
       ss_data_q[0] <= shadow_q[ue_ss_addr];
       ss_data_q[1] <= ss_data_q[0];
     end
@@ -539,7 +544,7 @@ module dnb_fv_place_env #(
   always_ff @(posedge clk or negedge table_rst_n) begin
     if (!table_rst_n) begin
       for (int entry = 0; entry < ENTRIES; entry++) shadow_q[entry] <= '0;
-    end else if (ue_ss_req && ue_ss_we) begin
+    end else if (ss_ue_ack && ue_ss_we) begin
       shadow_q[ue_ss_addr] <= ue_ss_wdata;
     end
   end

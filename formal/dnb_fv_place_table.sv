@@ -39,12 +39,6 @@ module dnb_fv_place_table #(
     if (u_env.ready && !u_env.started_q) assume (u_env.table_ok);
   end
 
-`ifdef FV_BIND
-  always @(*) begin
-    if (u_env.ready) assume (u_env.bind_q == `FV_BIND);
-  end
-`endif
-
   // ORDER_ONLY and COUNT_ONLY split the checks between two tasks. The
   // checks are combinational, so each holds in the cycle that it describes.
   always @(*) begin

@@ -114,6 +114,10 @@ module tb_fv;
 
   // Placement harness: ternary entries of 8 bits a half with about five
   // don't-care bits, so that most pairs overlap and moves are common
+  // With +PLACE_FAST every request is granted at once and the driver never
+  // waits, which gives the shortest commands.
+  bit place_fast;
+
   function automatic logic [63:0] next_place_stim(input logic [3:0] binding);
     logic [63:0] pick;
     logic [15:0] mask;
@@ -129,10 +133,11 @@ module tb_fv;
     for (int bit_index = 0; bit_index < 16; bit_index++) mask[bit_index] = $urandom_range(99) < 65;
     pick[26:11] = 16'($urandom) & ~mask;
     pick[42:27] = mask;
-    pick[43]    = $urandom_range(1);
-    pick[44]    = $urandom_range(9) < 7;
+    pick[43]    = place_fast || $urandom_range(1);
+    pick[44]    = place_fast || $urandom_range(9) < 7;
     pick[48:45] = binding;
-    pick[63:49] = 15'($urandom);
+    pick[49]    = place_fast || $urandom_range(9) < 8;
+    pick[63:50] = 14'($urandom);
     return pick;
   endfunction
 
@@ -207,6 +212,7 @@ module tb_fv;
     logic [3:0] place_binding;
     int         place_roll;
     void'($value$plusargs("CYCLES=%d", cycles));
+    place_fast = $test$plusargs("PLACE_FAST");
     case ($urandom_range(4))
       0: binding = 4'b0101;
       1: binding = 4'b1010;
