@@ -635,79 +635,145 @@ estimate for 2 cores are not known.
 6 Formal Proofs
 ===============
 
-6.1 Harness
------------
+6.1 Harnesses
+-------------
 
 The table invariants are checked with SymbiYosys at 8 entries (two banks of
-four rows) and 8-bit port fields, with the engine's small key layout of 48
-bits per bank. Every harness under ``formal/`` instantiates the same
-environment ``dnb_fv_env``, and each states its properties twice, as
+four rows) and 8-bit fields. Two environments under ``formal/`` serve the
+tasks. ``dnb_fv_env`` holds the whole update engine with its scheduler and
+stores, with the engine's small key layout of 48 bits per bank and 8-bit
+port fields. ``dnb_fv_place_env`` holds the placement unit and the array
+alone, with 8-bit keys in each half of a row pair, under a driver that
+stands for the engine. Every harness states its properties twice, as
 immediate assertions for the prover and as concurrent assertions for the
-simulator. ``make formal`` runs the tasks of ``formal/dnb_fv.sby`` and then
-the simulation of section 6.5, and fails on any task that does not end in
-PASS, so a time-out, an undecided induction or a bound not reached fails
-it.
+simulator. ``make formal`` runs the tasks of ``formal/dnb_fv.sby`` named in
+``FORMAL_TASKS`` and then the simulation of section 6.6, and fails on any
+task that does not end in PASS, so a time-out, an undecided induction or a
+bound not reached fails it.
 
-The parts of the environment are listed below.
+The parts of the two environments are listed below.
 
 .. csv-table::
-   :header: Part, In the proofs
+   :header: Part, dnb_fv_env, dnb_fv_place_env
+   :widths: 22, 39, 39
 
-   "Update engine with placement, expander and free counts", "RTL"
-   Ternary array, "RTL, no lookups"
-   Maintenance scheduler, "RTL, the engine is the only requester"
-   Shadow rule store, "RTL with 8 words in the induction tasks. In dnb_fv_table (the table tasks and slot_bmc) a model of its engine port: ack in the request cycle, read data two cycles later, no check bits"
-   Rule table, "Model of the engine port of dnb_ue_rtab: ack in the access cycle or one cycle later, read data two cycles after the ack, four words, no check bits"
-   Action store, "Engine write acknowledged in the bubble's S7 cycle"
-   Hit counters, "Clear acknowledged within 16 cycles of its request"
-   Code table read, "Free inputs in every cycle"
-   "Scrubber, host, ring unit, re-encode sequencer", "Absent. No error is injected and sc_ue_hard_fault is low"
+   "Update engine", "RTL with placement, expander and free counts", "Placement unit only (``dnb_ue_place``), driven by the command driver of section 6.2"
+   Ternary array, "RTL, no lookups", "RTL, no lookups"
+   Maintenance scheduler, "RTL, the engine is the only requester", "Slot model of section 6.2"
+   Shadow rule store, "RTL with 8 words in the induction tasks. In dnb_fv_table a model of its engine port: ack in the request cycle, read data two cycles later, no check bits", "The same model of its engine port"
+   Rule table, "Model of the engine port of dnb_ue_rtab: ack in the access cycle or one cycle later, read data two cycles after the ack, four words, no check bits", "The driver's ledger of each rule (in use, live version, profile, priority, entry count)"
+   Action store, "Engine write acknowledged in the bubble's S7 cycle", Absent
+   Hit counters, "Clear acknowledged within 16 cycles of its request", Absent
+   Code table read, "Free inputs in every cycle", Absent
+   "Scrubber, host, ring unit, re-encode sequencer", "Absent. No error is injected and sc_ue_hard_fault is low", "Absent. No error is injected and sc_ue_hard_fault is low"
 
 The rule table is modelled because ``dnb_ue_rtab`` has 1,024 words and a
 1,024-cycle sweep with no size parameter.
 
-The prover picks a free stimulus vector in every cycle, which the environment
-turns into a command record and handshake delays. Commands are INSERT,
-DELETE, MODIFY or REENCODE (refused as MALFORMED) with any profile code, rule
-IDs 0 to 3, priorities 0 to 3, any 8-bit bounds, any of the four field modes,
-layer and code values 0 to 3, and value and mask bits in three key bits of
-each half, the other bits zero. The bank binding is chosen once after reset
-among the legal bindings. The ring side takes a completion whenever the
-stimulus says so.
+In ``dnb_fv_env`` the prover picks a free stimulus vector in every cycle,
+which the environment turns into a command record and handshake delays.
+Commands are INSERT, DELETE, MODIFY or REENCODE (refused as MALFORMED) with
+any profile code, rule IDs 0 to 3, priorities 0 to 3, any 8-bit bounds, any
+of the four field modes, layer and code values 0 to 3, and value and mask
+bits in three key bits of each half, the other bits zero. The bank binding
+is chosen once after reset among the legal bindings. The ring side takes a
+completion whenever the stimulus says so.
 
-6.2 Start from any legal table
+6.2 Placement harness
+---------------------
+
+The driver of ``dnb_fv_place_env`` takes a command from the stimulus when it
+is idle and drives the placement unit as the engine does. It pulses
+``pl_clear`` when it takes the command, places the rule's entries one at a
+time with ``pl_place``, and ends with one broadcast: COMMIT for an INSERT,
+SWAP for a MODIFY, and RETIRE of the new version when a placement ends in
+NO_SLOT. A DELETE is one RETIRE of the live version. Each INSERT and MODIFY
+takes the version opposite to the rule's last one. The commands that the
+driver takes are listed below.
+
+.. csv-table::
+   :header: Field, Values
+   :widths: 30, 70
+
+   Command, "INSERT of a rule not in use, MODIFY or DELETE of a rule in use"
+   Rule ID, 0 to 3
+   Priority, "0 to 3, new with each INSERT and MODIFY"
+   Profile, "Any profile with a bank, fixed for a rule until it is deleted"
+   Entries, "1 to 4, each with any value and mask of 8 bits (16 bits for an IPv6 pair, whose high half goes to the odd bank)"
+   Refused, "As the engine refuses them: an unknown rule, a rule in use for INSERT, a profile without a bank, and fewer free positions than entries (TABLE_FULL). A refused command is not started"
+
+The driver waits any number of cycles, zero included, before each placement
+and broadcast, as the engine's own steps take a varying number of cycles
+between them. The bank binding is taken once after reset and may be any
+legal binding.
+
+The slot model grants the placement's request in any cycle that the
+stimulus picks, the cycle of the request included. The operation reaches the
+array from a register one cycle after the grant and the response follows
+one cycle later, which is the timing of the scheduler. The scheduler grants
+only in the grant slot of each frame and may give a slot to the scrubber or
+the host first, so every sequence of grants that it makes is one that the
+model can make, and a property that holds with the model holds with the
+scheduler. The model lets a command run at the pace of the placement alone,
+so the shortest command that moves an entry takes 31 cycles from its
+hand-off to the end of its broadcast, against about 50 cycles with the
+scheduler in the engine harness (section 6.6).
+
+The harness rests on the assumptions below.
+
+.. csv-table::
+   :header: Assumption, Reason, Where it is checked
+   :widths: 36, 34, 30
+
+   "The start table meets the table invariant (section 6.3)", "A bounded run from any legal table covers the commands after every table that earlier commands can leave", "From reset by the simulation of section 6.6"
+   "The shadow store acknowledges an engine request in its cycle and returns read data two cycles later", "The engine has the first claim on the store's port", "The shadow store's own port arbitration, in the top-level tests"
+   "No row has an upset, and no hard fault is reported", "Errors and their repair are outside these tasks", "Top-level error tests"
+   "The driver issues commands as listed above", "It stands for the engine's command sequence", "The engine harness of section 6.6 and the top-level tests with ``dnb_rules_chk``"
+
+6.3 Start from any legal table
 ------------------------------
 
-The table tasks (``dnb_fv_table``) do not start from an empty table. The
-array is never reset and the scheduler's sweep is kept from it, and the rows,
-the rule table words and the shadow words keep the values that the prover
-picks until the engine takes its first command. Everything else is reset in
-the first cycle. The harness assumes that the start table meets every
-invariant below, so a bounded run covers the commands that follow any table
-that earlier commands can leave, and not only the first command after the
-sweep. slot_bmc uses the same harness from reset (FROM_RESET).
+The table tasks (``dnb_fv_table`` and ``dnb_fv_place_table``) do not start
+from an empty table. The array is never reset and no sweep reaches it, and
+the rows, the shadow words and the rule table words (the ledger in the
+placement harness) keep the values that the prover picks until the first
+command is taken. Everything else is reset in the first cycle. The harness
+assumes that the start table meets every condition below, so a bounded run
+covers the commands that follow any table that earlier commands can leave,
+and not only the first command after the sweep. slot_bmc uses the engine
+harness from reset (FROM_RESET).
 
-The start table must meet the conditions below, which every idle cycle must
-show again.
+The start table must meet the conditions below, which must hold again
+between commands.
 
 .. csv-table::
    :header: Condition, Check
    :widths: 70, 30
 
    "Overlapping VALID entries of different rules in one profile sit in precedence order", order_ok
-   "A rule in use holds exactly its entry count of VALID rows in its live version and no other row, and a rule not in use holds no row", count_ok
-   "Every row of a bound bank is FREE or owned by a rule of the bank's profile, every row of an unbound bank is FREE, and the odd row of an IPv6 pair has the state, rule ID, version and priority of its even row", partition_ok
+   "A rule in use holds exactly its entry count of VALID rows in its live version and no other row, and a rule not in use holds no row", "count_ok (count_all_ok in the placement harness)"
+   "Every row of a bound bank is FREE or owned by a rule of the bank's profile with the rule's priority, every row of an unbound bank is FREE, and the odd row of an IPv6 pair has the state, rule ID, version and priority of its even row", "partition_ok (count_all_ok in the placement harness)"
    "Every row that is not FREE has a shadow word equal to its contents, rule ID, priority and version", shadow_ok
    "No row has a parity error, an illegal state or poison", health_ok
 
 Non-reset registers of the engine and placement start free as well. The
-harness also assumes facts that hold by construction and narrow no trace of
-the design: a check whose inputs did not change since the last cycle gives
-the same result, and in the order task the order held in the last cycle,
-which is either the start assumption or the check that passed there. Without
-them the solver spent minutes proving two copies of a check equal.
+engine harness also assumes facts that hold by construction and narrow no
+trace of the design: a check whose inputs did not change since the last
+cycle gives the same result, and in the order task the order held in the
+last cycle, which is either the start assumption or the check that passed
+there. Without them the solver spent minutes proving two copies of a check
+equal.
 
-6.3 Properties and results
+The placement harness instead checks the order in the form below. The
+result of a pair of entries depends only on the two entries (both rows of
+each for IPv6) and on the binding, which is fixed. The order therefore holds
+in every cycle if it holds at the start and if, in every later cycle, every
+pair with a row that changed since the cycle before is in order
+(order_changed_ok). The table between commands is checked in the first
+cycle after each command (``settled``), because no operation reaches the
+array while the driver is idle.
+
+6.4 Properties and results
 --------------------------
 
 The properties, their tasks and their results are listed below. Each task
@@ -715,34 +781,48 @@ was run alone with the command that ``make formal`` uses, and the target was
 not run as a whole. A k-induction proof holds for every reachable state. A
 bounded proof holds for every stimulus up to its depth in cycles from its
 start and says nothing beyond it. Times are the processor times that
-SymbiYosys reports, on one core.
+SymbiYosys reports, on one core of a machine shared with other work.
 
 .. csv-table::
    :header: Property, Task, Mode, Result
    :widths: 44, 14, 16, 26
 
-   "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 383 s, and the run was stopped in cycle 15. A command can start in cycle 10. Not in make formal"
+   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order, "Bounded, depth 64, from any legal table", "Not proved. Cycles 0 to 20 passed, and cycle 21 was not decided when the run was stopped after 10 minutes. Not in make formal"
+   "Rule counts, ownership, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count, "Bounded, depth 64, from any legal table", "Not proved. Cycles 0 to 20 passed, and cycle 21 was not decided when the run was stopped after 10 minutes. Not in make formal"
+   "Two commands that complete OK after moves end within the depth (c_two_moved)", place_reach, "Cover, depth 64, from any legal table", "Reached in cycle 64, in 669 s with yices. Bitwuzla had reached cycle 52 in 520 s. Not in make formal"
+   "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 383 s, and the run was stopped in cycle 15. Not in make formal"
    "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 370 s, and the run was stopped in cycle 15. Not in make formal"
    "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 129 s"
    "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 79 s"
    "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 84 s"
    "A command completes within 448 cycles of its hand-off", none, "Simulation only", "Not proved"
 
-The table tasks run only when named (``make formal FORMAL_TASKS=table_order``).
-Both were run with the machine shared by other work, at about a tenth of a
-core each, for about 40 minutes. Each cycle after the first command costs
-the solver more than the one before, from seconds to over a minute by cycle
-14, so neither would reach its depth within the time that CI can give.
+The placement tasks run only when named (``make formal
+FORMAL_TASKS=place_order``). Each cycle costs the solver more than the one
+before: cycle 20 alone took about 3.5 minutes in both tasks, so neither
+would reach its depth of 64 within the 10 minutes that CI can give a task.
+The same order task ran slower with the other solvers tried, which were
+yices (cycle 16 not decided after 8 minutes), boolector, and ABC's bmc3 and
+pdr (pdr did not get past its second frame). The bounded tasks therefore
+use bitwuzla and the cover task yices, the faster of the two there.
 
-6.4 Depth
+6.5 Depth
 ---------
 
-The sweep ends about 10 cycles after reset, and in simulation the shortest
-command that moved an entry took 49 cycles from its hand-off to its
-completion. Two such commands in a row therefore need about 110 cycles, and
-the table tasks are set to 120. slot_bmc starts from reset, so its 60 cycles
-cover the first command after the sweep only, and no MOVE, since a MOVE needs
-an entry placed by an earlier command.
+The depth of the placement tasks is the shortest run in which two commands
+complete OK after moving entries, found by the cover task place_reach from
+any legal table: the first command is taken in cycle 2, each takes 31
+cycles, and the table is settled in cycle 64. The same figure comes from the
+simulation of section 6.6 with ``+PLACE_FAST``, in which every request is
+granted at once, as the shortest command with a move (30 cycles from the
+hand-off to the completion of the broadcast).
+
+In the engine harness the sweep ends about 10 cycles after reset, and in
+simulation the shortest command that moved an entry took 50 cycles from its
+hand-off to its completion. Two such commands in a row therefore need about
+110 cycles, and the table tasks are set to 120. slot_bmc starts from reset,
+so its 60 cycles cover the first command after the sweep only, and no MOVE,
+since a MOVE needs an entry placed by an earlier command.
 
 The grant proof holds its own helpers as assertions: bank bindings are legal,
 the engine and the placement unit stay idle until the sweep ends, a waiting
@@ -754,60 +834,99 @@ The completion bound allows 24 slot operations (a search and a write for one
 new entry, three slots for each of the seven other rows moved, and the
 broadcast), each within two frames, and 64 cycles for the checks, the action
 write, the counter clear and the rule table write. It is checked by the
-simulation of section 6.5 only.
+simulation of section 6.6 only.
 
-6.5 The same properties in simulation
+6.6 The same properties in simulation
 -------------------------------------
 
-``formal/tb_fv.sv`` drives every harness with one random stimulus, biased
-towards legal records, narrow overlapping ranges and bound profiles. The
-table harness starts from reset here, with the shadow store model, and its
-concurrent assertions check the order and the slot rules in every cycle and
-the other conditions of section 6.2 in every idle cycle. A run fails if no
-rule was inserted and deleted or if any completion is UNCORRECTABLE. The runs
-of ``make formal`` are listed below, each of 50,000 cycles, run one by one
-with the target's command.
+``formal/tb_fv.sv`` drives every harness in the simulator. The engine
+harnesses share one random stimulus, biased towards legal records, narrow
+overlapping ranges and bound profiles. The placement harness has its own,
+with entries whose value and mask bits are about two thirds don't-care, so
+that most entries overlap and moves are common, and its binding is drawn
+from IPv4 on bank 0, IPv4 on both banks, the IPv6 pair, and IPv4 with
+egress. Both table harnesses start from reset here, behind a sweep that
+writes every row FREE, with the shadow store model. Their concurrent
+assertions check the order in every cycle (the placement harness checks both
+the whole order and the changed pairs), the slot rule in every cycle and the
+other conditions of section 6.3 between commands. A run fails if no rule was
+inserted and deleted in the engine harness, if any completion is
+UNCORRECTABLE, or if no placement command completed OK after a move. The
+runs of ``make formal`` are listed below, each of 50,000 cycles, run one by
+one with the target's command.
+
+The engine harness gave the figures below.
 
 .. csv-table::
    :header: Seed, Binding, Commands, OK (INSERT / DELETE / MODIFY), NO_SLOT, Moves, Longest command, Shortest with a move
 
-   1, "IPv6 pair", "3,512", "312 (151 / 150 / 11)", 0, 4, 99 cycles, 51 cycles
-   2, "IPv4 on bank 0", "3,416", "357 (174 / 173 / 10)", 0, 13, 96 cycles, 52 cycles
-   3, "Egress, IPv4", "3,017", "458 (224 / 223 / 11)", 0, 19, 94 cycles, 49 cycles
-   4, "IPv4 on both", "2,800", "438 (209 / 208 / 21)", 2, 18, 159 cycles, 50 cycles
-   5, "IPv4 on both", "2,908", "431 (203 / 203 / 25)", 0, 40, 156 cycles, 49 cycles
+   1, "Egress, IPv4", "3,020", "467 (229 / 229 / 9)", 0, 10, 104 cycles, 50 cycles
+   2, "IPv6 pair", "3,640", "282 (138 / 137 / 7)", 0, 2, 104 cycles, 53 cycles
+   3, "Egress, IPv4", "2,990", "467 (229 / 227 / 11)", 0, 18, 100 cycles, 50 cycles
+   4, "IPv4 on both", "2,715", "452 (211 / 209 / 32)", 2, 37, 154 cycles, 50 cycles
+   5, "IPv6 pair", "3,562", "279 (135 / 135 / 9)", 0, 6, 96 cycles, 63 cycles
 
-Every assertion held in every run. A copy of the environment that hands the
-engine the inverted precedence vector of the overlap search fails
-``a_order`` in this simulation (seed 1). It is a deliberate test bug, applied
-to a copy outside the tree.
+The placement harness, in the same runs, gave the figures below. A command
+here is one that the driver took, and the shortest command with a move is
+counted from its hand-off to the completion of its broadcast.
 
-6.6 Not proved
+.. csv-table::
+   :header: Seed, Binding, Commands, OK, NO_SLOT, Moves, Commands OK with a move, Shortest with a move
+
+   1, "IPv4 on bank 0", "1,553", "1,544", 9, 219, 197, 30 cycles
+   2, "IPv4 on both", "1,523", "1,491", 32, 270, 213, 30 cycles
+   3, "IPv6 pair", "1,561", "1,554", 7, 139, 133, 31 cycles
+   4, "IPv6 pair", "1,630", "1,622", 8, 148, 140, 31 cycles
+   5, "IPv4 on both", "1,568", "1,541", 27, 276, 224, 31 cycles
+
+None of these seeds drew IPv4 with egress for the placement harness.
+
+Every assertion held in every run. Two deliberate test bugs, each applied to
+a copy outside the tree, show that the order assertions can fail. A copy of
+the engine environment that hands the engine the inverted precedence vector
+of the overlap search fails ``a_order`` (seed 1). A copy of the placement
+environment that hands the placement the overlapping rows that follow in
+place of those that precede fails ``a_order`` and ``a_order_changed``
+(seed 1).
+
+6.7 Not proved
 --------------
 
 The limits of the proofs are listed below.
 
-* Neither invariant of the table is proved. The table tasks did not get
-  past the first cycles after the start of a command, so the precedence
-  order, the rule counts and the free rows are checked by the simulation of
-  section 6.5 and by the bound checker ``dnb_rules_chk`` in the top-level
-  tests. slot_bmc proves the slot rule for the first command after the
-  sweep only.
-* Had the table tasks reached their depth, they would hold for every command
-  sequence that fits in 120 cycles after any legal table, and a longer
-  command (the longest seen in simulation took 159 cycles) only as far as it
-  gets within them.
+* Neither invariant of the table is proved. The placement tasks passed
+  cycles 0 to 20 of the 64 that two commands with moves need, and the
+  engine's table tasks cycles 0 to 14 of 120. The precedence order, the
+  rule counts and the free rows are checked by the simulation of section 6.6
+  and by the bound checker ``dnb_rules_chk`` in the top-level tests.
+  slot_bmc proves the slot rule for the first command after the sweep only.
+* A cover of any move, run once on this harness and not kept as a task,
+  was first reached with the move requested in cycle 19, so a MOVE changes
+  the array in cycle 21 at the earliest. The cycles that passed therefore
+  cover row writes and broadcasts of commands without moves, but no MOVE
+  and no complete command with a move.
+* Had the placement tasks reached their depth, they would hold for every
+  command sequence that fits in 64 cycles after any legal table, and a
+  longer command only as far as it gets within them.
+* No k-induction proof of either invariant was attempted. It needs
+  strengthening invariants that tie the placement's overlap, moved,
+  precedence and chain registers to the array.
 * The start table is legal by assumption. That the empty table left by the
   sweep is legal, and that the engine keeps it so from reset, is checked by
-  the simulation of section 6.5 only.
-* In dnb_fv_table the shadow store is a model of its engine port, so its
-  check bits, arbitration and sweep are outside them. The rule table is a
-  model in every task, so its check bits, sweep and scrub are outside the
-  proofs.
+  the simulation of section 6.6 only.
+* In the table harnesses the shadow store is a model of its engine port, so
+  its check bits, arbitration and sweep are outside them. The rule table is
+  a model in every engine task and a ledger in the placement tasks, so its
+  check bits, sweep and scrub are outside the proofs.
+* The placement tasks stand a driver in for the engine. That the engine
+  places exactly the expansion of a rule, records that count in the rule
+  table and sequences the placement as the driver does is checked by the
+  engine harness in simulation and by ``dnb_rules_chk`` in the top-level
+  tests.
 * The re-encode sequencer's service operations (PLACE, RETIRE, UNPIN,
   SETTLE), the scrubber, the host's direct access and injected errors are
-  not in the harness.
-* Lookups do not run in the harness. A lookup in flight never seeing a
+  not in the harnesses.
+* Lookups do not run in the harnesses. A lookup in flight never seeing a
   half-committed rule, the third invariant, is checked by ``dnb_rules_chk``
   in the top-level tests. After a COMMIT or SWAP no row of its tag outside
   error is left PENDING, and after one held by ``ta_err_any`` in its slot

@@ -28,7 +28,7 @@ pbmc: mode bmc
 
 [engines]
 bmc: abc bmc3
-reach: smtbmc bitwuzla
+reach: smtbmc yices
 pbmc: smtbmc bitwuzla
 prove: smtbmc yices
 
