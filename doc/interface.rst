@@ -1010,7 +1010,8 @@ and destination port fields in the format of section 8.3, and E3 is zero.
 Unused bits of E0 are reserved. Entries past LIST_LEN in the last 128-byte
 record of the list are ignored. The block reads the buffer in 128-byte
 bursts, the list twice (once to check it and once to write the entries), and
-the buffer must stay unchanged until the completion has been posted.
+the buffer must stay unchanged until the completion has been posted. A list
+that changes between the two reads is refused by check 15.
 
 A rule must be listed when one of its fields is CODED and the range of its
 code in the new tables differs from the range in the active bank (an entry
@@ -1050,6 +1051,7 @@ lookup can see changes.
    12, "An entry cannot be placed (section 8.5)", NO_SLOT, 0
    13, "A buffer read before the flip ends with an error response", BUS_ERROR, 0
    14, "An uncorrectable word of a listed rule, or a parity error in the idle bank at the flip", UNCORRECTABLE, 0
+   15, "The list read in step 4 differs from the list read by checks 3 to 9", MALFORMED, "16 LIST_CHANGED"
 
 Checks 7 to 9 are those of INSERT in section 8.4 and give the same reasons in
 the same order.
@@ -1077,7 +1079,24 @@ of check 9 or 10 comes before anything is written to the array, so nothing is
 rolled back. As for every refusal after check 2, the new tables stay in the
 idle bank and the phase is unchanged.
 
-A failure of checks 12 to 14 comes after entries have been
+Checks 12, 13 and 15 and the first part of check 14 are made while the list
+is read the second time, and the first of them to fail ends the command. A
+list record is read before its entries are checked, and each entry is
+checked before its PLACE. The compare of check 15 follows the last PLACE,
+and the flip check of check 14 follows that compare.
+
+Check 15 finds a list that the host changed between the two reads. The
+block takes the CRC-32 of IEEE 802.3 over the bytes of the LIST_LEN list
+entries in address order, once as checks 3 to 9 read them and once as step 4
+reads them, and compares the two after the last PLACE. In step 4 each entry
+must also name a rule that checks 3 to 9 listed and that no earlier entry of
+step 4 named, or the command ends at that entry, before its PLACE. Entries
+past LIST_LEN in the last list record are not covered, and a write that
+leaves the listed bytes as they were is not a change. A change that leaves
+the CRC equal is not found. Every change within 32 consecutive bits of the
+list is found.
+
+A failure of checks 12 to 15 comes after entries have been
 written. The command is then rolled back before the flip: the new entries
 are removed, the old entries match as before and the phase is unchanged. The
 completion reports ENTRIES as zero and MOVES as the moves made, which are

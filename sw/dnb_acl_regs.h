@@ -253,6 +253,7 @@
 #define DNB_CMD_INSERT              1u
 #define DNB_CMD_DELETE              2u
 #define DNB_CMD_MODIFY              3u
+#define DNB_CMD_REENCODE            4u
 
 /* Port field word (words 2 and 3) */
 #define DNB_PF_LO                   0u      /* 16 bits */
@@ -284,6 +285,7 @@
 #define DNB_CS_NOT_FOUND            4u
 #define DNB_CS_EXISTS               5u
 #define DNB_CS_UNCORRECTABLE        6u
+#define DNB_CS_BUS_ERROR            7u      /* re-encode buffer read failed */
 
 /* MALFORMED reasons */
 #define DNB_CR_NONE                 0u
@@ -297,5 +299,11 @@
 #define DNB_CR_VALUE_MASK           8u
 #define DNB_CR_CODE_TABLE           9u
 #define DNB_CR_PROFILE_CHANGE       10u
+#define DNB_CR_SIZE                 11u     /* re-encode layer count or list length */
+#define DNB_CR_TABLE_ORDER          12u
+#define DNB_CR_LIST_UNKNOWN         13u
+#define DNB_CR_LIST_REPEAT          14u
+#define DNB_CR_LIST_MISSING         15u
+#define DNB_CR_LIST_CHANGED         16u     /* re-encode list differs between its two reads */
 
 #endif /* DNB_ACL_REGS_H */

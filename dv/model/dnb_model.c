@@ -96,6 +96,9 @@ static int              code_entry_fault[2][DNB_MODEL_LAYERS][DNB_MODEL_SLOTS];
 #define RE_BUF_WORDS   (RE_TABLE_WORDS + DNB_MODEL_RULE_IDS * RE_ENTRY_WORDS)
 
 static uint32_t re_buf[RE_BUF_WORDS];
+/* The list as the second read of the buffer returns it, equal to re_buf
+ * unless the test changed the buffer between the two reads */
+static uint32_t re_buf_second[RE_BUF_WORDS];
 
 #define MODE_ANY   0
 #define MODE_RANGE 1
@@ -1152,8 +1155,20 @@ void dnb_model_re_buffer(int index, const svBitVecVal *word)
 {
     if (index < 0 || 2 * index + 1 >= RE_BUF_WORDS)
         return;
-    re_buf[2 * index]     = word[0];
-    re_buf[2 * index + 1] = word[1];
+    re_buf[2 * index]            = word[0];
+    re_buf[2 * index + 1]        = word[1];
+    re_buf_second[2 * index]     = word[0];
+    re_buf_second[2 * index + 1] = word[1];
+}
+
+/* A buffer word that the second read returns in place of the one that
+ * dnb_model_re_buffer gave for the first */
+void dnb_model_re_buffer_second(int index, const svBitVecVal *word)
+{
+    if (index < 0 || 2 * index + 1 >= RE_BUF_WORDS)
+        return;
+    re_buf_second[2 * index]     = word[0];
+    re_buf_second[2 * index + 1] = word[1];
 }
 
 void dnb_model_rule_table_fault(int rule_id, int on)
@@ -1225,6 +1240,73 @@ static int re_must_list(const dnb_re_plan_t *plan, const dnb_cmd_rule_t *r)
 static int rule_is_coded(const dnb_cmd_rule_t *r)
 {
     return r->port[0].mode == MODE_CODED || r->port[1].mode == MODE_CODED;
+}
+
+/* CRC-32 of IEEE 802.3 over the bytes of the first count list entries of an
+ * image, in address order, without the final inversion */
+static uint32_t re_list_crc(const uint32_t *image, int count)
+{
+    uint32_t crc = 0xffffffffu;
+    int w;
+    int b;
+    int k;
+
+    for (w = 0; w < count * RE_ENTRY_WORDS; w++) {
+        uint32_t word = image[RE_TABLE_WORDS + w];
+        for (b = 0; b < 4; b++) {
+            crc ^= (word >> (8 * b)) & 0xffu;
+            for (k = 0; k < 8; k++)
+                crc = (crc >> 1) ^ ((crc & 1u) ? 0xedb88320u : 0u);
+        }
+    }
+    return crc;
+}
+
+/* Step 4 against a plan that passed checks 1 to 11: each entry of the
+ * second read must name a listed rule not named before in that read, and
+ * the CRC of the list must equal that of the first read. Returns 1 when the
+ * command ends with LIST_CHANGED. */
+static int re_list_changed(const dnb_re_plan_t *plan)
+{
+    static int named[DNB_MODEL_RULE_IDS];
+    int i;
+
+    memset(named, 0, sizeof(named));
+    for (i = 0; i < plan->list_len; i++) {
+        int id = (int)(re_buf_second[RE_TABLE_WORDS + i * RE_ENTRY_WORDS] & 0x3ff);
+        if (!plan->listed[id] || named[id])
+            return 1;
+        named[id] = 1;
+    }
+    return re_list_crc(re_buf, plan->list_len) != re_list_crc(re_buf_second, plan->list_len);
+}
+
+/* The plan with the fields of the second read, for the bound on the moves
+ * of a command that ended with LIST_CHANGED */
+static void re_plan_second(const dnb_re_plan_t *plan, dnb_re_plan_t *second)
+{
+    int i;
+    int f;
+
+    memcpy(second, plan, sizeof(*second));
+    for (i = 0; i < plan->list_len; i++) {
+        const uint32_t *e = &re_buf_second[RE_TABLE_WORDS + i * RE_ENTRY_WORDS];
+        int id = (int)(e[0] & 0x3ff);
+        dnb_port_field_t pf[2];
+        if (!plan->listed[id])
+            continue;
+        for (f = 0; f < 2; f++) {
+            pf[f].lo    = (int)(e[2 + 2 * f] & 0xffff);
+            pf[f].hi    = (int)(e[2 + 2 * f] >> 16);
+            pf[f].mode  = (int)(e[3 + 2 * f] & 3);
+            pf[f].layer = (int)((e[3 + 2 * f] >> 4) & 1);
+            pf[f].code  = (int)((e[3 + 2 * f] >> 8) & 0x7f);
+            if (pf[f].mode == MODE_BAD || (pf[f].mode != MODE_ANY && pf[f].lo > pf[f].hi))
+                pf[f].mode = MODE_ANY;
+        }
+        second->field[id][0] = pf[0];
+        second->field[id][1] = pf[1];
+    }
 }
 
 /* Status of a REENCODE record and the buffer image against a table, by the
@@ -1405,6 +1487,12 @@ static int re_check(const svBitVecVal *rec, const dnb_table_t *t, dnb_re_plan_t 
         if (need[p] > table_free_rows(t, p))
             return DNB_ST_TABLE_FULL;
 
+    /* Check 15, the list of step 4 against the list of the checks */
+    if (re_list_changed(plan)) {
+        *reason = DNB_RSN_LIST_CHANGED;
+        return DNB_ST_MALFORMED;
+    }
+
     for (p = 0; p < DNB_MODEL_PROFILES; p++)
         *entries += need[p];
     return DNB_ST_OK;
@@ -1452,7 +1540,13 @@ int dnb_model_reencode_apply(const svBitVecVal *record, int outcome, int *status
     if (next != tip)
         memcpy(next, tip, sizeof(*next));
     apply = 0;
-    if (*status != DNB_ST_OK) {
+    if (*status == DNB_ST_MALFORMED && *reason == DNB_RSN_LIST_CHANGED && !flipped &&
+        (seen == DNB_ST_NO_SLOT || seen == DNB_ST_BUS_ERROR || seen == DNB_ST_UNCORRECTABLE)) {
+        /* A PLACE or list read that failed before the change was found */
+        *status  = seen;
+        *reason  = DNB_RSN_NONE;
+        *entries = 0;
+    } else if (*status != DNB_ST_OK) {
         *entries = 0;
     } else if (flipped) {
         apply = 1;
@@ -1627,12 +1721,25 @@ int dnb_model_reencode_overlaps(const svBitVecVal *record)
     int reason;
     int entries;
     int loaded;
+    int status;
     int total = 0;
 
     if (plan == NULL)
         return 0;
-    if (re_check(record, tip, plan, &reason, &entries, &loaded) == DNB_ST_OK)
+    status = re_check(record, tip, plan, &reason, &entries, &loaded);
+    if (status == DNB_ST_OK) {
         total = re_overlaps(tip, plan);
+    } else if (status == DNB_ST_MALFORMED && reason == DNB_RSN_LIST_CHANGED) {
+        /* Entries placed before the change was found may come from either
+         * read, so both bound the moves */
+        dnb_re_plan_t *second = (dnb_re_plan_t *)malloc(sizeof(dnb_re_plan_t));
+        total = re_overlaps(tip, plan);
+        if (second != NULL) {
+            re_plan_second(plan, second);
+            total += re_overlaps(tip, second);
+            free(second);
+        }
+    }
     free(plan);
     return total;
 }

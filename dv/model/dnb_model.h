@@ -70,6 +70,7 @@
 #define DNB_RSN_LIST_UNKNOWN 13
 #define DNB_RSN_LIST_REPEAT  14
 #define DNB_RSN_LIST_MISSING 15
+#define DNB_RSN_LIST_CHANGED 16
 
 /* Re-encode outcome flag: STATUS.PHASE toggled */
 #define DNB_RE_FLIPPED       0x10
@@ -140,6 +141,7 @@ int  dnb_model_lookup_seq(int seq, int ip_version, int direction,
  * Re-encode
  * ----------------------------------------------------------------------------- */
 void dnb_model_re_buffer(int index, const svBitVecVal *word);
+void dnb_model_re_buffer_second(int index, const svBitVecVal *word);
 void dnb_model_rule_table_fault(int rule_id, int on);
 void dnb_model_code_entry_fault(int field, int layer, int slot, int on);
 int  dnb_model_phase(void);

@@ -76,6 +76,7 @@ localparam [7:0] DNB_CR_TABLE_ORDER   = 8'd12;
 localparam [7:0] DNB_CR_LIST_UNKNOWN  = 8'd13;
 localparam [7:0] DNB_CR_LIST_REPEAT   = 8'd14;
 localparam [7:0] DNB_CR_LIST_MISSING  = 8'd15;
+localparam [7:0] DNB_CR_LIST_CHANGED  = 8'd16;  // re-encode list differs between its two reads
 
 // Completion record, bit positions in the 128-bit record
 localparam DNB_CPLF_TAG           = 0;      // 16 bits
