@@ -54,7 +54,10 @@ module dnb_rs_list (
     ue_rs_free_ipv4,
     ue_rs_free_ipv6,
     ue_rs_free_egress,
-    rs_over_free
+    rs_over_free,
+    rs_crc_first,
+    rs_crc_second,
+    rs_list_same
 );
 
   // Shared constants, only a few of them used here
@@ -68,6 +71,7 @@ module dnb_rs_list (
   localparam SUM_W = 20;
   localparam FREE_W = 11;
   localparam SLOT_IN_RECORD_W = 5;
+  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
 
   // ===========================================================================
   // Ports
@@ -140,6 +144,11 @@ module dnb_rs_list (
   input wire [FREE_W-1:0] ue_rs_free_egress;
   output wire rs_over_free;
 
+  // List CRC of the checks and of the placement
+  input wire rs_crc_first;
+  input wire rs_crc_second;
+  output wire rs_list_same;
+
   // ===========================================================================
   // Registers
   // ===========================================================================
@@ -155,6 +164,8 @@ module dnb_rs_list (
   reg [SUM_W-1:0] sum_ipv4;
   reg [SUM_W-1:0] sum_ipv6;
   reg [SUM_W-1:0] sum_egress;
+  reg [31:0] crc_first;
+  reg [31:0] crc_second;
 
   // ===========================================================================
   // Record checks and the list entry in work
@@ -278,6 +289,28 @@ module dnb_rs_list (
   assign rs_over_free = over_ipv4 | over_ipv6 | over_egress;
 
   // ===========================================================================
+  // List CRC
+  // ===========================================================================
+
+  // CRC-32 of IEEE 802.3, reflected, one list entry per step. The loop
+  // unrolls into an XOR tree of the entry bits.
+  function [31:0] list_crc;
+    input [31:0] crc;
+    input [DNB_RE_ENTRY_W-1:0] data;
+    integer bit_index;
+    reg [31:0] next;
+    begin
+      next = crc;
+      for (bit_index = 0; bit_index < DNB_RE_ENTRY_W; bit_index = bit_index + 1) begin
+        next = {1'b0, next[31:1]} ^ ({32{next[0] ^ data[bit_index]}} & CRC_POLY);
+      end
+      list_crc = next;
+    end
+  endfunction
+
+  assign rs_list_same = (crc_first == crc_second);
+
+  // ===========================================================================
   // Capture
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -297,12 +330,24 @@ module dnb_rs_list (
       sum_ipv4              <= {SUM_W{1'b0}};
       sum_ipv6              <= {SUM_W{1'b0}};
       sum_egress            <= {SUM_W{1'b0}};
+      crc_first             <= {32{1'b1}};
+      crc_second            <= {32{1'b1}};
     end else begin
       if (rs_cmd_take) begin
         layer_counts <= cmd_counts;
         sum_ipv4     <= {SUM_W{1'b0}};
         sum_ipv6     <= {SUM_W{1'b0}};
         sum_egress   <= {SUM_W{1'b0}};
+        crc_first    <= {32{1'b1}};
+        crc_second   <= {32{1'b1}};
+      end
+
+      if (rs_crc_first) begin
+        crc_first <= list_crc(crc_first, entry);
+      end
+
+      if (rs_crc_second) begin
+        crc_second <= list_crc(crc_second, entry);
       end
 
       if (rs_record_load) begin

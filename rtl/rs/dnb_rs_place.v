@@ -64,6 +64,7 @@ module dnb_rs_place (
     rs_vec_set_placed,
     rs_vec_set_committed,
     rs_vec_listed_bit,
+    rs_vec_placed_bit,
     rs_place_walk_load,
     rs_place_walk_clear,
     rs_walk_found,
@@ -104,6 +105,7 @@ module dnb_rs_place (
   localparam [4:0] ST_OP = 5'd17;
   localparam [4:0] ST_END = 5'd18;
   localparam [4:0] ST_FINISH = 5'd19;
+  localparam [4:0] ST_PLACE_CHECK = 5'd20;
 
   // Steps, which decide where a shared read or request state returns to
   localparam [2:0] STEP_LOAD = 3'd0;
@@ -189,6 +191,7 @@ module dnb_rs_place (
   output wire rs_vec_set_placed;
   output wire rs_vec_set_committed;
   input wire rs_vec_listed_bit;
+  input wire rs_vec_placed_bit;
   output wire rs_place_walk_load;
   output wire rs_place_walk_clear;
   input wire rs_walk_found;
@@ -248,6 +251,7 @@ module dnb_rs_place (
   wire more_fields;
   wire count_valid;
   wire over_free;
+  wire list_same;
 
   // Table loads write the idle bank. Checks read the entry of a coded field
   // in the idle bank, and the sweep reads it in the active bank first.
@@ -314,7 +318,10 @@ module dnb_rs_place (
       .ue_rs_free_ipv4      (ue_rs_free_ipv4),
       .ue_rs_free_ipv6      (ue_rs_free_ipv6),
       .ue_rs_free_egress    (ue_rs_free_egress),
-      .rs_over_free         (over_free)
+      .rs_over_free         (over_free),
+      .rs_crc_first         (state == ST_ENTRY),
+      .rs_crc_second        (state == ST_PLACE),
+      .rs_list_same         (list_same)
   );
 
   // ===========================================================================
@@ -352,9 +359,10 @@ module dnb_rs_place (
   wire last_entry = (entry_num + 1'b1 == list_len);
   wire op_failed = ue_rs_status != DNB_CS_OK;
 
-  // The flip follows the last PLACE, or the free check when the list is
-  // empty. A refusal before anything was placed ends the command at once.
-  assign rs_fin_flip = ((state == ST_NEXT) & last_entry & (step != STEP_CHECK)) |
+  // The flip follows the last PLACE once both list CRCs agree, or the free
+  // check when the list is empty. A refusal before anything was placed ends
+  // the command at once.
+  assign rs_fin_flip = ((state == ST_NEXT) & last_entry & (step != STEP_CHECK) & list_same) |
       ((state == ST_FREE) & ~over_free & (list_len == {DNB_RE_LIST_LEN_W{1'b0}}));
   assign rs_fin_end = (state == ST_END) | ((state == ST_RECORD) & (status != DNB_CS_OK));
   assign rs_fin_placing = placing;
@@ -598,6 +606,10 @@ module dnb_rs_place (
             if (step == STEP_CHECK) begin
               step  <= STEP_SWEEP;
               state <= ST_SWEEP_LOAD;
+            end else if (!list_same) begin
+              status <= DNB_CS_MALFORMED;
+              reason <= DNB_CR_LIST_CHANGED;
+              state  <= ST_END;
             end else begin
               state <= ST_FINISH;
             end
@@ -661,7 +673,19 @@ module dnb_rs_place (
         // Step 4, one PLACE per list entry
         ST_PLACE: begin
           rule_id <= entry_rule;
-          state   <= ST_OP;
+          state   <= ST_PLACE_CHECK;
+        end
+
+        // Check 15 on the entry. A list changed since the checks could
+        // otherwise place a rule that the rollback does not walk.
+        ST_PLACE_CHECK: begin
+          if (!rs_vec_listed_bit || rs_vec_placed_bit) begin
+            status <= DNB_CS_MALFORMED;
+            reason <= DNB_CR_LIST_CHANGED;
+            state  <= ST_END;
+          end else begin
+            state <= ST_OP;
+          end
         end
 
         // Engine operation

@@ -194,6 +194,7 @@ module dnb_rs_seq (
   wire rs_vec_set_placed;
   wire rs_vec_set_committed;
   wire rs_vec_listed_bit;
+  wire rs_vec_placed_bit;
   wire rs_vec_clear;
   wire rs_place_walk_load;
   wire rs_place_walk_clear;
@@ -263,6 +264,7 @@ module dnb_rs_seq (
       .rs_vec_set_placed   (rs_vec_set_placed),
       .rs_vec_set_committed(rs_vec_set_committed),
       .rs_vec_listed_bit   (rs_vec_listed_bit),
+      .rs_vec_placed_bit   (rs_vec_placed_bit),
       .rs_place_walk_load  (rs_place_walk_load),
       .rs_place_walk_clear (rs_place_walk_clear),
       .rs_walk_found       (rs_walk_found),
@@ -343,6 +345,7 @@ module dnb_rs_seq (
       .rs_vec_set_committed(rs_vec_set_committed),
       .rs_vec_clear        (rs_vec_clear),
       .rs_vec_listed_bit   (rs_vec_listed_bit),
+      .rs_vec_placed_bit   (rs_vec_placed_bit),
       .ue_rs_rule_upd      (ue_rs_rule_upd),
       .ue_rs_rule_upd_id   (ue_rs_rule_upd_id),
       .ue_rs_rule_upd_coded(ue_rs_rule_upd_coded),

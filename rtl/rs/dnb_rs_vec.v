@@ -12,6 +12,7 @@ module dnb_rs_vec (
     rs_vec_set_committed,
     rs_vec_clear,
     rs_vec_listed_bit,
+    rs_vec_placed_bit,
     ue_rs_rule_upd,
     ue_rs_rule_upd_id,
     ue_rs_rule_upd_coded,
@@ -53,6 +54,7 @@ module dnb_rs_vec (
   input wire rs_vec_set_committed;
   input wire rs_vec_clear;
   output wire rs_vec_listed_bit;
+  output wire rs_vec_placed_bit;
 
   // Rule table writes of the engine
   input wire ue_rs_rule_upd;
@@ -117,6 +119,7 @@ module dnb_rs_vec (
   end
 
   assign rs_vec_listed_bit = rs_listed[rs_vec_id];
+  assign rs_vec_placed_bit = rs_placed[rs_vec_id];
   assign rs_sc_listed      = rs_listed[sc_rs_rule_id];
   assign rs_sc_version     = rs_version[sc_rs_rule_id];
 
