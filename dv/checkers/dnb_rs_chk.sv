@@ -302,6 +302,36 @@ module dnb_rs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (rs_placed & ~rs_listed) == '0)
   else $error("a rule placed that is not listed");
 
+  // ===========================================================================
+  // Second read of the list
+  // ===========================================================================
+  logic ue_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ue_req_q <= 1'b0;
+    end else begin
+      ue_req_q <= rs_ue_req;
+    end
+  end
+
+  wire place_start = rs_ue_req && !ue_req_q && rs_ue_op == DNB_RS_OP_PLACE;
+
+  a_place_once :
+  assert property (@(posedge clk) disable iff (!rst_n) place_start |->
+      rs_listed[rs_ue_rule_id] && !rs_placed[rs_ue_rule_id])
+  else $error("PLACE of rule %0d, which is not listed or was placed before", rs_ue_rule_id);
+
+  a_list_changed_unflipped :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hu_cpl_valid &&
+      rs_hu_cpl_reason == DNB_CR_LIST_CHANGED |->
+      !flipped && rs_hu_cpl_status == DNB_CS_MALFORMED)
+  else $error("LIST_CHANGED completion after the flip or with status %0d", rs_hu_cpl_status);
+
+  c_list_changed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      posted && rs_hu_cpl_reason == DNB_CR_LIST_CHANGED);
+
 
   // Drain counter
   a_drain_within_load :

@@ -187,8 +187,11 @@ module tb_rs;
   bit copy_bad[2][4][64];
   int copy_reads;
 
-  // Buffer memory by record address, and planned read errors
+  // Buffer memory by record address, and planned read errors. A record in
+  // mem_second is what every read after the first returns, as if the host had
+  // rewritten it just after the first read.
   logic [1023:0] mem[longint];
+  logic [1023:0] mem_second[longint];
   int read_count[longint];
   int read_fail_at[longint];
   longint reads[$];
@@ -400,7 +403,11 @@ module tb_rs;
           rd_busy       <= 1'b0;
           hu_rs_rd_done <= 1'b1;
           hu_rs_rd_err  <= error;
-          hu_rs_rd_data <= mem.exists(rd_addr_q) ? mem[rd_addr_q] : '0;
+          if (read_count[rd_addr_q] > 1 && mem_second.exists(rd_addr_q)) begin
+            hu_rs_rd_data <= mem_second[rd_addr_q];
+          end else begin
+            hu_rs_rd_data <= mem.exists(rd_addr_q) ? mem[rd_addr_q] : '0;
+          end
         end
       end
     end
@@ -675,6 +682,7 @@ module tb_rs;
       end
     end
     mem.delete();
+    mem_second.delete();
     read_count.delete();
     read_fail_at.delete();
     op_fail.delete();
@@ -975,7 +983,8 @@ module tb_rs;
       return result;
     end
 
-    // Step 4
+    // Step 4 on the list as read the second time, with check 15 on each
+    // entry before its PLACE and on the whole list after the last
     for (int index = 0; index < list_len && !failed; index++) begin
       longint address;
       logic [255:0] item;
@@ -988,8 +997,15 @@ module tb_rs;
         failed = 1'b1;
         break;
       end
-      item = mem[address][256*(index%4)+:256];
+      item = mem_second.exists(address) ? mem_second[address][256*(index%4)+:256] :
+          mem[address][256*(index%4)+:256];
       rule = item[9:0];
+      if (!listed.exists(rule) || placed.exists(rule)) begin
+        result.status = DNB_CS_MALFORMED;
+        result.reason = DNB_CR_LIST_CHANGED;
+        failed = 1'b1;
+        break;
+      end
       places++;
       placed[rule] = 1'b1;
       result.ops.push_back(op_text(
@@ -1007,6 +1023,19 @@ module tb_rs;
       end else begin
         committed[rule] = 1'b1;
         result.entries += field_count(item[64+:64]) * field_count(item[128+:64]);
+      end
+    end
+
+    if (!failed) begin
+      for (int index = 0; index < list_len; index++) begin
+        longint address;
+        address = BUF_BASE + 1024 + 128 * (index / 4);
+        if (mem_second.exists(address) &&
+            mem_second[address][256*(index%4)+:256] !== mem[address][256*(index%4)+:256]) begin
+          result.status = DNB_CS_MALFORMED;
+          result.reason = DNB_CR_LIST_CHANGED;
+          failed = 1'b1;
+        end
       end
     end
 
@@ -1572,6 +1601,94 @@ module tb_rs;
     run_case("retire_unpin_uncorrectable", record_of(list.size()));
   endtask
 
+  // The list rewritten between its two reads. The entry words of list index
+  // i within its record are replaced in the second image.
+  task automatic rewrite_entry(input int index, input entry_t item);
+    longint address;
+    logic [1023:0] record;
+    address = BUF_BASE + 1024 + 128 * (index / 4);
+    record = mem_second.exists(address) ? mem_second[address] : mem[address];
+    record[256*(index%4)+:64] = item.e0 | 64'(item.rule);
+    record[256*(index%4)+64+:64] = item.src;
+    record[256*(index%4)+128+:64] = item.dst;
+    record[256*(index%4)+192+:64] = item.e3;
+    mem_second[address] = record;
+  endtask
+
+  task automatic case_list_changed();
+    entry_t item;
+
+    // A field of the second entry, found by the CRC after the last PLACE
+    fresh();
+    write_buffer(list);
+    item = list[1];
+    item.dst = pf(DNB_PM_RANGE, 1000, 1999);
+    rewrite_entry(1, item);
+    run_case("list_changed_field", record_of(list.size()));
+
+    // The rule of the second entry turned into a rule that is not listed,
+    // refused before its PLACE
+    fresh();
+    write_buffer(list);
+    item = list[1];
+    item.rule = 20;
+    rewrite_entry(1, item);
+    run_case("list_changed_unlisted", record_of(list.size()));
+
+    // The first entry named again by the last
+    fresh();
+    write_buffer(list);
+    rewrite_entry(2, list[0]);
+    run_case("list_changed_repeat", record_of(list.size()));
+
+    // The first entry's rule changed on its first record, so nothing is placed
+    fresh();
+    write_buffer(list);
+    item = list[0];
+    item.rule = 53;
+    rewrite_entry(0, item);
+    run_case("list_changed_first", record_of(list.size()));
+
+    // Two entries swapped: every PLACE is of a listed rule, the CRC differs
+    fresh();
+    write_buffer(list);
+    rewrite_entry(0, list[1]);
+    rewrite_entry(1, list[0]);
+    run_case("list_changed_swap", record_of(list.size()));
+
+    // E3, checked as zero by the first read, set in the second
+    fresh();
+    write_buffer(list);
+    item = list[2];
+    item.e3 = 64'h8000_0000_0000_0000;
+    rewrite_entry(2, item);
+    run_case("list_changed_e3", record_of(list.size()));
+
+    // One bit of the second list record
+    fresh();
+    for (int rule = 50; rule < 53; rule++) begin
+      list.push_back(entry(rule, pf(DNB_PM_RANGE, rule, 2 * rule), pf(DNB_PM_ANY)));
+    end
+    write_buffer(list);
+    item = list[4];
+    item.src[DNB_PF_HI] = ~item.src[DNB_PF_HI];
+    rewrite_entry(4, item);
+    run_case("list_changed_second_record", record_of(list.size()));
+
+    // Rewritten with the same bytes: not a change
+    fresh();
+    write_buffer(list);
+    rewrite_entry(1, list[1]);
+    run_case("list_rewritten_same", record_of(list.size()));
+
+    // An entry past LIST_LEN in the last record: not part of the list
+    fresh();
+    write_buffer(list);
+    item = entry(20, pf(DNB_PM_ANY), pf(DNB_PM_ANY));
+    rewrite_entry(3, item);
+    run_case("list_changed_past_len", record_of(list.size()));
+  endtask
+
   // Reset while the second PLACE runs, with a command offered in the first
   // cycle after the reset
   task automatic case_reset();
@@ -1672,6 +1789,7 @@ module tb_rs;
     case_entries();
     case_code_upsets();
     case_failures();
+    case_list_changed();
     case_reset();
 
     // Both phases are exercised once more after the reset
