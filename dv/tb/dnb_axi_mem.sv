@@ -21,6 +21,15 @@ package dnb_axi_pkg;
     int          count;
   } dnb_fault_t;
 
+  // A word written by the memory itself after the given number of read
+  // bursts at watch, as a host that changes a buffer between two reads
+  typedef struct {
+    bit [39:0]   watch;
+    int          reads;
+    bit [39:0]   addr;
+    bit [63:0]   word;
+  } dnb_rewrite_t;
+
   // Byte memory, error injection and the logs of accepted read addresses
   // and completed bursts. It is a class so that the testbench classes reach
   // it by handle rather than through the interface.
@@ -29,6 +38,12 @@ package dnb_axi_pkg;
     dnb_fault_t faults[$];
     dnb_burst_t ar_log[$];
     dnb_burst_t done_log[$];
+
+    // Rewrites still to come, those done, and the words that they replaced,
+    // until the testbench writes the address again
+    dnb_rewrite_t rewrites[$];
+    int           rewrites_done;
+    bit [63:0]    first_word[bit [39:0]];
 
     function bit [7:0] read_byte(bit [39:0] addr);
       return mem.exists(addr) ? mem[addr] : 8'h00;
@@ -42,6 +57,32 @@ package dnb_axi_pkg;
 
     function void write_word(bit [39:0] addr, bit [63:0] w);
       for (int b = 0; b < 8; b++) mem[addr+40'(b)] = w[8*b+:8];
+      if (first_word.exists(addr)) first_word.delete(addr);
+    endfunction
+
+    function void add_rewrite(bit [39:0] watch, int reads, bit [39:0] addr, bit [63:0] word);
+      dnb_rewrite_t r;
+      r.watch = watch;
+      r.reads = reads;
+      r.addr  = addr;
+      r.word  = word;
+      rewrites.push_back(r);
+    endfunction
+
+    // Called once a read burst has taken its data
+    function void note_read(bit [39:0] addr);
+      foreach (rewrites[i]) begin
+        if (rewrites[i].reads > 0 && rewrites[i].watch == addr) begin
+          rewrites[i].reads--;
+          if (rewrites[i].reads == 0) begin
+            bit [63:0] old;
+            old = read_word(rewrites[i].addr);
+            write_word(rewrites[i].addr, rewrites[i].word);
+            first_word[rewrites[i].addr] = old;
+            rewrites_done++;
+          end
+        end
+      end
     endfunction
 
     // An error response for the next count bursts that start in [first, last]
@@ -170,6 +211,7 @@ interface dnb_axi_mem (
         b.resp       = RESP_OKAY;
         b.data.delete();
         for (int n = 0; n <= int'(arlen); n++) b.data.push_back(store.read_word(araddr + 40'(8 * n)));
+        store.note_read(araddr);
         read_queue.push_back(b);
         store.ar_log.push_back(b);
       end

@@ -67,6 +67,7 @@ package dnb_tb_pkg;
       input int vlan_id, input int vlan_pri, output int profile, output int hit,
       output int rule_id, output int action, output int error);
   import "DPI-C" function void dnb_model_re_buffer(input int index, input bit [63:0] word);
+  import "DPI-C" function void dnb_model_re_buffer_second(input int index, input bit [63:0] word);
   import "DPI-C" function void dnb_model_rule_table_fault(input int rule_id, input int on);
   import "DPI-C" function void dnb_model_code_entry_fault(input int field, input int layer,
                                                           input int slot, input int on);
@@ -1377,6 +1378,7 @@ package dnb_tb_pkg;
       cpl_writes = 0;
       mem.ar_log.delete();
       mem.done_log.delete();
+      mem.rewrites.delete();
       usable = 1'b0;
       buffer_first.delete();
       buffer_last.delete();
@@ -1520,15 +1522,24 @@ package dnb_tb_pkg;
     endfunction
 
     // The buffer image that the model checks a REENCODE against, read back
-    // from memory, which must not change until the completion
+    // from memory. A word that the memory rewrote after a read goes to the
+    // model as the first read saw it and as the second read sees it.
     function void model_buffer(dnb_record_t rec);
       bit [39:0] base;
       int list_len;
       base = rec[DNB_CMDF_RE_BUF+:DNB_RE_BUF_W];
       list_len = int'(rec[DNB_CMDF_RE_LIST_LEN+:DNB_RE_LIST_LEN_W]);
       if (list_len > DNB_ENTRIES) list_len = DNB_ENTRIES;
-      for (int i = 0; i < 128 + 4 * list_len; i++)
-        dnb_model_re_buffer(i, mem.read_word(base + 40'(8 * i)));
+      for (int i = 0; i < 128 + 4 * list_len; i++) begin
+        bit [39:0] addr;
+        addr = base + 40'(8 * i);
+        if (mem.first_word.exists(addr)) begin
+          dnb_model_re_buffer(i, mem.first_word[addr]);
+          dnb_model_re_buffer_second(i, mem.read_word(addr));
+        end else begin
+          dnb_model_re_buffer(i, mem.read_word(addr));
+        end
+      end
     endfunction
 
     function bit later_reencode(int cmd);
@@ -1680,6 +1691,13 @@ package dnb_tb_pkg;
         if (32'(c.moves) > overlap[cmd])
           error($sformatf("%s: status %0d with %0d moves, %0d entries overlap", who, c.status,
                           c.moves, overlap[cmd]));
+      end else if (opcode == DNB_CMD_REENCODE && c.status == status && 32'(c.reason) == reason &&
+                   status == DNB_CS_MALFORMED && reason == DNB_CR_LIST_CHANGED) begin
+        // Refused after entries were placed, so the moves made are reported
+        if (c.entries != 0) error($sformatf("%s: LIST_CHANGED with ENTRIES %0d", who, c.entries));
+        if (32'(c.moves) > overlap[cmd])
+          error($sformatf("%s: LIST_CHANGED with %0d moves, %0d entries overlap", who, c.moves,
+                          overlap[cmd]));
       end else if (c.status == DNB_CS_NO_SLOT && status == DNB_CS_NO_SLOT) begin
         no_slot++;
         if (c.entries != 0) error($sformatf("%s: NO_SLOT with ENTRIES %0d", who, c.entries));

@@ -1445,3 +1445,155 @@ task automatic test_reencode_exclusion();
   sb.settle();
   rules_report("reencode_exclusion");
 endtask
+
+// =============================================================================
+// reencode_list_changed
+// =============================================================================
+// A REENCODE whose list word at entry_index, word_index is replaced by the
+// memory once the checks have read its record, so that step 4 reads the new
+// word. The list as first written must be one that the model accepts, and
+// the model then sees both reads.
+task automatic rve_rewritten(rve_tables_t t, rve_entry_t list[$], int entry_index, int word_index,
+                            bit [63:0] word, bit [3:0] status, bit [7:0] reason, string what,
+                            output dnb_cpl_t c, output bit flipped);
+  bit [39:0] addr;
+  bit [39:0] word_addr;
+  dnb_record_t rec;
+  bit phase_before;
+  int done_before;
+  int cmd;
+  rve_phase(phase_before);
+  rve_write_buffer(t, list, addr);
+  word_addr = addr + 40'(RVE_TABLE_BYTES + RVE_ENTRY_BYTES * entry_index + 8 * word_index);
+  rec = rve_record(addr, t, list.size());
+  rve_model_agrees(rec, DNB_CS_OK, DNB_CR_NONE, {what, ", list as first written"});
+  done_before = axi.store.rewrites_done;
+  axi.store.add_rewrite({word_addr[39:7], 7'd0}, 1, word_addr, word);
+  ring.post(rec, cmd);
+  rve_take(cmd, phase_before, c, flipped);
+  check(axi.store.rewrites_done == done_before + 1,
+        {what, ": the list word was rewritten between the two reads"});
+  check(ring.model_status[cmd] == int'(status), $sformatf(
+        "%s: the model gives status %0d for both reads, the test expects %0d", what,
+        ring.model_status[cmd], status));
+  rve_expect(c, status, reason, what);
+endtask
+
+// A list changed between its two reads is refused with LIST_CHANGED and
+// rolled back, whether the change is found by the CRC after the last PLACE
+// or at an entry that names a rule the checks did not list. A rewrite that
+// leaves the listed bytes as they were is no change.
+task automatic test_reencode_list_changed();
+  dnb_stimulus stim;
+  rve_tables_t t;
+  dnb_rule_t rules[$];
+  dnb_rule_t updated[$];
+  dnb_rule_t other;
+  dnb_rule_t all[$];
+  rve_entry_t list[$];
+  dnb_cpl_t c;
+  bit flipped;
+  int cmd;
+
+  stim = new();
+  shuffle_rule_ids();
+  rve_setup(stim, 16'hf005);
+  rve_error_rules(rules);
+  other = rve_rule(DNB_PROF_IPV4, 30, take_rule_id(), 50);
+  other.src_lo = 16'd7;
+  other.src_hi = 16'd9;
+  rules_command(DNB_CMD_INSERT, other, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "rule left out of every list");
+  all = rules;
+  all.push_back(other);
+
+  // B's destination turned RANGE over its new bounds, found by the CRC after
+  // the last PLACE
+  t = rve_error_tables(rve_active, 500);
+  rve_error_list(t, rules, list, updated);
+  rve_rewritten(t, list, 1, 2, port_field_word(DNB_PM_RANGE, 16'(t.lo[3][1]), 16'(t.hi[3][1]),
+                                               1'b0, 7'd0), DNB_CS_MALFORMED,
+               DNB_CR_LIST_CHANGED, "B's field rewritten", c, flipped);
+  check(!flipped, "STATUS.PHASE unchanged after B's field was rewritten");
+  check(c.entries == 0, $sformatf("ENTRIES %0d after B's field was rewritten", c.entries));
+  rve_idle = t;
+  rve_idle_known = 1'b1;
+  rve_expect_banks("after B's field was rewritten");
+  rve_expect_rows(8'hc3, all, "rolled back after B's field was rewritten");
+
+  // The last entry, alone in the second record, turned into a rule that the
+  // checks did not list, found before its PLACE
+  rve_rewritten(t, list, 4, 0, 64'(other.rule_id), DNB_CS_MALFORMED, DNB_CR_LIST_CHANGED,
+               "last entry renamed to an unlisted rule", c, flipped);
+  check(!flipped, "STATUS.PHASE unchanged after the last entry was renamed");
+  rve_expect_banks("after the last entry was renamed");
+  rve_expect_rows(8'hc3, all, "rolled back after the last entry was renamed");
+
+  // The first entry renamed to the second one's rule, found at the second
+  // entry, which names a rule placed already
+  rve_rewritten(t, list, 0, 0, 64'(rules[1].rule_id), DNB_CS_MALFORMED, DNB_CR_LIST_CHANGED,
+               "first entry renamed to the second one's rule", c, flipped);
+  check(!flipped, "STATUS.PHASE unchanged after the first entry was renamed");
+  rve_expect_rows(8'hc3, all, "rolled back after the first entry was renamed");
+
+  // The same command unchanged
+  rve_accepted(t, list, "REENCODE after the changed lists", c);
+  rve_known(updated);
+  rules = updated;
+  all = rules;
+  all.push_back(other);
+  rve_expect_rows(8'hc3, all, "after the REENCODE that followed the changed lists");
+
+  // A word rewritten with its own value
+  t = rve_error_tables(rve_active, 600);
+  rve_error_list(t, rules, list, updated);
+  rve_rewritten(t, list, 2, 1, list[2][64+:64], DNB_CS_OK, DNB_CR_NONE,
+               "a word rewritten with its own value", c, flipped);
+  check(flipped, "STATUS.PHASE toggled after a word was rewritten with its own value");
+  if (flipped) begin
+    rve_idle = rve_active;
+    rve_idle_known = 1'b1;
+    rve_active = t;
+    rve_known(updated);
+    rules = updated;
+  end
+  rve_expect_banks("after a word was rewritten with its own value");
+  all = rules;
+  all.push_back(other);
+  rve_expect_rows(8'hc3, all, "after a word was rewritten with its own value");
+
+  // An entry past LIST_LEN in the last record, which is not part of the list
+  t = rve_error_tables(rve_active, 700);
+  rve_error_list(t, rules, list, updated);
+  rve_rewritten(t, list, 6, 0, 64'(other.rule_id), DNB_CS_OK, DNB_CR_NONE,
+               "an entry past LIST_LEN rewritten", c, flipped);
+  check(flipped, "STATUS.PHASE toggled after an entry past LIST_LEN was rewritten");
+  if (flipped) begin
+    rve_idle = rve_active;
+    rve_idle_known = 1'b1;
+    rve_active = t;
+    rve_known(updated);
+    rules = updated;
+  end
+  rve_expect_banks("after an entry past LIST_LEN was rewritten");
+  all = rules;
+  all.push_back(other);
+  rve_expect_rows(8'hc3, all, "after an entry past LIST_LEN was rewritten");
+
+  // Rule commands against the rule table that the refusals left
+  rules_command(DNB_CMD_INSERT, rules[1], cmd);
+  rules_expect(cmd, DNB_CS_EXISTS, DNB_CR_NONE, "INSERT of a listed rule ID");
+  foreach (all[i]) begin
+    rules_command(DNB_CMD_DELETE, all[i], cmd);
+    rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, $sformatf("DELETE of rule %0d", all[i].rule_id));
+    rules_known.delete(int'(all[i].rule_id));
+  end
+  rules_command(DNB_CMD_INSERT, rules[0], cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of A again");
+  rve_expect_rows(8'hc3, all, "after the DELETEs and the INSERT");
+  ring.check_cpl_prod();
+  rules_traffic_stop();
+  sb.settle();
+  rules_report("reencode_list_changed");
+  $display("reencode_list_changed: %0d list words rewritten between reads", axi.store.rewrites_done);
+endtask
