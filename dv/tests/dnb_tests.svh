@@ -120,6 +120,7 @@ task automatic run_test(string name, output bit found);
     "reencode_reset":         test_reencode_reset();
     "reencode_exclusion":     test_reencode_exclusion();
     "reencode_list_changed":  test_reencode_list_changed();
+    "reencode_check_order":   test_reencode_check_order();
 `endif
 `ifdef DNB_TESTS_SCRUB2
     "scrub_races":            test_scrub_races();

@@ -270,7 +270,10 @@ function automatic dnb_reencode_plan re_make_plan(dnb_stimulus stim, int new_ran
   end
   re_layering(plan, extra_lo, extra_hi);
 
-  // Required rules by the model, from the new tables and their counts
+  // Required rules by the model, from the new tables and their counts. The
+  // model reads the tables from its buffer image, which still holds the
+  // previous plan's until this one is given to it.
+  re_model_buffer(plan);
   required_count = dnb_model_re_required(plan.record(), required);
   for (int i = 0; i < required_count; i++) must[required[i]] = 1'b1;
 
@@ -335,11 +338,8 @@ function automatic void re_accept(dnb_reencode_plan plan, int cmd);
   re_active = plan;
 endfunction
 
-// Status of the model for a plan before it is posted, from its buffer image
-function automatic int re_model_status(dnb_reencode_plan plan, output int reason);
-  int entries;
-  dnb_record_t rec;
-  rec = plan.record();
+// Buffer image of a plan into the model
+function automatic void re_model_buffer(dnb_reencode_plan plan);
   for (int t = 0; t < 4; t++)
     for (int j = 0; j < DNB_SLOTS; j += 2)
       dnb_model_re_buffer(32 * t + j / 2, {16'(plan.hi[t][j+1]), 16'(plan.lo[t][j+1]),
@@ -350,7 +350,13 @@ function automatic int re_model_status(dnb_reencode_plan plan, output int reason
     dnb_model_re_buffer(128 + 4 * i + 2, plan.list_dst[i]);
     dnb_model_re_buffer(128 + 4 * i + 3, 64'h0);
   end
-  return dnb_model_reencode_check(rec, reason, entries);
+endfunction
+
+// Status of the model for a plan before it is posted, from its buffer image
+function automatic int re_model_status(dnb_reencode_plan plan, output int reason);
+  int entries;
+  re_model_buffer(plan);
+  return dnb_model_reencode_check(plan.record(), reason, entries);
 endfunction
 
 // Counts of every live rule, read without CLEAR
@@ -460,11 +466,16 @@ task automatic test_reencode_random();
 
     // A refused variant first: a required rule left out, a repeat, an
     // unknown rule ID, or a listed rule given 900 entries, more than any
-    // profile has free rows
-    if (stim.chance(60) && plan.list_id.size() > 0) begin
+    // profile has free rows. Each variant is made from a plan that the model
+    // accepts, so that the refusal is the one that the variant builds.
+    if (stim.chance(60) && plan.list_id.size() > 0 && status == DNB_CS_OK) begin
       dnb_reencode_plan bad;
       int kind;
       int unknown;
+      int bad_status;
+      int bad_reason;
+      int want_status;
+      int want_reason;
       bad = plan.copy();
       kind = variants % 4;
       variants++;
@@ -493,14 +504,17 @@ task automatic test_reencode_random();
         bad.list_dst[0] = port_field_word(DNB_PM_RANGE, 16'd1, 16'd65534, 1'b0, '0);
       end
       bad.buf_addr = re_buffer_address(bad.bytes());
+      bad_status = re_model_status(bad, bad_reason);
+      want_status = kind == 3 ? DNB_CS_TABLE_FULL : DNB_CS_MALFORMED;
+      want_reason = kind == 3 ? DNB_CR_NONE : kind == 0 ? DNB_CR_LIST_MISSING :
+          kind == 1 ? DNB_CR_LIST_REPEAT : DNB_CR_LIST_UNKNOWN;
+      check(bad_status == want_status && bad_reason == want_reason,
+            $sformatf("round %0d variant %0d: model status %0d reason %0d, the variant is built for %0d reason %0d",
+                      round, kind, bad_status, bad_reason, want_status, want_reason));
       ring.post_reencode(bad, cmd);
       ring.collect(cmd + 1);
-      if (kind == 3)
-        rules_expect(cmd, DNB_CS_TABLE_FULL, DNB_CR_NONE, $sformatf("round %0d refused variant %0d", round, kind));
-      else
-        rules_expect(cmd, DNB_CS_MALFORMED,
-                     kind == 0 ? DNB_CR_LIST_MISSING : kind == 1 ? DNB_CR_LIST_REPEAT : DNB_CR_LIST_UNKNOWN,
-                     $sformatf("round %0d refused variant %0d", round, kind));
+      rules_expect(cmd, 4'(bad_status), 8'(bad_reason),
+                   $sformatf("round %0d refused variant %0d", round, kind));
     end
 
     if (quiet) begin

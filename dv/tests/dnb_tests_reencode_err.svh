@@ -1597,3 +1597,82 @@ task automatic test_reencode_list_changed();
   rules_report("reencode_list_changed");
   $display("reencode_list_changed: %0d list words rewritten between reads", axi.store.rewrites_done);
 endtask
+
+// =============================================================================
+// reencode_check_order
+// =============================================================================
+// A changed coded rule A left out of a list whose one entry gives rule B
+// two fields of [1, 65534], 900 entries, more than its profile's free rows.
+// Check 10 comes before check 11, so the command is refused with
+// LIST_MISSING. With A listed it is refused with TABLE_FULL, and with B's
+// fields small it is accepted.
+task automatic test_reencode_check_order();
+  dnb_stimulus stim;
+  rve_tables_t t;
+  dnb_rule_t a;
+  dnb_rule_t b;
+  rve_entry_t a_new;
+  rve_entry_t b_big;
+  rve_entry_t b_small;
+  dnb_record_t rec;
+  dnb_cpl_t c;
+  bit [39:0] addr;
+  int required[1024];
+  int needed;
+  int cmd;
+
+  stim = new();
+  shuffle_rule_ids();
+  rve_setup(stim, 16'hf005);
+  a = rve_rule(DNB_PROF_IPV4, 4, take_rule_id(), 6);
+  rve_code_rule_field(a, rve_active, 0, 1);
+  b = rve_rule(DNB_PROF_IPV4, 5, take_rule_id(), 17);
+  b.src_lo = 16'd100;
+  b.src_hi = 16'd200;
+  rules_command(DNB_CMD_INSERT, a, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "coded rule A");
+  rules_command(DNB_CMD_INSERT, b, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "RANGE rule B");
+  check(dnb_model_free_rows(DNB_PROF_IPV4) < 900, $sformatf(
+        "%0d free IPv4 rows, fewer than 900 intended", dnb_model_free_rows(DNB_PROF_IPV4)));
+
+  // A's slot widens, so A must be listed. The model takes the tables from
+  // the buffer image that it was last given.
+  t = rve_active;
+  t.hi[0][1] = 5000;
+  a_new = rve_entry(int'(a.rule_id), rve_coded(t, 0, 1),
+                   rule_port_field(a.dst_lo, a.dst_hi, a.dst_layer, a.dst_code));
+  b_big = rve_entry(int'(b.rule_id), port_field_word(DNB_PM_RANGE, 16'd1, 16'd65534, 1'b0, 7'd0),
+                   port_field_word(DNB_PM_RANGE, 16'd1, 16'd65534, 1'b0, 7'd0));
+  b_small = rve_entry(int'(b.rule_id), port_field_word(DNB_PM_RANGE, 16'd1, 16'd6, 1'b0, 7'd0),
+                     64'h0);
+  rve_write_buffer(rve_active, '{b_big}, addr);
+  rec = rve_record(addr, rve_active, 1);
+  ring.model_buffer(rec);
+  needed = dnb_model_re_required(rec, required);
+  check(needed == 0, $sformatf("%0d rules must be listed under the active tables, none expected",
+                               needed));
+  rve_write_buffer(t, '{b_big}, addr);
+  rec = rve_record(addr, t, 1);
+  ring.model_buffer(rec);
+  needed = dnb_model_re_required(rec, required);
+  check(needed == 1 && required[0] == int'(a.rule_id), $sformatf(
+        "%0d rules must be listed under the new tables, the first %0d, expected rule %0d only",
+        needed, required[0], a.rule_id));
+
+  rve_refused(t, '{b_big}, '0, -1, DNB_CS_MALFORMED, DNB_CR_LIST_MISSING, 1'b1,
+             "A left out and B given 900 entries");
+  rve_expect_rows(8'h03, '{a, b}, "after LIST_MISSING");
+  rve_refused(t, '{b_big, a_new}, '0, -1, DNB_CS_TABLE_FULL, DNB_CR_NONE, 1'b1,
+             "A listed and B given 900 entries");
+  rve_expect_rows(8'h03, '{a, b}, "after TABLE_FULL");
+  rve_accepted(t, '{b_small, a_new}, "A listed and B given [1, 6]", c);
+  rve_code_rule_field(a, t, 0, 1);
+  b.src_lo = 16'd1;
+  b.src_hi = 16'd6;
+  rve_known('{a, b});
+  rve_expect_rows(8'h03, '{a, b}, "after the accepted REENCODE");
+  rules_traffic_stop();
+  sb.settle();
+  rules_report("reencode_check_order");
+endtask
