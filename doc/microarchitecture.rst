@@ -699,6 +699,16 @@ that flags a double-bit error ends the command with UNCORRECTABLE before
 anything is placed (Danube-ACL Rule Management Specification, section 4.4,
 rule 8).
 
+The list is read twice, and the second read is checked against the first
+(Danube-ACL Interface Specification, section 8.7, check 15). ``dnb_rs_list``
+keeps one CRC-32 register for each read. The state that starts the checks
+of an entry and the state that starts its PLACE each fold the 256 bits of
+the entry into their register in one cycle, through an XOR tree unrolled
+from the bit-serial form. ``dnb_rs_place`` spends one cycle before each
+PLACE on the entry's bits in ``listed`` and ``placed``, and compares the two
+registers after the last PLACE, before it hands the command over for the
+flip.
+
 The sequencer is built from the modules below. ``dnb_rs_seq`` wires them
 and multiplexes the engine port and the vector walk, which the two control
 modules never use at the same time.
@@ -707,7 +717,7 @@ modules never use at the same time.
    :header: Module, Contents
 
    ``dnb_rs_place``, "Steps 1 to 4: command intake, buffer reads, table load, list checks, check of unlisted rules, free check and one PLACE per list entry"
-   ``dnb_rs_list``, "Buffer record register, table slot and list entry fields, rule table word, expansion count and per-profile sums, code table port address and compares"
+   ``dnb_rs_list``, "Buffer record register, table slot and list entry fields, rule table word, expansion count and per-profile sums, code table port address and compares, CRC of each list read"
    ``dnb_rs_check``, "Record, slot order and port field checks, combinational"
    ``dnb_rs_finish``, "Steps 5 and 6, rollback passes, drain counter and completion"
    ``dnb_rs_vec``, "The five rule vectors and their walk encoder"

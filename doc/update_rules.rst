@@ -335,7 +335,10 @@ one that fails ends the command with its status.
    order. PLACE pins the rule's entries to the active phase, writes the new
    entries under the opposite phase and the rule's other version, copies
    the action word, writes the pending fields of the rule table word and
-   commits the new version.
+   commits the new version. Before its PLACE each entry's rule must be
+   marked in ``listed`` and not in ``placed``, and after the last PLACE the
+   CRC-32 of the list entries read in this step must equal that of step 2.
+   Either failure ends the command with LIST_CHANGED (design rule 9).
 5. The flip is requested from the range encoder, which checks the idle bank
    first. The sequencer then waits 16 cycles (DNB_DRAIN_CYCLES), so that
    every key of the old phase has left the lookup pipeline.
@@ -408,6 +411,15 @@ listed below.
    Specification, section 4.6). A read
    that ignored the flag would turn one upset of an active entry into a
    LIST_MISSING refusal of a correct list.
+9. Step 4 issues a PLACE only for a rule that step 2 marked in ``listed``
+   and that is not yet in ``placed``. The rollback of rule 6 finds new
+   entries only through ``committed`` and ``placed`` and the versions in
+   ``version``, which step 2 sets for listed rules alone. A PLACE of a rule
+   that a changed list named in step 4 only would leave its new entries
+   pinned to the opposite phase after the rollback, where the next flip
+   would make them visible. The CRC compare after the last PLACE then finds
+   every other change within 32 consecutive bits, and a rule placed from a
+   changed field is removed by the same rollback.
 
 5 Counters of a Deleted Rule
 ============================

@@ -97,8 +97,11 @@ The memory model offers each ready and each response valid in a set share
 of cycles and can stall every channel for up to a set number of cycles. It
 answers a chosen burst with SLVERR or DECERR, on one random beat of a read
 burst or on the B response of a write burst, and a failed write leaves the
-memory unchanged. Its assertions check the manager side of the port, as
-listed below.
+memory unchanged. It can also rewrite a word once a set number of read
+bursts at a watched address have taken their data, as a host would that
+changes a buffer between two reads. The ring host then gives the model
+that word both as the first read saw it and as later reads see it. Its
+assertions check the manager side of the port, as listed below.
 
 .. csv-table::
    :header: Assertion, Rule
@@ -148,7 +151,13 @@ against its own model of the Danube-ACL Interface Specification, section
 every MALFORMED reason, UNCORRECTABLE on check 4 and in the sweep,
 TABLE_FULL, NO_SLOT on the second rule with its rollback, a hard fault,
 BUS_ERROR on a table, check and placement read, a failed flip, uncorrectable
-words after the flip and a reset in mid sequence. Its code table model marks
+words after the flip and a reset in mid sequence. Its read port model can
+return a changed list record from the second read on. A field changed, an
+entry renamed to an unlisted rule, to an already placed rule or on the first
+entry, two entries swapped, E3 set and one bit of the second list record
+changed must each end in LIST_CHANGED with the rollback of what was placed.
+A record rewritten with its own bytes, and an entry past LIST_LEN
+changed, must leave the command OK. Its code table model marks
 entries whose table copy reads back with a flipped bit and a parity error,
 and entries whose backing copy has a double-bit error. Such entries are read
 by check 9 in the idle bank and by check 10 in both banks, alone, in pairs
@@ -322,9 +331,11 @@ reference as in scrub_sram. Every test below passes on its seed in
    reencode_axi_error, "(R3, R12) An error response on the second read of the second list record, while entries are written: the rings halt with RING_ERR_INFO CHANNEL 2, the command's index and the burst address, the phase is unchanged, nothing completes while halted, and after RESTART the completion is BUS_ERROR with every rule in its old rows, unpinned. An error response on the completion write of the next REENCODE: the rings halt with CHANNEL 1, STATUS.PHASE has toggled, no buffer read follows the first STATUS poll that shows the flip, and after RESTART the completion is written with OK. A DELETE of each listed rule then leaves no row. A buffer read issued between the flip and the poll that sees it is not caught."
    reencode_uncorrectable, "A double-bit upset of the rule table word of a listed rule before the command gives UNCORRECTABLE from check 4 with nothing changed. The same upset forced at the second read of the first list record, with the rule last in the list, gives UNCORRECTABLE from check 14 with the earlier rules rolled back and the phase unchanged. Once the word is restored the command is accepted. The test assumes that the sequencer reads the word again in step 4."
    reencode_reset, "Reset at a random time after the first buffer read of a REENCODE with a 30-entry rule, under traffic. Outputs stay quiet, a STATUS read started in the first cycle after the reset reads phase 0, a key held through the sweep is accepted on the first edge of key_ready, an ID read in the first cycle after the sweep completes in two cycles, and both code banks read invalid. The rule and the same REENCODE then succeed."
-   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. At least half of the accepted plans must complete OK. Listed as a known issue, because every REENCODE ends in NO_SLOT (Danube-ACL Rule Management Specification, section 3)."
+   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, an unknown rule, too few free rows) taking turns, each made from a plan that the model accepts and expected as the model gives it, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. At least half of the accepted plans must complete OK. Listed as a known issue, because on seed 1 three rounds draw only plans whose IPv6 rules need more row pairs than are free (TABLE_FULL) and on seed 2 three REENCODE commands end in NO_SLOT (Danube-ACL Rule Management Specification, section 3)."
    reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table. Listed as a known issue for the same NO_SLOT as reencode_random."
    review_r4, "(R4) A REENCODE of two coded rules whose other action version holds a stale word left by an earlier MODIFY. Every hit after the flip must return the rule's own action, and the action word of the new version must read back as the rule's action."
+   reencode_list_changed, "(Interface Specification, section 8.7, check 15) Five listed rules in two list records, and a sixth rule that is never listed. The memory rewrites one list word right after the checks have read its record: the destination field of the second entry turned RANGE, which the CRC finds after the last PLACE, the last entry renamed to the unlisted rule and the first entry renamed to the second entry's rule, both found before the PLACE of the entry. Each must end in MALFORMED LIST_CHANGED with ENTRIES 0, MOVES within the model's bound, STATUS.PHASE unchanged, the new tables in the idle bank, every result equal to the old table and every rule in its old rows, unpinned. The unchanged command is then accepted, and so are a command whose word is rewritten with its own value and one whose entry past LIST_LEN is rewritten. An INSERT of a listed rule ID is EXISTS, and a DELETE of every rule and an INSERT then complete as the model gives."
+   reencode_check_order, "(Interface Specification, section 8.7, checks 10 and 11) The coded rule A changes and is left out of a list whose only entry gives rule B two fields of [1, 65534], 900 entries, with 256 IPv4 rows. The model, given the new tables, must require A alone, and none under the active tables. The command must end in MALFORMED LIST_MISSING, and with A listed in TABLE_FULL, each with no row or phase changed. With B given [1, 6] it is accepted."
    reencode_exclusion, "CODE_CMD writes (table write and active bank read) and a PHASE_CTRL flip during a REENCODE are refused with PSLVERR, first with CTRL.PAUSE clear and then with it set, when STATUS.PAUSED must stay clear until the command completes. The command then completes with OK after one flip and the refused writes, and PAUSED sets once it has ended."
 
 2.4 Scrubber races, broadcast slots and scrub at load
@@ -420,6 +431,7 @@ The cover points of this release's own features are listed below.
    "A command whose MOVE operations are seen on ms_ta_op (moves_probed)", move_limit
    "Each MALFORMED reason of the command checks", cmd_checks
    "Each MALFORMED reason of the REENCODE checks", reencode_malformed
+   "A REENCODE list changed between its two reads (c_list_changed)", reencode_list_changed
    "A completion written into a wrapped ring with the phase tag toggled", ring_wrap
    "RING_STATUS.CPL_WAIT set by an unconsumed completion ring", ring_wrap
    "An error response on a fetch and on a completion write", ring_errors
