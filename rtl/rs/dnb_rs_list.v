@@ -72,6 +72,7 @@ module dnb_rs_list (
   localparam FREE_W = 11;
   localparam SLOT_IN_RECORD_W = 5;
   localparam [31:0] CRC_POLY = 32'hEDB8_8320;
+  localparam CRC_IN_W = 32 + DNB_RE_ENTRY_W;
 
   // ===========================================================================
   // Ports
@@ -292,19 +293,41 @@ module dnb_rs_list (
   // List CRC
   // ===========================================================================
 
-  // CRC-32 of IEEE 802.3, reflected, one list entry per step. The loop
-  // unrolls into an XOR tree of the entry bits.
+  // CRC-32 of IEEE 802.3, reflected, one list entry per step. The taps of
+  // each CRC bit over {entry, CRC} are worked out at elaboration from the
+  // bit-serial form, so that each bit is one balanced XOR. The serial loop
+  // itself left a chain of about 100 gates after synthesis.
+  function [32*CRC_IN_W-1:0] crc_taps;
+    input [31:0] poly;
+    integer in_bit;
+    integer data_bit;
+    integer out_bit;
+    reg [CRC_IN_W-1:0] one_hot;
+    reg [31:0] crc;
+    begin
+      for (in_bit = 0; in_bit < CRC_IN_W; in_bit = in_bit + 1) begin
+        one_hot = {{(CRC_IN_W - 1) {1'b0}}, 1'b1} << in_bit;
+        crc = one_hot[31:0];
+        for (data_bit = 0; data_bit < DNB_RE_ENTRY_W; data_bit = data_bit + 1) begin
+          crc = {1'b0, crc[31:1]} ^ ({32{crc[0] ^ one_hot[32+data_bit]}} & poly);
+        end
+        for (out_bit = 0; out_bit < 32; out_bit = out_bit + 1) begin
+          crc_taps[out_bit*CRC_IN_W+in_bit] = crc[out_bit];
+        end
+      end
+    end
+  endfunction
+
+  localparam [32*CRC_IN_W-1:0] CRC_TAPS = crc_taps(CRC_POLY);
+
   function [31:0] list_crc;
     input [31:0] crc;
     input [DNB_RE_ENTRY_W-1:0] data;
-    integer bit_index;
-    reg [31:0] next;
+    integer out_bit;
     begin
-      next = crc;
-      for (bit_index = 0; bit_index < DNB_RE_ENTRY_W; bit_index = bit_index + 1) begin
-        next = {1'b0, next[31:1]} ^ ({32{next[0] ^ data[bit_index]}} & CRC_POLY);
+      for (out_bit = 0; out_bit < 32; out_bit = out_bit + 1) begin
+        list_crc[out_bit] = ^({data, crc} & CRC_TAPS[out_bit*CRC_IN_W+:CRC_IN_W]);
       end
-      list_crc = next;
     end
   endfunction
 
