@@ -1536,6 +1536,15 @@ task automatic test_reencode_list_changed();
   check(!flipped, "STATUS.PHASE unchanged after the first entry was renamed");
   rve_expect_rows(8'hc3, all, "rolled back after the first entry was renamed");
 
+  // B's destination rewritten as a RANGE with LO above HI, which the checks
+  // would refuse. The engine places what it makes of it, pinned to the idle
+  // phase, and the CRC compare refuses the command.
+  rve_rewritten(t, list, 1, 2, port_field_word(DNB_PM_RANGE, 16'd9, 16'd8, 1'b0, 7'd0),
+               DNB_CS_MALFORMED, DNB_CR_LIST_CHANGED, "B's field rewritten with LO above HI", c,
+               flipped);
+  check(!flipped, "STATUS.PHASE unchanged after B's field was rewritten with LO above HI");
+  rve_expect_rows(8'hc3, all, "rolled back after B's field was rewritten with LO above HI");
+
   // The same command unchanged
   rve_accepted(t, list, "REENCODE after the changed lists", c);
   rve_known(updated);
