@@ -1094,7 +1094,9 @@ step 4 named, or the command ends at that entry, before its PLACE. Entries
 past LIST_LEN in the last list record are not covered, and a write that
 leaves the listed bytes as they were is not a change. A change that leaves
 the CRC equal is not found. Every change within 32 consecutive bits of the
-list is found.
+list is found. An entry of a listed rule is placed with the fields that step
+4 reads, which checks 7 to 9 have not seen, so a changed list can also end
+in NO_SLOT before the compare. It is rolled back in the same way.
 
 A failure of checks 12 to 15 comes after entries have been
 written. The command is then rolled back before the flip: the new entries
