@@ -1051,7 +1051,7 @@ lookup can see changes.
    12, "An entry cannot be placed (section 8.5)", NO_SLOT, 0
    13, "A buffer read before the flip ends with an error response", BUS_ERROR, 0
    14, "An uncorrectable word of a listed rule, or a parity error in the idle bank at the flip", UNCORRECTABLE, 0
-   15, "The list read in step 4 differs from the list read by checks 3 to 9", MALFORMED, "16 LIST_CHANGED"
+   15, "The list as read the second time differs from the list as read by checks 3 to 9", MALFORMED, "16 LIST_CHANGED"
 
 Checks 7 to 9 are those of INSERT in section 8.4 and give the same reasons in
 the same order.
@@ -1087,18 +1087,19 @@ and the flip check of check 14 follows that compare.
 
 Check 15 finds a list that the host changed between the two reads. The
 block takes the CRC-32 of IEEE 802.3 over the bytes of the LIST_LEN list
-entries in address order, once as checks 3 to 9 read them and once as step 4
-reads them, and compares the two after the last PLACE. In step 4 each entry
-must also name a rule that checks 3 to 9 listed and that no earlier entry of
-step 4 named, or the command ends at that entry, before its PLACE. Entries
+entries in address order, once as checks 3 to 9 read them and once as the
+second read returns them, and compares the two after the last PLACE. In the
+second read each entry must also name a rule that checks 3 to 9 listed and
+that no earlier entry of that read named, or the command ends at that entry,
+before its PLACE. Entries
 past LIST_LEN in the last list record are not covered, and a write that
 leaves the listed bytes as they were is not a change. A change that leaves
 the CRC equal is not found. Every change within 32 consecutive bits of the
-list is found. An entry of a listed rule is placed with the fields that step
-4 reads, which checks 7 to 9 have not seen, so a changed list can also end
+list is found. An entry of a listed rule is placed with the fields of the
+second read, which checks 7 to 9 have not seen, so a changed list can also end
 in NO_SLOT before the compare. It is rolled back in the same way.
 
-A failure of checks 12 to 15 comes after entries have been
+A failure of checks 12 to 15 can come after entries have been
 written. The command is then rolled back before the flip: the new entries
 are removed, the old entries match as before and the phase is unchanged. The
 completion reports ENTRIES as zero and MOVES as the moves made, which are
