@@ -294,27 +294,28 @@ module dnb_rs_list (
   // ===========================================================================
 
   // CRC-32 of IEEE 802.3, reflected, one list entry per step. The taps of
-  // each CRC bit over {entry, CRC} are worked out at elaboration from the
-  // bit-serial form, so that each bit is one balanced XOR. The serial loop
-  // itself left a chain of about 100 gates after synthesis.
+  // each CRC bit over {entry, CRC} are worked out at elaboration by running
+  // the bit-serial form on tap sets, so that each bit is one balanced XOR.
+  // The serial loop itself left a chain of about 100 gates after synthesis.
   function [32*CRC_IN_W-1:0] crc_taps;
     input [31:0] poly;
-    integer in_bit;
     integer data_bit;
     integer out_bit;
-    reg [CRC_IN_W-1:0] one_hot;
-    reg [31:0] crc;
+    reg [32*CRC_IN_W-1:0] taps;
+    reg [CRC_IN_W-1:0] feedback;
     begin
-      for (in_bit = 0; in_bit < CRC_IN_W; in_bit = in_bit + 1) begin
-        one_hot = {{(CRC_IN_W - 1) {1'b0}}, 1'b1} << in_bit;
-        crc = one_hot[31:0];
-        for (data_bit = 0; data_bit < DNB_RE_ENTRY_W; data_bit = data_bit + 1) begin
-          crc = {1'b0, crc[31:1]} ^ ({32{crc[0] ^ one_hot[32+data_bit]}} & poly);
-        end
-        for (out_bit = 0; out_bit < 32; out_bit = out_bit + 1) begin
-          crc_taps[out_bit*CRC_IN_W+in_bit] = crc[out_bit];
-        end
+      for (out_bit = 0; out_bit < 32; out_bit = out_bit + 1) begin
+        taps[out_bit*CRC_IN_W+:CRC_IN_W] = {{(CRC_IN_W - 1) {1'b0}}, 1'b1} << out_bit;
       end
+      for (data_bit = 0; data_bit < DNB_RE_ENTRY_W; data_bit = data_bit + 1) begin
+        feedback = taps[0+:CRC_IN_W] ^ ({{(CRC_IN_W - 1) {1'b0}}, 1'b1} << (32 + data_bit));
+        for (out_bit = 0; out_bit < 31; out_bit = out_bit + 1) begin
+          taps[out_bit*CRC_IN_W+:CRC_IN_W] = taps[(out_bit+1)*CRC_IN_W+:CRC_IN_W] ^
+              (feedback & {CRC_IN_W{poly[out_bit]}});
+        end
+        taps[31*CRC_IN_W+:CRC_IN_W] = feedback & {CRC_IN_W{poly[31]}};
+      end
+      crc_taps = taps;
     end
   endfunction
 
