@@ -703,8 +703,10 @@ The list is read twice, and the second read is checked against the first
 (Danube-ACL Interface Specification, section 8.7, check 15). ``dnb_rs_list``
 keeps one CRC-32 register for each read. The state that starts the checks
 of an entry and the state that starts its PLACE each fold the 256 bits of
-the entry into their register in one cycle, through an XOR tree unrolled
-from the bit-serial form. ``dnb_rs_place`` spends one cycle before each
+the entry into their register in one cycle. Each CRC bit is one XOR of the
+entry and CRC bits that feed it, and these taps are worked out at
+elaboration from the bit-serial form, which left a chain of about 100 gates
+when it was synthesized as written. ``dnb_rs_place`` spends one cycle before each
 PLACE on the entry's bits in ``listed`` and ``placed``, and compares the two
 registers after the last PLACE, before it hands the command over for the
 flip.
