@@ -30,8 +30,10 @@ module m81_miter (
     rt_ue_rdata,
     rt_ue_uncorrectable,
     rs_vec_listed_bit,
+    rs_vec_placed_bit,
     rs_walk_found,
-    rs_walk_index
+    rs_walk_index,
+    list_same
 );
 
   `include "dnb_params.vh"
@@ -67,8 +69,12 @@ module m81_miter (
   input wire [DNB_RT_DATA_W-1:0] rt_ue_rdata;
   input wire rt_ue_uncorrectable;
   input wire rs_vec_listed_bit;
+  input wire rs_vec_placed_bit;
   input wire rs_walk_found;
   input wire [DNB_RID_W-1:0] rs_walk_index;
+
+  // The compare of the two list CRCs, cut free by m81_miter.ys and shared
+  input wire list_same;
 
   wire gold_rs_hu_cmd_ready, gate_rs_hu_cmd_ready;
   wire gold_rs_hu_idle, gate_rs_hu_idle;
@@ -188,6 +194,7 @@ module m81_miter (
       .rt_ue_rdata                     (rt_ue_rdata),
       .rt_ue_uncorrectable             (rt_ue_uncorrectable),
       .rs_vec_listed_bit               (rs_vec_listed_bit),
+      .rs_vec_placed_bit               (rs_vec_placed_bit),
       .rs_walk_found                   (rs_walk_found),
       .rs_walk_index                   (rs_walk_index),
       .rs_hu_cmd_ready                 (gold_rs_hu_cmd_ready),
@@ -276,7 +283,8 @@ module m81_miter (
       .\u_list.layer_counts            (gold_r_list_layer_counts),
       .\u_list.rs_word_version         (gold_r_list_rs_word_version),
       .\u_list.rs_word_in_use          (gold_r_list_rs_word_in_use),
-      .\u_list.rs_word_uncorrectable   (gold_r_list_rs_word_uncorrectable)
+      .\u_list.rs_word_uncorrectable   (gold_r_list_rs_word_uncorrectable),
+      .list_same                       (list_same)
   );
 
   dnb_rs_place_gate gate (
@@ -307,6 +315,7 @@ module m81_miter (
       .rt_ue_rdata                     (rt_ue_rdata),
       .rt_ue_uncorrectable             (rt_ue_uncorrectable),
       .rs_vec_listed_bit               (rs_vec_listed_bit),
+      .rs_vec_placed_bit               (rs_vec_placed_bit),
       .rs_walk_found                   (rs_walk_found),
       .rs_walk_index                   (rs_walk_index),
       .rs_hu_cmd_ready                 (gate_rs_hu_cmd_ready),
@@ -395,7 +404,8 @@ module m81_miter (
       .\u_list.layer_counts            (gate_r_list_layer_counts),
       .\u_list.rs_word_version         (gate_r_list_rs_word_version),
       .\u_list.rs_word_in_use          (gate_r_list_rs_word_in_use),
-      .\u_list.rs_word_uncorrectable   (gate_r_list_rs_word_uncorrectable)
+      .\u_list.rs_word_uncorrectable   (gate_r_list_rs_word_uncorrectable),
+      .list_same                       (list_same)
   );
 
   // ===========================================================================
