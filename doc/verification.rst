@@ -841,6 +841,7 @@ The survivors are listed below.
    M27, "Proved at the ports of dnb_ms_sched at 2 banks of 4 rows (abc pdr): every output and register equal, and the source row equal in every MOVE. The premises that the host unit drives a zero source row and issues only NOP, WRITE and READ, and that the array, the scrubber's mirror and its row check read the source row only in a MOVE, are read from the RTL and not proved. The top has no size parameters, and a miter of the whole block at full size is out of reach"
    M35, "Proved equal at the ports of dnb_hc_counters by its miter (abc pdr)"
    M44, "Proved equal at the ports of dnb_hu_regs by its miter (abc pdr)"
+   M81, "Proved at the ports of dnb_rs_place by its miter (smtbmc k-induction at depth 2): every output and register equal, slot_index from the end of the first buffer read on. The compare of the two list CRCs is cut into an input that the miter drives alike in both copies. That they are alike, because both copies have the same CRC logic fed by registers that the invariant matches, is read from the RTL and not proved"
 
 No mutant is waived.
 
