@@ -332,7 +332,7 @@ reference as in scrub_sram. Every test below passes on its seed in
    reencode_uncorrectable, "A double-bit upset of the rule table word of a listed rule before the command gives UNCORRECTABLE from check 4 with nothing changed. The same upset forced at the second read of the first list record, with the rule last in the list, gives UNCORRECTABLE from check 14 with the earlier rules rolled back and the phase unchanged. Once the word is restored the command is accepted. The test assumes that the sequencer reads the word again in step 4."
    reencode_reset, "Reset at a random time after the first buffer read of a REENCODE with a 30-entry rule, under traffic. Outputs stay quiet, a STATUS read started in the first cycle after the reset reads phase 0, a key held through the sweep is accepted on the first edge of key_ready, an ID read in the first cycle after the sweep completes in two cycles, and both code banks read invalid. The rule and the same REENCODE then succeed."
    reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, an unknown rule, too few free rows) taking turns, each made from a plan that the model accepts and expected as the model gives it, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. At least half of the accepted plans must complete OK. Listed as a known issue, because on seed 1 three rounds draw only plans whose IPv6 rules need more row pairs than are free (TABLE_FULL) and on seed 2 three REENCODE commands end in NO_SLOT (Danube-ACL Rule Management Specification, section 3)."
-   reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table. Listed as a known issue for the same NO_SLOT as reencode_random."
+   reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table."
    review_r4, "(R4) A REENCODE of two coded rules whose other action version holds a stale word left by an earlier MODIFY. Every hit after the flip must return the rule's own action, and the action word of the new version must read back as the rule's action."
    reencode_list_changed, "(Interface Specification, section 8.7, check 15) Five listed rules in two list records, and a sixth rule that is never listed. The memory rewrites one list word right after the checks have read its record: the destination field of the second entry turned RANGE, which the CRC finds after the last PLACE, the last entry renamed to the unlisted rule and the first entry renamed to the second entry's rule, both found before the PLACE of the entry, and the destination field of the second entry turned into a RANGE with LO above HI, which the engine places unchecked before the CRC compare. Each must end in MALFORMED LIST_CHANGED with ENTRIES 0, MOVES within the model's bound, STATUS.PHASE unchanged, the new tables in the idle bank, every result equal to the old table and every rule in its old rows, unpinned. The unchanged command is then accepted, and so are a command whose word is rewritten with its own value and one whose entry past LIST_LEN is rewritten. An INSERT of a listed rule ID is EXISTS, and a DELETE of every rule and an INSERT then complete as the model gives."
    reencode_check_order, "(Interface Specification, section 8.7, checks 10 and 11) The coded rule A changes and is left out of a list whose only entry gives rule B two fields of [1, 65534], 900 entries, with 256 IPv4 rows. The model, given the new tables, must require A alone, and none under the active tables. The command must end in MALFORMED LIST_MISSING, and with A listed in TABLE_FULL, each with no row or phase changed. With B given [1, 6] it is accepted."
