@@ -3,6 +3,7 @@
 // =============================================================================
 dnb_ue_tree.v
 dnb_ue_find.v
+dnb_ue_near.v
 dnb_ue_expand.v
 dnb_ue_free.v
 dnb_ue_fields.v
@@ -10,6 +11,8 @@ dnb_ue_check.v
 dnb_ue_entry.v
 dnb_ue_bounds.v
 dnb_ue_chain.v
+dnb_ue_rank.v
+dnb_ue_sets.v
 dnb_ue_place.v
 dnb_ue_pin.v
 dnb_ue_engine.v

@@ -11,16 +11,16 @@ module dnb_ue_bounds #(
     input wire rst_n,
 
     // Profile and the rule whose rows are left out
-    input wire [               BANKS-1:0] bank_en_i,
-    input wire                            pair_i,
-    input wire [           RID_W-1:0] own_id_i,
+    input wire [BANKS-1:0] bank_en_i,
+    input wire             pair_i,
+    input wire [RID_W-1:0] own_id_i,
 
     // Array
-    input wire [       BANKS*ROWS-1:0] ovl_hit_i,
-    input wire [       BANKS*ROWS-1:0] ovl_prec_i,
-    input wire [       BANKS*ROWS-1:0] row_free_i,
+    input wire [      BANKS*ROWS-1:0] ovl_hit_i,
+    input wire [      BANKS*ROWS-1:0] ovl_prec_i,
+    input wire [      BANKS*ROWS-1:0] row_free_i,
     input wire [BANKS*ROWS*RID_W-1:0] row_rule_id_i,
-    input wire [       BANKS*ROWS-1:0] row_error_i,
+    input wire [      BANKS*ROWS-1:0] row_error_i,
 
     // Overlap result by position
     output wire [BANKS*ROWS-1:0] overlap_o,
@@ -29,12 +29,12 @@ module dnb_ue_bounds #(
     output wire [BANKS*ROWS-1:0] error_pos_o,
 
     // Rows strictly between the bounds
-    input  wire                            lower_valid_i,
-    input  wire [$clog2(BANKS*ROWS)-1:0]   lower_index_i,
-    input  wire                            upper_valid_i,
-    input  wire [$clog2(BANKS*ROWS)-1:0]   upper_index_i,
-    output wire [BANKS*ROWS-1:0]           above_o,
-    output wire [BANKS*ROWS-1:0]           below_o,
+    input  wire                          lower_valid_i,
+    input  wire [$clog2(BANKS*ROWS)-1:0] lower_index_i,
+    input  wire                          upper_valid_i,
+    input  wire [$clog2(BANKS*ROWS)-1:0] upper_index_i,
+    output wire [        BANKS*ROWS-1:0] above_o,
+    output wire [        BANKS*ROWS-1:0] below_o,
 
     // Boundary encoders
     input  wire [        BANKS*ROWS-1:0] first_vec_i,
@@ -47,23 +47,16 @@ module dnb_ue_bounds #(
     output wire [$clog2(BANKS*ROWS)-1:0] last_index_o,
     output wire                          last_movable_o,
 
-    // Profile ends, first and last position
-    output reg  [$clog2(BANKS*ROWS)-1:0] profile_first_o,
-    output reg  [$clog2(BANKS*ROWS)-1:0] profile_last_o,
+    // Rows that count towards the rank
+    output wire [BANKS*ROWS-1:0] count_o,
 
-    // Window encoders
-    input  wire                          window_en_i,
-    input  wire [$clog2(BANKS*ROWS)-1:0] start_index_i,
-    output wire                          win_start_found_o,
-    output wire [$clog2(BANKS*ROWS)-1:0] win_start_index_o,
-    output wire                          win_last_found_o,
-    output wire [$clog2(BANKS*ROWS)-1:0] win_last_index_o
+    // Free positions of the window and of the profile
+    output wire [BANKS*ROWS-1:0] window_o,
+    output wire [BANKS*ROWS-1:0] free_o
 );
 
   localparam ENTRIES = BANKS * ROWS;
   localparam ENTRY_AW = $clog2(ENTRIES);
-  localparam [31:0] ROWS_WORD = ROWS;
-  localparam [ENTRY_AW-1:0] BANK_STEP = ROWS_WORD[ENTRY_AW-1:0];
 
   // ===========================================================================
   // Row vectors
@@ -71,7 +64,6 @@ module dnb_ue_bounds #(
   wire [ENTRIES-1:0] scope;
   wire [ENTRIES-1:0] free_pos;
   wire [ENTRIES-1:0] own;
-  wire [ENTRIES-1:0] from_start;
 
   // A pair position is the even bank's row and needs both rows
   genvar r;
@@ -97,7 +89,6 @@ module dnb_ue_bounds #(
       // verilator lint_off CMPCONST
       assign above_o[r] = ~lower_valid_i | (INDEX > lower_index_i);
       assign below_o[r] = ~upper_valid_i | (INDEX < upper_index_i);
-      assign from_start[r] = (INDEX >= start_index_i);
       // verilator lint_on CMPCONST
       // verilator lint_on UNSIGNED
     end
@@ -106,31 +97,7 @@ module dnb_ue_bounds #(
   assign overlap_o      = ovl_hit_i & scope & ~own;
   assign overlap_prec_o = overlap_o & ovl_prec_i;
   assign overlap_foll_o = overlap_o & ~ovl_prec_i;
-
-  // ===========================================================================
-  // Profile ends
-  // ===========================================================================
-  // A bank belongs to the profile when its first row is in scope.
-  reg [ENTRY_AW-1:0] bank_base;
-  reg bank_seen;
-  integer bank;
-
-  always @(*) begin
-    profile_first_o = {ENTRY_AW{1'b0}};
-    profile_last_o  = {ENTRY_AW{1'b0}};
-    bank_base       = {ENTRY_AW{1'b0}};
-    bank_seen       = 1'b0;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (scope[bank*ROWS]) begin
-        if (!bank_seen) begin
-          profile_first_o = bank_base;
-        end
-        profile_last_o = bank_base + (BANK_STEP - {{(ENTRY_AW - 1) {1'b0}}, 1'b1});
-        bank_seen      = 1'b1;
-      end
-      bank_base = bank_base + BANK_STEP;
-    end
-  end
+  assign count_o        = scope & ~free_pos & ~own & ovl_prec_i;
 
   // ===========================================================================
   // Boundaries
@@ -162,37 +129,9 @@ module dnb_ue_bounds #(
   );
 
   // ===========================================================================
-  // Free positions inside the window
+  // Free positions of the window and of the profile
   // ===========================================================================
-  wire [ENTRIES-1:0] window = {ENTRIES{window_en_i}} & free_pos & scope & above_o & below_o;
-
-  wire win_start_unused;
-  wire win_last_unused;
-
-  dnb_ue_find #(
-      .N   (ENTRIES),
-      .LAST(0)
-  ) u_find_win_start (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .vec_i  (window & from_start),
-      .flag_i ({ENTRIES{1'b0}}),
-      .found_o(win_start_found_o),
-      .index_o(win_start_index_o),
-      .flag_o (win_start_unused)
-  );
-
-  dnb_ue_find #(
-      .N   (ENTRIES),
-      .LAST(1)
-  ) u_find_win_last (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .vec_i  (window),
-      .flag_i ({ENTRIES{1'b0}}),
-      .found_o(win_last_found_o),
-      .index_o(win_last_index_o),
-      .flag_o (win_last_unused)
-  );
+  assign free_o   = free_pos & scope;
+  assign window_o = free_o & above_o & below_o;
 
 endmodule

@@ -627,6 +627,7 @@ module dnb_ue_engine #(
   wire pl_place = (state == ST_PLACE) && pl_idle;
   wire pl_bcast = (state == ST_BCAST) && pl_idle;
   wire pl_purge = (state == ST_PURGE) && pl_idle;
+  wire pl_scale_start = (state == ST_COUNT) && count_valid && !table_full;
   wire pl_repair_wait;
 
   wire pl_ms_req;
@@ -667,6 +668,9 @@ module dnb_ue_engine #(
       .pl_version         (version_q),
       .pl_pair            (is_ipv6),
       .pl_bank_en         (bank_en_q),
+      .pl_scale_start     (pl_scale_start),
+      .pl_scale_entries   (expand_count),
+      .pl_scale_free      (free_rows),
       .pl_done            (pl_done),
       .pl_status          (pl_status),
       .pl_moves           (pl_moves),

@@ -1,0 +1,340 @@
+// =============================================================================
+// dnb_ue_rank.v : rank, scale, nearest free position and chain side
+// =============================================================================
+
+module dnb_ue_rank #(
+    parameter BANKS = 8,
+    parameter ROWS  = 128
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Profile
+    input wire [BANKS-1:0] bank_en_i,
+    input wire             pair_i,
+
+    // Scale of the command
+    input  wire        scale_start_i,
+    input  wire [ 9:0] scale_entries_i,
+    input  wire [10:0] scale_free_i,
+    output wire        scale_ready_o,
+
+    // Rank of the searched entry
+    input wire [      BANKS*ROWS-1:0] count_vec_i,
+    input wire                        rank_load_i,
+    input wire [$clog2(BANKS*ROWS):0] extra_i,
+
+    // Rank position, a new one or the entry's own
+    input wire target_load_i,
+    input wire entry_mode_i,
+    input wire keep_entry_i,
+
+    // Free position of the window nearest the rank position
+    input  wire [        BANKS*ROWS-1:0] window_i,
+    input  wire                          window_load_i,
+    output wire                          room_o,
+    output wire [$clog2(BANKS*ROWS)-1:0] pick_row_o,
+
+    // Nearer chain side, from the free positions past lo and before hi
+    input  wire [        BANKS*ROWS-1:0] free_i,
+    input  wire [$clog2(BANKS*ROWS)-1:0] lo_row_i,
+    input  wire [$clog2(BANKS*ROWS)-1:0] hi_row_i,
+    output wire                          down_first_o,
+
+    // Free positions past hi and before lo, the inner limits of the chains
+    // when hi lies after lo
+    output wire                          far_after_found_o,
+    output wire [$clog2(BANKS*ROWS)-1:0] far_after_row_o,
+    output wire                          far_before_found_o,
+    output wire [$clog2(BANKS*ROWS)-1:0] far_before_row_o
+);
+
+  localparam ENTRIES = BANKS * ROWS;
+  localparam ENTRY_AW = $clog2(ENTRIES);
+  localparam ROW_AW = $clog2(ROWS);
+  localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam RANK_W = ENTRY_AW + 1;
+  localparam GROUP = (ENTRIES >= 1024) ? 32 : (ENTRIES >= 64) ? 16 : (ENTRIES >= 8) ? ENTRIES / 4 : 2;
+  localparam GROUPS = ENTRIES / GROUP;
+  localparam GCOUNT_W = $clog2(GROUP) + 1;
+  localparam PSIZE_W = ENTRY_AW + 1;
+  localparam DEN_W = 13;
+  localparam QUOT_W = PSIZE_W + 16;
+  localparam STEP_W = $clog2(QUOT_W + 1);
+  localparam PROD_W = QUOT_W + RANK_W + 1;
+  localparam [31:0] QUOT_WORD = QUOT_W;
+  localparam [STEP_W-1:0] STEPS = QUOT_WORD[STEP_W-1:0];
+
+  // ===========================================================================
+  // Position banks
+  // ===========================================================================
+  // A position bank is a bank of the profile, or the even bank of a pair for
+  // IPv6. Its index among them places its rows in position order.
+  wire [BANKS-1:0] pos_bank;
+  reg [BANKS*BANK_W-1:0] bank_pos;
+  reg [BANKS*BANK_W-1:0] pos_to_bank;
+  reg [BANK_W:0] pos_banks;
+  integer b;
+
+  genvar k;
+  generate
+    for (k = 0; k < BANKS; k = k + 1) begin : g_bank
+      if (k % 2 == 0 && k + 1 < BANKS) begin : g_even
+        assign pos_bank[k] = bank_en_i[k] & (~pair_i | bank_en_i[k+1]);
+      end else begin : g_odd
+        assign pos_bank[k] = bank_en_i[k] & ~pair_i;
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    pos_banks   = {(BANK_W + 1) {1'b0}};
+    bank_pos    = {(BANKS * BANK_W) {1'b0}};
+    pos_to_bank = {(BANKS * BANK_W) {1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      bank_pos[b*BANK_W+:BANK_W] = pos_banks[BANK_W-1:0];
+      if (pos_bank[b]) begin
+        pos_to_bank[pos_banks[BANK_W-1:0]*BANK_W+:BANK_W] = b[BANK_W-1:0];
+        pos_banks = pos_banks + 1'b1;
+      end
+    end
+  end
+
+  // Position of a row, from the position bank of its bank
+  function [ENTRY_AW-1:0] position_of;
+    input [ENTRY_AW-1:0] row;
+    input [BANKS*BANK_W-1:0] banks;
+    begin
+      position_of = {banks[row[ENTRY_AW-1:ROW_AW]*BANK_W+:BANK_W], row[ROW_AW-1:0]};
+    end
+  endfunction
+
+  wire [PSIZE_W-1:0] psize = {{(PSIZE_W - BANK_W - 1) {1'b0}}, pos_banks} << ROW_AW;
+
+  // ===========================================================================
+  // Rank, per-group counts then their sum
+  // ===========================================================================
+  reg [GROUPS*GCOUNT_W-1:0] group_count_d;
+  reg [GROUPS*GCOUNT_W-1:0] group_count_q;
+  reg [RANK_W-1:0] rank_sum;
+  reg [RANK_W-1:0] rank_q;
+  integer g;
+  integer i;
+
+  always @(*) begin
+    group_count_d = {(GROUPS * GCOUNT_W) {1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      for (i = 0; i < GROUP; i = i + 1) begin
+        group_count_d[g*GCOUNT_W+:GCOUNT_W] = group_count_d[g*GCOUNT_W+:GCOUNT_W]
+                                            + {{(GCOUNT_W - 1) {1'b0}}, count_vec_i[g*GROUP+i]};
+      end
+    end
+    rank_sum = extra_i;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      rank_sum = rank_sum + {{(RANK_W - GCOUNT_W) {1'b0}}, group_count_q[g*GCOUNT_W+:GCOUNT_W]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_count_q <= {(GROUPS * GCOUNT_W) {1'b0}};
+      rank_q        <= {RANK_W{1'b0}};
+    end else begin
+      group_count_q <= group_count_d;
+      if (rank_load_i) begin
+        rank_q <= rank_sum;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scale divider
+  // ===========================================================================
+  // Restoring division of PSIZE x 65,536 by USED + E, one quotient bit a
+  // cycle from the top
+  reg [QUOT_W-1:0] dividend_q;
+  reg [QUOT_W-1:0] quotient_q;
+  reg [DEN_W-1:0] divisor_q;
+  reg [DEN_W-2:0] remainder_q;
+  reg [STEP_W-1:0] step_q;
+  reg busy_q;
+  reg ready_q;
+
+  wire [DEN_W-1:0] divisor_d = {{(DEN_W - PSIZE_W) {1'b0}}, psize}
+                             + {{(DEN_W - 10) {1'b0}}, scale_entries_i}
+                             - {{(DEN_W - 11) {1'b0}}, scale_free_i};
+  wire [DEN_W-1:0] partial = {remainder_q, dividend_q[QUOT_W-1]};
+  wire [DEN_W-2:0] reduced = partial[DEN_W-2:0] - divisor_q[DEN_W-2:0];
+  wire fits = (partial >= divisor_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dividend_q  <= {QUOT_W{1'b0}};
+      quotient_q  <= {QUOT_W{1'b0}};
+      divisor_q   <= {DEN_W{1'b0}};
+      remainder_q <= {(DEN_W - 1) {1'b0}};
+      step_q      <= {STEP_W{1'b0}};
+      busy_q      <= 1'b0;
+      ready_q     <= 1'b0;
+    end else if (scale_start_i) begin
+      dividend_q  <= {psize, 16'd0};
+      quotient_q  <= {QUOT_W{1'b0}};
+      divisor_q   <= divisor_d;
+      remainder_q <= {(DEN_W - 1) {1'b0}};
+      step_q      <= {STEP_W{1'b0}};
+      busy_q      <= 1'b1;
+      ready_q     <= 1'b0;
+    end else if (busy_q) begin
+      dividend_q  <= {dividend_q[QUOT_W-2:0], 1'b0};
+      quotient_q  <= {quotient_q[QUOT_W-2:0], fits};
+      remainder_q <= fits ? reduced : partial[DEN_W-2:0];
+      step_q      <= step_q + 1'b1;
+      if (step_q == STEPS - 1'b1) begin
+        busy_q  <= 1'b0;
+        ready_q <= 1'b1;
+      end
+    end
+  end
+
+  assign scale_ready_o = ready_q;
+
+  // ===========================================================================
+  // Rank position
+  // ===========================================================================
+  // t = (2r + 1) x SCALE / 2^17, at most PSIZE - 1
+  wire [PROD_W-1:0] odd_rank = {{(PROD_W - RANK_W - 1) {1'b0}}, rank_q, 1'b1};
+  wire [PROD_W-1:0] scale = {{(PROD_W - QUOT_W) {1'b0}}, quotient_q};
+  wire [PROD_W-1:0] product = odd_rank * scale;
+  wire [PROD_W-18:0] product_pos = product[PROD_W-1:17];
+  wire [16:0] product_fraction_unused = product[16:0];
+  wire [PSIZE_W-1:0] last_pos = psize - 1'b1;
+  wire over = (product_pos > {{(PROD_W - 17 - PSIZE_W) {1'b0}}, last_pos});
+  wire [ENTRY_AW-1:0] target_pos = over ? last_pos[ENTRY_AW-1:0] : product_pos[ENTRY_AW-1:0];
+  wire [BANK_W-1:0] target_bank = pos_to_bank[target_pos[ENTRY_AW-1:ROW_AW]*BANK_W+:BANK_W];
+
+  reg [ENTRY_AW-1:0] target_pos_q;
+  reg [ENTRY_AW-1:0] target_row_q;
+  reg [ENTRY_AW-1:0] entry_pos_q;
+  reg [ENTRY_AW-1:0] entry_row_q;
+
+  // An entry evaluated again after a move keeps its own rank position
+  wire [ENTRY_AW-1:0] pivot_pos = keep_entry_i ? entry_pos_q : target_pos_q;
+  wire [ENTRY_AW-1:0] pivot_row = keep_entry_i ? entry_row_q : target_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_pos_q <= {ENTRY_AW{1'b0}};
+      target_row_q <= {ENTRY_AW{1'b0}};
+    end else if (target_load_i && ready_q) begin
+      target_pos_q <= target_pos;
+      target_row_q <= {target_bank, target_pos[ROW_AW-1:0]};
+    end
+  end
+
+  // ===========================================================================
+  // Nearest free position and chain side
+  // ===========================================================================
+  wire after_found;
+  wire [ENTRY_AW-1:0] after_row;
+  wire before_found;
+  wire [ENTRY_AW-1:0] before_row;
+  wire side_after_found;
+  wire [ENTRY_AW-1:0] side_after_row;
+  wire side_before_found;
+  wire [ENTRY_AW-1:0] side_before_row;
+
+  dnb_ue_near #(
+      .N(ENTRIES)
+  ) u_near_window (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vec_i         (window_i),
+      .after_pivot_i (pivot_row),
+      .before_pivot_i(pivot_row),
+      .after_found_o (after_found),
+      .after_index_o (after_row),
+      .before_found_o(before_found),
+      .before_index_o(before_row)
+  );
+
+  // Free positions are registered at the response, and lo and hi come from
+  // the boundary encoders a cycle later.
+  dnb_ue_near #(
+      .N(ENTRIES)
+  ) u_near_side (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vec_i         (free_i),
+      .after_pivot_i (lo_row_i),
+      .before_pivot_i(hi_row_i),
+      .after_found_o (side_after_found),
+      .after_index_o (side_after_row),
+      .before_found_o(side_before_found),
+      .before_index_o(side_before_row)
+  );
+
+  dnb_ue_near #(
+      .N(ENTRIES)
+  ) u_near_far (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vec_i         (free_i),
+      .after_pivot_i (hi_row_i),
+      .before_pivot_i(lo_row_i),
+      .after_found_o (far_after_found_o),
+      .after_index_o (far_after_row_o),
+      .before_found_o(far_before_found_o),
+      .before_index_o(far_before_row_o)
+  );
+
+  reg [ENTRY_AW-1:0] pivot_pos_q;
+  reg after_found_q;
+  reg [ENTRY_AW-1:0] after_row_q;
+  reg before_found_q;
+  reg [ENTRY_AW-1:0] before_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_pos_q    <= {ENTRY_AW{1'b0}};
+      entry_row_q    <= {ENTRY_AW{1'b0}};
+      pivot_pos_q    <= {ENTRY_AW{1'b0}};
+      after_found_q  <= 1'b0;
+      after_row_q    <= {ENTRY_AW{1'b0}};
+      before_found_q <= 1'b0;
+      before_row_q   <= {ENTRY_AW{1'b0}};
+    end else if (window_load_i) begin
+      if (entry_mode_i) begin
+        entry_pos_q <= pivot_pos;
+        entry_row_q <= pivot_row;
+      end
+      pivot_pos_q    <= pivot_pos;
+      after_found_q  <= after_found;
+      after_row_q    <= after_row;
+      before_found_q <= before_found;
+      before_row_q   <= before_row;
+    end
+  end
+
+  // The nearer of the two, the lower one on a tie
+  wire [ENTRY_AW-1:0] after_dist = position_of(after_row_q, bank_pos) - pivot_pos_q;
+  wire [ENTRY_AW-1:0] before_dist = pivot_pos_q - position_of(before_row_q, bank_pos);
+  wire take_before = before_found_q && (!after_found_q || (before_dist <= after_dist));
+
+  assign room_o     = after_found_q || before_found_q;
+  assign pick_row_o = take_before ? before_row_q : after_row_q;
+
+  // The nearer chain side, down on a tie or when neither side has room
+  wire [ENTRY_AW-1:0] down_dist = position_of(
+      side_after_row, bank_pos
+  ) - position_of(
+      lo_row_i, bank_pos
+  );
+  wire [ENTRY_AW-1:0] up_dist = position_of(
+      hi_row_i, bank_pos
+  ) - position_of(
+      side_before_row, bank_pos
+  );
+
+  assign down_first_o = !side_before_found || (side_after_found && (down_dist <= up_dist));
+
+endmodule

@@ -1,0 +1,108 @@
+// =============================================================================
+// dnb_ue_sets.v : row sets of a placement command
+// =============================================================================
+
+module dnb_ue_sets #(
+    parameter ENTRIES = 1024
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Command start and the entry's own search
+    input wire               clear_i,
+    input wire               search_i,
+    input wire [ENTRIES-1:0] overlap_i,
+    input wire [ENTRIES-1:0] overlap_prec_i,
+    input wire [ENTRIES-1:0] overlap_foll_i,
+    input wire [ENTRIES-1:0] error_pos_i,
+
+    // Moves, row writes and purge writes
+    input wire                       move_i,
+    input wire [$clog2(ENTRIES)-1:0] move_src_i,
+    input wire [$clog2(ENTRIES)-1:0] move_dst_i,
+    input wire                       write_i,
+    input wire [$clog2(ENTRIES)-1:0] write_row_i,
+    input wire                       purge_i,
+    input wire [$clog2(ENTRIES)-1:0] purge_row_i,
+
+    // Encoder inputs
+    input  wire               sel_entry_i,
+    input  wire               sel_moved_i,
+    input  wire               sel_down_i,
+    input  wire               sel_up_i,
+    input  wire               sel_purge_i,
+    input  wire [ENTRIES-1:0] above_i,
+    input  wire [ENTRIES-1:0] below_i,
+    output reg  [ENTRIES-1:0] first_vec_o,
+    output reg  [ENTRIES-1:0] last_vec_o,
+    output wire [ENTRIES-1:0] movable_o
+);
+
+  localparam [ENTRIES-1:0] ONE_ROW = {{(ENTRIES - 1) {1'b0}}, 1'b1};
+
+  // OV, MV, the entry's P and F as moves change them, and the rows written
+  // by the command, which a hard fault frees one by one
+  reg [ENTRIES-1:0] overlap_q;
+  reg [ENTRIES-1:0] moved_q;
+  reg [ENTRIES-1:0] prec_q;
+  reg [ENTRIES-1:0] foll_q;
+  reg [ENTRIES-1:0] written_q;
+
+  wire [ENTRIES-1:0] src_bit = ONE_ROW << move_src_i;
+  wire [ENTRIES-1:0] dst_bit = ONE_ROW << move_dst_i;
+  wire src_foll = |(foll_q & src_bit);
+  wire src_prec = |(prec_q & src_bit);
+
+  // Rows that may be moved, each entry at most once
+  assign movable_o = (overlap_q | (overlap_i & {ENTRIES{search_i}})) & ~moved_q & ~error_pos_i;
+
+  // The candidate's own neighbors bound its move, so every overlapping row
+  // past it counts, not only its followers.
+  always @(*) begin
+    first_vec_o = {ENTRIES{1'b0}};
+    last_vec_o  = {ENTRIES{1'b0}};
+    if (sel_entry_i) begin
+      first_vec_o = overlap_foll_i;
+      last_vec_o  = overlap_prec_i;
+    end else if (sel_moved_i) begin
+      first_vec_o = foll_q;
+      last_vec_o  = prec_q;
+    end else if (sel_down_i) begin
+      first_vec_o = overlap_i & above_i;
+    end else if (sel_up_i) begin
+      last_vec_o = overlap_i & below_i;
+    end else if (sel_purge_i) begin
+      first_vec_o = written_q;
+    end
+  end
+
+  // The source of a move leaves OV, so an entry written there later is never
+  // taken for a candidate, and the destination joins MV.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overlap_q <= {ENTRIES{1'b0}};
+      moved_q   <= {ENTRIES{1'b0}};
+      prec_q    <= {ENTRIES{1'b0}};
+      foll_q    <= {ENTRIES{1'b0}};
+      written_q <= {ENTRIES{1'b0}};
+    end else if (clear_i) begin
+      overlap_q <= {ENTRIES{1'b0}};
+      moved_q   <= {ENTRIES{1'b0}};
+      written_q <= {ENTRIES{1'b0}};
+    end else if (search_i) begin
+      overlap_q <= overlap_q | overlap_i;
+      prec_q    <= overlap_prec_i;
+      foll_q    <= overlap_foll_i;
+    end else if (move_i) begin
+      overlap_q <= overlap_q & ~src_bit;
+      moved_q   <= moved_q | dst_bit;
+      prec_q    <= (prec_q & ~src_bit) | (dst_bit & {ENTRIES{src_prec}});
+      foll_q    <= (foll_q & ~src_bit) | (dst_bit & {ENTRIES{src_foll}});
+    end else if (write_i) begin
+      written_q <= written_q | (ONE_ROW << write_row_i);
+    end else if (purge_i) begin
+      written_q <= written_q & ~(ONE_ROW << purge_row_i);
+    end
+  end
+
+endmodule
