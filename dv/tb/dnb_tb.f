@@ -26,6 +26,8 @@ dv/checkers/dnb_errq_chk.sv
 dv/checkers/dnb_sc_chk.sv
 dv/checkers/dnb_rtab_chk.sv
 dv/checkers/dnb_ue_chk.sv
+dv/checkers/dnb_ue_place_chk.sv
+dv/checkers/dnb_ue_rank_chk.sv
 dv/checkers/dnb_rs_chk.sv
 dv/checkers/dnb_rules_chk.sv
 dv/checkers/dnb_top_chk.sv

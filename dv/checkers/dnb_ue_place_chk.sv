@@ -1,0 +1,134 @@
+// =============================================================================
+// dnb_ue_place_chk.sv : placement scale, rank position and move checks
+// =============================================================================
+
+module dnb_ue_place_chk #(
+    parameter int BANKS = 8,
+    parameter int ROWS  = 128
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          pl_clear,
+    input logic                          pl_place,
+    input logic                          pl_pair,
+    input logic [             BANKS-1:0] pl_bank_en,
+    input logic                          pl_scale_start,
+    input logic                          pl_idle,
+    input logic                          scale_ready,
+    input logic                          decision,
+    input logic                          read_start,
+    input logic [$clog2(BANKS*ROWS)-1:0] read_row,
+    input logic                          loading,
+    input logic [$clog2(BANKS*ROWS)-1:0] candidate,
+    input logic                          ue_ms_req,
+    input logic [                   3:0] ue_ms_op,
+    input logic [$clog2(BANKS*ROWS)-1:0] ue_ms_row,
+    input logic [$clog2(BANKS*ROWS)-1:0] ue_ms_src_row,
+    input logic                          ms_ue_gnt
+);
+
+  `include "dnb_entry_defs.vh"
+
+  localparam int ENTRIES = BANKS * ROWS;
+
+  // ===========================================================================
+  // Scale of the command
+  // ===========================================================================
+  logic scaled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scaled <= 1'b0;
+    end else if (pl_clear) begin
+      scaled <= 1'b0;
+    end else if (pl_scale_start) begin
+      scaled <= 1'b1;
+    end
+  end
+
+  a_scale_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pl_scale_start |-> !scaled && pl_idle)
+  else $error("scale divider restarted within a command or while a placement runs");
+
+  a_scale_no_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) pl_scale_start |-> !pl_clear)
+  else $error("scale started in the cycle of a new command");
+
+  a_scale_before_place :
+  assert property (@(posedge clk) disable iff (!rst_n) pl_place |-> scaled || pl_scale_start)
+  else $error("entry placed without a scale for its command");
+
+  a_scale_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) decision |-> scale_ready)
+  else $error("placement decision before the scale was ready");
+
+  // ===========================================================================
+  // Candidate reads
+  // ===========================================================================
+  // A candidate's search is loaded from the words read ahead for it
+  logic [$clog2(BANKS*ROWS)-1:0] last_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_read <= '0;
+    end else if (read_start) begin
+      last_read <= read_row;
+    end
+  end
+
+  a_candidate_read :
+  assert property (@(posedge clk) disable iff (!rst_n) loading |-> last_read == candidate)
+  else $error("search of candidate row %0d loaded from the words of row %0d", candidate, last_read);
+
+  // ===========================================================================
+  // Moves
+  // ===========================================================================
+  // Rows that hold an entry moved by the command, kept apart from the
+  // placement's own vector
+  logic [ENTRIES-1:0] moved;
+  wire move_granted = ue_ms_req && ms_ue_gnt && ue_ms_op == DNB_OP_MOVE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moved <= '0;
+    end else if (pl_clear) begin
+      moved <= '0;
+    end else if (move_granted) begin
+      moved[ue_ms_row] <= 1'b1;
+    end
+  end
+
+  a_move_once :
+  assert property (@(posedge clk) disable iff (!rst_n) move_granted |-> !moved[ue_ms_src_row])
+  else $error("entry at row %0d moved twice in one command", ue_ms_src_row);
+
+  a_move_to_new_row :
+  assert property (@(posedge clk) disable iff (!rst_n) move_granted |-> ue_ms_row != ue_ms_src_row)
+  else $error("move of row %0d onto itself", ue_ms_src_row);
+
+endmodule
+
+bind dnb_ue_place dnb_ue_place_chk #(
+    .BANKS(BANKS),
+    .ROWS (ROWS)
+) u_place_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pl_clear      (pl_clear),
+    .pl_place      (pl_place),
+    .pl_pair       (pl_pair),
+    .pl_bank_en    (pl_bank_en),
+    .pl_scale_start(pl_scale_start),
+    .pl_idle       (pl_idle),
+    .scale_ready   (scale_ready),
+    .decision      (step4),
+    .read_start    (read_start),
+    .read_row      (read_row),
+    .loading       (state == ST_LOAD),
+    .candidate     (cand_q),
+    .ue_ms_req     (ue_ms_req),
+    .ue_ms_op      (ue_ms_op),
+    .ue_ms_row     (ue_ms_row),
+    .ue_ms_src_row (ue_ms_src_row),
+    .ms_ue_gnt     (ms_ue_gnt)
+);
