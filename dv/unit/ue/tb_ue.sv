@@ -1189,160 +1189,138 @@ module tb_ue;
   endfunction
 
   // ===========================================================================
-  // Placement model for rules of one entry
+  // Placement model
   // ===========================================================================
-  // Placement and moves of the rule management rules, section 3, worked on
-  // the rule that holds each position. It takes the array's layout before
-  // the command and serves rules whose port fields are don't-care or a
-  // single prefix, so that a rule and its entry overlap the same rules.
-  localparam int CHAIN_DEPTH = 8;
-  localparam int NO_ROW = -1;
-  localparam int NOT_IN_SCOPE = -2;
+  // The C placement model keeps its own copy of the layout. Every command
+  // that reaches placement is applied to it, and the array must then hold
+  // exactly its rows. The model knows no row errors, so a command that ends
+  // in a fault leaves the copy out of step until the next restart.
+  localparam int CHAIN_DEPTH = 32;
+  localparam int PM_PLACED = 0;
+  localparam int PM_FREE = 0;
+  localparam int PM_VALID = 2;
 
-  int pm_owner[ENTRIES];
-  bit pm_overlap[int];
-  bit pm_moved[int];
-  int pm_moves;
-  int pm_first;
-  int pm_last;
+  import "DPI-C" function void dnb_pm_init(input int banks, input int rows, input int chain_depth);
+  import "DPI-C" function void dnb_pm_bind(input int bank, input int binding);
+  import "DPI-C" function void dnb_pm_begin(input int binding, input int rule_id, input int version,
+                                            input int prio, input int entries);
+  import "DPI-C" function int dnb_pm_place(input bit [VALUE_W-1:0] value, input bit [VALUE_W-1:0] mask);
+  import "DPI-C" function int dnb_pm_moves();
+  import "DPI-C" function void dnb_pm_commit(input int rule_id, input int version);
+  import "DPI-C" function void dnb_pm_retire(input int rule_id, input int version);
+  import "DPI-C" function void dnb_pm_swap(input int rule_id, input int new_version);
+  import "DPI-C" function int dnb_pm_row(input int row, output int rule_id, output int version);
 
-  function automatic bit fields_cross(field_t a, field_t b);
-    int a_lo = (a.mode == DNB_PM_RANGE) ? int'(a.lo) : 0;
-    int a_hi = (a.mode == DNB_PM_RANGE) ? int'(a.hi) : 65535;
-    int b_lo = (b.mode == DNB_PM_RANGE) ? int'(b.lo) : 0;
-    int b_hi = (b.mode == DNB_PM_RANGE) ? int'(b.hi) : 65535;
-    return a_lo <= b_hi && b_lo <= a_hi;
+  bit pm_sync = 1'b0;
+  int pm_compares = 0;
+
+  function automatic void pm_restart();
+    dnb_pm_init(BANKS, ROWS, CHAIN_DEPTH);
+    for (int b = 0; b < BANKS; b++) dnb_pm_bind(b, int'(hu_bank_bind[2*b+:2]));
+    pm_sync = 1'b1;
   endfunction
 
-  function automatic bit rules_overlap(rule_t a, rule_t b);
-    int width = (a.profile == DNB_PROF_IPV6) ? VALUE_W : KEY_W;
-    for (int i = 0; i < width; i++) begin
-      if (!a.mask[i] && !b.mask[i] && a.value[i] != b.value[i]) return 0;
+  function automatic int binding_of(bit [1:0] profile);
+    return (profile == DNB_PROF_IPV6) ? int'(DNB_BIND_IPV6)
+         : (profile == DNB_PROF_EGRESS) ? int'(DNB_BIND_EGRESS) : int'(DNB_BIND_IPV4);
+  endfunction
+
+  // Prefixes of a port field, one don't-care pattern for a field that is
+  // not expanded
+  function automatic void field_prefixes(field_t f, ref bit [15:0] values[$], ref bit [15:0] masks[$]);
+    longint start = f.lo;
+    values.delete();
+    masks.delete();
+    if (f.mode != DNB_PM_RANGE) begin
+      values.push_back(16'h0000);
+      masks.push_back(16'hFFFF);
+      return;
     end
-    return fields_cross(a.src, b.src) && fields_cross(a.dst, b.dst);
-  endfunction
-
-  function automatic bit rule_before(rule_t a, rule_t b);
-    return {a.prio, a.rule_id} < {b.prio, b.rule_id};
-  endfunction
-
-  function automatic void pm_load(bit [1:0] profile);
-    pm_overlap.delete();
-    pm_moved.delete();
-    pm_moves = 0;
-    pm_first = NO_ROW;
-    pm_last = NO_ROW;
-    for (int row = 0; row < ENTRIES; row++) begin
-      if (!in_scope(profile, row)) pm_owner[row] = NOT_IN_SCOPE;
-      else if (state_of(row) == DNB_ST_FREE) pm_owner[row] = NO_ROW;
-      else pm_owner[row] = int'(rule_of(row));
-      if (in_scope(profile, row)) begin
-        if (pm_first == NO_ROW) pm_first = row;
-        pm_last = row;
-      end
+    while (start <= f.hi) begin
+      int size = 1;
+      while ((start % (size * 2)) == 0 && start + size * 2 - 1 <= f.hi && size < 65536) size *= 2;
+      values.push_back(16'(start));
+      masks.push_back(16'(size - 1));
+      start += size;
     end
   endfunction
 
-  // Free position inside the window of rows first to last: the first one
-  // from start on, else the last one before start
-  function automatic int pm_pick(int first, int last, int start);
-    for (int q = start; q <= last; q++) begin
-      if (pm_owner[q] == NO_ROW) return q;
+  // One entry of a rule by the key formats: the phase bit and unused code
+  // layers don't-care, a port field as a prefix or as its code
+  function automatic void entry_of(rule_t r, bit [15:0] sv, bit [15:0] sm, bit [15:0] dv, bit [15:0] dm,
+                                   output bit [VALUE_W-1:0] value, output bit [VALUE_W-1:0] mask);
+    bit pair = (r.profile == DNB_PROF_IPV6);
+    int sport = pair ? 257 : 65;
+    int dport = pair ? 273 : 81;
+    value = '0;
+    mask = '0;
+    for (int i = 0; i < (pair ? VALUE_W : KEY_W); i++) begin
+      mask[i]  = filled_bit(r.profile, i) ? 1'b1 : r.mask[i];
+      value[i] = filled_bit(r.profile, i) ? 1'b0 : r.value[i] & ~r.mask[i];
     end
-    for (int q = (start <= last) ? start - 1 : last; q >= first; q--) begin
-      if (pm_owner[q] == NO_ROW) return q;
-    end
-    return NO_ROW;
-  endfunction
-
-  function automatic void pm_move(int src, int dst);
-    pm_moved[pm_owner[src]] = 1'b1;
-    pm_owner[dst] = pm_owner[src];
-    pm_owner[src] = NO_ROW;
-    pm_moves++;
-  endfunction
-
-  function automatic bit pm_movable(int row);
-    return pm_owner[row] >= 0 && pm_overlap.exists(pm_owner[row]) && !pm_moved.exists(pm_owner[row]);
-  endfunction
-
-  // The candidate at row p looks for room between its inner limit and the
-  // first entry past it that it overlaps. Without room, that entry becomes
-  // the next candidate, and once the last one has moved each candidate
-  // takes the row that the one after it left.
-  function automatic bit pm_chain(int p, int inner, bit down, int level);
-    rule_t cand = m_rule[pm_owner[p]];
-    int bound = NO_ROW;
-    int dst = NO_ROW;
-    int low;
-    if (down) begin
-      for (int q = p + 1; q < ENTRIES && bound == NO_ROW; q++) begin
-        if (pm_owner[q] >= 0 && pm_owner[q] != int'(cand.rule_id) && rules_overlap(cand, m_rule[pm_owner[q]])) bound = q;
-      end
-      dst = pm_pick(inner + 1, (bound == NO_ROW) ? pm_last : bound - 1, ENTRIES);
+    if (r.src.mode == DNB_PM_CODED) begin
+      int at = pair ? 297 : (r.src.layer ? 112 : 105);
+      value[at+:7] = r.src.code;
+      mask[at+:7]  = '0;
     end else begin
-      for (int q = p - 1; q >= 0 && bound == NO_ROW; q--) begin
-        if (pm_owner[q] >= 0 && pm_owner[q] != int'(cand.rule_id) && rules_overlap(cand, m_rule[pm_owner[q]])) bound = q;
-      end
-      low = (bound == NO_ROW) ? pm_first : bound + 1;
-      dst = pm_pick(low, inner - 1, low);
+      value[sport+:16] = sv & ~sm;
+      mask[sport+:16]  = sm;
     end
-    if (dst != NO_ROW) begin
-      pm_move(p, dst);
-      return 1;
-    end
-    if (bound != NO_ROW && level < CHAIN_DEPTH && pm_movable(bound) && (down ? bound > inner : bound < inner)) begin
-      if (pm_chain(bound, bound, down, level + 1)) begin
-        pm_move(p, bound);
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // Row of the new entry, or NO_ROW for NO_SLOT, with the moves in pm_moves
-  function automatic int pm_place(rule_t e);
-    for (int row = 0; row < ENTRIES; row++) begin
-      if (pm_owner[row] >= 0 && rules_overlap(e, m_rule[pm_owner[row]])) pm_overlap[pm_owner[row]] = 1'b1;
-    end
-    forever begin
-      int hi;
-      int lo;
-      hi = NO_ROW;
-      lo = NO_ROW;
-      for (int row = 0; row < ENTRIES; row++) begin
-        if (pm_owner[row] < 0 || !rules_overlap(e, m_rule[pm_owner[row]])) continue;
-        if (rule_before(m_rule[pm_owner[row]], e)) hi = row;
-        else if (lo == NO_ROW) lo = row;
-      end
-      begin
-        int first = (hi == NO_ROW) ? pm_first : hi + 1;
-        int last = (lo == NO_ROW) ? pm_last : lo - 1;
-        int row;
-        // From the middle, rounded up, when the entry has a neighbor
-        row = pm_pick(first, last, (hi == NO_ROW && lo == NO_ROW) ? first : (first + last + 1) / 2);
-        if (row != NO_ROW) begin
-          pm_owner[row] = int'(e.rule_id);
-          return row;
-        end
-      end
-      if (lo != NO_ROW && pm_movable(lo) && pm_chain(lo, (hi > lo) ? hi : lo, 1'b1, 1)) continue;
-      if (hi != NO_ROW && pm_movable(hi) && pm_chain(hi, (lo != NO_ROW && lo < hi) ? lo : hi, 1'b0, 1)) continue;
-      return NO_ROW;
+    if (r.dst.mode == DNB_PM_CODED) begin
+      int at = pair ? 304 : (r.dst.layer ? 126 : 119);
+      value[at+:7] = r.dst.code;
+      mask[at+:7]  = '0;
+    end else begin
+      value[dport+:16] = dv & ~dm;
+      mask[dport+:16]  = dm;
     end
   endfunction
 
-  // Every position of the profile against the model
-  task automatic pm_compare(bit [1:0] profile, string what);
-    for (int row = 0; row < ENTRIES; row++) begin
-      int actual;
-      if (!in_scope(profile, row)) continue;
-      actual = (state_of(row) == DNB_ST_VALID) ? int'(rule_of(row)) : NO_ROW;
-      if (state_of(row) != DNB_ST_VALID && state_of(row) != DNB_ST_FREE) actual = NOT_IN_SCOPE;
-      if (actual != pm_owner[row]) begin
-        fail($sformatf("%s: row %0d holds %0d, the model gives %0d", what, row, actual, pm_owner[row]));
+  // The rule's entries placed one at a time, source prefixes outer, then
+  // the COMMIT or SWAP, or the RETIRE after a NO_SLOT. Returns the status.
+  function automatic bit [3:0] pm_command(rule_t r, bit version, int count, output int moves);
+    bit [15:0] sv[$], sm[$], dv[$], dm[$];
+    bit [VALUE_W-1:0] value, mask;
+    bit placed = 1'b1;
+    field_prefixes(r.src, sv, sm);
+    field_prefixes(r.dst, dv, dm);
+    dnb_pm_begin(binding_of(r.profile), int'(r.rule_id), int'(version), int'(r.prio), count);
+    foreach (sv[i]) begin
+      foreach (dv[j]) begin
+        if (!placed) break;
+        entry_of(r, sv[i], sm[i], dv[j], dm[j], value, mask);
+        placed = (dnb_pm_place(value, mask) == PM_PLACED);
       end
     end
+    moves = dnb_pm_moves();
+    if (!placed) begin
+      dnb_pm_retire(int'(r.rule_id), int'(version));
+      return DNB_CS_NO_SLOT;
+    end
+    if (r.opcode == DNB_CMD_MODIFY) dnb_pm_swap(int'(r.rule_id), int'(version));
+    else dnb_pm_commit(int'(r.rule_id), int'(version));
+    return DNB_CS_OK;
+  endfunction
+
+  // Every row of the array against the model
+  task automatic pm_compare(string what);
+    for (int row = 0; row < ENTRIES; row++) begin
+      int id;
+      int version;
+      int model_state = dnb_pm_row(row, id, version);
+      bit [2:0] st = state_of(row);
+      bit differs;
+      if (model_state == PM_FREE) differs = (st != DNB_ST_FREE);
+      else differs = (st != ((model_state == PM_VALID) ? DNB_ST_VALID : DNB_ST_PENDING))
+                  || rule_of(row) != 10'(id) || ta_row_version[row] != 1'(version);
+      if (differs) begin
+        fail($sformatf("%s: row %0d holds state %b rule %0d, the model gives state %0d rule %0d", what, row,
+                       st, rule_of(row), model_state, (model_state == PM_FREE) ? -1 : id));
+        pm_sync = 1'b0;
+        return;
+      end
+    end
+    pm_compares++;
   endtask
 
   // Semantic match of a rule against a key, fields and ranges
@@ -1455,6 +1433,7 @@ module tb_ue;
 
     int repairs_before = repairs;
     int bound = 0;
+    int model_moves = 0;
     expect_of(rec, status, reason, count);
     for (int row = 0; row < ENTRIES; row++) before_state[row] = state_of(row);
     if (r.opcode != DNB_CMD_DELETE) begin
@@ -1463,14 +1442,28 @@ module tb_ue;
     end
     send(rec, res);
     if (res.moves > bound) fail($sformatf("rule %0d: %0d moves, it overlaps %0d entries", id, res.moves, bound));
+
+    // The model places the rule once the command passes its checks
+    if (forced >= 0 || res.hard_fault || res.status == DNB_CS_UNCORRECTABLE) pm_sync = 1'b0;
+    if (pm_sync && status == DNB_CS_OK) begin
+      if (r.opcode == DNB_CMD_DELETE) begin
+        dnb_pm_retire(int'(id), int'(m_version[id]));
+      end else begin
+        status = pm_command(r, ~m_version[id], count, model_moves);
+        if (res.moves != model_moves) begin
+          fail($sformatf("rule %0d: %0d moves, the model gives %0d", id, res.moves, model_moves));
+        end
+      end
+    end
     max_moves_seen = (res.moves > max_moves_seen) ? res.moves : max_moves_seen;
 
     if (res.rule_id != id) fail($sformatf("completion rule ID %0d, command %0d", res.rule_id, id));
     if (forced >= 0 && status == DNB_CS_OK) status = 4'(forced);
-    if (status == DNB_CS_OK && res.status == DNB_CS_NO_SLOT && allow_no_slot) status = DNB_CS_NO_SLOT;
+    if (!pm_sync && status == DNB_CS_OK && res.status == DNB_CS_NO_SLOT && allow_no_slot) status = DNB_CS_NO_SLOT;
     if (res.status != status || res.reason != reason) begin
       fail($sformatf("rule %0d opcode %0d: status %0d reason %0d, model %0d reason %0d", id, r.opcode,
                      res.status, res.reason, status, reason));
+      pm_sync = 1'b0;
       return;
     end
 
@@ -1522,6 +1515,7 @@ module tb_ue;
       end
     end
     check_rows();
+    if (pm_sync) pm_compare($sformatf("rule %0d opcode %0d", id, r.opcode));
     if (check_order_each) begin
       check_order(DNB_PROF_IPV4);
       check_order(DNB_PROF_IPV6);
@@ -1618,6 +1612,7 @@ module tb_ue;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     do @(posedge clk); while (!ms_init_done);
+    pm_restart();
   endtask
 
   localparam bit [15:0] ALL_IPV4 = 16'h5555;
@@ -1838,6 +1833,7 @@ module tb_ue;
     end
     rst_n = 1'b1;
     for (int id = 0; id < 1024; id++) m_in_use[id] = 0;
+    pm_restart();
     while (!ms_init_done) begin
       @(posedge clk);
       if (ue_hu_cmd_ready && !ms_init_done) fail("command taken before the sweep ended");
@@ -1891,21 +1887,13 @@ module tb_ue;
     end
   endtask
 
-  // One insert of a single-entry rule against the placement model
+  // One insert of a single-entry rule, checked against the placement model
+  // by run
   task automatic chain_case(rule_t r, string what, input int forced = -1);
-    int row;
-    int moves;
-    pm_load(r.profile);
-    row = pm_place(r);
-    moves = pm_moves;
+    bit synced = pm_sync;
     run(record_of(r), res, forced);
-    $display("  %s: status %0d, %0d moves, entry at row %0d", what, res.status, res.moves, row);
-    if (forced >= 0) return;
-    if (res.status != ((row == NO_ROW) ? DNB_CS_NO_SLOT : DNB_CS_OK) || res.moves != moves) begin
-      fail($sformatf("%s: status %0d with %0d moves, the model gives %s with %0d", what, res.status, res.moves,
-                     (row == NO_ROW) ? "NO_SLOT" : "OK", moves));
-    end
-    pm_compare(r.profile, what);
+    $display("  %s: status %0d, %0d moves", what, res.status, res.moves);
+    if (forced < 0 && !synced) fail($sformatf("%s: the placement model is out of step", what));
   endtask
 
   // Layout builder
@@ -1992,15 +1980,15 @@ module tb_ue;
     chain_case(block_rule(DNB_PROF_IPV4, 520, 150, 32'h0B00_0000), "down chain of four");
     if (res.moves != 4) fail($sformatf("down chain of four: %0d moves", res.moves));
 
-    // Nine candidates, one past the limit, then eight after a delete
-    fill_block(DNB_PROF_IPV4, 530, 10, 100, 32'h0C00_0000);
-    chain_case(block_rule(DNB_PROF_IPV4, 550, 150, 32'h0C00_0000), "nine candidates");
+    // One candidate past the limit, then CHAIN_DEPTH after a delete
+    fill_block(DNB_PROF_IPV4, 530, CHAIN_DEPTH + 2, 100, 32'h0C00_0000);
+    chain_case(block_rule(DNB_PROF_IPV4, 990, 150, 32'h0C00_0000), "a candidate past the limit");
     if (res.status != DNB_CS_NO_SLOT) fail("a chain past the depth limit was made");
-    r = m_rule[539];
+    r = m_rule[530+CHAIN_DEPTH+1];
     r.opcode = DNB_CMD_DELETE;
     run(record_of(r), res);
-    chain_case(block_rule(DNB_PROF_IPV4, 551, 150, 32'h0C00_0000), "eight candidates");
-    if (res.moves != 8) fail($sformatf("eight candidates: %0d moves", res.moves));
+    chain_case(block_rule(DNB_PROF_IPV4, 991, 150, 32'h0C00_0000), "CHAIN_DEPTH candidates");
+    if (res.moves != CHAIN_DEPTH) fail($sformatf("CHAIN_DEPTH candidates: %0d moves", res.moves));
 
     // Up chain once the down chain meets an entry that the rule does not
     // overlap

@@ -1207,6 +1207,82 @@ module tb_uesvc;
   end
 
   // ===========================================================================
+  // Placement model
+  // ===========================================================================
+  // The C placement model keeps its own copy of the layout, and every
+  // command and operation is applied to it. The model knows no row errors,
+  // so an operation that ends in a fault leaves it out of step until the
+  // next restart.
+  localparam int CHAIN_DEPTH = 32;
+  localparam int PM_PLACED = 0;
+  localparam int PM_FREE = 0;
+  localparam int PM_VALID = 2;
+
+  import "DPI-C" function void dnb_pm_init(input int banks, input int rows, input int chain_depth);
+  import "DPI-C" function void dnb_pm_bind(input int bank, input int binding);
+  import "DPI-C" function void dnb_pm_begin(input int binding, input int rule_id, input int version,
+                                            input int prio, input int entries);
+  import "DPI-C" function int dnb_pm_place(input bit [VALUE_W-1:0] value, input bit [VALUE_W-1:0] mask);
+  import "DPI-C" function int dnb_pm_moves();
+  import "DPI-C" function void dnb_pm_commit(input int rule_id, input int version);
+  import "DPI-C" function void dnb_pm_retire(input int rule_id, input int version);
+  import "DPI-C" function void dnb_pm_swap(input int rule_id, input int new_version);
+  import "DPI-C" function void dnb_pm_pin(input int rule_id, input int version, input int phase);
+  import "DPI-C" function void dnb_pm_unpin(input int rule_id, input int version);
+  import "DPI-C" function int dnb_pm_row(input int row, output int rule_id, output int version);
+
+  bit pm_sync = 1'b0;
+
+  function automatic void pm_restart();
+    dnb_pm_init(BANKS, ROWS, CHAIN_DEPTH);
+    for (int b = 0; b < BANKS; b++) dnb_pm_bind(b, int'(hu_bank_bind[2*b+:2]));
+    pm_sync = 1'b1;
+  endfunction
+
+  // The entries of a rule placed one at a time under a new version, then
+  // the COMMIT or SWAP, or the RETIRE after a NO_SLOT. Returns the status.
+  function automatic bit [3:0] pm_place(rule_t r, field_t s, field_t d, bit pin, bit phase, bit version,
+                                        bit swap, output int moves);
+    entry_t list[$];
+    bit placed = 1'b1;
+    int binding = (r.profile == DNB_PROF_IPV6) ? int'(DNB_BIND_IPV6)
+                : (r.profile == DNB_PROF_EGRESS) ? int'(DNB_BIND_EGRESS) : int'(DNB_BIND_IPV4);
+    entries_of(r, s, d, pin, phase, list);
+    dnb_pm_begin(binding, int'(r.rule_id), int'(version), int'(r.prio), list.size());
+    foreach (list[i]) begin
+      if (placed) placed = (dnb_pm_place(list[i].value, list[i].mask) == PM_PLACED);
+    end
+    moves = dnb_pm_moves();
+    if (!placed) begin
+      dnb_pm_retire(int'(r.rule_id), int'(version));
+      return DNB_CS_NO_SLOT;
+    end
+    if (swap) dnb_pm_swap(int'(r.rule_id), int'(version));
+    else dnb_pm_commit(int'(r.rule_id), int'(version));
+    return DNB_CS_OK;
+  endfunction
+
+  // Every row of the array against the model
+  task automatic pm_compare(string what);
+    for (int row = 0; row < ENTRIES; row++) begin
+      int id;
+      int version;
+      int model_state = dnb_pm_row(row, id, version);
+      bit [2:0] st = state_of(row);
+      bit differs;
+      if (model_state == PM_FREE) differs = (st != DNB_ST_FREE);
+      else differs = (st != ((model_state == PM_VALID) ? DNB_ST_VALID : DNB_ST_PENDING))
+                  || rule_of(row) != 10'(id) || ta_row_version[row] != 1'(version);
+      if (differs) begin
+        fail($sformatf("%s: row %0d holds state %b rule %0d, the model gives state %0d rule %0d", what, row,
+                       st, rule_of(row), model_state, (model_state == PM_FREE) ? -1 : id));
+        pm_sync = 1'b0;
+        return;
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Drivers
   // ===========================================================================
   function automatic bit [63:0] field_word(field_t f);
@@ -1303,7 +1379,18 @@ module tb_uesvc;
     send(opcode, r, res);
     if (res.status != DNB_CS_OK) begin
       fail($sformatf("opcode %0d of rule %0d: status %0d reason %0d", opcode, r.rule_id, res.status, res.reason));
+      pm_sync = 1'b0;
       return;
+    end
+    if (pm_sync) begin
+      int moves;
+      if (opcode == DNB_CMD_DELETE) begin
+        dnb_pm_retire(int'(r.rule_id), int'(m_version[r.rule_id]));
+      end else if (pm_place(r, r.src, r.dst, 1'b0, 1'b0, ~m_version[r.rule_id], opcode == DNB_CMD_MODIFY, moves)
+                   != DNB_CS_OK) begin
+        fail($sformatf("opcode %0d of rule %0d: the placement model refuses it", opcode, r.rule_id));
+      end
+      pm_compare($sformatf("opcode %0d of rule %0d", opcode, r.rule_id));
     end
     if (opcode == DNB_CMD_DELETE) begin
       m_in_use[r.rule_id] = 1'b0;
@@ -1348,6 +1435,24 @@ module tb_uesvc;
     res.entries    = ue_rs_entries;
     res.moves      = ue_rs_moves;
     res.cycles     = int'(cycle) - start;
+    if (res.hard_fault || res.status == DNB_CS_UNCORRECTABLE) pm_sync = 1'b0;
+    if (pm_sync) begin
+      if (op == OP_PLACE) begin
+        int moves;
+        bit [3:0] status;
+        dnb_pm_pin(int'(id), int'(m_version[id]), int'(phase));
+        status = pm_place(m_rule[id], s, d, 1'b1, ~phase, ~m_version[id], 1'b0, moves);
+        if (res.status != status || res.moves != 16'(moves)) begin
+          fail($sformatf("PLACE of rule %0d: status %0d with %0d moves, the model gives %0d with %0d", id,
+                         res.status, res.moves, status, moves));
+        end
+      end else if (op == OP_RETIRE) begin
+        dnb_pm_retire(int'(id), int'(version));
+      end else if (op == OP_UNPIN) begin
+        dnb_pm_unpin(int'(id), int'(version));
+      end
+      pm_compare($sformatf("operation %0d of rule %0d", op, id));
+    end
     rs_ue_req <= 1'b0;
     rs_ue_src <= '0;
     rs_ue_dst <= '0;
@@ -1381,6 +1486,7 @@ module tb_uesvc;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     do @(posedge clk); while (!ms_init_done);
+    pm_restart();
     upd_id = {};
     upd_coded = {};
   endtask
