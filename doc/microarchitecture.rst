@@ -28,7 +28,7 @@ accepting edge is stage 0.
    Host unit, hu\_, "dnb_hu_regs, dnb_hu_stage, dnb_hu_direct", "APB4 registers, direct access staging and sequencing, interrupt, register windows"
    Ring unit, hu\_, "dnb_hu_ring, dnb_hu_ring_fetch, dnb_hu_ring_cpl", "Ring registers, command fetch and completion write over AXI4"
    Hit counters, hc\_, dnb_hc_counters, "1,024 packet and byte counters, read-modify-write pipeline, read-and-clear"
-   Update engine, ue\_, "dnb_ue_engine, dnb_ue_check, dnb_ue_fields, dnb_ue_entry, dnb_ue_place, dnb_ue_chain, dnb_ue_bounds, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
+   Update engine, ue\_, "dnb_ue_engine, dnb_ue_check, dnb_ue_fields, dnb_ue_entry, dnb_ue_place, dnb_ue_chain, dnb_ue_bounds, dnb_ue_rank, dnb_ue_near, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
    Re-encode sequencer, rs\_, "dnb_rs_seq, dnb_rs_place, dnb_rs_list, dnb_rs_check, dnb_rs_finish, dnb_rs_vec", "REENCODE buffer reads, code table load and checks, list checks against the rule table, rule vectors, engine operations, phase flip"
    Command dispatch, top\_, dnb_top_arb, "Ring records to the engine or the sequencer, completion select, shared rule table and code table ports"
    Rule table, rt\_, dnb_ue_rtab, "1,024 x 128 SRAM with SECDED, initialization sweep, background scrub"
@@ -616,22 +616,64 @@ rewrite. Each row takes one maintenance slot.
 3.12.3 Placement timing and ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Placement works on row vectors in flip-flops and on two-stage encoders
-``dnb_ue_find`` (groups of 32 rows, then 32 groups), built from the
-first-one and last-one tree ``dnb_ue_tree``. Every decision is made in the six
-cycles between a response and the next grant. The cycles after the response
-R of an overlap search or a move are listed below.
+The placement unit ``dnb_ue_place`` holds the controller. Its datapath is
+split into the modules below.
+
+.. csv-table::
+   :header: Module, Contents
+
+   dnb_ue_sets, "OV, MV, the entry's P and F as moves change them, the rows written by the command, and the inputs of the boundary encoders"
+   dnb_ue_bounds, "Overlap vectors less the own rule's rows, boundary encoders, rows counted for the rank, free positions of the window and of the profile"
+   dnb_ue_rank, "Rank count, scale divider, rank position, the map between positions and rows, the nearest free position and the chain side and limits"
+   dnb_ue_near, "Two-stage encoder of the first one at or after a pivot and the last one at or before another"
+   dnb_ue_find, "Two-stage first-one or last-one encoder (groups of 32 rows, then 32 groups)"
+   dnb_ue_chain, "Chain stack of CHAIN_DEPTH - 1 rows as a shift register, candidate shadow reads, shadow writes ahead of a row write or move"
+
+Positions count only the profile's banks (the even bank of each pair for
+IPv6), so the row of position p lies in the (p / ROWS)-th position bank.
+``dnb_ue_rank`` derives the index of every position bank from
+``pl_bank_en`` and ``pl_pair`` and maps the rank position to its row, and
+the controller maps a row to its position by the same table. Every distance
+is taken between positions.
+
+The command's scale is divided once, after the free-row check. The engine
+pulses ``pl_scale_start`` with the expansion count E and the profile's free
+positions, and a restoring divider produces one quotient bit a cycle, 27
+cycles in all. A first entry whose rank position is due before the scale is
+ready waits at R + 2, which delays that entry by up to four frames once per
+command.
+
+Every decision is made in the six cycles between a response and the next
+grant. The cycles after the response R of an overlap search or a move are
+listed below.
 
 .. csv-table::
    :header: Cycle, Work
 
-   R, "Overlap result less the rule's own rows, split into preceding and following rows, first encoder stage"
-   R + 1, "Second stage, boundaries registered. The shadow read of the move candidate starts"
-   R + 2, "Free rows strictly between the bounds, first stage"
-   R + 3, "Second stage, first and last free row of the window registered"
-   R + 4, "Decision. A row write or move is requested with its shadow words"
+   R, "Overlap result less the rule's own rows, split into P and F, first boundary stage. Rows of other rules that precede the searched entry counted in groups of 32. Free positions of the profile registered"
+   R + 1, "Boundaries registered. Rank summed, plus the rule's entries written so far for a new entry. First free position after lo and last before hi, which choose the nearer chain side, and first free position after hi and last before lo, the chain limits when hi lies after lo. The shadow read of the next candidate starts"
+   R + 2, "Free positions strictly between the bounds, first stage. Rank position t = min(((2r + 1) x SCALE) >> 17, PSIZE - 1) and its row registered"
+   R + 3, "Second stage around t, the first free position at or after t and the last at or before it registered"
+   R + 4, "Decision on the nearer of the two, the lower on a tie. A row write or move is requested with its shadow words, or a chain starts"
    R + 5, "The candidate's overlap search is loaded from its shadow words and requested"
    R + 6, "Next grant"
+
+An entry evaluated again after a move has no new search and keeps the rank
+position of its own search. The candidate read at R + 1 is the start of the
+nearer side for a new entry, the bound for a chain that continues, and the
+start of the other side for a chain that cannot continue, so the shadow
+words of every candidate are in by R + 5.
+
+The placement unit's ports towards the engine are listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   "pl_clear", in, 1, "Start of a command or service operation, clears OV, MV and the written rows"
+   "pl_place, pl_bcast, pl_purge", in, 1 each, "Place one entry, issue a broadcast, or free the written rows one by one"
+   "pl_value, pl_mask, pl_priority, pl_rule_id, pl_version, pl_pair, pl_bank_en", in, "2 x KEY_W, 2 x KEY_W, 16, 10, 1, 1, BANKS", "Entry and profile"
+   "pl_scale_start, pl_scale_entries, pl_scale_free", in, "1, 10, 11", "Pulse after the free-row check with E and the free positions of the profile (pairs for IPv6)"
+   "pl_done, pl_status, pl_moves, pl_idle", out, "1, 2, 16, 1", "Entry or broadcast finished (OK, NO_SLOT, bad shadow word, hard fault), moves of the command, ready for the next request"
 
 The engine's ports are listed below. ENTRIES is BANKS x ROWS and AW is its
 address width. The engine has the parameters BANKS, ROWS, KEY_W and PORT_W,
