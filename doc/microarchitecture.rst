@@ -28,7 +28,7 @@ accepting edge is stage 0.
    Host unit, hu\_, "dnb_hu_regs, dnb_hu_stage, dnb_hu_direct", "APB4 registers, direct access staging and sequencing, interrupt, register windows"
    Ring unit, hu\_, "dnb_hu_ring, dnb_hu_ring_fetch, dnb_hu_ring_cpl", "Ring registers, command fetch and completion write over AXI4"
    Hit counters, hc\_, dnb_hc_counters, "1,024 packet and byte counters, read-modify-write pipeline, read-and-clear"
-   Update engine, ue\_, "dnb_ue_engine, dnb_ue_check, dnb_ue_fields, dnb_ue_entry, dnb_ue_place, dnb_ue_chain, dnb_ue_bounds, dnb_ue_rank, dnb_ue_near, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
+   Update engine, ue\_, "dnb_ue_engine, dnb_ue_check, dnb_ue_fields, dnb_ue_entry, dnb_ue_place, dnb_ue_sets, dnb_ue_chain, dnb_ue_bounds, dnb_ue_rank, dnb_ue_near, dnb_ue_pin, dnb_ue_find, dnb_ue_tree, dnb_ue_expand, dnb_ue_free", "Command checks, range expansion, overlap search, placement and moves, commit and rollback, re-encode service operations"
    Re-encode sequencer, rs\_, "dnb_rs_seq, dnb_rs_place, dnb_rs_list, dnb_rs_check, dnb_rs_finish, dnb_rs_vec", "REENCODE buffer reads, code table load and checks, list checks against the rule table, rule vectors, engine operations, phase flip"
    Command dispatch, top\_, dnb_top_arb, "Ring records to the engine or the sequencer, completion select, shared rule table and code table ports"
    Rule table, rt\_, dnb_ue_rtab, "1,024 x 128 SRAM with SECDED, initialization sweep, background scrub"
