@@ -632,16 +632,17 @@ split into the modules below.
 Positions count only the profile's banks (the even bank of each pair for
 IPv6), so the row of position p lies in the (p / ROWS)-th position bank.
 ``dnb_ue_rank`` derives the index of every position bank from
-``pl_bank_en`` and ``pl_pair`` and maps the rank position to its row, and
-the controller maps a row to its position by the same table. Every distance
-is taken between positions.
+``pl_bank_en`` and ``pl_pair``, registers the table when the command's
+scale is started, and maps positions to rows and rows to positions with it.
+Every distance is taken between positions.
 
 The command's scale is divided once, after the free-row check. The engine
 pulses ``pl_scale_start`` with the expansion count E and the profile's free
-positions, and a restoring divider produces one quotient bit a cycle, 27
-cycles in all. A first entry whose rank position is due before the scale is
-ready waits at R + 2, which delays that entry by up to four frames once per
-command.
+positions. They are registered with the profile, and a restoring divider
+then produces one quotient bit a cycle, so the scale is ready 28 cycles
+after the pulse. A first entry whose rank position is due before the scale
+is ready waits at R + 2, which delays that entry by up to four frames once
+per command.
 
 Every decision is made in the six cycles between a response and the next
 grant. The cycles after the response R of an overlap search or a move are
@@ -652,8 +653,8 @@ listed below.
 
    R, "Overlap result less the rule's own rows, split into P and F, first boundary stage. Rows of other rules that precede the searched entry counted in groups of 32. Free positions of the profile registered"
    R + 1, "Boundaries registered. Rank summed, plus the rule's entries written so far for a new entry. First free position after lo and last before hi, which choose the nearer chain side, and first free position after hi and last before lo, the chain limits when hi lies after lo. The shadow read of the next candidate starts"
-   R + 2, "Free positions strictly between the bounds, first stage. Rank position t = min(((2r + 1) x SCALE) >> 17, PSIZE - 1) and its row registered"
-   R + 3, "Second stage around t, the first free position at or after t and the last at or before it registered"
+   R + 2, "Free positions strictly between the bounds, first stage. The product (2r + 1) x SCALE registered"
+   R + 3, "Rank position t = min(product >> 17, PSIZE - 1) mapped to its row. Second stage around t, the first free position at or after t and the last at or before it registered"
    R + 4, "Decision on the nearer of the two, the lower on a tie. A row write or move is requested with its shadow words, or a chain starts"
    R + 5, "The candidate's overlap search is loaded from its shadow words and requested"
    R + 6, "Next grant"

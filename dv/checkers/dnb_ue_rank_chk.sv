@@ -14,7 +14,8 @@ module dnb_ue_rank_chk #(
     input logic                          busy_q,
     input logic                          ready_q,
     input logic                          target_load_i,
-    input logic [$clog2(BANKS*ROWS)-1:0] target_pos_q
+    input logic [$clog2(BANKS*ROWS)-1:0] target_pos,
+    input logic [2*$clog2(BANKS*ROWS)+1:0] product_q
 );
 
   // Quotient bits of PSIZE x 65,536
@@ -38,17 +39,17 @@ module dnb_ue_rank_chk #(
   else $error("scale divider restarted before its quotient was ready");
 
   a_divider_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) scale_start_i |=> busy_q [* STEPS] ##1 ready_q)
-  else $error("scale divider did not finish in %0d cycles", STEPS);
+  assert property (@(posedge clk) disable iff (!rst_n) scale_start_i |=> !ready_q ##1 busy_q [* STEPS] ##1 ready_q)
+  else $error("scale divider did not finish %0d cycles after its start", STEPS + 1);
 
   a_target_loaded_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) target_load_i && !ready_q |=> $stable(target_pos_q))
+  assert property (@(posedge clk) disable iff (!rst_n) target_load_i && !ready_q |=> $stable(product_q))
   else $error("rank position taken before the scale was ready");
 
   a_target_in_profile :
   assert property (@(posedge clk) disable iff (!rst_n) $past(target_load_i && ready_q) |->
-      int'(target_pos_q) < profile_size(bank_en_i, pair_i))
-  else $error("rank position %0d outside the profile of %0d positions", target_pos_q,
+      int'(target_pos) < profile_size(bank_en_i, pair_i))
+  else $error("rank position %0d outside the profile of %0d positions", target_pos,
               profile_size(bank_en_i, pair_i));
 
 endmodule
@@ -65,5 +66,6 @@ bind dnb_ue_rank dnb_ue_rank_chk #(
     .busy_q       (busy_q),
     .ready_q      (ready_q),
     .target_load_i(target_load_i),
-    .target_pos_q (target_pos_q)
+    .target_pos   (target_pos),
+    .product_q    (product_q)
 );

@@ -66,6 +66,35 @@ module dnb_ue_rank #(
   localparam [STEP_W-1:0] STEPS = QUOT_WORD[STEP_W-1:0];
 
   // ===========================================================================
+  // Profile of the command
+  // ===========================================================================
+  // The profile and the counts are registered with the start of the scale,
+  // so the tables and the divider work one cycle later on registers.
+  reg start_q;
+  reg [BANKS-1:0] bank_en_q;
+  reg pair_q;
+  reg [9:0] entries_q;
+  reg [10:0] free_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q   <= 1'b0;
+      bank_en_q <= {BANKS{1'b0}};
+      pair_q    <= 1'b0;
+      entries_q <= 10'd0;
+      free_q    <= 11'd0;
+    end else begin
+      start_q <= scale_start_i;
+      if (scale_start_i) begin
+        bank_en_q <= bank_en_i;
+        pair_q    <= pair_i;
+        entries_q <= scale_entries_i;
+        free_q    <= scale_free_i;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Position banks
   // ===========================================================================
   // A position bank is a bank of the profile, or the even bank of a pair for
@@ -80,12 +109,17 @@ module dnb_ue_rank #(
   generate
     for (k = 0; k < BANKS; k = k + 1) begin : g_bank
       if (k % 2 == 0 && k + 1 < BANKS) begin : g_even
-        assign pos_bank[k] = bank_en_i[k] & (~pair_i | bank_en_i[k+1]);
+        assign pos_bank[k] = bank_en_q[k] & (~pair_q | bank_en_q[k+1]);
       end else begin : g_odd
-        assign pos_bank[k] = bank_en_i[k] & ~pair_i;
+        assign pos_bank[k] = bank_en_q[k] & ~pair_q;
       end
     end
   endgenerate
+
+  // Each position bank's index is the count of position banks below it, and
+  // the reverse table is an OR of exact matches, so neither uses a
+  // computed index.
+  integer k_pos;
 
   always @(*) begin
     pos_banks   = {(BANK_W + 1) {1'b0}};
@@ -93,9 +127,13 @@ module dnb_ue_rank #(
     pos_to_bank = {(BANKS * BANK_W) {1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       bank_pos[b*BANK_W+:BANK_W] = pos_banks[BANK_W-1:0];
-      if (pos_bank[b]) begin
-        pos_to_bank[pos_banks[BANK_W-1:0]*BANK_W+:BANK_W] = b[BANK_W-1:0];
-        pos_banks = pos_banks + 1'b1;
+      pos_banks = pos_banks + {{BANK_W{1'b0}}, pos_bank[b]};
+    end
+    for (k_pos = 0; k_pos < BANKS; k_pos = k_pos + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (pos_bank[b] && bank_pos[b*BANK_W+:BANK_W] == k_pos[BANK_W-1:0]) begin
+          pos_to_bank[k_pos*BANK_W+:BANK_W] = pos_to_bank[k_pos*BANK_W+:BANK_W] | b[BANK_W-1:0];
+        end
       end
     end
   end
@@ -110,6 +148,23 @@ module dnb_ue_rank #(
   endfunction
 
   wire [PSIZE_W-1:0] psize = {{(PSIZE_W - BANK_W - 1) {1'b0}}, pos_banks} << ROW_AW;
+
+  // Tables of the command
+  reg [BANKS*BANK_W-1:0] bank_pos_q;
+  reg [BANKS*BANK_W-1:0] pos_to_bank_q;
+  reg [PSIZE_W-1:0] last_pos_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_pos_q    <= {(BANKS * BANK_W) {1'b0}};
+      pos_to_bank_q <= {(BANKS * BANK_W) {1'b0}};
+      last_pos_q    <= {PSIZE_W{1'b0}};
+    end else if (start_q) begin
+      bank_pos_q    <= bank_pos;
+      pos_to_bank_q <= pos_to_bank;
+      last_pos_q    <= psize - 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Rank, per-group counts then their sum
@@ -161,8 +216,8 @@ module dnb_ue_rank #(
   reg ready_q;
 
   wire [DEN_W-1:0] divisor_d = {{(DEN_W - PSIZE_W) {1'b0}}, psize}
-                             + {{(DEN_W - 10) {1'b0}}, scale_entries_i}
-                             - {{(DEN_W - 11) {1'b0}}, scale_free_i};
+                             + {{(DEN_W - 10) {1'b0}}, entries_q}
+                             - {{(DEN_W - 11) {1'b0}}, free_q};
   wire [DEN_W-1:0] partial = {remainder_q, dividend_q[QUOT_W-1]};
   wire [DEN_W-2:0] reduced = partial[DEN_W-2:0] - divisor_q[DEN_W-2:0];
   wire fits = (partial >= divisor_q);
@@ -177,6 +232,8 @@ module dnb_ue_rank #(
       busy_q      <= 1'b0;
       ready_q     <= 1'b0;
     end else if (scale_start_i) begin
+      ready_q <= 1'b0;
+    end else if (start_q) begin
       dividend_q  <= {psize, 16'd0};
       quotient_q  <= {QUOT_W{1'b0}};
       divisor_q   <= divisor_d;
@@ -201,35 +258,33 @@ module dnb_ue_rank #(
   // ===========================================================================
   // Rank position
   // ===========================================================================
-  // t = (2r + 1) x SCALE / 2^17, at most PSIZE - 1
+  // t = (2r + 1) x SCALE / 2^17, at most PSIZE - 1. The product is
+  // registered whole and limited and mapped to its row in the next cycle,
+  // because the multiply fills the cycle on its own.
   wire [PROD_W-1:0] odd_rank = {{(PROD_W - RANK_W - 1) {1'b0}}, rank_q, 1'b1};
   wire [PROD_W-1:0] scale = {{(PROD_W - QUOT_W) {1'b0}}, quotient_q};
   wire [PROD_W-1:0] product = odd_rank * scale;
-  wire [PROD_W-18:0] product_pos = product[PROD_W-1:17];
   wire [16:0] product_fraction_unused = product[16:0];
-  wire [PSIZE_W-1:0] last_pos = psize - 1'b1;
-  wire over = (product_pos > {{(PROD_W - 17 - PSIZE_W) {1'b0}}, last_pos});
-  wire [ENTRY_AW-1:0] target_pos = over ? last_pos[ENTRY_AW-1:0] : product_pos[ENTRY_AW-1:0];
-  wire [BANK_W-1:0] target_bank = pos_to_bank[target_pos[ENTRY_AW-1:ROW_AW]*BANK_W+:BANK_W];
-
-  reg [ENTRY_AW-1:0] target_pos_q;
-  reg [ENTRY_AW-1:0] target_row_q;
-  reg [ENTRY_AW-1:0] entry_pos_q;
-  reg [ENTRY_AW-1:0] entry_row_q;
-
-  // An entry evaluated again after a move keeps its own rank position
-  wire [ENTRY_AW-1:0] pivot_pos = keep_entry_i ? entry_pos_q : target_pos_q;
-  wire [ENTRY_AW-1:0] pivot_row = keep_entry_i ? entry_row_q : target_row_q;
+  reg [PROD_W-18:0] product_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target_pos_q <= {ENTRY_AW{1'b0}};
-      target_row_q <= {ENTRY_AW{1'b0}};
+      product_q <= {(PROD_W - 17) {1'b0}};
     end else if (target_load_i && ready_q) begin
-      target_pos_q <= target_pos;
-      target_row_q <= {target_bank, target_pos[ROW_AW-1:0]};
+      product_q <= product[PROD_W-1:17];
     end
   end
+
+  wire over = (product_q > {{(PROD_W - 17 - PSIZE_W) {1'b0}}, last_pos_q});
+  wire [ENTRY_AW-1:0] target_pos = over ? last_pos_q[ENTRY_AW-1:0] : product_q[ENTRY_AW-1:0];
+  wire [BANK_W-1:0] target_bank = pos_to_bank_q[target_pos[ENTRY_AW-1:ROW_AW]*BANK_W+:BANK_W];
+  wire [ENTRY_AW-1:0] target_row = {target_bank, target_pos[ROW_AW-1:0]};
+
+  // An entry evaluated again after a move keeps its own rank position
+  reg [ENTRY_AW-1:0] entry_pos_q;
+  reg [ENTRY_AW-1:0] entry_row_q;
+  wire [ENTRY_AW-1:0] pivot_pos = keep_entry_i ? entry_pos_q : target_pos;
+  wire [ENTRY_AW-1:0] pivot_row = keep_entry_i ? entry_row_q : target_row;
 
   // ===========================================================================
   // Nearest free position and chain side
@@ -316,8 +371,8 @@ module dnb_ue_rank #(
   end
 
   // The nearer of the two, the lower one on a tie
-  wire [ENTRY_AW-1:0] after_dist = position_of(after_row_q, bank_pos) - pivot_pos_q;
-  wire [ENTRY_AW-1:0] before_dist = pivot_pos_q - position_of(before_row_q, bank_pos);
+  wire [ENTRY_AW-1:0] after_dist = position_of(after_row_q, bank_pos_q) - pivot_pos_q;
+  wire [ENTRY_AW-1:0] before_dist = pivot_pos_q - position_of(before_row_q, bank_pos_q);
   wire take_before = before_found_q && (!after_found_q || (before_dist <= after_dist));
 
   assign room_o     = after_found_q || before_found_q;
@@ -325,14 +380,14 @@ module dnb_ue_rank #(
 
   // The nearer chain side, down on a tie or when neither side has room
   wire [ENTRY_AW-1:0] down_dist = position_of(
-      side_after_row, bank_pos
+      side_after_row, bank_pos_q
   ) - position_of(
-      lo_row_i, bank_pos
+      lo_row_i, bank_pos_q
   );
   wire [ENTRY_AW-1:0] up_dist = position_of(
-      hi_row_i, bank_pos
+      hi_row_i, bank_pos_q
   ) - position_of(
-      side_before_row, bank_pos
+      side_before_row, bank_pos_q
   );
 
   assign down_first_o = !side_before_found || (side_after_found && (down_dist <= up_dist));
