@@ -47,6 +47,7 @@ opt -fast
 dnb_fv_src.f
 ../rtl/include/dnb_params.vh
 ../rtl/include/dnb_entry_defs.vh
+../rtl/include/dnb_place_defs.vh
 ../rtl/include/dnb_key_defs.vh
 ../rtl/include/dnb_cmd_defs.vh
 ../rtl/ue/dnb_ue_tree.v
