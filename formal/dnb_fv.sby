@@ -47,10 +47,12 @@ opt -fast
 dnb_fv_src.f
 ../rtl/include/dnb_params.vh
 ../rtl/include/dnb_entry_defs.vh
+../rtl/include/dnb_place_defs.vh
 ../rtl/include/dnb_key_defs.vh
 ../rtl/include/dnb_cmd_defs.vh
 ../rtl/ue/dnb_ue_tree.v
 ../rtl/ue/dnb_ue_find.v
+../rtl/ue/dnb_ue_near.v
 ../rtl/ue/dnb_ue_expand.v
 ../rtl/ue/dnb_ue_free.v
 ../rtl/ue/dnb_ue_fields.v
@@ -58,6 +60,8 @@ dnb_fv_src.f
 ../rtl/ue/dnb_ue_entry.v
 ../rtl/ue/dnb_ue_bounds.v
 ../rtl/ue/dnb_ue_chain.v
+../rtl/ue/dnb_ue_rank.v
+../rtl/ue/dnb_ue_sets.v
 ../rtl/ue/dnb_ue_place.v
 ../rtl/ue/dnb_ue_pin.v
 ../rtl/ue/dnb_ue_intake.v

@@ -68,6 +68,7 @@ module dnb_ue_control #(
     pl_place,
     pl_bcast,
     pl_purge,
+    pl_scale_start,
     pl_done,
     pl_status,
     pl_idle,
@@ -228,6 +229,7 @@ module dnb_ue_control #(
   output wire pl_place;
   output wire pl_bcast;
   output wire pl_purge;
+  output wire pl_scale_start;
   input wire pl_done;
   input wire [1:0] pl_status;
   input wire pl_idle;
@@ -294,6 +296,7 @@ module dnb_ue_control #(
   assign pl_place = (state == ST_PLACE) && pl_idle;
   assign pl_bcast = (state == ST_BCAST) && pl_idle;
   assign pl_purge = (state == ST_PURGE) && pl_idle;
+  assign pl_scale_start = (state == ST_COUNT) && count_valid && !table_full;
   assign pn_start = (state == ST_PIN) && pn_idle;
 
   // ===========================================================================

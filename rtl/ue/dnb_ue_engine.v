@@ -543,6 +543,7 @@ module dnb_ue_engine #(
   wire pl_place;
   wire pl_bcast;
   wire pl_purge;
+  wire pl_scale_start;
 
   wire pn_done;
   wire [1:0] pn_status;
@@ -615,6 +616,7 @@ module dnb_ue_engine #(
       .pl_place            (pl_place),
       .pl_bcast            (pl_bcast),
       .pl_purge            (pl_purge),
+      .pl_scale_start      (pl_scale_start),
       .pl_done             (pl_done),
       .pl_status           (pl_status),
       .pl_idle             (pl_idle),
@@ -691,6 +693,9 @@ module dnb_ue_engine #(
       .pl_version         (version_q),
       .pl_pair            (is_ipv6),
       .pl_bank_en         (bank_en_q),
+      .pl_scale_start     (pl_scale_start),
+      .pl_scale_entries   (expand_count),
+      .pl_scale_free      (free_rows),
       .pl_done            (pl_done),
       .pl_status          (pl_status),
       .pl_moves           (pl_moves),
