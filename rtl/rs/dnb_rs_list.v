@@ -54,7 +54,10 @@ module dnb_rs_list (
     ue_rs_free_ipv4,
     ue_rs_free_ipv6,
     ue_rs_free_egress,
-    rs_over_free
+    rs_over_free,
+    rs_crc_first,
+    rs_crc_second,
+    rs_list_same
 );
 
   // Shared constants, only a few of them used here
@@ -68,6 +71,8 @@ module dnb_rs_list (
   localparam SUM_W = 20;
   localparam FREE_W = 11;
   localparam SLOT_IN_RECORD_W = 5;
+  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
+  localparam CRC_IN_W = 32 + DNB_RE_ENTRY_W;
 
   // ===========================================================================
   // Ports
@@ -140,6 +145,11 @@ module dnb_rs_list (
   input wire [FREE_W-1:0] ue_rs_free_egress;
   output wire rs_over_free;
 
+  // List CRC of the checks and of the placement
+  input wire rs_crc_first;
+  input wire rs_crc_second;
+  output wire rs_list_same;
+
   // ===========================================================================
   // Registers
   // ===========================================================================
@@ -155,6 +165,8 @@ module dnb_rs_list (
   reg [SUM_W-1:0] sum_ipv4;
   reg [SUM_W-1:0] sum_ipv6;
   reg [SUM_W-1:0] sum_egress;
+  reg [31:0] crc_first;
+  reg [31:0] crc_second;
 
   // ===========================================================================
   // Record checks and the list entry in work
@@ -278,6 +290,51 @@ module dnb_rs_list (
   assign rs_over_free = over_ipv4 | over_ipv6 | over_egress;
 
   // ===========================================================================
+  // List CRC
+  // ===========================================================================
+
+  // CRC-32 of IEEE 802.3, reflected, one list entry per step. The taps of
+  // each CRC bit over {entry, CRC} are worked out at elaboration by running
+  // the bit-serial form on tap sets, so that each bit is one balanced XOR.
+  // The serial loop itself left a chain of about 100 gates after synthesis.
+  function [32*CRC_IN_W-1:0] crc_taps;
+    input [31:0] poly;
+    integer data_bit;
+    integer out_bit;
+    reg [32*CRC_IN_W-1:0] taps;
+    reg [CRC_IN_W-1:0] feedback;
+    begin
+      for (out_bit = 0; out_bit < 32; out_bit = out_bit + 1) begin
+        taps[out_bit*CRC_IN_W+:CRC_IN_W] = {{(CRC_IN_W - 1) {1'b0}}, 1'b1} << out_bit;
+      end
+      for (data_bit = 0; data_bit < DNB_RE_ENTRY_W; data_bit = data_bit + 1) begin
+        feedback = taps[0+:CRC_IN_W] ^ ({{(CRC_IN_W - 1) {1'b0}}, 1'b1} << (32 + data_bit));
+        for (out_bit = 0; out_bit < 31; out_bit = out_bit + 1) begin
+          taps[out_bit*CRC_IN_W+:CRC_IN_W] = taps[(out_bit+1)*CRC_IN_W+:CRC_IN_W] ^
+              (feedback & {CRC_IN_W{poly[out_bit]}});
+        end
+        taps[31*CRC_IN_W+:CRC_IN_W] = feedback & {CRC_IN_W{poly[31]}};
+      end
+      crc_taps = taps;
+    end
+  endfunction
+
+  localparam [32*CRC_IN_W-1:0] CRC_TAPS = crc_taps(CRC_POLY);
+
+  function [31:0] list_crc;
+    input [31:0] crc;
+    input [DNB_RE_ENTRY_W-1:0] data;
+    integer out_bit;
+    begin
+      for (out_bit = 0; out_bit < 32; out_bit = out_bit + 1) begin
+        list_crc[out_bit] = ^({data, crc} & CRC_TAPS[out_bit*CRC_IN_W+:CRC_IN_W]);
+      end
+    end
+  endfunction
+
+  assign rs_list_same = (crc_first == crc_second);
+
+  // ===========================================================================
   // Capture
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -297,12 +354,24 @@ module dnb_rs_list (
       sum_ipv4              <= {SUM_W{1'b0}};
       sum_ipv6              <= {SUM_W{1'b0}};
       sum_egress            <= {SUM_W{1'b0}};
+      crc_first             <= {32{1'b1}};
+      crc_second            <= {32{1'b1}};
     end else begin
       if (rs_cmd_take) begin
         layer_counts <= cmd_counts;
         sum_ipv4     <= {SUM_W{1'b0}};
         sum_ipv6     <= {SUM_W{1'b0}};
         sum_egress   <= {SUM_W{1'b0}};
+        crc_first    <= {32{1'b1}};
+        crc_second   <= {32{1'b1}};
+      end
+
+      if (rs_crc_first) begin
+        crc_first <= list_crc(crc_first, entry);
+      end
+
+      if (rs_crc_second) begin
+        crc_second <= list_crc(crc_second, entry);
       end
 
       if (rs_record_load) begin
