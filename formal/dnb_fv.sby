@@ -22,7 +22,7 @@ slot: depth 60
 slot: assume_early off
 prove: mode prove
 prove: depth 12
-place: depth 64
+place: depth 98
 reach: mode cover
 pbmc: mode bmc
 

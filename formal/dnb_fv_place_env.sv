@@ -173,6 +173,7 @@ module dnb_fv_place_env #(
   localparam logic [2:0] D_PLACE_WAIT = 3'd2;
   localparam logic [2:0] D_BCAST = 3'd3;
   localparam logic [2:0] D_BCAST_WAIT = 3'd4;
+  localparam logic [2:0] D_SCALE = 3'd5;
 
   localparam logic [1:0] OP_INSERT = 2'd0;
   localparam logic [1:0] OP_DELETE = 2'd1;
@@ -228,6 +229,10 @@ module dnb_fv_place_env #(
 
   wire ready;
   wire cmd_take = ready && (drv_state == D_IDLE) && pick_valid && pick_legal;
+
+  // The scale of a command starts from its profile, its entry count and the
+  // profile's free positions, before its first placement
+  wire pl_scale_start = drv_state == D_SCALE;
   wire pair = cmd_profile_q + 2'd1 == DNB_BIND_IPV6;
   wire [VALUE_W-1:0] half_keep = pair ? '1 : {{KEY_W{1'b0}}, {KEY_W{1'b1}}};
 
@@ -269,9 +274,13 @@ module dnb_fv_place_env #(
               bcast_op_q      <= DNB_OP_RETIRE;
               bcast_version_q <= version_q[pick_rule];
             end else begin
-              drv_state <= D_PLACE;
+              drv_state <= D_SCALE;
             end
           end
+        end
+
+        D_SCALE: begin
+          drv_state <= D_PLACE;
         end
 
         D_PLACE: begin
@@ -363,6 +372,9 @@ module dnb_fv_place_env #(
       .pl_version         (cmd_version_q),
       .pl_pair            (pair),
       .pl_bank_en         (banks_of(cmd_profile_q)),
+      .pl_scale_start     (pl_scale_start),
+      .pl_scale_entries   (10'(cmd_entries_q)),
+      .pl_scale_free      (11'(free_of(cmd_profile_q))),
       .pl_done            (pl_done),
       .pl_status          (pl_status),
       .pl_moves           (pl_moves),
