@@ -672,7 +672,7 @@ The parts of the two environments are listed below.
    "Update engine", "RTL with placement, expander and free counts", "Placement unit only (``dnb_ue_place``), driven by the command driver of section 6.2"
    Ternary array, "RTL, no lookups", "RTL, no lookups"
    Maintenance scheduler, "RTL, the engine is the only requester", "Slot model of section 6.2"
-   Shadow rule store, "RTL with 8 words in the induction tasks. In dnb_fv_table a model of its engine port: ack in the request cycle, read data two cycles later, no check bits", "The same model of its engine port"
+   Shadow rule store, "RTL with 8 words in the induction tasks. In dnb_fv_table a model of its engine port: ack in the request cycle, read data two cycles later, no check bits", "Model of its engine port: ack in any cycle that the stimulus picks, read data two cycles after the ack, no check bits"
    Rule table, "Model of the engine port of dnb_ue_rtab: ack in the access cycle or one cycle later, read data two cycles after the ack, four words, no check bits", "The driver's ledger of each rule (in use, live version, profile, priority, entry count)"
    Action store, "Engine write acknowledged in the bubble's S7 cycle", Absent
    Hit counters, "Clear acknowledged within 16 cycles of its request", Absent
@@ -696,10 +696,12 @@ completion whenever the stimulus says so.
 
 The driver of ``dnb_fv_place_env`` takes a command from the stimulus when it
 is idle and drives the placement unit as the engine does. It pulses
-``pl_clear`` when it takes the command, places the rule's entries one at a
-time with ``pl_place``, and ends with one broadcast: COMMIT for an INSERT,
-SWAP for a MODIFY, and RETIRE of the new version when a placement ends in
-NO_SLOT. A DELETE is one RETIRE of the live version. Each INSERT and MODIFY
+``pl_clear`` when it takes the command, starts the command's scale in the
+next cycle with ``pl_scale_start`` (the profile's banks, the rule's entry
+count and the profile's free positions), places the rule's entries one at a
+time with ``pl_place`` from the cycle after that, and ends with one
+broadcast: COMMIT for an INSERT, SWAP for a MODIFY, and RETIRE of the new
+version when a placement ends in NO_SLOT. A DELETE is one RETIRE of the live version. Each INSERT and MODIFY
 takes the version opposite to the rule's last one. The commands that the
 driver takes are listed below.
 
@@ -727,9 +729,10 @@ only in the grant slot of each frame and may give a slot to the scrubber or
 the host first, so every sequence of grants that it makes is one that the
 model can make, and a property that holds with the model holds with the
 scheduler. The model lets a command run at the pace of the placement alone,
-so the shortest command that moves an entry takes 31 cycles from its
-hand-off to the end of its broadcast, against about 50 cycles with the
-scheduler in the engine harness (section 6.6).
+so the shortest command that moves an entry ends 47 cycles after its
+hand-off, against 64 cycles with the scheduler in the engine harness
+(section 6.6). The first placement of a command waits in the placement
+unit until the scale's divider is done.
 
 The harness rests on the assumptions below.
 
@@ -738,7 +741,7 @@ The harness rests on the assumptions below.
    :widths: 36, 34, 30
 
    "The start table meets the table invariant (section 6.3)", "A bounded run from any legal table covers the commands after every table that earlier commands can leave", "From reset by the simulation of section 6.6"
-   "The shadow store acknowledges an engine request in its cycle and returns read data two cycles later", "The engine has the first claim on the store's port", "The shadow store's own port arbitration, in the top-level tests"
+   "The shadow store returns read data two cycles after it acknowledges an engine request", "The store's engine port has this latency. The ack may come in any cycle, because the store gives a cycle to its background scrub now and then", "The engine reads the RTL store through the same port in the engine harness's induction tasks and in the top-level tests"
    "No row has an upset, and no hard fault is reported", "Errors and their repair are outside these tasks", "Top-level error tests"
    "The driver issues commands as listed above", "It stands for the engine's command sequence", "The engine harness of section 6.6 and the top-level tests with ``dnb_rules_chk``"
 
@@ -799,40 +802,46 @@ SymbiYosys reports, on one core of a machine shared with other work.
    :header: Property, Task, Mode, Result
    :widths: 44, 14, 16, 26
 
-   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order, "Bounded, depth 64, from any legal table", "Not proved. Cycles 0 to 20 passed, and cycle 21 was not decided when the run was stopped after 10 minutes. Not in make formal"
-   "Rule counts, ownership, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count, "Bounded, depth 64, from any legal table", "Not proved. Cycles 0 to 20 passed, and cycle 21 was not decided when the run was stopped after 10 minutes. Not in make formal"
-   "Two commands that complete OK after moves end within the depth (c_two_moved)", place_reach, "Cover, depth 64, from any legal table", "Reached in cycle 64, in 669 s with yices. Bitwuzla had reached cycle 52 in 520 s. Not in make formal"
+   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order, "Bounded, depth 98, from any legal table", "Not proved. Cycles 0 to 32 passed, and cycle 33 was not decided when the run was stopped after 10 minutes. Not in make formal"
+   "Rule counts, ownership, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count, "Bounded, depth 98, from any legal table", "Not proved. Cycles 0 to 23 passed, and cycle 24 was not decided when the run was stopped after 10 minutes. Not in make formal"
+   "Two commands that complete OK after moves end within the depth (c_two_moved)", place_reach, "Cover, depth 98, from any legal table", "Not run on rank placement. Before it, reached in cycle 64 in 669 s with yices, and bitwuzla had reached cycle 52 in 520 s. Not in make formal"
    "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 383 s, and the run was stopped in cycle 15. Not in make formal"
    "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 370 s, and the run was stopped in cycle 15. Not in make formal"
-   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 129 s"
-   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 79 s"
-   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 84 s"
+   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 131 s"
+   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 56 s"
+   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 51 s"
    "A command completes within 448 cycles of its hand-off", none, "Simulation only", "Not proved"
 
 The placement tasks run only when named (``make formal
-FORMAL_TASKS=place_order``). Each cycle costs the solver more than the one
-before: cycle 20 alone took about 3.5 minutes in both tasks, so neither
-would reach its depth of 64 within the 10 minutes that CI can give a task.
-The same order task ran slower with the other solvers tried, which were
-yices (cycle 16 not decided after 8 minutes), boolector, and ABC's bmc3 and
-pdr (pdr did not get past its second frame). The bounded tasks therefore
-use bitwuzla and the cover task yices, the faster of the two there.
+FORMAL_TASKS=place_order``). Each cycle in which the placement searches,
+writes or moves costs the solver more than the one before, so neither task
+would reach its depth of 98 within the 10 minutes that CI can give a task.
+Before rank placement, with a depth of 64, both tasks passed cycles 0 to 20
+in 10 minutes, and cycle 20 alone took about 3.5 minutes. The order task
+ran slower there with the other solvers tried, which were yices (cycle 16
+not decided after 8 minutes), boolector, and ABC's bmc3 and pdr (pdr did not
+get past its second frame). The bounded tasks therefore use bitwuzla and
+the cover task yices, the faster of the two there.
 
 6.5 Depth
 ---------
 
 The depth of the placement tasks is the shortest run in which two commands
-complete OK after moving entries, found by the cover task place_reach from
-any legal table: the first command is taken in cycle 2, each takes 31
-cycles, and the table is settled in cycle 64. The same figure comes from the
-simulation of section 6.6 with ``+PLACE_FAST``, in which every request is
-granted at once, as the shortest command with a move (30 cycles from the
-hand-off to the completion of the broadcast).
+complete OK after moving entries. In the simulation of section 6.6 with
+``+PLACE_FAST``, in which every request is granted at once and the driver
+never waits, the shortest command with a move ended 47 cycles after its
+hand-off on each of seeds 1 to 5. With the first command taken in cycle 2,
+two such commands end in cycles 49 and 97, and the table is settled in
+cycle 98, which is the depth of the tasks. Before rank placement the cover
+task place_reach found the same run from any legal table at 64 cycles,
+which matched the simulation's 30 cycles a command. The cover has not been
+run to depth 98 on rank placement.
 
 In the engine harness the sweep ends about 10 cycles after reset, and in
-simulation the shortest command that moved an entry took 50 cycles from its
-hand-off to its completion. Two such commands in a row therefore need about
-110 cycles, and the table tasks are set to 120. slot_bmc starts from reset,
+simulation the shortest command that moved an entry took 64 cycles from its
+hand-off to its completion (50 before rank placement). Two such commands in
+a row therefore need about 140 cycles, more than the 120 of the table
+tasks, which were set before rank placement and have not been run since. slot_bmc starts from reset,
 so its 60 cycles cover the first command after the sweep only, and no MOVE,
 since a MOVE needs an entry placed by an earlier command.
 
@@ -867,16 +876,17 @@ UNCORRECTABLE, or if no placement command completed OK after a move. The
 runs of ``make formal`` are listed below, each of 50,000 cycles, run one by
 one with the target's command.
 
-The engine harness gave the figures below.
+The engine harness gave the figures below. The shortest command with a move
+is counted in cycles after its hand-off.
 
 .. csv-table::
    :header: Seed, Binding, Commands, OK (INSERT / DELETE / MODIFY), NO_SLOT, Moves, Longest command, Shortest with a move
 
-   1, "Egress, IPv4", "3,020", "467 (229 / 229 / 9)", 0, 10, 104 cycles, 50 cycles
-   2, "IPv6 pair", "3,640", "282 (138 / 137 / 7)", 0, 2, 104 cycles, 53 cycles
-   3, "Egress, IPv4", "2,990", "467 (229 / 227 / 11)", 0, 18, 100 cycles, 50 cycles
-   4, "IPv4 on both", "2,715", "452 (211 / 209 / 32)", 2, 37, 154 cycles, 50 cycles
-   5, "IPv6 pair", "3,562", "279 (135 / 135 / 9)", 0, 6, 96 cycles, 63 cycles
+   1, "Egress, IPv4", "2,786", "443 (215 / 215 / 13)", 2, 12, 112 cycles, 65 cycles
+   2, "IPv6 pair", "3,508", "268 (132 / 131 / 5)", 0, 5, 114 cycles, 65 cycles
+   3, "Egress, IPv4", "2,797", "433 (211 / 210 / 12)", 1, 13, 108 cycles, 64 cycles
+   4, "IPv4 on both", "2,650", "403 (185 / 184 / 34)", 3, 26, 170 cycles, 64 cycles
+   5, "IPv6 pair", "3,442", "265 (129 / 129 / 7)", 0, 6, 115 cycles, 64 cycles
 
 The placement harness, in the same runs, gave the figures below. A command
 here is one that the driver took, and the shortest command with a move is
@@ -885,21 +895,23 @@ counted from its hand-off to the completion of its broadcast.
 .. csv-table::
    :header: Seed, Binding, Commands, OK, NO_SLOT, Moves, Commands OK with a move, Shortest with a move
 
-   1, "IPv4 on bank 0", "1,553", "1,544", 9, 219, 197, 30 cycles
-   2, "IPv4 on both", "1,523", "1,491", 32, 270, 213, 30 cycles
-   3, "IPv6 pair", "1,561", "1,554", 7, 139, 133, 31 cycles
-   4, "IPv6 pair", "1,630", "1,622", 8, 148, 140, 31 cycles
-   5, "IPv4 on both", "1,568", "1,541", 27, 276, 224, 31 cycles
+   1, "IPv4 on bank 0", "1,208", "1,187", 21, 155, 140, 47 cycles
+   2, "IPv4 on both", "1,156", "1,104", 52, 202, 124, 47 cycles
+   3, "IPv6 pair", "1,200", "1,190", 10, 105, 98, 48 cycles
+   4, "IPv6 pair", "1,217", "1,207", 10, 109, 102, 47 cycles
+   5, "IPv4 on both", "1,202", "1,165", 37, 183, 133, 47 cycles
 
 None of these seeds drew IPv4 with egress for the placement harness.
 
-Every assertion held in every run. Two deliberate test bugs, each applied to
-a copy outside the tree, show that the order assertions can fail. A copy of
-the engine environment that hands the engine the inverted precedence vector
-of the overlap search fails ``a_order`` (seed 1). A copy of the placement
-environment that hands the placement the overlapping rows that follow in
-place of those that precede fails ``a_order`` and ``a_order_changed``
-(seed 1).
+Every assertion held in every run. Deliberate test bugs, each applied to a
+copy outside the tree, show that the assertions can fail. A copy of the
+engine environment that hands the engine the inverted precedence vector of
+the overlap search failed ``a_order`` (seed 1, before rank placement). A
+copy of the placement environment that hands the placement the overlapping
+rows that follow in place of those that precede fails ``a_order`` and
+``a_order_changed`` (seed 1). A copy of the array's bank whose MOVE leaves
+its source row VALID fails ``a_count`` in both table harnesses, and
+``a_order`` and ``a_slot`` in the placement harness (seed 1).
 
 6.7 Not proved
 --------------
@@ -907,18 +919,19 @@ place of those that precede fails ``a_order`` and ``a_order_changed``
 The limits of the proofs are listed below.
 
 * Neither invariant of the table is proved. The placement tasks passed
-  cycles 0 to 20 of the 64 that two commands with moves need, and the
-  engine's table tasks cycles 0 to 14 of 120. The precedence order, the
-  rule counts and the free rows are checked by the simulation of section 6.6
-  and by the bound checker ``dnb_rules_chk`` in the top-level tests.
-  slot_bmc proves the slot rule for the first command after the sweep only.
-* A cover of any move, run once on this harness and not kept as a task,
-  was first reached with the move requested in cycle 19, so a MOVE changes
-  the array in cycle 21 at the earliest. The cycles that passed therefore
-  cover row writes and broadcasts of commands without moves, but no MOVE
-  and no complete command with a move.
+  cycles 0 to 32 (order) and 0 to 23 (count) of the 98 that two commands
+  with moves need, and the engine's table tasks cycles 0 to 14 of 120. The
+  precedence order, the rule counts and the free rows are checked by the
+  simulation of section 6.6 and by the bound checker ``dnb_rules_chk`` in
+  the top-level tests. slot_bmc proves the slot rule for the first command
+  after the sweep only.
+* In the simulation with ``+PLACE_FAST`` the earliest MOVE reached the
+  array 35 cycles after its command's hand-off, which is cycle 37 of a proof
+  run. The cycles that passed therefore cover row writes and broadcasts of
+  commands without moves, and stop short of every MOVE seen there and of
+  every complete command with a move.
 * Had the placement tasks reached their depth, they would hold for every
-  command sequence that fits in 64 cycles after any legal table, and a
+  command sequence that fits in 98 cycles after any legal table, and a
   longer command only as far as it gets within them.
 * No k-induction proof of either invariant was attempted. It needs
   strengthening invariants that tie the placement's overlap, moved,

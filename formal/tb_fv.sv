@@ -183,10 +183,20 @@ module tb_fv;
   int place_moved_commands;
   int place_age;
   int place_shortest_moved;
+  int place_first_move;
+  bit place_moved;
 
   always @(posedge clk) begin
-    if (rst_n && u_place.u_env.cmd_take) place_age = 0;
-    else place_age++;
+    if (rst_n && u_place.u_env.cmd_take) begin
+      place_age   = 0;
+      place_moved = 1'b0;
+    end else begin
+      place_age++;
+    end
+    if (rst_n && u_place.u_env.ms_ta_op == 4'd7 && !place_moved) begin
+      place_moved = 1'b1;
+      if (place_first_move == 0 || place_age < place_first_move) place_first_move = place_age;
+    end
   end
 
   always @(posedge clk) begin
@@ -250,7 +260,8 @@ module tb_fv;
     $display("placement binding %b, %0d commands: %0d OK, %0d NO_SLOT, %0d moves, %0d commands with moves,",
              u_place.u_env.bind_q, place_commands, place_ok, place_refused, place_moves,
              place_moved_commands);
-    $display("  shortest command with a move %0d cycles", place_shortest_moved);
+    $display("  shortest command with a move %0d cycles, earliest MOVE at the array %0d cycles after a hand-off",
+             place_shortest_moved, place_first_move);
     if (place_moved_commands == 0) begin
       $error("no placement command moved an entry, so the placement properties were not exercised");
     end
