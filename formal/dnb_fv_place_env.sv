@@ -40,34 +40,34 @@ module dnb_fv_place_env #(
   // Stimulus fields
   // ===========================================================================
   wire                 pick_valid = stim[0];
-  wire [          1:0] pick_opcode = stim[2:1];
-  wire [  RULE_AW-1:0] pick_rule = stim[4:3];
-  wire [          1:0] pick_profile = stim[6:5];
-  wire [ PRI_USED-1:0] pick_priority = stim[8:7];
-  wire [          1:0] pick_entries = stim[10:9];
-  wire [  VALUE_W-1:0] pick_value = stim[26:11];
-  wire [  VALUE_W-1:0] pick_mask = stim[42:27];
+  wire  [         1:0] pick_opcode = stim[2:1];
+  wire  [ RULE_AW-1:0] pick_rule = stim[4:3];
+  wire  [         1:0] pick_profile = stim[6:5];
+  wire  [PRI_USED-1:0] pick_priority = stim[8:7];
+  wire  [         1:0] pick_entries = stim[10:9];
+  wire  [ VALUE_W-1:0] pick_value = stim[26:11];
+  wire  [ VALUE_W-1:0] pick_mask = stim[42:27];
   wire                 pick_grant = stim[43];
   wire                 pick_go = stim[44];
-  wire [          3:0] pick_bind = stim[48:45];
+  wire  [         3:0] pick_bind = stim[48:45];
   wire                 pick_shadow = stim[49];
 
   // verilator lint_off UNUSEDSIGNAL
-  wire [STIM_W-1:0] stim_unused = stim;
+  wire  [  STIM_W-1:0] stim_unused = stim;
   // verilator lint_on UNUSEDSIGNAL
 
   // Registers that hold the start table are left without reset in a free
   // start, so the prover picks their first values.
-  wire table_rst_n = FREE_START ? 1'b1 : rst_n;
+  wire                 table_rst_n = FREE_START ? 1'b1 : rst_n;
 
   // ===========================================================================
   // Bank binding
   // ===========================================================================
   // The binding is taken from the stimulus once after reset, and an IPv6
   // code on one bank only becomes IPv4.
-  logic [3:0] bind_q;
-  logic       bind_set_q;
-  logic [3:0] bind_legal;
+  logic [         3:0] bind_q;
+  logic                bind_set_q;
+  logic [         3:0] bind_legal;
 
   always_comb begin
     bind_legal = pick_bind;
@@ -179,26 +179,26 @@ module dnb_fv_place_env #(
   localparam logic [1:0] OP_DELETE = 2'd1;
   localparam logic [1:0] OP_MODIFY = 2'd2;
 
-  logic [          2:0] drv_state;
-  logic [          1:0] cmd_op_q;
-  logic [  RULE_AW-1:0] cmd_rule_q;
-  logic [          1:0] cmd_profile_q;
-  logic [ PRI_USED-1:0] cmd_priority_q;
-  logic                 cmd_version_q;
-  logic [  COUNT_W-1:0] cmd_entries_q;
-  logic [  COUNT_W-1:0] cmd_placed_q;
-  logic                 cmd_failed_q;
-  logic [  VALUE_W-1:0] ent_value_q;
-  logic [  VALUE_W-1:0] ent_mask_q;
-  logic [DNB_OP_W-1:0]  bcast_op_q;
-  logic                 bcast_version_q;
+  logic [         2:0] drv_state;
+  logic [         1:0] cmd_op_q;
+  logic [ RULE_AW-1:0] cmd_rule_q;
+  logic [         1:0] cmd_profile_q;
+  logic [PRI_USED-1:0] cmd_priority_q;
+  logic                cmd_version_q;
+  logic [ COUNT_W-1:0] cmd_entries_q;
+  logic [ COUNT_W-1:0] cmd_placed_q;
+  logic                cmd_failed_q;
+  logic [ VALUE_W-1:0] ent_value_q;
+  logic [ VALUE_W-1:0] ent_mask_q;
+  logic [DNB_OP_W-1:0] bcast_op_q;
+  logic                bcast_version_q;
 
   // Rule ledger: the driver's record of every rule, as the rule table holds it
-  logic [RULES-1:0]     live_q;
-  logic [RULES-1:0]     version_q;
-  logic [        1:0]   profile_q [RULES];
-  logic [PRI_USED-1:0]  priority_q[RULES];
-  logic [ COUNT_W-1:0]  count_q   [RULES];
+  logic [   RULES-1:0] live_q;
+  logic [   RULES-1:0] version_q;
+  logic [         1:0] profile_q       [RULES];
+  logic [PRI_USED-1:0] priority_q      [RULES];
+  logic [ COUNT_W-1:0] count_q         [RULES];
 
   // Free positions of a profile, a pair counting once
   function automatic logic [COUNT_W-1:0] free_of(input logic [1:0] profile);
@@ -219,13 +219,16 @@ module dnb_fv_place_env #(
   // Command decode, with the engine's refusals of a rule that is unknown or
   // already in use, a profile without banks and too few free positions
   wire [COUNT_W-1:0] pick_count = COUNT_W'(pick_entries) + 1'b1;
-  wire [        1:0] new_profile = (pick_opcode == OP_MODIFY) ? profile_q[pick_rule] : pick_profile;
-  wire               is_delete = pick_opcode == OP_DELETE;
-  wire               is_modify = pick_opcode == OP_MODIFY;
-  wire               pick_legal = is_delete ? live_q[pick_rule]
-                                : is_modify ? live_q[pick_rule] && free_of(new_profile) >= pick_count
-                                : !live_q[pick_rule] && pick_profile != 2'd3 && banks_of(pick_profile) != '0
-                                  && free_of(pick_profile) >= pick_count;
+  wire [1:0] new_profile = (pick_opcode == OP_MODIFY) ? profile_q[pick_rule] : pick_profile;
+  wire is_delete = pick_opcode == OP_DELETE;
+  wire is_modify = pick_opcode == OP_MODIFY;
+  wire pick_legal = is_delete ? live_q[pick_rule] : is_modify ? live_q[pick_rule] && free_of(
+      new_profile
+  ) >= pick_count : !live_q[pick_rule] && pick_profile != 2'd3 && banks_of(
+      pick_profile
+  ) != '0 && free_of(
+      pick_profile
+  ) >= pick_count;
 
   wire ready;
   wire cmd_take = ready && (drv_state == D_IDLE) && pick_valid && pick_legal;
@@ -534,9 +537,9 @@ module dnb_fv_place_env #(
   // an engine request can wait.
   assign ss_ue_ack = ue_ss_req && pick_shadow;
 
-  logic [CONTENT_W-1:0] shadow_q[ENTRIES];
+  logic [CONTENT_W-1:0] shadow_q  [ENTRIES];
   logic [          1:0] ss_read_q;
-  logic [CONTENT_W-1:0] ss_data_q[2];
+  logic [CONTENT_W-1:0] ss_data_q [      2];
 
   assign ss_ue_rvalid = ss_read_q[1];
   assign ss_ue_rdata  = ss_data_q[1];
@@ -608,7 +611,7 @@ module dnb_fv_place_env #(
   // Rows of a profile are numbered in position order, so of two overlapping
   // VALID entries of different rules the upper row must hold the lower
   // {priority, rule ID}. Each pair has its own result, upper row first.
-  logic [ENTRIES-1:0] pair_ok[ENTRIES];
+  logic [ENTRIES-1:0] pair_ok  [ENTRIES];
   logic               order_ok;
 
   always_comb begin
@@ -616,10 +619,29 @@ module dnb_fv_place_env #(
     for (int upper = 0; upper < ENTRIES; upper++) begin
       pair_ok[upper] = '1;
       for (int lower = upper + 1; lower < ENTRIES; lower++) begin
-        if (is_entry(upper) && is_entry(lower) && bind_of(upper) == bind_of(lower)
-            && state_of(upper) == DNB_ST_VALID && state_of(lower) == DNB_ST_VALID
-            && rule_of(upper) != rule_of(lower) && overlaps(upper, lower)
-            && {row_priority[upper], rule_of(upper)} >= {row_priority[lower], rule_of(lower)}) begin
+        if (is_entry(
+                upper
+            ) && is_entry(
+                lower
+            ) && bind_of(
+                upper
+            ) == bind_of(
+                lower
+            ) && state_of(
+                upper
+            ) == DNB_ST_VALID && state_of(
+                lower
+            ) == DNB_ST_VALID && rule_of(
+                upper
+            ) != rule_of(
+                lower
+            ) && overlaps(
+                upper, lower
+            ) && {row_priority[upper], rule_of(
+                upper
+            )} >= {row_priority[lower], rule_of(
+                lower
+            )}) begin
           pair_ok[upper][lower] = 1'b0;
           order_ok = 1'b0;
         end
@@ -635,15 +657,21 @@ module dnb_fv_place_env #(
   // rows did not change kept its result.
   localparam int ROW_VIEW_W = 2 * KEY_W + DNB_PRI_W + DNB_RID_W + 1 + DNB_STATE_W;
 
-  logic [ROW_VIEW_W-1:0] row_view     [ENTRIES];
-  logic [ROW_VIEW_W-1:0] row_last_q   [ENTRIES];
+  logic [ROW_VIEW_W-1:0] row_view         [ENTRIES];
+  logic [ROW_VIEW_W-1:0] row_last_q       [ENTRIES];
   logic [   ENTRIES-1:0] row_changed;
   logic [   ENTRIES-1:0] entry_changed;
   logic                  order_changed_ok;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_row_view
-    assign row_view[entry] = {row_value[entry], row_mask[entry], row_priority[entry],
-                              rule_of(entry), ta_row_version[entry], state_of(entry)};
+    assign row_view[entry] = {
+      row_value[entry],
+      row_mask[entry],
+      row_priority[entry],
+      rule_of(entry),
+      ta_row_version[entry],
+      state_of(entry)
+    };
     assign row_changed[entry] = row_view[entry] != row_last_q[entry];
     assign entry_changed[entry] = row_changed[entry] || row_changed[(entry+ROWS)%ENTRIES];
   end
@@ -656,7 +684,8 @@ module dnb_fv_place_env #(
     order_changed_ok = 1'b1;
     for (int upper = 0; upper < ENTRIES; upper++) begin
       for (int lower = upper + 1; lower < ENTRIES; lower++) begin
-        if ((entry_changed[upper] || entry_changed[lower]) && !pair_ok[upper][lower]) order_changed_ok = 1'b0;
+        if ((entry_changed[upper] || entry_changed[lower]) && !pair_ok[upper][lower])
+          order_changed_ok = 1'b0;
       end
     end
   end
@@ -668,7 +697,7 @@ module dnb_fv_place_env #(
   // gives it, all VALID in its live version, in its profile's banks and with
   // its priority, so every other position of the profile is FREE. The odd
   // row of an IPv6 pair repeats its even row, and unbound banks are FREE.
-  logic [RULES-1:0]   count_ok;
+  logic [  RULES-1:0] count_ok;
   logic [ENTRIES-1:0] owner_ok;
 
   always_comb begin
@@ -686,20 +715,17 @@ module dnb_fv_place_env #(
 
     for (int entry = 0; entry < ENTRIES; entry++) begin
       logic [RULE_AW-1:0] rule;
-      rule = rule_of(entry)[RULE_AW-1:0];
+      rule = rule_of(entry) [RULE_AW-1:0];
       if (bind_of(entry) == DNB_BIND_NONE) begin
         owner_ok[entry] = ta_row_free[entry];
       end else if (!is_entry(entry)) begin
-        owner_ok[entry] = state_of(entry) == state_of(entry - ROWS)
-                       && (ta_row_free[entry] || rule_of(entry) == rule_of(entry - ROWS)
-                           && ta_row_version[entry] == ta_row_version[entry - ROWS]
-                           && row_priority[entry] == row_priority[entry - ROWS]);
+        owner_ok[entry] = state_of(entry) == state_of(entry - ROWS) &&
+            (ta_row_free[entry] || rule_of(entry) == rule_of(entry - ROWS) && ta_row_version[entry]
+             == ta_row_version[entry-ROWS] && row_priority[entry] == row_priority[entry-ROWS]);
       end else begin
-        owner_ok[entry] = ta_row_free[entry]
-                       || state_of(entry) == DNB_ST_VALID && rule_of(entry) < RULES && live_q[rule]
-                          && ta_row_version[entry] == version_q[rule]
-                          && row_priority[entry] == DNB_PRI_W'(priority_q[rule])
-                          && bind_of(entry) == profile_q[rule] + 2'd1;
+        owner_ok[entry] = ta_row_free[entry] || state_of(entry) == DNB_ST_VALID && rule_of(entry) <
+            RULES && live_q[rule] && ta_row_version[entry] == version_q[rule] && row_priority[
+            entry] == DNB_PRI_W'(priority_q[rule]) && bind_of(entry) == profile_q[rule] + 2'd1;
       end
     end
   end
@@ -712,19 +738,18 @@ module dnb_fv_place_env #(
     for (int entry = 0; entry < ENTRIES; entry++) begin
       shadow_row_ok[entry] = ta_row_free[entry]
                           || shadow_q[entry] == {ta_row_version[entry], rule_of(entry),
-                                                 row_priority[entry], row_mask[entry],
-                                                 row_value[entry]};
+          row_priority[entry], row_mask[entry], row_value[entry]};
     end
   end
 
-  wire shadow_ok = &shadow_row_ok;
-  wire health_ok = ta_row_error == '0;
-  wire count_all_ok = &count_ok && &owner_ok;
+  wire  shadow_ok = &shadow_row_ok;
+  wire  health_ok = ta_row_error == '0;
+  wire  count_all_ok = &count_ok && &owner_ok;
 
   // The whole table invariant, which a free start assumes and every cycle
   // between commands must show again
-  wire table_ok = bind_ok && order_ok && count_all_ok && shadow_ok && health_ok;
-  wire between = ready && (drv_state == D_IDLE);
+  wire  table_ok = bind_ok && order_ok && count_all_ok && shadow_ok && health_ok;
+  wire  between = ready && (drv_state == D_IDLE);
 
   // Nothing changes the table between commands, so the proof checks the
   // table once, in the first cycle after each command.
@@ -738,7 +763,7 @@ module dnb_fv_place_env #(
     end
   end
 
-  wire settled = between && ended_q;
+  wire  settled = between && ended_q;
 
   // A row write or MOVE lands only on FREE rows and a MOVE takes a VALID
   // source, so no slot is handed out twice and none is lost.
@@ -756,7 +781,11 @@ module dnb_fv_place_env #(
       end
     end
     if (ready && ms_ta_op == DNB_OP_MOVE) begin
-      if (state_of(src) != DNB_ST_VALID || ms_ta_pair && state_of((src + ROWS) % ENTRIES) != DNB_ST_VALID) begin
+      if (state_of(
+              src
+          ) != DNB_ST_VALID || ms_ta_pair && state_of(
+              (src + ROWS) % ENTRIES
+          ) != DNB_ST_VALID) begin
         slot_ok = 1'b0;
       end
     end
