@@ -632,9 +632,9 @@ split into the modules below.
    :header: Module, Contents
 
    dnb_ue_sets, "OV, MV, the entry's P and F as moves change them, the rows written by the command, and the inputs of the boundary encoders"
-   dnb_ue_bounds, "Overlap vectors less the own rule's rows, boundary encoders, rows counted for the rank, free positions of the window and of the profile"
-   dnb_ue_rank, "Rank count, scale divider, rank position, the map between positions and rows, the nearest free position and the chain side and limits"
-   dnb_ue_near, "Two-stage encoder of the first one at or after a pivot and the last one at or before another"
+   dnb_ue_bounds, "Overlap vectors less the own rule's rows, boundary encoders, rows counted for the rank, the encoders of ab and af, free positions of the window and of the profile"
+   dnb_ue_rank, "Rank count, scale divider, rank position, the map between positions and rows, the target in the window and the chain side and limits"
+   dnb_ue_near, "Two-stage encoder of the first one at or after a pivot, the last one at or before another, and the first and last ones of the vector"
    dnb_ue_find, "Two-stage first-one or last-one encoder (groups of 32 rows, then 32 groups)"
    dnb_ue_chain, "Chain stack of CHAIN_DEPTH - 1 rows as a shift register, candidate shadow reads, shadow writes ahead of a row write or move"
 
@@ -660,16 +660,35 @@ listed below.
 .. csv-table::
    :header: Cycle, Work
 
-   R, "Overlap result less the rule's own rows, split into P and F, first boundary stage. Rows of other rules that precede the searched entry counted in groups of 32. Free positions of the profile registered"
-   R + 1, "Boundaries registered. Rank summed, plus the rule's entries written so far for a new entry. First free position after lo and last before hi, which choose the nearer chain side, and first free position after hi and last before lo, the chain limits when hi lies after lo. The shadow read of the next candidate starts"
-   R + 2, "Free positions strictly between the bounds, first stage. The product (2r + 1) x SCALE registered"
-   R + 3, "Rank position t = min(product >> 17, PSIZE - 1) mapped to its row. Second stage around t, the first free position at or after t and the last at or before it registered"
-   R + 4, "Decision on the nearer of the two, the lower on a tie. A row write or move is requested with its shadow words, or a chain starts"
+   R, "Overlap result less the rule's own rows, split into P and F, first boundary stage. Rows of other rules that precede the searched entry counted in groups of 32, and the first stage of ab (last of them) and af (first row of another rule that follows). Free positions of the profile registered"
+   R + 1, "Boundaries registered, and ab and af for a new entry. Rank of a new entry summed, plus the rule's entries written so far. First free position after lo and last before hi, which choose the nearer chain side, and first free position after hi and last before lo, the chain limits when hi lies after lo. The shadow read of the next candidate starts"
+   R + 2, "Free positions strictly between the bounds, first stage. The product (2r + 1) x SCALE of a new entry registered"
+   R + 3, "Rank position t = min(product >> 17, PSIZE - 1) mapped to its row. Second stage of the window, registered: the first free position at or after a pivot and the last at or before another, and the first and last free positions"
+   R + 4, "Target chosen by the table below. A row write or move is requested with its shadow words, or a chain starts"
    R + 5, "The candidate's overlap search is loaded from its shadow words and requested"
    R + 6, "Next grant"
 
+The pivots of the second stage and the target taken at R + 4 depend on the
+slot, as listed below.
+
+.. csv-table::
+   :header: Slot, Pivots, Target
+
+   "New entry, ab and af found", "t for both", "Nearer of the two around t, the lower on a tie"
+   "New entry, only ab found", "ab + 1", "First free position at or after ab + 1, else the first free position"
+   "New entry, only af found", "af - 1", "Last free position at or before af - 1, else the last free position"
+   "New entry, neither found", "none", "First free position"
+   "Candidate of a down chain", "none", "Last free position"
+   "Candidate of an up chain", "none", "First free position"
+
+The pivots are one past ab and one short of af because the entry at either
+can have moved away in a chain. An ab in the last row of the array wraps the
+pivot to row 0, which returns the first free position, and likewise for af in
+row 0. Candidates have no rank, so their searches leave the rank count, the
+multiplier and the rank position unused.
+
 An entry evaluated again after a move has no new search and keeps the rank
-position of its own search. The candidate read at R + 1 is the start of the
+position, ab and af of its own search. The candidate read at R + 1 is the start of the
 nearer side for a new entry, the bound for a chain that continues, and the
 start of the other side for a chain that cannot continue, so the shadow
 words of every candidate are in by R + 5.

@@ -47,8 +47,13 @@ module dnb_ue_bounds #(
     output wire [$clog2(BANKS*ROWS)-1:0] last_index_o,
     output wire                          last_movable_o,
 
-    // Rows that count towards the rank
-    output wire [BANKS*ROWS-1:0] count_o,
+    // Rows that count towards the rank, the last of them (ab) and the first
+    // entry of another rule that follows (af)
+    output wire [        BANKS*ROWS-1:0] count_o,
+    output wire                          ab_found_o,
+    output wire [$clog2(BANKS*ROWS)-1:0] ab_index_o,
+    output wire                          af_found_o,
+    output wire [$clog2(BANKS*ROWS)-1:0] af_index_o,
 
     // Free positions of the window and of the profile
     output wire [BANKS*ROWS-1:0] window_o,
@@ -99,6 +104,8 @@ module dnb_ue_bounds #(
   assign overlap_foll_o = overlap_o & ~ovl_prec_i;
   assign count_o        = scope & ~free_pos & ~own & ovl_prec_i;
 
+  wire [ENTRIES-1:0] follow = scope & ~free_pos & ~own & ~ovl_prec_i;
+
   // ===========================================================================
   // Boundaries
   // ===========================================================================
@@ -126,6 +133,38 @@ module dnb_ue_bounds #(
       .found_o(last_found_o),
       .index_o(last_index_o),
       .flag_o (last_movable_o)
+  );
+
+  // ===========================================================================
+  // Nearest entries of other rules, ab and af
+  // ===========================================================================
+  wire ab_flag_unused;
+  wire af_flag_unused;
+
+  dnb_ue_find #(
+      .N   (ENTRIES),
+      .LAST(1)
+  ) u_find_ab (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .vec_i  (count_o),
+      .flag_i ({ENTRIES{1'b0}}),
+      .found_o(ab_found_o),
+      .index_o(ab_index_o),
+      .flag_o (ab_flag_unused)
+  );
+
+  dnb_ue_find #(
+      .N   (ENTRIES),
+      .LAST(0)
+  ) u_find_af (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .vec_i  (follow),
+      .flag_i ({ENTRIES{1'b0}}),
+      .found_o(af_found_o),
+      .index_o(af_index_o),
+      .flag_o (af_flag_unused)
   );
 
   // ===========================================================================

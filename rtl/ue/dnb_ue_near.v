@@ -13,7 +13,10 @@ module dnb_ue_near #(
     output wire                 after_found_o,
     output wire [$clog2(N)-1:0] after_index_o,
     output wire                 before_found_o,
-    output wire [$clog2(N)-1:0] before_index_o
+    output wire [$clog2(N)-1:0] before_index_o,
+    output wire                 first_found_o,
+    output wire [$clog2(N)-1:0] first_index_o,
+    output wire [$clog2(N)-1:0] last_index_o
 );
 
   localparam IW = $clog2(N);
@@ -181,6 +184,44 @@ module dnb_ue_near #(
   wire [IW-1:0] before_full = before_in_found ? {before_group, before_in_index}
                                               : {before_far_group, before_far_index};
 
+  // ===========================================================================
+  // First and last ones of the whole vector
+  // ===========================================================================
+  wire [SW-1:0] first_group;
+  wire [GW-1:0] first_offset;
+  wire last_any_unused;
+  wire [SW-1:0] last_group;
+  wire [GW-1:0] last_offset;
+
+  dnb_ue_tree #(
+      .W   (GROUPS),
+      .PW  (GW),
+      .LAST(0)
+  ) u_whole_first (
+      .vec_i    (group_any_q),
+      .payload_i(group_first_q),
+      .any_o    (first_found_o),
+      .index_o  (first_group),
+      .payload_o(first_offset)
+  );
+
+  dnb_ue_tree #(
+      .W   (GROUPS),
+      .PW  (GW),
+      .LAST(1)
+  ) u_whole_last (
+      .vec_i    (group_any_q),
+      .payload_i(group_last_q),
+      .any_o    (last_any_unused),
+      .index_o  (last_group),
+      .payload_o(last_offset)
+  );
+
+  wire [IW-1:0] first_full = {first_group, first_offset};
+  wire [IW-1:0] last_full = {last_group, last_offset};
+
+  assign first_index_o  = first_full;
+  assign last_index_o   = last_full;
   assign after_found_o  = after_in_found | after_far_found;
   assign after_index_o  = after_full;
   assign before_found_o = before_in_found | before_far_found;

@@ -111,6 +111,10 @@ module dnb_ue_place #(
   reg [ENTRY_AW-1:0] wide_q;
   reg [ENTRY_AW-1:0] narrow_q;
   reg down_first_q;
+  reg [ENTRY_AW-1:0] ab_q;
+  reg ab_found_q;
+  reg [ENTRY_AW-1:0] af_q;
+  reg af_found_q;
   reg tried_down_q;
   reg tried_up_q;
 
@@ -146,6 +150,10 @@ module dnb_ue_place #(
   wire [ENTRIES-1:0] above_bound;
   wire [ENTRIES-1:0] below_bound;
   wire [ENTRIES-1:0] count_vec;
+  wire ab_found;
+  wire [ENTRY_AW-1:0] ab_index;
+  wire af_found;
+  wire [ENTRY_AW-1:0] af_index;
   wire [ENTRIES-1:0] first_vec;
   wire [ENTRIES-1:0] last_vec;
   wire [ENTRIES-1:0] movable;
@@ -245,24 +253,28 @@ module dnb_ue_place #(
       .last_index_o   (last_index),
       .last_movable_o (last_movable),
       .count_o        (count_vec),
+      .ab_found_o     (ab_found),
+      .ab_index_o     (ab_index),
+      .af_found_o     (af_found),
+      .af_index_o     (af_index),
       .window_o       (window),
       .free_o         (free_scope)
   );
 
   // ===========================================================================
-  // Rank, scale and nearest free position
+  // Rank, scale and target
   // ===========================================================================
-  // The rank sum is taken in step 1 and multiplied in step 2. A first entry
-  // whose scale is still being divided waits in step 2.
+  // The rank sum of a new entry is taken in step 1 and multiplied in step 2.
+  // A first entry whose scale is still being divided waits in step 2.
   wire scale_ready;
   wire down_first;
   wire far_after_found;
   wire [ENTRY_AW-1:0] far_after_row;
   wire far_before_found;
   wire [ENTRY_AW-1:0] far_before_row;
-  wire target_load = step2 && fresh_q;
+  wire entry_fresh = (mode == MODE_ENTRY) && fresh_q;
+  wire target_load = step2 && entry_fresh;
   wire scale_wait = target_load && !scale_ready;
-  wire [RANK_W-1:0] rank_extra = (mode == MODE_ENTRY) ? written_count_q : {RANK_W{1'b0}};
 
   dnb_ue_rank #(
       .BANKS(BANKS),
@@ -277,11 +289,16 @@ module dnb_ue_place #(
       .scale_free_i      (pl_scale_free),
       .scale_ready_o     (scale_ready),
       .count_vec_i       (count_vec),
-      .rank_load_i       (step1 && fresh_q),
-      .extra_i           (rank_extra),
+      .rank_load_i       (step1 && entry_fresh),
+      .extra_i           (written_count_q),
       .target_load_i     (target_load),
       .entry_mode_i      (mode == MODE_ENTRY),
       .keep_entry_i      ((mode == MODE_ENTRY) && !fresh_q),
+      .ab_found_i        (ab_found_q),
+      .ab_row_i          (ab_q),
+      .af_found_i        (af_found_q),
+      .af_row_i          (af_q),
+      .down_i            (mode == MODE_DOWN),
       .window_i          (window),
       .window_load_i     (step3),
       .room_o            (room),
@@ -472,6 +489,10 @@ module dnb_ue_place #(
       wide_q          <= {ENTRY_AW{1'b0}};
       narrow_q        <= {ENTRY_AW{1'b0}};
       down_first_q    <= 1'b0;
+      ab_q            <= {ENTRY_AW{1'b0}};
+      ab_found_q      <= 1'b0;
+      af_q            <= {ENTRY_AW{1'b0}};
+      af_found_q      <= 1'b0;
       tried_down_q    <= 1'b0;
       tried_up_q      <= 1'b0;
       cand_q          <= {ENTRY_AW{1'b0}};
@@ -612,6 +633,12 @@ module dnb_ue_place #(
               wide_q       <= crossed ? far_after_row : first_index;
               narrow_q     <= crossed ? far_before_row : last_index;
               down_first_q <= down_first;
+              if (fresh_q) begin
+                ab_q       <= ab_index;
+                ab_found_q <= ab_found;
+                af_q       <= af_index;
+                af_found_q <= af_found;
+              end
             end else if (mode == MODE_DOWN) begin
               bound_q       <= first_index;
               bound_found_q <= first_found;

@@ -1,5 +1,5 @@
 // =============================================================================
-// dnb_ue_rank.v : rank, scale, nearest free position and chain side
+// dnb_ue_rank.v : rank, scale, target position and chain side
 // =============================================================================
 
 module dnb_ue_rank #(
@@ -29,7 +29,15 @@ module dnb_ue_rank #(
     input wire entry_mode_i,
     input wire keep_entry_i,
 
-    // Free position of the window nearest the rank position
+    // Nearest entries of other rules around the entry, and the chain side of
+    // a candidate
+    input wire                          ab_found_i,
+    input wire [$clog2(BANKS*ROWS)-1:0] ab_row_i,
+    input wire                          af_found_i,
+    input wire [$clog2(BANKS*ROWS)-1:0] af_row_i,
+    input wire                          down_i,
+
+    // Target in the window
     input  wire [        BANKS*ROWS-1:0] window_i,
     input  wire                          window_load_i,
     output wire                          room_o,
@@ -281,22 +289,53 @@ module dnb_ue_rank #(
   wire [ENTRY_AW-1:0] target_row = {target_bank, target_pos[ROW_AW-1:0]};
 
   // An entry evaluated again after a move keeps its own rank position
-  reg [ENTRY_AW-1:0] entry_pos_q;
-  reg [ENTRY_AW-1:0] entry_row_q;
-  wire [ENTRY_AW-1:0] pivot_pos = keep_entry_i ? entry_pos_q : target_pos;
-  wire [ENTRY_AW-1:0] pivot_row = keep_entry_i ? entry_row_q : target_row;
+  reg [ENTRY_AW-1:0] pivot_pos_q;
+  reg [ENTRY_AW-1:0] pivot_row_q;
+  wire [ENTRY_AW-1:0] pivot_pos = keep_entry_i ? pivot_pos_q : target_pos;
+  wire [ENTRY_AW-1:0] pivot_row = keep_entry_i ? pivot_row_q : target_row;
 
   // ===========================================================================
-  // Nearest free position and chain side
+  // Target rule
+  // ===========================================================================
+  localparam [2:0] PICK_NEAR = 3'd0;
+  localparam [2:0] PICK_AFTER = 3'd1;
+  localparam [2:0] PICK_BEFORE = 3'd2;
+  localparam [2:0] PICK_FIRST = 3'd3;
+  localparam [2:0] PICK_LAST = 3'd4;
+
+  wire both_sides = ab_found_i && af_found_i;
+  wire [2:0] pick = !entry_mode_i ? (down_i ? PICK_LAST : PICK_FIRST)
+                  : both_sides ? PICK_NEAR
+                  : ab_found_i ? PICK_AFTER
+                  : af_found_i ? PICK_BEFORE : PICK_FIRST;
+
+  // The search starts one past ab and one short of af, since an entry at
+  // either may have moved away. At the ends of the array the pivot wraps and
+  // the search returns the first or last free position of the window, which
+  // is then the target anyway.
+  wire [ENTRY_AW-1:0] after_pivot = both_sides ? pivot_row : ab_row_i + 1'b1;
+  wire [ENTRY_AW-1:0] before_pivot = both_sides ? pivot_row : af_row_i - 1'b1;
+
+  // ===========================================================================
+  // Free positions of the window around the pivots
   // ===========================================================================
   wire after_found;
   wire [ENTRY_AW-1:0] after_row;
   wire before_found;
   wire [ENTRY_AW-1:0] before_row;
+  wire first_found;
+  wire [ENTRY_AW-1:0] first_row;
+  wire [ENTRY_AW-1:0] last_row;
   wire side_after_found;
   wire [ENTRY_AW-1:0] side_after_row;
   wire side_before_found;
   wire [ENTRY_AW-1:0] side_before_row;
+  wire side_first_unused;
+  wire [ENTRY_AW-1:0] side_first_row_unused;
+  wire [ENTRY_AW-1:0] side_last_row_unused;
+  wire far_first_unused;
+  wire [ENTRY_AW-1:0] far_first_row_unused;
+  wire [ENTRY_AW-1:0] far_last_row_unused;
 
   dnb_ue_near #(
       .N(ENTRIES)
@@ -304,12 +343,15 @@ module dnb_ue_rank #(
       .clk           (clk),
       .rst_n         (rst_n),
       .vec_i         (window_i),
-      .after_pivot_i (pivot_row),
-      .before_pivot_i(pivot_row),
+      .after_pivot_i (after_pivot),
+      .before_pivot_i(before_pivot),
       .after_found_o (after_found),
       .after_index_o (after_row),
       .before_found_o(before_found),
-      .before_index_o(before_row)
+      .before_index_o(before_row),
+      .first_found_o (first_found),
+      .first_index_o (first_row),
+      .last_index_o  (last_row)
   );
 
   // Free positions are registered at the response, and lo and hi come from
@@ -325,7 +367,10 @@ module dnb_ue_rank #(
       .after_found_o (side_after_found),
       .after_index_o (side_after_row),
       .before_found_o(side_before_found),
-      .before_index_o(side_before_row)
+      .before_index_o(side_before_row),
+      .first_found_o (side_first_unused),
+      .first_index_o (side_first_row_unused),
+      .last_index_o  (side_last_row_unused)
   );
 
   dnb_ue_near #(
@@ -339,44 +384,70 @@ module dnb_ue_rank #(
       .after_found_o (far_after_found_o),
       .after_index_o (far_after_row_o),
       .before_found_o(far_before_found_o),
-      .before_index_o(far_before_row_o)
+      .before_index_o(far_before_row_o),
+      .first_found_o (far_first_unused),
+      .first_index_o (far_first_row_unused),
+      .last_index_o  (far_last_row_unused)
   );
 
-  reg [ENTRY_AW-1:0] pivot_pos_q;
+  reg [2:0] pick_q;
   reg after_found_q;
   reg [ENTRY_AW-1:0] after_row_q;
   reg before_found_q;
   reg [ENTRY_AW-1:0] before_row_q;
+  reg first_found_q;
+  reg [ENTRY_AW-1:0] first_row_q;
+  reg [ENTRY_AW-1:0] last_row_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_pos_q    <= {ENTRY_AW{1'b0}};
-      entry_row_q    <= {ENTRY_AW{1'b0}};
       pivot_pos_q    <= {ENTRY_AW{1'b0}};
+      pivot_row_q    <= {ENTRY_AW{1'b0}};
+      pick_q         <= PICK_NEAR;
       after_found_q  <= 1'b0;
       after_row_q    <= {ENTRY_AW{1'b0}};
       before_found_q <= 1'b0;
       before_row_q   <= {ENTRY_AW{1'b0}};
+      first_found_q  <= 1'b0;
+      first_row_q    <= {ENTRY_AW{1'b0}};
+      last_row_q     <= {ENTRY_AW{1'b0}};
     end else if (window_load_i) begin
       if (entry_mode_i) begin
-        entry_pos_q <= pivot_pos;
-        entry_row_q <= pivot_row;
+        pivot_pos_q <= pivot_pos;
+        pivot_row_q <= pivot_row;
       end
-      pivot_pos_q    <= pivot_pos;
+      pick_q         <= pick;
       after_found_q  <= after_found;
       after_row_q    <= after_row;
       before_found_q <= before_found;
       before_row_q   <= before_row;
+      first_found_q  <= first_found;
+      first_row_q    <= first_row;
+      last_row_q     <= last_row;
     end
   end
 
-  // The nearer of the two, the lower one on a tie
+  // ===========================================================================
+  // Target
+  // ===========================================================================
+  // Between ab and af the nearer of the two around t, the lower one on a tie
   wire [ENTRY_AW-1:0] after_dist = position_of(after_row_q, bank_pos_q) - pivot_pos_q;
   wire [ENTRY_AW-1:0] before_dist = pivot_pos_q - position_of(before_row_q, bank_pos_q);
   wire take_before = before_found_q && (!after_found_q || (before_dist <= after_dist));
+  reg [ENTRY_AW-1:0] pick_row;
 
-  assign room_o     = after_found_q || before_found_q;
-  assign pick_row_o = take_before ? before_row_q : after_row_q;
+  always @(*) begin
+    case (pick_q)
+      PICK_NEAR:   pick_row = take_before ? before_row_q : after_row_q;
+      PICK_AFTER:  pick_row = after_found_q ? after_row_q : first_row_q;
+      PICK_BEFORE: pick_row = before_found_q ? before_row_q : last_row_q;
+      PICK_LAST:   pick_row = last_row_q;
+      default:     pick_row = first_row_q;
+    endcase
+  end
+
+  assign room_o     = first_found_q;
+  assign pick_row_o = pick_row;
 
   // The nearer chain side, down on a tie or when neither side has room
   wire [ENTRY_AW-1:0] down_dist = position_of(
