@@ -1,5 +1,5 @@
 // =============================================================================
-// dnb_ue_rank_chk.sv : scale divider and rank position checks
+// dnb_ue_rank_chk.sv : scale divider, rank position and target checks
 // =============================================================================
 
 module dnb_ue_rank_chk #(
@@ -15,8 +15,20 @@ module dnb_ue_rank_chk #(
     input logic                          ready_q,
     input logic                          target_load_i,
     input logic [$clog2(BANKS*ROWS)-1:0] target_pos,
-    input logic [2*$clog2(BANKS*ROWS)+1:0] product_q
+    input logic [2*$clog2(BANKS*ROWS)+1:0] product_q,
+    input logic                          entry_mode_i,
+    input logic                          down_i,
+    input logic                          ab_found_i,
+    input logic [$clog2(BANKS*ROWS)-1:0] ab_row_i,
+    input logic                          af_found_i,
+    input logic [$clog2(BANKS*ROWS)-1:0] af_row_i,
+    input logic [        BANKS*ROWS-1:0] window_i,
+    input logic                          window_load_i,
+    input logic                          room_o,
+    input logic [$clog2(BANKS*ROWS)-1:0] pick_row_o
 );
+
+  localparam int ENTRIES = BANKS * ROWS;
 
   // Quotient bits of PSIZE x 65,536
   localparam int STEPS = $clog2(BANKS * ROWS) + 17;
@@ -52,6 +64,84 @@ module dnb_ue_rank_chk #(
   else $error("rank position %0d outside the profile of %0d positions", target_pos,
               profile_size(bank_en_i, pair_i));
 
+  // ===========================================================================
+  // Target in the window
+  // ===========================================================================
+  // The window enters the second encoder stage a cycle before it is loaded,
+  // and the target is read in the cycle after the load.
+  logic [ENTRIES-1:0] window_prev;
+  logic [ENTRIES-1:0] window_held;
+  logic               loaded;
+  logic               held_entry;
+  logic               held_down;
+  logic               held_ab_found;
+  int                 held_ab;
+  logic               held_af_found;
+  int                 held_af;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_prev <= '0;
+      window_held <= '0;
+      loaded      <= 1'b0;
+    end else begin
+      window_prev <= window_i;
+      loaded      <= window_load_i;
+      if (window_load_i) begin
+        window_held   <= window_prev;
+        held_entry    <= entry_mode_i;
+        held_down     <= down_i;
+        held_ab_found <= ab_found_i;
+        held_ab       <= int'(ab_row_i);
+        held_af_found <= af_found_i;
+        held_af       <= int'(af_row_i);
+      end
+    end
+  end
+
+  // Expected target by the placement rules, or -1 where only the rank
+  // decides (ab and af both found)
+  int first_free;
+  int last_free;
+  int after_ab;
+  int before_af;
+  int expected;
+
+  always_comb begin
+    first_free = -1;
+    last_free  = -1;
+    after_ab   = -1;
+    before_af  = -1;
+    for (int r = 0; r < ENTRIES; r++) begin
+      if (window_held[r]) begin
+        if (first_free < 0) first_free = r;
+        last_free = r;
+        if (r > held_ab && after_ab < 0) after_ab = r;
+        if (r < held_af) before_af = r;
+      end
+    end
+    if (!held_entry) expected = held_down ? last_free : first_free;
+    else if (held_ab_found && held_af_found) expected = -1;
+    else if (held_ab_found) expected = (after_ab >= 0) ? after_ab : first_free;
+    else if (held_af_found) expected = (before_af >= 0) ? before_af : last_free;
+    else expected = first_free;
+  end
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded |-> room_o == (first_free >= 0))
+  else $error("room %0b for a window whose first free position is %0d", room_o, first_free);
+
+  a_target_free :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded && room_o |-> window_held[pick_row_o])
+  else $error("target row %0d is not a free position of the window", pick_row_o);
+
+  a_target_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded && room_o && expected >= 0 |->
+      int'(pick_row_o) == expected)
+  else $error("target row %0d where the rules give %0d (entry %0b, down %0b, ab %0b:%0d, af %0b:%0d)",
+              pick_row_o, expected, held_entry, held_down, held_ab_found, held_ab, held_af_found,
+              held_af);
+
 endmodule
 
 bind dnb_ue_rank dnb_ue_rank_chk #(
@@ -67,5 +157,15 @@ bind dnb_ue_rank dnb_ue_rank_chk #(
     .ready_q      (ready_q),
     .target_load_i(target_load_i),
     .target_pos   (target_pos),
-    .product_q    (product_q)
+    .product_q    (product_q),
+    .entry_mode_i (entry_mode_i),
+    .down_i       (down_i),
+    .ab_found_i   (ab_found_i),
+    .ab_row_i     (ab_row_i),
+    .af_found_i   (af_found_i),
+    .af_row_i     (af_row_i),
+    .window_i     (window_i),
+    .window_load_i(window_load_i),
+    .room_o       (room_o),
+    .pick_row_o   (pick_row_o)
 );
