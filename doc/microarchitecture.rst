@@ -688,8 +688,8 @@ row 0. Candidates have no rank, so their searches leave the rank count, the
 multiplier and the rank position unused.
 
 An entry evaluated again after a move has no new search and keeps the rank
-position, ab and af of its own search. The candidate read at R + 1 is the start of the
-nearer side for a new entry, the bound for a chain that continues, and the
+position, ab and af of its own search. The candidate read at R + 1 is the
+start of the nearer side for a new entry, the bound for a chain that continues, and the
 start of the other side for a chain that cannot continue, so the shadow
 words of every candidate are in by R + 5.
 
