@@ -158,5 +158,5 @@ kept out of the project.
    R17, Medium, "During a MODIFY of rule 7 a row of its old version is poisoned and stays VALID, because no broadcast changes it. If the search of a new entry of rule 7 took the row, the row could be lo of an empty window. A poisoned row may not move, so the MODIFY would end with NO_SLOT on a row of the version that it replaces.", "Rows of the rule's own ID that are not FREE, poisoned rows included, are left out of the search, of P and F, of OV and of the rank. Section 3.2, step 1 states this for every own row that is not FREE. The step should name poisoned rows.", No test yet
    R18, High, "A profile has 16 positions. f is inserted first and placed at 8. a1, a2 and a3, each of higher precedence than the one before and none overlapping another rule, follow at 4, 7 and 10. X, between a3 and f in precedence, overlaps only a3 and f, so hi is 10 and lo is 8. SCALE is 209,715 and dd and du are both 1, so the down chain runs with inner limit 10. f overlaps no other entry and has rank 3, so it moves to its rank position 11. Step 2 then gives hi 10 and lo 11, and step 3 finds no free position, a case that the rules do not cover. The up chain fails in the same way, because a3 moves to 6 and position 7 holds a2. X fits if f moves to 12. One chain also cannot help when two entries of F lie before hi.", "When hi lies after lo, the inner limit of a down chain is the first free position after hi and that of an up chain the last free position before lo, and the chain does not start when that position does not exist. The chain then leaves that position free for the entry. When the window still holds no free position after a chain, step 4 is applied again to the new hi and lo.", No test yet
    R19, High, "Section 3.2 defines OV as the rows that any overlap search of the command reported, which includes the searches of candidates in step 5. Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, g at 6 overlaps f but not X, and positions 7 to 15 are free. The search of f puts g into OV, so g may move. The chain pushes f, moves g to 13 and f to 6, and X takes 5. The INSERT moves two entries while X overlaps one, and g does not overlap X at all.", "OV holds only the rows that the searches of the rule's own entries (step 1) reported. The search of a candidate adds no row to OV.", No test yet
-   R20, Medium, "Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, and positions 6 to 15 are free. The search of X reports no row in error, and an upset then lands in the row of f before step 4 decides. f has a parity error and may not be moved, no up chain exists because hi is missing, and the INSERT ends with NO_SLOT. The scrubber would have repaired f within about two slots, after which f moves to 6 and X takes 5. A stacked candidate in the same state is waited for under rule 8.", "A parity error or illegal state delays a move and does not forbid it. Every candidate, stacked or not, whose row is in error when it is checked or when it is to move is waited for as in rule 8, and only poison or a hard fault keeps it from moving.", No test yet
-   R21, Medium, "Rules that all overlap one another are inserted in precedence order into an empty profile of 1,024 positions. Each must follow every earlier entry and takes the free position nearest its rank position (512, 768, 853, 896, 921 and onwards), so the entries crowd the end of the profile. Inserts 46 to 49 move 27, 29, 32 and 32 entries. The 50th ends with NO_SLOT with 975 positions free, because positions 989 to 1,023 hold 35 entries in a row and a chain of 32 candidates up from position 1,023 finds no free position. In reverse order the 49th insert is refused in the same way at the start of the profile. The first refusal is NO_SLOT and not TABLE_FULL, although every entry overlaps the new rule and may move.", "An entry whose window is open on one side is placed next to its overlapping neighbour on the other side (the free position nearest hi + 1, or lo - 1), and an entry with an open window on both sides at the free position nearest position 0. A chain candidate that has no bound moves to the free position of its window nearest that end of the profile. The rank position is kept for windows bounded on both sides. The choice must be checked with the placement model on loads in precedence order, in reverse order and in random order.", No test yet
+   R20, Medium, "Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, and positions 6 to 15 are free. The search of X reports no row in error, and an upset then lands in the row of f before step 4 decides. f has a parity error and may not be moved, no up chain exists because hi is missing, and the INSERT ends with NO_SLOT. The scrubber would have repaired f within about two slots, after which f moves to 6 and X takes 5. A stacked candidate in the same state is waited for under rule 8.", "No change. The refusal leaves no partial state and the host can repeat the command once the row is repaired. The upset must land in the few cycles between the entry's search and its decision, in the row of the chain's first candidate. Waiting would add a repeat of the search at every decision that meets a row in error. The case is listed in the README's known issues.", No test yet
+   R21, Medium, "Rules that all overlap one another are inserted in precedence order into an empty profile of 1,024 positions. Each must follow every earlier entry and takes the free position nearest its rank position (512, 768, 853, 896, 921 and onwards), so the entries crowd the end of the profile. Inserts 46 to 49 move 27, 29, 32 and 32 entries. The 50th ends with NO_SLOT with 975 positions free, because positions 989 to 1,023 hold 35 entries in a row and a chain of 32 candidates up from position 1,023 finds no free position. In reverse order the 49th insert is refused in the same way at the start of the profile. The first refusal is NO_SLOT and not TABLE_FULL, although every entry overlaps the new rule and may move.", "An entry that precedes or follows every entry of the other rules is packed next to them (after the last preceding entry, or before the first following one), and an entry with no other rule in the profile takes the first free position. Chain candidates move to the farthest free position of their window. The rank position is kept for every other entry. The policy was chosen with the placement model over loads in precedence order, reverse order and random order (Rule Management Specification, section 3.3). Reverse-order loads of multi-entry rules still end in NO_SLOT, which the README lists.", No test yet
