@@ -273,7 +273,7 @@ gls: $(PNR_NETLIST) sram-models
 	for test in $(GATE_TESTS); do \
 	  log=$(PNR_BUILD)/gls/$$test.log; rc=0; start=$$(date +%s); \
 	  timeout $(TEST_TIMEOUT) $(SIM) $(GATE_SIM_OPTIONS) -f dv/tb/dnb_tb_gate.f +define+DNB_TB_ROWS=$(PNR_ROWS) \
-	    $(PNR_NETLIST) $(GATE_MODELS) dv/model/dnb_model.c --top tb_top --seed $(GATE_SEED) \
+	    $(PNR_NETLIST) $(GATE_MODELS) dv/model/dnb_model.c dv/model/dnb_place.c --top tb_top --seed $(GATE_SEED) \
 	    +TEST=$$test $(GATE_PLUSARGS) > $$log 2>&1 || rc=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if (( rc == 0 )) && grep -qx "TEST PASSED: $$test" $$log && ! grep -q "TEST FAILED" $$log; then \

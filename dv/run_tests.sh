@@ -76,7 +76,7 @@ run_one() {
 
   if [[ $rc -eq 0 ]]; then
     # shellcheck disable=SC2086
-    timeout "$limit" $SIM -f dv/tb/dnb_tb.f dv/model/dnb_model.c --top tb_top --seed "$seed" \
+    timeout "$limit" $SIM -f dv/tb/dnb_tb.f dv/model/dnb_model.c dv/model/dnb_place.c --top tb_top --seed "$seed" \
       +TEST="$name" "${args[@]}" > "$log" 2>&1
     rc=$?
   fi

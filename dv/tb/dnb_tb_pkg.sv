@@ -86,6 +86,21 @@ package dnb_tb_pkg;
                                                     output int table_words[128],
                                                     output int counts[2]);
 
+  // Placement model
+  import "DPI-C" function void dnb_pm_init(input int banks, input int rows, input int chain_depth);
+  import "DPI-C" function void dnb_pm_bind(input int bank, input int binding);
+  import "DPI-C" function void dnb_pm_begin(input int binding, input int rule_id, input int version,
+                                            input int prio, input int entries);
+  import "DPI-C" function int dnb_pm_place(input bit [319:0] value, input bit [319:0] mask);
+  import "DPI-C" function int dnb_pm_moves();
+  import "DPI-C" function void dnb_pm_commit(input int rule_id, input int version);
+  import "DPI-C" function void dnb_pm_retire(input int rule_id, input int version);
+  import "DPI-C" function void dnb_pm_swap(input int rule_id, input int new_version);
+  import "DPI-C" function void dnb_pm_pin(input int rule_id, input int version, input int phase);
+  import "DPI-C" function void dnb_pm_unpin(input int rule_id, input int version);
+  import "DPI-C" function int dnb_pm_row(input int row, output int rule_id, output int version);
+  import "DPI-C" function int dnb_pm_free(input int binding);
+
   // ===========================================================================
   // Constants
   // ===========================================================================
@@ -1274,6 +1289,378 @@ package dnb_tb_pkg;
   endclass
 
   // ===========================================================================
+  // Placement mirror
+  // ===========================================================================
+  // Every placed command is replayed into the placement model in ring order,
+  // and the array's rows as the engine handed over each completion are
+  // compared with the model's.
+  localparam int PLACE_CHAIN_DEPTH = 32;
+  localparam int PLACE_FREE        = 0;
+  localparam int PLACE_PENDING     = 1;
+  localparam int PLACE_VALID       = 2;
+  localparam int PLACE_SHOWN       = 8;
+
+  // Row state codes of the array
+  localparam bit [2:0] ROW_FREE    = 3'b000;
+  localparam bit [2:0] ROW_PENDING = 3'b011;
+  localparam bit [2:0] ROW_VALID   = 3'b101;
+
+  typedef struct {
+    bit [3*DNB_ENTRIES-1:0]  state;
+    bit [10*DNB_ENTRIES-1:0] rule_id;
+    bit [DNB_ENTRIES-1:0]    version;
+    bit [3:0]                status;
+    longint                  cycle;
+  } dnb_layout_t;
+
+  class dnb_place_mirror;
+    bit          enabled;
+    bit [15:0]   binding;
+    dnb_layout_t layouts[$];
+    dnb_record_t live_record[int];
+
+    // Outcome of the command last replayed
+    bit          placed;
+    bit          no_slot;
+    int          moves;
+
+    int unsigned commands;
+    int unsigned placements;
+    int unsigned model_no_slot;
+    int unsigned layouts_compared;
+    int unsigned layout_errors;
+    int unsigned errors;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      enabled = 1'b0;
+      layouts.delete();
+      live_record.delete();
+      placed = 1'b0;
+      no_slot = 1'b0;
+      moves = 0;
+      commands = 0;
+      placements = 0;
+      model_no_slot = 0;
+      layouts_compared = 0;
+      layout_errors = 0;
+      errors = 0;
+    endfunction
+
+    function void error(string what);
+      errors++;
+      $error("placement mirror: %s", what);
+    endfunction
+
+    // Empty model with the banks bound as the block has them. The array must
+    // be empty as well.
+    function void start(bit [15:0] binding);
+      this.binding = binding;
+      dnb_pm_init(DNB_BANKS, TB_ROWS, PLACE_CHAIN_DEPTH);
+      for (int b = 0; b < DNB_BANKS; b++) dnb_pm_bind(b, int'(binding[2*b+:2]));
+      layouts.delete();
+      live_record.delete();
+      enabled = 1'b1;
+    endfunction
+
+    // Rows at a completion handoff
+    function void sample(bit [3*DNB_ENTRIES-1:0] state, bit [10*DNB_ENTRIES-1:0] rule_id,
+                         bit [DNB_ENTRIES-1:0] version, bit [3:0] status, longint cycle);
+      dnb_layout_t l;
+      l.state   = state;
+      l.rule_id = rule_id;
+      l.version = version;
+      l.status  = status;
+      l.cycle   = cycle;
+      layouts.push_back(l);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Entries
+    // -------------------------------------------------------------------------
+    // Entries of a record with the given port fields, as the engine writes
+    // them: source prefixes outer, destination prefixes inner, each
+    // ascending. The phase bit is pinned when phase is 0 or 1.
+    static function void record_entries(dnb_record_t rec, bit [63:0] src, bit [63:0] dst,
+                                        int phase, ref bit [319:0] values[$],
+                                        ref bit [319:0] masks[$]);
+      int profile;
+      bit [319:0] fill;
+      bit [319:0] base_value;
+      bit [319:0] base_mask;
+      bit [63:0] field[2];
+      int port_at[2];
+      int code_at[2][2];
+      int prefix_value[2][32];
+      int prefix_mask[2][32];
+      int count[2];
+
+      values.delete();
+      masks.delete();
+      profile = int'(rec[DNB_CMDF_PROFILE+:2]);
+      fill = fill_bits(profile);
+      base_value = rec[DNB_CMDF_VALUE+:320] & ~fill;
+      base_mask = rec[DNB_CMDF_MASK+:320] | fill;
+      field[0] = src;
+      field[1] = dst;
+      if (profile == DNB_PROF_IPV6) begin
+        port_at = '{DNB_K6_SRC_PORT, DNB_K6_DST_PORT};
+        code_at = '{'{DNB_K6_SRC_CODE0, -1}, '{DNB_K6_DST_CODE0, -1}};
+      end else begin
+        base_value[319:160] = '0;
+        base_mask[319:160] = '0;
+        port_at = '{DNB_K4_SRC_PORT, DNB_K4_DST_PORT};
+        code_at = '{'{DNB_K4_SRC_CODE0, DNB_K4_SRC_CODE1}, '{DNB_K4_DST_CODE0, DNB_K4_DST_CODE1}};
+      end
+
+      // Prefixes of each field
+      for (int f = 0; f < 2; f++) begin
+        if (field[f][DNB_PF_MODE+:2] == DNB_PM_RANGE) begin
+          count[f] = dnb_range_prefixes(int'(field[f][DNB_PF_LO+:16]), int'(field[f][DNB_PF_HI+:16]),
+                                        16, prefix_value[f], prefix_mask[f]);
+        end else begin
+          count[f] = 1;
+          prefix_value[f][0] = 0;
+          prefix_mask[f][0] = 32'hffff;
+        end
+      end
+
+      for (int i = 0; i < count[0]; i++)
+        for (int j = 0; j < count[1]; j++) begin
+          bit [319:0] value;
+          bit [319:0] mask;
+          value = base_value;
+          mask = base_mask;
+          for (int f = 0; f < 2; f++) begin
+            int k;
+            k = f == 0 ? i : j;
+            if (field[f][DNB_PF_MODE+:2] == DNB_PM_CODED) begin
+              int at;
+              at = code_at[f][field[f][DNB_PF_LAYER]];
+              if (at < 0) at = code_at[f][0];
+              value[at+:7] = field[f][DNB_PF_CODE+:7];
+              mask[at+:7] = '0;
+            end else begin
+              value[port_at[f]+:16] = 16'(prefix_value[f][k] & ~prefix_mask[f][k]);
+              mask[port_at[f]+:16] = 16'(prefix_mask[f][k]);
+            end
+          end
+          if (phase == 0 || phase == 1) begin
+            value[0] = 1'(phase);
+            mask[0] = 1'b0;
+          end
+          values.push_back(value);
+          masks.push_back(mask);
+        end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Commands
+    // -------------------------------------------------------------------------
+    // Entries one at a time under the new version. A NO_SLOT is ended with
+    // the RETIRE of the new version and returns 0.
+    function bit place(int profile, int rule_id, int version, int prio,
+                       bit [319:0] values[$], bit [319:0] masks[$], output int moved);
+      placements++;
+      dnb_pm_begin(profile + 1, rule_id, version, prio, values.size());
+      foreach (values[i]) begin
+        if (dnb_pm_place(values[i], masks[i]) != 0) begin
+          moved = dnb_pm_moves();
+          dnb_pm_retire(rule_id, version);
+          return 1'b0;
+        end
+      end
+      moved = dnb_pm_moves();
+      return 1'b1;
+    endfunction
+
+    // An INSERT, MODIFY or DELETE before the reference model applies it.
+    // Commands that the reference model refuses change nothing.
+    function void rule_command(dnb_record_t rec);
+      bit [319:0] values[$];
+      bit [319:0] masks[$];
+      int status;
+      int reason;
+      int entries;
+      int opcode;
+      int rule_id;
+      int profile;
+      int version;
+      int count;
+      int moved;
+
+      placed = 1'b0;
+      no_slot = 1'b0;
+      moves = 0;
+      if (!enabled) return;
+      commands++;
+      status = dnb_model_cmd_check(rec, reason, entries);
+      if (status != DNB_CS_OK) return;
+      opcode = int'(rec[DNB_CMDF_OPCODE+:4]);
+      rule_id = int'(rec[DNB_CMDF_RULE_ID+:10]);
+      void'(dnb_model_rule_state(rule_id, profile, version, count));
+
+      if (opcode == DNB_CMD_DELETE) begin
+        dnb_pm_retire(rule_id, version);
+        live_record.delete(rule_id);
+        return;
+      end
+
+      record_entries(rec, rec[DNB_CMDF_SRC_FIELD+:64], rec[DNB_CMDF_DST_FIELD+:64], -1, values,
+                     masks);
+      placed = 1'b1;
+      if (!place(int'(rec[DNB_CMDF_PROFILE+:2]), rule_id, 1 - version,
+                 int'(rec[DNB_CMDF_PRIORITY+:16]), values, masks, moved)) begin
+        no_slot = 1'b1;
+        model_no_slot++;
+        moves = moved;
+        return;
+      end
+      moves = moved;
+      if (opcode == DNB_CMD_INSERT) dnb_pm_commit(rule_id, 1 - version);
+      else dnb_pm_swap(rule_id, 1 - version);
+      live_record[rule_id] = rec;
+    endfunction
+
+    // A REENCODE that passes the reference model's checks, one PLACE per
+    // listed rule in list order, then the rollback or the two passes after
+    // the flip. phase is the active phase before the command.
+    function void reencode(dnb_record_t rec, dnb_axi_store mem, int phase);
+      bit [39:0] base;
+      int list_len;
+      int status;
+      int reason;
+      int entries;
+      int ids[$];
+      int old_version[$];
+      bit [63:0] src[$];
+      bit [63:0] dst[$];
+      int pinned;
+      int committed;
+      bit failed;
+
+      placed = 1'b0;
+      no_slot = 1'b0;
+      moves = 0;
+      if (!enabled) return;
+      commands++;
+      status = dnb_model_reencode_check(rec, reason, entries);
+      if (status != DNB_CS_OK) return;
+      placed = 1'b1;
+      base = rec[DNB_CMDF_RE_BUF+:DNB_RE_BUF_W];
+      list_len = int'(rec[DNB_CMDF_RE_LIST_LEN+:DNB_RE_LIST_LEN_W]);
+      for (int i = 0; i < list_len; i++) begin
+        bit [63:0] word;
+        int profile;
+        int version;
+        int count;
+        word = mem.read_word(base + 40'(1024 + 32 * i));
+        ids.push_back(int'(word[9:0]));
+        src.push_back(mem.read_word(base + 40'(1024 + 32 * i + 8)));
+        dst.push_back(mem.read_word(base + 40'(1024 + 32 * i + 16)));
+        void'(dnb_model_rule_state(int'(word[9:0]), profile, version, count));
+        old_version.push_back(version);
+        if (!live_record.exists(int'(word[9:0]))) begin
+          error($sformatf("listed rule %0d was not inserted through the mirror", word[9:0]));
+          enabled = 1'b0;
+          return;
+        end
+      end
+
+      // PLACE of each listed rule
+      pinned = 0;
+      committed = 0;
+      failed = 1'b0;
+      foreach (ids[i]) begin
+        bit [319:0] values[$];
+        bit [319:0] masks[$];
+        dnb_record_t old_rec;
+        int moved;
+        old_rec = live_record[ids[i]];
+        dnb_pm_pin(ids[i], old_version[i], phase);
+        pinned++;
+        record_entries(old_rec, src[i], dst[i], 1 - phase, values, masks);
+        if (!place(int'(old_rec[DNB_CMDF_PROFILE+:2]), ids[i], 1 - old_version[i],
+                   int'(old_rec[DNB_CMDF_PRIORITY+:16]), values, masks, moved)) begin
+          moves += moved;
+          failed = 1'b1;
+          break;
+        end
+        moves += moved;
+        dnb_pm_commit(ids[i], 1 - old_version[i]);
+        committed++;
+      end
+
+      // Rollback before the flip, or retire and unpin after it
+      if (failed) begin
+        no_slot = 1'b1;
+        model_no_slot++;
+        for (int i = 0; i < committed; i++) dnb_pm_retire(ids[i], 1 - old_version[i]);
+        for (int i = 0; i < pinned; i++) dnb_pm_unpin(ids[i], old_version[i]);
+      end else begin
+        foreach (ids[i]) dnb_pm_retire(ids[i], old_version[i]);
+        foreach (ids[i]) begin
+          dnb_pm_unpin(ids[i], 1 - old_version[i]);
+          live_record[ids[i]][DNB_CMDF_SRC_FIELD+:64] = src[i];
+          live_record[ids[i]][DNB_CMDF_DST_FIELD+:64] = dst[i];
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Layout
+    // -------------------------------------------------------------------------
+    // The rows sampled at the next handoff against the model, for every row
+    // of the array
+    function void compare_layout(string who, bit [3:0] status);
+      dnb_layout_t l;
+      int differ;
+      if (layouts.size() == 0) begin
+        error($sformatf("%s: no rows were sampled at its completion handoff", who));
+        return;
+      end
+      l = layouts.pop_front();
+      if (l.status != status)
+        error($sformatf("%s: rows sampled at a handoff of status %0d, the completion has %0d", who,
+                        l.status, status));
+      differ = 0;
+      for (int row = 0; row < DNB_BANKS * TB_ROWS; row++) begin
+        int state;
+        int rule_id;
+        int version;
+        bit [2:0] code;
+        bit [2:0] seen;
+        state = dnb_pm_row(row, rule_id, version);
+        code = state == PLACE_FREE ? ROW_FREE : state == PLACE_PENDING ? ROW_PENDING : ROW_VALID;
+        seen = l.state[3*row+:3];
+        if (seen == code && (state == PLACE_FREE ||
+            (l.rule_id[10*row+:10] == 10'(rule_id) && l.version[row] == 1'(version))))
+          continue;
+        differ++;
+        if (differ <= PLACE_SHOWN)
+          $display("placement mirror: %s: bank %0d row %0d holds state %03b rule %0d version %0d, the model %03b rule %0d version %0d",
+                   who, row / TB_ROWS, row % TB_ROWS, seen, l.rule_id[10*row+:10], l.version[row],
+                   code, state == PLACE_FREE ? -1 : rule_id, state == PLACE_FREE ? -1 : version);
+      end
+      layouts_compared++;
+      if (differ > 0) begin
+        layout_errors++;
+        error($sformatf("%s: %0d rows differ from the placement model at cycle %0d", who, differ,
+                        l.cycle));
+      end
+    endfunction
+
+    function void report(string name);
+      if (commands == 0) return;
+      $display("%s: placement model: %0d commands replayed, %0d placements, %0d NO_SLOT, %0d layouts compared, %0d differed",
+               name, commands, placements, model_no_slot, layouts_compared, layout_errors);
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Ring host
   // ===========================================================================
   // Plays the host software: rings over APB, records into the memory model,
@@ -1319,6 +1706,7 @@ package dnb_tb_pkg;
     longint      move_cycles[$];
     bit          check_moves;
     bit          usable;
+    dnb_place_mirror pm;
 
     // Re-encode buffers in memory, and what was read of them
     bit [39:0]   buffer_first[$];
@@ -1343,6 +1731,7 @@ package dnb_tb_pkg;
       this.sb = sb;
       check_moves = 1'b0;
       auto_consume = 1'b1;
+      pm = new();
       reset_state();
     endfunction
 
@@ -1387,6 +1776,7 @@ package dnb_tb_pkg;
       reencode_flips = 0;
       phase_at_post.delete();
       phase_tracked = 1'b0;
+      pm.reset();
     endfunction
 
     function void error(string what);
@@ -1661,7 +2051,9 @@ package dnb_tb_pkg;
         take_reencode(cmd, rec, c, status, reason, entries);
       end else begin
         overlap[cmd] = dnb_model_cmd_overlaps(rec);
-        void'(dnb_model_cmd_apply(rec, c.status == DNB_CS_NO_SLOT, status, reason, entries));
+        pm.rule_command(rec);
+        void'(dnb_model_cmd_apply(rec, pm.enabled ? pm.no_slot : c.status == DNB_CS_NO_SLOT,
+                                  status, reason, entries));
       end
       model_status[cmd] = status;
       result[cmd] = c;
@@ -1714,6 +2106,18 @@ package dnb_tb_pkg;
       end
       if (sb.cpl_aw_at[cmd] < 0) error($sformatf("%s: completion found before its write was seen", who));
 
+      // Placement model
+      if (pm.enabled) begin
+        if (pm.placed && (c.status == DNB_CS_OK || c.status == DNB_CS_NO_SLOT) &&
+            32'(c.moves) != pm.moves)
+          error($sformatf("%s: status %0d with MOVES %0d, the placement model moves %0d", who,
+                          c.status, c.moves, pm.moves));
+        if (pm.placed && c.status != status)
+          $display("ring host: %s: status %0d, the placement model gives %0d", who, c.status,
+                   status);
+        pm.compare_layout(who, c.status);
+      end
+
       completed++;
       cpl_cons = (cpl_cons + 1) % cpl_size;
       if (cpl_cons == 0) phase = ~phase;
@@ -1743,6 +2147,8 @@ package dnb_tb_pkg;
       end
       outcome = int'(c.status) | (flipped ? 32'h10 : 32'h0);
       overlap[cmd] = dnb_model_reencode_overlaps(rec);
+      pm.reencode(rec, mem, int'(reencode_phase_before));
+      if (pm.placed) outcome = pm.no_slot ? int'(DNB_CS_NO_SLOT) : int'(DNB_CS_OK) | 32'h10;
       void'(dnb_model_reencode_apply(rec, outcome, status, reason, entries));
       model_flipped = 1'(dnb_model_phase()) != reencode_phase_before;
       reencodes++;
@@ -1797,6 +2203,7 @@ package dnb_tb_pkg;
       if (reencodes > 0)
         $display("%s: %0d REENCODE completions, %0d phase flips, %0d buffer reads, %0d buffer read errors",
                  name, reencodes, reencode_flips, buffer_reads, buffer_read_errors);
+      pm.report(name);
     endfunction
   endclass
 

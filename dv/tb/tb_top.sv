@@ -234,6 +234,24 @@ module tb_top;
 `endif
 
   // ===========================================================================
+  // Rows at each completion handoff
+  // ===========================================================================
+  // Sampled on the edge that passes a completion from the engine or the
+  // re-encode sequencer to the ring unit, before any later command runs
+`ifndef DNB_GATE_LEVEL
+  always @(posedge clk) begin
+    if (rst_n && ring != null && ring.pm.enabled) begin
+      if (dut.ue_hu_cpl_valid === 1'b1 && dut.hu_ue_cpl_ready === 1'b1)
+        ring.pm.sample(dut.ta_row_state, dut.ta_row_rule_id, dut.ta_row_version,
+                       dut.ue_hu_cpl_status, kif.cycle);
+      else if (dut.u_rs.rs_hu_cpl_valid === 1'b1 && dut.u_rs.hu_ue_cpl_ready === 1'b1)
+        ring.pm.sample(dut.ta_row_state, dut.ta_row_rule_id, dut.ta_row_version,
+                       dut.u_rs.rs_hu_cpl_status, kif.cycle);
+    end
+  end
+`endif
+
+  // ===========================================================================
   // Watchdog
   // ===========================================================================
   initial begin
@@ -278,6 +296,7 @@ module tb_top;
     check(sb.mismatches == 0, $sformatf("%0d result mismatches", sb.mismatches));
     check(!mon.axi_idle || mon.axi_violations == 0, "AXI port stayed idle");
     check(ring.errors == 0, $sformatf("%0d ring or completion errors", ring.errors));
+    check(ring.pm.errors == 0, $sformatf("%0d disagreements with the placement model", ring.pm.errors));
     if (sb.deferred) begin
       sb.settle();
       check(sb.held_count() == 0, $sformatf("%0d results left unchecked", sb.held_count()));

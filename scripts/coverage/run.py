@@ -300,7 +300,7 @@ def main():
     for name, members in sorted(builds, key=lambda item: -sum(map(group_weight, item[1]))):
         defines = ["+define+DNB_TEST_BUILD"] + [f"+define+DNB_TESTS_{group}" for group in members]
         command = common + ["-f", "dv/tb/dnb_tb.f"] + defines + [
-            "dv/model/dnb_model.c", "--top-module", "tb_top", "-CFLAGS", f"-I{root}/dv/model",
+            "dv/model/dnb_model.c", "dv/model/dnb_place.c", "--top-module", "tb_top", "-CFLAGS", f"-I{root}/dv/model",
             "-Mdir", f"{out}/build/{name}", "-j", str(build_jobs)]
         jobs.append((name, command, f"{out}/build/{name}/Vtb_top"))
     for name in units:
