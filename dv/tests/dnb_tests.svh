@@ -16,6 +16,7 @@
 `include "dnb_tests_broadcast.svh"
 `include "dnb_tests_reencode.svh"
 `include "dnb_tests_reencode_err.svh"
+`include "dnb_tests_place.svh"
 `include "dnb_tests_scrub2.svh"
 `include "dnb_tests_netlist.svh"
 
@@ -38,6 +39,7 @@
 `define DNB_TESTS_BROADCAST
 `define DNB_TESTS_REENCODE
 `define DNB_TESTS_REENCODE_ERR
+`define DNB_TESTS_PLACE
 `define DNB_TESTS_SCRUB2
 `define DNB_TESTS_NETLIST
 `endif
@@ -119,6 +121,11 @@ task automatic run_test(string name, output bit found);
     "reencode_uncorrectable": test_reencode_uncorrectable();
     "reencode_reset":         test_reencode_reset();
     "reencode_exclusion":     test_reencode_exclusion();
+`endif
+`ifdef DNB_TESTS_PLACE
+    "place_window":           test_place_window();
+    "place_no_overlap":       test_place_no_overlap();
+    "place_fill":             test_place_fill();
 `endif
 `ifdef DNB_TESTS_SCRUB2
     "scrub_races":            test_scrub_races();

@@ -385,6 +385,26 @@ function automatic void re_clear_counts();
   re_reranged = 0;
 endfunction
 
+// Each profile filled to the given occupancy with rules of RANGE and ANY
+// fields only, so that no new table requires them to be listed
+task automatic re_fill_profiles(dnb_stimulus stim, int occupancy, int max_entries);
+  for (int profile = 0; profile < 3; profile++) begin
+    int size;
+    int attempts;
+    size = rules_profile_size(profile);
+    attempts = 0;
+    while (100 * (size - dnb_model_free_rows(profile)) < occupancy * size && attempts < 400) begin
+      dnb_rule_t r;
+      r = re_random_rule(stim, profile, take_rule_id(), max_entries, 0);
+      attempts++;
+      if (rule_expansion(r) > dnb_model_free_rows(profile)) continue;
+      re_insert(r);
+    end
+    $display("reencode_random: profile %0d at %0d of %0d positions", profile,
+             size - dnb_model_free_rows(profile), size);
+  end
+endtask
+
 // =============================================================================
 // reencode_random
 // =============================================================================
@@ -409,6 +429,7 @@ task automatic test_reencode_random();
   longint packets_after[int];
   longint bytes_after[int];
   int counted;
+  int occupancy;
 
   stim = new();
   shuffle_rule_ids();
@@ -416,8 +437,10 @@ task automatic test_reencode_random();
   rounds = plusarg_int("ROUNDS", 5);
   rules = plusarg_int("RULES", 36);
   max_entries = plusarg_int("MAX_ENTRIES", 8);
+  occupancy = plusarg_int("OCCUPANCY", 0);
   re_counters = new(apb, kif);
   rules_setup(16'hfa55);
+  rules_place_check();
   axi.ready_percent = 70;
   axi.valid_percent = 70;
   axi.stall_percent = 1;
@@ -437,6 +460,7 @@ task automatic test_reencode_random();
     re_insert(re_random_rule(stim, profile, take_rule_id(), max_entries));
   end
   check(rules_known.size() >= rules / 2, $sformatf("%0d of %0d rules inserted", rules_known.size(), rules));
+  if (occupancy > 0) re_fill_profiles(stim, occupancy, max_entries);
 
   ok_rounds = 0;
   no_slot_rounds = 0;
@@ -453,7 +477,17 @@ task automatic test_reencode_random();
       plan = re_make_plan(stim, 6 + stim.pick(10), 30, 40, 20, max_entries);
       status = re_model_status(plan, reason);
       attempts++;
-    end while (status != DNB_CS_OK && attempts < 5);
+    end while (status != DNB_CS_OK && attempts < (occupancy > 0 ? 20 : 5));
+    if (occupancy > 0) begin
+      check(status == DNB_CS_OK, $sformatf("round %0d: no plan whose new entries fit (status %0d)",
+                                          round, status));
+      for (int profile = 0; profile < 3; profile++)
+        check(100 * (rules_profile_size(profile) - dnb_model_free_rows(profile)) >=
+              occupancy * rules_profile_size(profile),
+              $sformatf("round %0d: profile %0d at %0d of %0d positions, below %0d%%", round,
+                        profile, rules_profile_size(profile) - dnb_model_free_rows(profile),
+                        rules_profile_size(profile), occupancy));
+    end
     $display("reencode_random: round %0d, %0d listed, layer counts %0d %0d %0d %0d, model status %0d reason %0d",
              round, plan.list_id.size(), plan.count[0], plan.count[1], plan.count[2],
              plan.count[3], status, reason);
@@ -520,9 +554,13 @@ task automatic test_reencode_random();
     ring.collect(behind >= 0 ? behind + 1 : cmd + 1);
     if (behind >= 0 && !re_live(int'(ring.record[behind][DNB_CMDF_RULE_ID+:10])))
       rules_known.delete(int'(ring.record[behind][DNB_CMDF_RULE_ID+:10]));
-    if (status == DNB_CS_OK && cmd < ring.completed && ring.result[cmd].status == DNB_CS_NO_SLOT)
+    // A NO_SLOT is compared with the placement model's by the ring host
+    if (status == DNB_CS_OK && cmd < ring.completed && ring.model_status[cmd] == DNB_CS_NO_SLOT)
       no_slot_rounds++;
     else rules_expect(cmd, 4'(status), 8'(reason), $sformatf("round %0d REENCODE", round));
+    if (occupancy > 0)
+      rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, $sformatf("round %0d REENCODE at %0d%% occupancy",
+                                                           round, occupancy));
     if (ring.result[cmd].status == DNB_CS_OK) ok_rounds++;
     re_accept(plan, cmd);
 
@@ -599,6 +637,7 @@ task automatic test_reencode_flip_full();
   flips = plusarg_int("FLIPS", 4);
   re_counters = new(apb, kif);
   rules_setup(16'h0055);
+  rules_place_check();
   drv.log_accepts = 1'b1;
 
   plan = new();
@@ -656,7 +695,7 @@ task automatic test_reencode_flip_full();
     end
     ring.collect(cmd + 1);
     no_slot = model_status == DNB_CS_OK && cmd < ring.completed &&
-              ring.result[cmd].status == DNB_CS_NO_SLOT;
+              ring.model_status[cmd] == DNB_CS_NO_SLOT;
     if (!no_slot) rules_expect(cmd, 4'(model_status), 8'(reason), $sformatf("flip %0d REENCODE", round));
     if (ring.result[cmd].status == DNB_CS_OK) ok_flips++;
     re_accept(plan, cmd);

@@ -44,6 +44,20 @@ task automatic rules_setup(bit [15:0] binding, int cmd_size = 16, int cpl_size =
   end
 endtask
 
+// Placement model beside the array, bound as the block is. Every later
+// command is compared with it, so the array must still be empty.
+task automatic rules_place_check();
+  ring.pm.start(cfg_bank_bind);
+endtask
+
+// Positions of a profile, the even bank of each pair for IPv6
+function automatic int rules_profile_size(int profile);
+  int banks;
+  banks = 0;
+  for (int b = 0; b < DNB_BANKS; b++) if (cfg_bank_bind[2*b+:2] == 2'(profile + 1)) banks++;
+  return (profile == DNB_PROF_IPV6 ? banks / 2 : banks) * DNB_ROWS;
+endfunction
+
 // Code tables with a few ranges in each layer, made active by a flip and
 // given to the model
 task automatic rules_code_tables();
@@ -201,6 +215,7 @@ task automatic test_rules_random();
   commands = plusarg_int("CMDS", 60);
   depth = plusarg_int("DEPTH", 3);
   rules_setup(16'hfa55);
+  rules_place_check();
   rules_code_tables();
   axi.ready_percent = 70;
   axi.valid_percent = 70;
@@ -658,7 +673,8 @@ endtask
 // A bank nearly full of rules that all overlap, inserted in random priority
 // order, and last a 30-entry rule ahead of all of them. Every command's MOVE
 // operations at the array must equal its MOVES and stay within the entries
-// it overlaps.
+// it overlaps, and its status, MOVES and rows must equal the placement
+// model's.
 task automatic test_move_limit();
   dnb_stimulus stim;
   int count;
@@ -668,6 +684,7 @@ task automatic test_move_limit();
   shuffle_rule_ids();
   count = plusarg_int("RULES", 90);
   rules_setup(16'h0001);
+  rules_place_check();
   ring.check_moves = 1'b1;
   rules_traffic_start(stim);
 
@@ -693,8 +710,9 @@ task automatic test_move_limit();
   rules_traffic_stop();
   sb.settle();
   rules_report("move_limit");
-  $display("move_limit: %0d MOVE operations probed, %0d entries free", ring.moves_probed,
-           dnb_model_free_rows(DNB_PROF_IPV4));
+  $display("move_limit: %0d MOVE operations probed, %0d entries free, %0d NO_SLOT of %0d inserts",
+           ring.moves_probed, dnb_model_free_rows(DNB_PROF_IPV4),
+           ring.status_count[DNB_CS_NO_SLOT], count + 1);
   check(ring.moves_probed > 0, "some command moved entries");
 endtask
 
@@ -796,15 +814,20 @@ task automatic test_review_r8();
   rules_report("review_r8");
 endtask
 
+
 // =============================================================================
 // traffic_target
 // =============================================================================
-// The table is filled to 90% with single-range rules, then each round
-// deletes one rule and inserts another while a key is offered in every
-// cycle. Rates are measured in 64 MHz cycles over the rounds.
+// The IPv4 profile of eight banks is filled to 90% with single-range rules.
+// Each round then deletes a live rule and inserts single-range rules until
+// the profile is back at 90% or more, a refused rule being followed by
+// another, while a key is offered in every cycle. Rates are measured in
+// 64 MHz cycles over all rounds, so the time of refused inserts counts.
 localparam real RULES_CLOCK_HZ          = 64.0e6;
 localparam real RULES_LOOKUP_TARGET     = 53.6e6;
 localparam real RULES_INSERT_TARGET     = 50000.0;
+localparam int  RULES_OCCUPANCY_PERCENT = 90;
+localparam int  RULES_ROUND_INSERTS     = 200;
 
 function automatic dnb_rule_t rules_single_range(dnb_stimulus stim, int rule_id);
   dnb_rule_t r;
@@ -829,28 +852,34 @@ endfunction
 task automatic test_traffic_target();
   dnb_stimulus stim;
   int rounds;
+  int size;
   int target_free;
   int cmd;
   int live[$];
   int deleting[int];
-  int most_free;
   longint start_cycle;
   longint end_cycle;
   int unsigned keys_before;
   int unsigned inserts_before;
   int unsigned deletes_before;
   int unsigned no_slot_before;
+  int unsigned table_full_before;
   int unsigned moves_before;
+  int attempts;
   int inserts_done;
+  int low_rounds;
+  int lowest_used;
   real seconds;
   real lookups_rate;
   real insert_rate;
 
   stim = new();
   shuffle_rule_ids();
-  rounds = plusarg_int("ROUNDS", 40);
+  rounds = plusarg_int("ROUNDS", 500);
   rules_setup(16'h5555, 32, 32);
-  target_free = DNB_ENTRIES / 10;
+  rules_place_check();
+  size = rules_profile_size(DNB_PROF_IPV4);
+  target_free = size - (RULES_OCCUPANCY_PERCENT * size + 99) / 100;
 
   // Fill to 90% occupancy, in bulk and then one small rule at a time
   while (dnb_model_free_rows(DNB_PROF_IPV4) - 12 * ring.outstanding() > target_free + 24) begin
@@ -869,39 +898,78 @@ task automatic test_traffic_target();
     rules_command(DNB_CMD_INSERT, r, cmd);
   end
   $display("traffic_target: %0d rules, %0d of %0d rows free before the measurement",
-           rules_known.size(), dnb_model_free_rows(DNB_PROF_IPV4), DNB_ENTRIES);
+           rules_known.size(), dnb_model_free_rows(DNB_PROF_IPV4), size);
 
-  // Rounds of one DELETE of a live rule and one single-range INSERT under
-  // full traffic
+  // Rounds under full traffic
   rules_traffic_start(stim, 100);
   repeat (64) @(posedge clk);
   keys_before = drv.accepted;
   inserts_before = ring.ok_by_opcode[DNB_CMD_INSERT];
   deletes_before = ring.ok_by_opcode[DNB_CMD_DELETE];
-  no_slot_before = ring.no_slot;
+  no_slot_before = ring.status_count[DNB_CS_NO_SLOT];
+  table_full_before = ring.status_count[DNB_CS_TABLE_FULL];
   moves_before = ring.moves_total;
-  most_free = dnb_model_free_rows(DNB_PROF_IPV4);
+  attempts = 0;
+  low_rounds = 0;
+  lowest_used = size;
   start_cycle = kif.cycle;
   for (int i = 0; i < rounds; i++) begin
-    dnb_rule_t r;
+    int projected;
+    int posted;
+    int used;
+
+    // DELETE of a live rule
+    deleting.delete();
     rules_live_ids(deleting, live);
-    if (live.size() > 0) begin
+    if (live.size() == 0) begin
+      check(0, $sformatf("round %0d: no live rule to delete", i));
+      break;
+    end
+    begin
       int id;
+      int p;
+      int v;
+      int e;
       id = live[stim.pick(live.size())];
+      void'(dnb_model_rule_state(id, p, v, e));
       ring.post(rule_record(DNB_CMD_DELETE, rules_known[id]), cmd);
       deleting[id] = 1;
+      projected = dnb_model_free_rows(DNB_PROF_IPV4) + e;
     end
-    r = rules_single_range(stim, take_rule_id());
-    ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
-    rules_known[int'(r.rule_id)] = r;
-    while (ring.outstanding() > 8) ring.collect(ring.completed + 1);
-    if (dnb_model_free_rows(DNB_PROF_IPV4) > most_free) most_free = dnb_model_free_rows(DNB_PROF_IPV4);
+
+    // Inserts until the profile is back at the occupancy, counted as if
+    // each one is placed, then again for those refused
+    posted = 0;
+    forever begin
+      while (projected > target_free && posted < RULES_ROUND_INSERTS) begin
+        dnb_rule_t r;
+        r = rules_single_range(stim, take_rule_id());
+        ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
+        rules_known[int'(r.rule_id)] = r;
+        projected -= rule_expansion(r);
+        posted++;
+        if (ring.outstanding() >= 3) ring.collect(ring.completed + 1);
+      end
+      ring.collect_all();
+      projected = dnb_model_free_rows(DNB_PROF_IPV4);
+      if (projected <= target_free || posted >= RULES_ROUND_INSERTS) break;
+    end
+    attempts += posted;
+    foreach (deleting[id]) rules_known.delete(id);
+
+    // Occupancy at the end of the round
+    used = size - dnb_model_free_rows(DNB_PROF_IPV4);
+    if (used < lowest_used) lowest_used = used;
+    if (100 * used < RULES_OCCUPANCY_PERCENT * size) begin
+      low_rounds++;
+      $display("traffic_target: round %0d ends with %0d of %0d positions used after %0d inserts",
+               i, used, size, posted);
+    end
   end
-  ring.collect_all();
   end_cycle = kif.cycle;
   rules_stop = 1'b1;
 
-  // Rates over the measured interval, counting inserts that completed OK
+  // Rates over the measured interval
   inserts_done = ring.ok_by_opcode[DNB_CMD_INSERT] - inserts_before;
   seconds = real'(end_cycle - start_cycle) / RULES_CLOCK_HZ;
   lookups_rate = real'(drv.accepted - keys_before) / seconds;
@@ -909,13 +977,23 @@ task automatic test_traffic_target();
   rules_traffic_stop();
   sb.settle();
   rules_report("traffic_target");
-  $display("traffic_target: %0d cycles, %0.2f M lookups/s (target %0.1f M), %0.0f inserts/s (target %0.0f) from %0d inserts OK, %0d deletes OK, %0.2f moves per insert, %0d NO_SLOT of %0d inserts, %0d to %0d rows free",
-           end_cycle - start_cycle, lookups_rate / 1.0e6, RULES_LOOKUP_TARGET / 1.0e6,
-           insert_rate, RULES_INSERT_TARGET, inserts_done,
-           ring.ok_by_opcode[DNB_CMD_DELETE] - deletes_before,
+  $display("traffic_target: %0d rounds in %0d cycles, %0.2f M lookups/s (target %0.1f M), %0.0f inserts/s (target %0.0f) from %0d inserts OK of %0d posted, %0d deletes OK",
+           rounds, end_cycle - start_cycle, lookups_rate / 1.0e6, RULES_LOOKUP_TARGET / 1.0e6,
+           insert_rate, RULES_INSERT_TARGET, inserts_done, attempts,
+           ring.ok_by_opcode[DNB_CMD_DELETE] - deletes_before);
+  $display("traffic_target: %0.2f moves per insert, %0d NO_SLOT (%0.2f%% of inserts, %0.0f per second), %0d TABLE_FULL, lowest occupancy at a round's end %0.1f%% (target %0d%%), %0d rounds below",
            inserts_done > 0 ? real'(ring.moves_total - moves_before) / real'(inserts_done) : 0.0,
-           ring.no_slot - no_slot_before, rounds, target_free,
-           dnb_model_free_rows(DNB_PROF_IPV4) > most_free ? dnb_model_free_rows(DNB_PROF_IPV4) : most_free);
+           ring.status_count[DNB_CS_NO_SLOT] - no_slot_before,
+           attempts > 0 ? 100.0 * real'(ring.status_count[DNB_CS_NO_SLOT] - no_slot_before) / real'(attempts) : 0.0,
+           real'(ring.status_count[DNB_CS_NO_SLOT] - no_slot_before) / seconds,
+           ring.status_count[DNB_CS_TABLE_FULL] - table_full_before,
+           100.0 * real'(lowest_used) / real'(size), RULES_OCCUPANCY_PERCENT, low_rounds);
+  check(attempts > 0, "inserts were posted in the measured rounds");
+  check(dnb_pm_free(DNB_PROF_IPV4 + 1) == dnb_model_free_rows(DNB_PROF_IPV4),
+        $sformatf("free positions: placement model %0d, reference model %0d",
+                  dnb_pm_free(DNB_PROF_IPV4 + 1), dnb_model_free_rows(DNB_PROF_IPV4)));
   check(lookups_rate >= RULES_LOOKUP_TARGET, "lookup rate at or above the specification's");
   check(insert_rate >= RULES_INSERT_TARGET, "insert rate at or above the specification's");
+  check(low_rounds == 0, $sformatf("%0d rounds ended below the specification's %0d%% occupancy",
+                                   low_rounds, RULES_OCCUPANCY_PERCENT));
 endtask

@@ -348,289 +348,213 @@ endtask
 // =============================================================================
 // move_chain_bank
 // =============================================================================
-// Placement model of the rule management rules, section 3.2, for IPv4 rules
-// whose fields other than the destination address and the port ranges are
-// don't-care, and whose entries all overlap the same rules. Rows are the
-// positions of one profile from its first bank on.
-int place_owner[$];
-dnb_rule_t place_rules[int];
-bit place_ov[int];
-bit place_mv[int];
-int place_moves;
+// Banks 0 and 2 form the IPv4 profile, so that position 127 in bank 0 and
+// position 128 in bank 2 are neighbours across the unbound bank 1. Fillers
+// of one entry that overlap nothing take most of the profile, half of them
+// ahead of and half behind a head rule and a group of rules that only the
+// new rule overlaps. The new rule's precedence lies between the head, which
+// takes only TCP, and the group, so its entries need moves once no free position is left
+// between them. The fill is chosen by playing candidate fills into the
+// placement model until one makes the new rule move a group entry from one
+// bank to the other, and is then run on the block with every command
+// compared with the model.
+localparam int CHAIN_GROUP = 8;
 
-function automatic bit place_overlap(dnb_rule_t a, dnb_rule_t b);
-  int length;
-  bit [31:0] mask;
-  length = a.dst_len < b.dst_len ? a.dst_len : b.dst_len;
-  mask = (length == 0) ? 32'h0 : ~32'h0 << (32 - length);
-  return ((a.dst_addr[31:0] ^ b.dst_addr[31:0]) & mask) == 32'h0 &&
-      a.src_lo <= b.src_hi && b.src_lo <= a.src_hi && a.dst_lo <= b.dst_hi && b.dst_lo <= a.dst_hi;
-endfunction
+typedef struct {
+  dnb_rule_t order[$];
+  dnb_rule_t group[$];
+  dnb_rule_t head;
+  dnb_rule_t wide;
+} chain_case_t;
 
-function automatic void place_reset(int rows);
-  place_owner.delete();
-  place_rules.delete();
-  for (int row = 0; row < rows; row++) place_owner.push_back(-1);
-endfunction
-
-// First free row from start to last, else the last free row before start
-function automatic int place_pick(int first, int last, int start);
-  for (int q = start; q <= last; q++) if (place_owner[q] < 0) return q;
-  for (int q = (start <= last) ? start - 1 : last; q >= first; q--) if (place_owner[q] < 0) return q;
-  return -1;
-endfunction
-
-function automatic bit place_movable(int row);
-  return place_ov.exists(row) && !place_mv.exists(row);
-endfunction
-
-function automatic void place_move(int source, int destination);
-  place_owner[destination] = place_owner[source];
-  place_owner[source] = -1;
-  place_ov.delete(source);
-  place_mv[destination] = 1'b1;
-  place_moves++;
-endfunction
-
-function automatic bit place_chain(int row, int inner, bit down, int level);
-  dnb_rule_t candidate;
-  int bound;
-  int destination;
-  int first;
-  candidate = place_rules[place_owner[row]];
-  bound = -1;
-  if (down) begin
-    for (int q = row + 1; q < place_owner.size() && bound < 0; q++)
-      if (place_owner[q] >= 0 && place_owner[q] != int'(candidate.rule_id) &&
-          place_overlap(candidate, place_rules[place_owner[q]])) bound = q;
-    destination = place_pick(inner + 1, (bound < 0) ? place_owner.size() - 1 : bound - 1, place_owner.size());
-  end else begin
-    for (int q = row - 1; q >= 0 && bound < 0; q--)
-      if (place_owner[q] >= 0 && place_owner[q] != int'(candidate.rule_id) &&
-          place_overlap(candidate, place_rules[place_owner[q]])) bound = q;
-    first = (bound < 0) ? 0 : bound + 1;
-    destination = place_pick(first, inner - 1, first);
+// Fillers overlap nothing, and those ahead of the head precede it. The
+// fillers go in by index or in reverse, with rising or falling rule IDs
+// (bits 0 and 1 of order), and the head and group after filler number at.
+function automatic chain_case_t chain_build(int fillers, int ahead, int at, int order);
+  chain_case_t c;
+  c.head = rule_any(DNB_PROF_IPV4, 298, 900, 1'b0, 32'h0000_0a00);
+  c.head.dst_addr = {96'h0, 8'd10, 24'h0};
+  c.head.dst_len = 8;
+  c.head.proto_value = 8'd6;
+  c.head.proto_mask = 8'h00;
+  for (int k = 0; k < CHAIN_GROUP; k++) begin
+    dnb_rule_t r;
+    r = rule_any(DNB_PROF_IPV4, 300, 901 + k, 1'b0, 32'h0000_0b00 + 32'(k));
+    r.dst_addr = {96'h0, 8'd10, 8'(k + 1), 16'h0};
+    r.dst_len = 16;
+    c.group.push_back(r);
   end
-  if (destination >= 0) begin
-    place_move(row, destination);
-    return 1'b1;
-  end
-  if (bound >= 0 && level < 8 && place_movable(bound) && (down ? bound > inner : bound < inner)) begin
-    if (place_chain(bound, bound, down, level + 1)) begin
-      place_move(row, bound);
-      return 1'b1;
+  c.wide = rule_any(DNB_PROF_IPV4, 299, 950, 1'b0, 32'h0000_0c00);
+  c.wide.dst_addr = {96'h0, 8'd10, 24'h0};
+  c.wide.dst_len = 8;
+  c.wide.src_lo = 16'd1;
+  c.wide.src_hi = 16'd6;
+
+  for (int n = 0; n < fillers; n++) begin
+    dnb_rule_t r;
+    int i;
+    i = order[0] ? fillers - 1 - n : n;
+    r = rule_any(DNB_PROF_IPV4, i < ahead ? 200 : 400, order[1] ? 800 - n : 10 + n, 1'b0,
+                 32'h0001_0000 + 32'(i));
+    r.dst_addr = {96'h0, 8'd20 + 8'(i / 256), 8'(i % 256), 16'h0};
+    r.dst_len = 16;
+    c.order.push_back(r);
+    if (n == at) begin
+      c.order.push_back(c.head);
+      foreach (c.group[k]) c.order.push_back(c.group[k]);
     end
   end
-  return 1'b0;
+  c.order.push_back(c.wide);
+  return c;
 endfunction
 
-// One command of the given entries, 1 when every entry is placed
-function automatic bit place_command(dnb_rule_t r, int entries);
-  place_rules[int'(r.rule_id)] = r;
-  place_ov.delete();
-  place_mv.delete();
-  for (int n = 0; n < entries; n++) begin
-    forever begin
-      int hi;
-      int lo;
-      int first;
-      int last;
-      int row;
-      hi = -1;
-      lo = -1;
-      foreach (place_owner[q]) begin
-        if (place_owner[q] < 0 || place_owner[q] == int'(r.rule_id) ||
-            !place_overlap(r, place_rules[place_owner[q]])) continue;
-        place_ov[q] = 1'b1;
-        if (precedes(place_rules[place_owner[q]], r)) hi = q;
-        else if (lo < 0) lo = q;
+// Row of each entry of a rule in the placement model
+function automatic void chain_rows(int rule_id, ref int rows[$]);
+  rows.delete();
+  for (int row = 0; row < DNB_ENTRIES; row++) begin
+    int id;
+    int version;
+    if (dnb_pm_row(row, id, version) != PLACE_FREE && id == rule_id) rows.push_back(row);
+  end
+endfunction
+
+// Plays a case into a fresh placement model. Returns the new rule's moves,
+// and crossed tells whether a group entry changed bank.
+function automatic int chain_play(chain_case_t c, bit [15:0] binding, output bit crossed,
+                                  output bit all_placed);
+  dnb_rule_t order[$];
+  int start_row[int];
+  int moves;
+  dnb_pm_init(DNB_BANKS, TB_ROWS, PLACE_CHAIN_DEPTH);
+  for (int b = 0; b < DNB_BANKS; b++) dnb_pm_bind(b, int'(binding[2*b+:2]));
+  order = c.order;
+  crossed = 1'b0;
+  all_placed = 1'b1;
+  moves = 0;
+  foreach (order[i]) begin
+    bit [319:0] values[$];
+    bit [319:0] masks[$];
+    dnb_record_t rec;
+    int moved;
+    if (i == order.size() - 1) begin
+      foreach (c.group[k]) begin
+        int rows[$];
+        chain_rows(int'(c.group[k].rule_id), rows);
+        start_row[int'(c.group[k].rule_id)] = rows.size() > 0 ? rows[0] : -1;
       end
-      first = (hi < 0) ? 0 : hi + 1;
-      last = (lo < 0) ? place_owner.size() - 1 : lo - 1;
-      row = place_pick(first, last, (hi < 0 && lo < 0) ? first : (first + last + 1) / 2);
-      if (row >= 0) begin
-        place_owner[row] = int'(r.rule_id);
-        break;
-      end
-      if (lo >= 0 && place_movable(lo) && place_chain(lo, (hi > lo) ? hi : lo, 1'b1, 1)) continue;
-      if (hi >= 0 && place_movable(hi) && place_chain(hi, (lo >= 0 && lo < hi) ? lo : hi, 1'b0, 1)) continue;
-      foreach (place_owner[q]) if (place_owner[q] == int'(r.rule_id)) place_owner[q] = -1;
-      return 1'b0;
     end
+    rec = rule_record(DNB_CMD_INSERT, order[i]);
+    dnb_place_mirror::record_entries(rec, rec[DNB_CMDF_SRC_FIELD+:64], rec[DNB_CMDF_DST_FIELD+:64],
+                                     -1, values, masks);
+    dnb_pm_begin(DNB_PROF_IPV4 + 1, int'(order[i].rule_id), 1, int'(order[i].prio), values.size());
+    foreach (values[n]) if (dnb_pm_place(values[n], masks[n]) != 0) all_placed = 1'b0;
+    moved = dnb_pm_moves();
+    if (!all_placed) return moved;
+    dnb_pm_commit(int'(order[i].rule_id), 1);
+    if (i == order.size() - 1) moves = moved;
   end
-  return 1'b1;
+  foreach (c.group[k]) begin
+    int rows[$];
+    chain_rows(int'(c.group[k].rule_id), rows);
+    if (rows.size() > 0 && start_row[int'(c.group[k].rule_id)] >= 0 &&
+        rows[0] / DNB_ROWS != start_row[int'(c.group[k].rule_id)] / DNB_ROWS)
+      crossed = 1'b1;
+  end
+  return moves;
 endfunction
 
-// Rule ID of every VALID row of the first banks, read by READ_ROW while
-// paused, -1 elsewhere
-task automatic update_row_map(int rows, output int owner[$]);
-  bit [31:0] meta;
-  owner.delete();
-  ring.pause();
-  for (int row = 0; row < rows; row++) begin
-    apb.write_ok(DNB_REG_ENTRY_CMD, entry_cmd_word(row, DNB_ECMD_READ_ROW));
-    apb.read_ok(DNB_REG_ENTRY_META, meta);
-    owner.push_back(meta[DNB_META_STATE+:2] == DNB_SW_VALID ? int'(meta[DNB_META_RULE_ID+:10]) : -1);
-  end
-  writer.staged_known = 1'b0;
-  ring.resume();
-endtask
-
-// Rows of a rule against the placement model
-function automatic void update_expect_rows(int owner[$], int id, string what);
-  int found;
-  int expected;
-  found = 0;
-  expected = 0;
-  foreach (owner[row]) if (owner[row] == id) found++;
-  foreach (place_owner[row]) begin
-    if (place_owner[row] != id) continue;
-    expected++;
-    check(row < owner.size() && owner[row] == id,
-          $sformatf("%s: row %0d holds rule %0d, rule %0d expected", what, row,
-                    row < owner.size() ? owner[row] : -2, id));
-  end
-  check(found == expected, $sformatf("%s: rule %0d in %0d rows, %0d expected", what, id, found, expected));
-endfunction
-
-// Single-entry rules of disjoint /16 destinations fill banks 0 and 1 of a
-// three-bank profile. The last rows of each full bank hold a group that only
-// the new rule overlaps, after a rule that precedes it, so every entry of
-// the new rule needs one down move and each move crosses into bank 2.
 task automatic test_move_chain_bank();
   dnb_stimulus stim;
-  dnb_rule_t head[2];
-  dnb_rule_t group[2][$];
-  dnb_rule_t wide[2];
+  chain_case_t c;
+  dnb_rule_t order[$];
   dnb_packet_t keys[$];
-  int owner[$];
-  int width[2];
-  int filler;
+  bit [15:0] binding;
+  bit found;
+  int size;
+  int model_moves;
+  int tried;
   int cmd;
-  int placed;
-  int model_moves[2];
   int unsigned mismatches_before;
 
   stim = new();
-  shuffle_rule_ids();
-  rules_setup(16'h0015);
-  ring.check_moves = 1'b1;
+  binding = 16'h0011;
+  size = 2 * DNB_ROWS;
 
-  // New rules of 4 and 30 entries
-  for (int g = 0; g < 2; g++) begin
-    wide[g] = rule_any(DNB_PROF_IPV4, 1, take_rule_id(), 1'b0, 32'h0000_0c00 + 32'(g));
-    wide[g].dst_addr = {96'h0, 8'(10 + g), 24'h0};
-    wide[g].dst_len = 8;
-    wide[g].src_lo = 16'd1;
-    wide[g].src_hi = g == 0 ? 16'd6 : 16'd65534;
-    width[g] = rule_expansion(wide[g]);
+  // A fill that makes the new rule move a group entry across the banks
+  found = 1'b0;
+  tried = 0;
+  while (!found && tried < 400) begin
+    bit crossed;
+    bit all_placed;
+    int fillers;
+    int ahead;
+    fillers = size - CHAIN_GROUP - 1 - 4 - stim.pick(36);
+    ahead = fillers / 2 - 30 + stim.pick(61);
+    c = chain_build(fillers, ahead, stim.chance(50) ? 0 : fillers / 2, stim.pick(4));
+    model_moves = chain_play(c, binding, crossed, all_placed);
+    tried++;
+    found = all_placed && model_moves > 0 && crossed;
   end
-  check(width[0] == 4 && width[1] == 30, $sformatf("expansions %0d and %0d", width[0], width[1]));
+  $display("move_chain_bank: %0d fills played into the placement model, %0s", tried,
+           found ? $sformatf("the last with %0d moves of the new rule across the banks", model_moves)
+                 : "none moves a group entry across the banks");
+  if (!found) begin
+    check(0, "no fill found in which the new rule moves an entry from one bank to the other");
+    return;
+  end
 
-  // Fill in row order, each rule at the first free position
-  place_reset(3 * DNB_ROWS);
-  filler = 0;
-  placed = 0;
-  for (int g = 0; g < 2; g++) begin
-    head[g] = rule_any(DNB_PROF_IPV4, 0, take_rule_id(), 1'b0, 32'h0000_0a00 + 32'(g));
-    head[g].dst_addr = {96'h0, 8'(10 + g), 8'd255, 16'h0};
-    head[g].dst_len = 16;
-    while (placed < (g + 1) * DNB_ROWS - width[g] - 1) begin
-      dnb_rule_t r;
-      r = rule_any(DNB_PROF_IPV4, 200, take_rule_id(), 1'b0, 32'h0001_0000 + 32'(filler));
-      r.dst_addr = {96'h0, 8'd20 + 8'(filler / 256), 8'(filler % 256), 16'h0};
-      r.dst_len = 16;
-      ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
-      void'(place_command(r, 1));
-      if (ring.outstanding() >= 8) ring.collect(ring.completed + 1);
-      filler++;
-      placed++;
-    end
-    ring.post(rule_record(DNB_CMD_INSERT, head[g]), cmd);
-    void'(place_command(head[g], 1));
-    rules_known[int'(head[g].rule_id)] = head[g];
-    placed++;
-    for (int k = 1; k <= width[g]; k++) begin
-      dnb_rule_t r;
-      r = rule_any(DNB_PROF_IPV4, 300, take_rule_id(), 1'b0, 32'h0000_0b00 + 32'(k));
-      r.dst_addr = {96'h0, 8'(10 + g), 8'(k), 16'h0};
-      r.dst_len = 16;
-      ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
-      void'(place_command(r, 1));
-      rules_known[int'(r.rule_id)] = r;
-      group[g].push_back(r);
-      if (ring.outstanding() >= 8) ring.collect(ring.completed + 1);
-      placed++;
-    end
+  // The case on the block
+  rules_setup(binding);
+  rules_place_check();
+  ring.check_moves = 1'b1;
+  order = c.order;
+  for (int i = 0; i < order.size() - 1; i++) begin
+    ring.post(rule_record(DNB_CMD_INSERT, order[i]), cmd);
+    rules_known[int'(order[i].rule_id)] = order[i];
+    if (ring.outstanding() >= 8) ring.collect(ring.completed + 1);
   end
   ring.collect_all();
-  check(ring.status_count[DNB_CS_OK] == 2 * DNB_ROWS,
-        $sformatf("%0d of %0d fill commands OK", ring.status_count[DNB_CS_OK], 2 * DNB_ROWS));
-  check(dnb_model_free_rows(DNB_PROF_IPV4) == DNB_ROWS,
-        $sformatf("%0d rows free after the fill", dnb_model_free_rows(DNB_PROF_IPV4)));
-  update_row_map(3 * DNB_ROWS, owner);
-  for (int g = 0; g < 2; g++) begin
-    update_expect_rows(owner, int'(head[g].rule_id), "before the move");
-    foreach (group[g][k]) update_expect_rows(owner, int'(group[g][k].rule_id), "before the move");
-  end
-  foreach (place_owner[row])
-    if (place_owner[row] < 0)
-      check(owner[row] < 0, $sformatf("row %0d holds rule %0d before the moves, the model leaves it free", row,
-                                      owner[row]));
+  check(ring.status_count[DNB_CS_OK] == order.size() - 1,
+        $sformatf("%0d of %0d fill commands OK", ring.status_count[DNB_CS_OK], order.size() - 1));
 
-  // Each new rule under full traffic
+  // The new rule under full traffic
   rules_traffic_start(stim);
-  for (int g = 0; g < 2; g++) begin
-    place_moves = 0;
-    check(place_command(wide[g], width[g]), $sformatf("the model places the %0d-entry rule", width[g]));
-    model_moves[g] = place_moves;
-    rules_command(DNB_CMD_INSERT, wide[g], cmd);
-    rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, $sformatf("INSERT of the %0d-entry rule", width[g]));
-    if (ring.result[cmd].status == DNB_CS_NO_SLOT)
-      $display("move_chain_bank: NO_SLOT with %0d free rows in bank 2 and free positions reachable by down moves",
-               dnb_model_free_rows(DNB_PROF_IPV4));
-    check(int'(ring.result[cmd].moves) == model_moves[g],
-          $sformatf("INSERT of the %0d-entry rule: MOVES %0d, section 3.2 gives %0d", width[g],
-                    ring.result[cmd].moves, model_moves[g]));
-  end
+  rules_command(DNB_CMD_INSERT, c.wide, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of the new rule");
+  check(int'(ring.result[cmd].moves) == model_moves,
+        $sformatf("INSERT of the new rule: MOVES %0d, the placement model %0d", ring.result[cmd].moves,
+                  model_moves));
   rules_traffic_stop();
   sb.settle();
 
-  // New rules and moved groups where the model puts them
-  update_row_map(3 * DNB_ROWS, owner);
-  for (int g = 0; g < 2; g++) begin
-    update_expect_rows(owner, int'(wide[g].rule_id), "after the moves");
-    foreach (group[g][k]) update_expect_rows(owner, int'(group[g][k].rule_id), "after the moves");
-  end
-
-  // Keys of every moved entry now belong to the new rules
+  // Keys of every group entry now belong to the new rule
   mismatches_before = sb.mismatches;
-  for (int g = 0; g < 2; g++)
-    foreach (group[g][k]) begin
-      dnb_packet_t p;
-      int profile;
-      int hit;
-      int rule_id;
-      int action;
-      int error;
-      p = stim.packet_from_rule(group[g][k], 1'b0);
-      p.src_port = 16'd1 + 16'(stim.pick(6));
-      void'(dnb_model_lookup(int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr,
-                             int'(p.src_port), int'(p.dst_port), int'(p.protocol),
-                             int'(p.tcp_flags), int'(p.frag_flags), int'(p.ingress_port),
-                             int'(p.egress_port), int'(p.vlan_id), int'(p.vlan_pri), profile,
-                             hit, rule_id, action, error));
-      check(hit != 0 && rule_id == int'(wide[g].rule_id),
-            $sformatf("model: a key of rule %0d gives rule %0d, not the new rule %0d",
-                      group[g][k].rule_id, rule_id, wide[g].rule_id));
-      keys.push_back(p);
-    end
+  foreach (c.group[k]) begin
+    dnb_packet_t p;
+    int profile;
+    int hit;
+    int rule_id;
+    int action;
+    int error;
+    p = stim.packet_from_rule(c.group[k], 1'b0);
+    p.src_port = 16'd1 + 16'(stim.pick(6));
+    p.protocol = 8'd17;
+    void'(dnb_model_lookup(int'(p.ip_version), int'(p.direction), p.src_addr, p.dst_addr,
+                           int'(p.src_port), int'(p.dst_port), int'(p.protocol),
+                           int'(p.tcp_flags), int'(p.frag_flags), int'(p.ingress_port),
+                           int'(p.egress_port), int'(p.vlan_id), int'(p.vlan_pri), profile,
+                           hit, rule_id, action, error));
+    check(hit != 0 && rule_id == int'(c.wide.rule_id),
+          $sformatf("model: a key of rule %0d gives rule %0d, not the new rule %0d",
+                    c.group[k].rule_id, rule_id, c.wide.rule_id));
+    keys.push_back(p);
+  end
   send(keys, 100);
   sb.settle();
   check(sb.mismatches == mismatches_before,
-        $sformatf("%0d mismatches on keys that the new rules must win", sb.mismatches - mismatches_before));
+        $sformatf("%0d mismatches on keys that the new rule must win", sb.mismatches - mismatches_before));
   rules_report("move_chain_bank");
   $display("move_chain_bank: %0d MOVE operations probed, %0d moves reported, %0d rows free",
            ring.moves_probed, ring.moves_total, dnb_model_free_rows(DNB_PROF_IPV4));
-  check(ring.moves_probed == model_moves[0] + model_moves[1], "MOVE operations of both inserts probed");
+  check(ring.moves_probed == ring.moves_total, "every reported move probed at the array");
 endtask
