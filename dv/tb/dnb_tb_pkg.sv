@@ -1332,9 +1332,11 @@ package dnb_tb_pkg;
     int unsigned errors;
 
     function new();
+      errors = 0;
       reset();
     endfunction
 
+    // Disagreements are kept over a reset of the block
     function void reset();
       enabled = 1'b0;
       layouts.delete();
@@ -1347,7 +1349,6 @@ package dnb_tb_pkg;
       model_no_slot = 0;
       layouts_compared = 0;
       layout_errors = 0;
-      errors = 0;
     endfunction
 
     function void error(string what);
