@@ -60,9 +60,10 @@ that its VALUE and MASK care about matches the key that the model builds
 from the packet fields, and each RANGE or CODED port lies in [LO, HI]. The
 model keeps one table per completed command, so that a lookup can be
 answered under the table before or after any command still in flight.
-NO_SLOT depends on placement, which the model does not see. A NO_SLOT
-completion of a command that the model would accept is taken as no change
-and counted. For the move check the model also counts the existing entries
+NO_SLOT depends on placement, which this model does not see. In the tests
+that run the placement model (section 1.7) a command is NO_SLOT exactly when
+the placement model refuses it. In the other tests a NO_SLOT completion of a
+command that the model would accept is taken as no change and counted. For the move check the model also counts the existing entries
 that share a point with the new rule, entry by entry, from both rules'
 expansions as ternary words.
 
@@ -167,6 +168,43 @@ also checks move chains (down chains of four and eight, one past the depth
 limit, an up chain after a blocked down chain, an IPv6 chain and an upset
 on a stacked candidate) against its own placement model.
 
+1.7 Placement model
+-------------------
+
+The placement model (``dv/model/dnb_place.c``) follows the placement rules of
+the Danube-ACL Rule Management Specification, section 3.2, row by row, with
+chains of up to 32 candidates. It is compiled into every testbench build and
+called over DPI. The ring host replays every command into it when the
+command's completion is taken, in ring order, as the engine runs it. The
+replay of each kind of command is listed below.
+
+.. csv-table::
+   :header: Command, Replay
+
+   INSERT, "The rule's entries under the version that the rule ID did not last use, source prefixes outer and destination prefixes inner, then COMMIT"
+   MODIFY, "The new entries in the same way, then SWAP"
+   DELETE, "RETIRE of the live version"
+   NO_SLOT of a placement, "RETIRE of the new version, the moves made being kept"
+   REENCODE, "For each listed rule in list order, the old entries pinned to the active phase and the new entries placed under the other version pinned to the opposite phase, then COMMIT. After a refused placement, the new version of every committed rule is retired and the old version of every rule placed so far unpinned. Otherwise the old versions are retired and then the new versions unpinned"
+
+Commands that the reference model refuses (MALFORMED, EXISTS, NOT_FOUND,
+TABLE_FULL) are not replayed. For every placed command the completion's
+STATUS and MOVES must equal the placement model's, and the reference model
+applies the command with the placement model's outcome. A NO_SLOT that the
+placement model does not give fails the test, and so does an insert that it
+refuses and the block places.
+
+The testbench samples the state, rule ID and version of every array row
+(``ta_row_state``, ``ta_row_rule_id`` and ``ta_row_version``) on the edge
+that passes a completion from the engine or the re-encode sequencer to the
+ring unit. At the completion every row must hold the state that the model
+gives, and a row that is not FREE its rule ID and version as well. The
+status carried at the sampled handoff must equal the completion's, which
+keeps the samples in step with the commands. The comparison runs in
+rules_random, move_limit, move_chain_bank, traffic_target, reencode_random,
+reencode_flip_full and the tests of section 2.5. It cannot run on the
+gate-level netlist.
+
 2 Tests of This Release
 =======================
 
@@ -194,38 +232,37 @@ testbenches they make up ``make test``, which reports their results.
    flip_traffic, dv/tests, "Two code sets from the model's layering, rules with coded fields pinned to a phase where their codes differ, and six flips while a key is offered in every cycle. Keys accepted before a flip write get the old answer, keys after its completion the new one, and no key after a new answer gets an old one. A flip to a malformed bank under traffic is refused and changes nothing."
    bank_order, dv/tests, "The IPv4 profile on three non-adjacent banks with the other profiles on the rest, entries placed so that only bank order picks the right winner. Every result must equal the model's, and no other profile's bank may answer."
    sweep_check, dv/tests, "After power-on and after a reset in mid run, every array row reads FREE and zero with good parity, every shadow and action word reads zero with no ECC error, both code banks are invalid, and keys miss with the miss action."
-   rules_random, dv/tests, "Random INSERT, DELETE and MODIFY of IPv4, IPv6 and egress rules with zero, one or two port fields, RANGE or CODED, up to three commands in flight, a key offered in every cycle and random AXI delays. Every completion field is checked against the model and every result against the update scoreboard."
+   rules_random, dv/tests, "Random INSERT, DELETE and MODIFY of IPv4, IPv6 and egress rules with zero, one or two port fields, RANGE or CODED, up to three commands in flight, a key offered in every cycle and random AXI delays. Every completion field is checked against the model and every result against the update scoreboard. Status, MOVES and rows are compared with the placement model (section 1.7)."
+   move_limit, dv/tests, "90 mutually overlapping IPv4 rules in random priority order into one bank, then a 30-entry rule ahead of all of them. The MOVE operations seen on ms_ta_op must equal each completion's MOVES and stay within the entries that its rule overlaps. Status, MOVES and rows are compared with the placement model, and the NO_SLOT count is printed."
    cmd_checks, dv/tests, "One record for each MALFORMED reason, for EXISTS and for NOT_FOUND, several of them failing two checks at once to show the order, and a DELETE whose words after W0 are not zero. Status and reason are checked against the test's own expectation and the model's, and lookups against the live rules throughout. UNCORRECTABLE needs an upset of a rule table word and is not run."
    review_r6, dv/tests, "An IPv6 rule coded in layer 1 is MALFORMED LAYER in INSERT and in MODIFY, while an IPv4 rule coded in layer 1 is accepted."
    review_r8, dv/tests, "A 60-entry rule in a bank of 128 rows is modified twelve times. Each MODIFY must be OK, and another 60-entry rule must fit afterwards."
-   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then rounds of one DELETE and one single-range INSERT while a key is offered in every cycle. The test reports lookups per second, inserts per second, moves per insert and NO_SLOT completions, and fails below 53.6 M lookups/s or 50,000 inserts/s in 64 MHz cycles of simulation."
+   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then 500 rounds on each of three seeds while a key is offered in every cycle. A round deletes a live rule and inserts single-range rules from the generator until at least 90% of the positions are used again, a refused rule being followed by another. Every command is compared with the placement model. The test prints lookups per second, inserts completed with OK per second over the whole measured interval (refused inserts included in the time), moves per insert, the NO_SLOT count and rate and the lowest occupancy at the end of a round. It fails below 53.6 M lookups/s, below 50,000 inserts/s or below 90% occupancy at the end of any round, in 64 MHz cycles of simulation."
    ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
    delete_counters, dv/tests, "(R13) A rule R of four entries takes about half of the keys, offered in every cycle, while it is read and cleared, deleted, refused with MALFORMED and EXISTS, and inserted again, twice. Counts are checked against a ledger built from the model's answer for each key under the first table of its window that gives its result. Right after each DELETE completes, R must read the counts of every lookup that matched it, those accepted inside the DELETE's window included, and a MALFORMED INSERT must leave them. An INSERT over unread counts reads zero before the first hit, and reads under traffic must be a prefix of the ledger. Some counted results of R must be accepted inside the first DELETE's window."
-   move_chain_bank, dv/tests, "A profile of three banks whose first two are filled in row order with single-entry rules. The last rows of each full bank hold rules that only a new rule of 4 or 30 entries overlaps, after a rule that precedes it, so each entry of the new rule takes one down move into bank 2. Both inserts run with a key offered in every cycle, must be OK with MOVES equal to the entry count and to the MOVE operations seen on ms_ta_op, and must leave every row where Rule Management Specification section 3.2 places it. Keys of every moved rule must then return the new rule."
+   move_chain_bank, dv/tests, "An IPv4 profile of banks 0 and 2, filled with single-entry rules that overlap nothing, a head rule and eight group rules that a new 4-entry rule overlaps, its precedence between them. Candidate fills are played into the placement model alone until one makes the new rule move a group entry from one bank to the other, and that fill then runs on the block with every command compared with the placement model. The new rule, inserted with a key offered in every cycle, must be OK with MOVES equal to the model's and to the MOVE operations seen on ms_ta_op. Keys of every group rule must then return the new rule."
    broadcast_upset, dv/tests, "(R10) Rules 4 and 5 overlap on two IPv4 banks with a key offered in every cycle. A single-bit upset turns a row of rule 5 into one that claims rule 4 under the same version, forced after the fetch of DELETE 5 has started and again, on another row, after that of DELETE 4, while the record is still arriving. After DELETE 5 no row of rule 5 is left and no key matches it over a full scrub pass of 100,000 cycles, while rule 4 keeps all its rows and wins keys. After DELETE 4 rule 5 keeps all 30 rows. In three rounds a row of rule 5 is upset to rule 7 at 16 to 43 cycles before the expected completion of INSERT 7, and every entry of rule 7 must be VALID with rule 5 whole. Each completion must be OK, each upset row must have a corrected ARRAY record, and the error queue may hold no other record. Rows are read by READ_ROW with the engine paused. Inside a command window a result may also be flagged with the fail-safe action when it names the rule ID of the upset row. The time of the COMMIT or RETIRE is not visible, so the test does not show that an upset came before the broadcast."
 
-2.1 Measured update figures
----------------------------
+2.1 Update figures
+------------------
 
-The figures below were measured by ``make test-one TEST=traffic_target`` on
-seed 1, over 40 rounds of one DELETE and one single-range INSERT with a key
-offered in every cycle, in 64 MHz cycles of simulation.
+traffic_target prints the figures below for each seed (``make test-one
+TEST=traffic_target``), measured over its 500 rounds in 64 MHz cycles of
+simulation, and fails where a figure with a requirement misses it.
 
 .. csv-table::
-   :header: Figure, Measured, Required
+   :header: Figure, Required
 
-   Lookups, "56.00 M lookups/s", "53.6 M lookups/s"
-   Inserts completed with OK, "200,192 inserts/s (26 inserts in 8,312 cycles)", "50,000 inserts/s"
-   Moves per completed insert, 1.50, \-
-   NO_SLOT completions, "14 of 40 inserts", \-
-   Occupancy, "90.4% at the start, 86.2% at the end", 90%
+   Lookups per second, "53.6 M lookups/s or more"
+   "Inserts completed with OK per second, over the whole interval with refused inserts included", "50,000 inserts/s or more"
+   Lowest occupancy at the end of a round, "90% or more"
+   Moves per completed insert, \-
+   "NO_SLOT completions, their share of the inserts and their rate", \-
+   TABLE_FULL completions, \-
 
-The insert figure counts only inserts that completed with OK. Because 14 of
-the 40 inserts ended in NO_SLOT while their rounds still deleted a rule, the
-occupancy fell below 90% during the rounds, so the figure was not measured at
-a steady 90%.
+No figure of placement by rank has been measured on the block yet.
 
 2.2 Hit counters, scrubber and error queue
 ------------------------------------------
@@ -322,8 +359,8 @@ reference as in scrub_sram. Every test below passes on its seed in
    reencode_axi_error, "(R3, R12) An error response on the second read of the second list record, while entries are written: the rings halt with RING_ERR_INFO CHANNEL 2, the command's index and the burst address, the phase is unchanged, nothing completes while halted, and after RESTART the completion is BUS_ERROR with every rule in its old rows, unpinned. An error response on the completion write of the next REENCODE: the rings halt with CHANNEL 1, STATUS.PHASE has toggled, no buffer read follows the first STATUS poll that shows the flip, and after RESTART the completion is written with OK. A DELETE of each listed rule then leaves no row. A buffer read issued between the flip and the poll that sees it is not caught."
    reencode_uncorrectable, "A double-bit upset of the rule table word of a listed rule before the command gives UNCORRECTABLE from check 4 with nothing changed. The same upset forced at the second read of the first list record, with the rule last in the list, gives UNCORRECTABLE from check 14 with the earlier rules rolled back and the phase unchanged. Once the word is restored the command is accepted. The test assumes that the sequencer reads the word again in step 4."
    reencode_reset, "Reset at a random time after the first buffer read of a REENCODE with a 30-entry rule, under traffic. Outputs stay quiet, a STATUS read started in the first cycle after the reset reads phase 0, a key held through the sweep is accepted on the first edge of key_ready, an ID read in the first cycle after the sweep completes in two cycles, and both code banks read invalid. The rule and the same REENCODE then succeed."
-   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. At least half of the accepted plans must complete OK. Listed as a known issue, because every REENCODE ends in NO_SLOT (Danube-ACL Rule Management Specification, section 3)."
-   reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table. Listed as a known issue for the same NO_SLOT as reencode_random."
+   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. Every command, each PLACE of a REENCODE included, is compared with the placement model, and a NO_SLOT passes only where the placement model gives it. At least half of the accepted plans must complete OK. Seeds 1 to 4 run as drawn. Seed 5 (+OCCUPANCY=85) first fills every profile to at least 85% with rules of RANGE and ANY fields, keeps each profile at 85% or more at every REENCODE, posts only plans whose new entries fit, and requires every REENCODE to complete OK."
+   reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table, and every command compared with the placement model."
    review_r4, "(R4) A REENCODE of two coded rules whose other action version holds a stale word left by an earlier MODIFY. Every hit after the flip must return the rule's own action, and the action word of the new version must read back as the rule's action."
    reencode_exclusion, "CODE_CMD writes (table write and active bank read) and a PHASE_CTRL flip during a REENCODE are refused with PSLVERR, first with CTRL.PAUSE clear and then with it set, when STATUS.PAUSED must stay clear until the command completes. The command then completes with OK after one flip and the refused writes, and PAUSED sets once it has ended."
 
@@ -381,6 +418,29 @@ the 11 in 12 that it may take, because it did not request every slot. The
 pass at the scrubber's guaranteed share alone (98,304 cycles) is therefore
 measured by unit/sc only. A run took about 600 s of wall-clock time on a
 loaded machine, which is the limit of one run in ``dv/run_tests.sh``.
+
+2.5 Placement guarantees
+------------------------
+
+These tests build the cases of the guarantees of the Danube-ACL Rule
+Management Specification, section 3.2, through the rings while a key is
+offered in every cycle, and compare every command with the placement model
+(section 1.7). Each test builds its case whatever the seed and fails with a
+message when it finds nothing to check.
+
+A test that needs the window of an entry takes it from the placement model's
+rows. A position counts as overlapping when the rule that it holds has any
+entry that overlaps the new entry. This can only narrow a window, so a
+window that holds at least E free positions, E being the rule's entry count,
+is certain to leave one free for each entry of the rule.
+
+.. csv-table::
+   :header: Test, Checks
+   :widths: 16, 84
+
+   place_window, "Two rules on the same keys and then a 4-entry rule whose precedence lies between them, with free positions between their entries, which must be placed with MOVES 0. Then 80 random IPv4 rules of up to eight entries into two banks. Every insert whose entries' windows each hold at least E free positions must complete OK with MOVES 0, and its rows must be where the model puts them. At least a quarter of the inserts and two windows between overlapping entries must be found."
+   place_no_overlap, "Bank 2 as the IPv4 profile is filled with random rules and then single-entry rules until exactly four positions are free, and a 4-entry rule that overlaps no rule of the profile must complete OK with MOVES 0 and fill the profile. Banks 0 and 1 as an IPv6 pair are filled in the same way to one free pair, which an IPv6 rule that overlaps nothing must take."
+   place_fill, "Random IPv4 rules of up to 30 entries whose expansions add up to the profile's size, sorted by precedence, are inserted in precedence order and in reverse order into an empty profile of one bank and of eight banks, the block being reset between the four runs. Each sequence is first played into the placement model alone, which must place every rule. On the block every insert must complete OK, and one more rule must then be refused with TABLE_FULL. The first refusal must be that TABLE_FULL."
 
 3 Cover Points
 ==============
