@@ -359,7 +359,7 @@ reference as in scrub_sram. Every test below passes on its seed in
    reencode_axi_error, "(R3, R12) An error response on the second read of the second list record, while entries are written: the rings halt with RING_ERR_INFO CHANNEL 2, the command's index and the burst address, the phase is unchanged, nothing completes while halted, and after RESTART the completion is BUS_ERROR with every rule in its old rows, unpinned. An error response on the completion write of the next REENCODE: the rings halt with CHANNEL 1, STATUS.PHASE has toggled, no buffer read follows the first STATUS poll that shows the flip, and after RESTART the completion is written with OK. A DELETE of each listed rule then leaves no row. A buffer read issued between the flip and the poll that sees it is not caught."
    reencode_uncorrectable, "A double-bit upset of the rule table word of a listed rule before the command gives UNCORRECTABLE from check 4 with nothing changed. The same upset forced at the second read of the first list record, with the rule last in the list, gives UNCORRECTABLE from check 14 with the earlier rules rolled back and the phase unchanged. Once the word is restored the command is accepted. The test assumes that the sequencer reads the word again in step 4."
    reencode_reset, "Reset at a random time after the first buffer read of a REENCODE with a 30-entry rule, under traffic. Outputs stay quiet, a STATUS read started in the first cycle after the reset reads phase 0, a key held through the sweep is accepted on the first edge of key_ready, an ID read in the first cycle after the sweep completes in two cycles, and both code banks read invalid. The rule and the same REENCODE then succeed."
-   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. Every command, each PLACE of a REENCODE included, is compared with the placement model, and a NO_SLOT passes only where the placement model gives it. At least half of the accepted plans must complete OK. Seeds 1 to 4 run as drawn. Seed 5 (+OCCUPANCY=85) first fills every profile to at least 85% with rules of RANGE and ANY fields, keeps each profile at 85% or more at every REENCODE, posts only plans whose new entries fit, and requires every REENCODE to complete OK."
+   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. Every command, each PLACE of a REENCODE included, is compared with the placement model, and a NO_SLOT passes only where the placement model gives it. At least half of the accepted plans must complete OK. Seeds 1 to 4 run as drawn. Seed 5 (+OCCUPANCY=85) first fills every profile to at least 85% with one-entry rules whose port fields are ANY, draws fewer new ranges and lists about 2% of the rules besides those that must be listed, keeps each profile at 85% or more at every REENCODE, posts only plans whose new entries fit, and requires every REENCODE to complete OK."
    reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table, and every command compared with the placement model."
    review_r4, "(R4) A REENCODE of two coded rules whose other action version holds a stale word left by an earlier MODIFY. Every hit after the flip must return the rule's own action, and the action word of the new version must read back as the rule's action."
    reencode_exclusion, "CODE_CMD writes (table write and active bank read) and a PHASE_CTRL flip during a REENCODE are refused with PSLVERR, first with CTRL.PAUSE clear and then with it set, when STATUS.PAUSED must stay clear until the command completes. The command then completes with OK after one flip and the refused writes, and PAUSED sets once it has ended."

@@ -2117,6 +2117,10 @@ package dnb_tb_pkg;
           $display("ring host: %s: status %0d, the placement model gives %0d", who, c.status,
                    status);
         pm.compare_layout(who, c.status);
+        for (int profile = 0; profile < 3; profile++)
+          if (dnb_pm_free(profile + 1) != dnb_model_free_rows(profile))
+            pm.error($sformatf("%s: profile %0d has %0d free positions in the placement model, %0d in the reference model",
+                               who, profile, dnb_pm_free(profile + 1), dnb_model_free_rows(profile)));
       end
 
       completed++;

@@ -270,7 +270,9 @@ function automatic dnb_reencode_plan re_make_plan(dnb_stimulus stim, int new_ran
   end
   re_layering(plan, extra_lo, extra_hi);
 
-  // Required rules by the model, from the new tables and their counts
+  // Required rules by the model, from the new tables and their counts. The
+  // model reads the tables from its buffer image, which must be this plan's.
+  re_model_tables(plan);
   required_count = dnb_model_re_required(plan.record(), required);
   for (int i = 0; i < required_count; i++) must[required[i]] = 1'b1;
 
@@ -335,15 +337,20 @@ function automatic void re_accept(dnb_reencode_plan plan, int cmd);
   re_active = plan;
 endfunction
 
+// Tables of a plan into the model's buffer image
+function automatic void re_model_tables(dnb_reencode_plan plan);
+  for (int t = 0; t < 4; t++)
+    for (int j = 0; j < DNB_SLOTS; j += 2)
+      dnb_model_re_buffer(32 * t + j / 2, {16'(plan.hi[t][j+1]), 16'(plan.lo[t][j+1]),
+                                          16'(plan.hi[t][j]), 16'(plan.lo[t][j])});
+endfunction
+
 // Status of the model for a plan before it is posted, from its buffer image
 function automatic int re_model_status(dnb_reencode_plan plan, output int reason);
   int entries;
   dnb_record_t rec;
   rec = plan.record();
-  for (int t = 0; t < 4; t++)
-    for (int j = 0; j < DNB_SLOTS; j += 2)
-      dnb_model_re_buffer(32 * t + j / 2, {16'(plan.hi[t][j+1]), 16'(plan.lo[t][j+1]),
-                                          16'(plan.hi[t][j]), 16'(plan.lo[t][j])});
+  re_model_tables(plan);
   foreach (plan.list_id[i]) begin
     dnb_model_re_buffer(128 + 4 * i, 64'(plan.list_id[i]));
     dnb_model_re_buffer(128 + 4 * i + 1, plan.list_src[i]);
@@ -385,19 +392,20 @@ function automatic void re_clear_counts();
   re_reranged = 0;
 endfunction
 
-// Each profile filled to the given occupancy with rules of RANGE and ANY
-// fields only, so that no new table requires them to be listed
+// Each profile filled to the given occupancy with rules of one entry whose
+// port fields are ANY, so that no new table requires them to be listed and
+// they add no range to the tables
 task automatic re_fill_profiles(dnb_stimulus stim, int occupancy, int max_entries);
   for (int profile = 0; profile < 3; profile++) begin
     int size;
     int attempts;
     size = rules_profile_size(profile);
     attempts = 0;
-    while (100 * (size - dnb_model_free_rows(profile)) < occupancy * size && attempts < 400) begin
+    while (100 * (size - dnb_model_free_rows(profile)) < occupancy * size && attempts < 4 * size) begin
       dnb_rule_t r;
       r = re_random_rule(stim, profile, take_rule_id(), max_entries, 0);
+      r = re_put(re_put(r, 0, 16'h0000, 16'hffff, -1, 0), 1, 16'h0000, 16'hffff, -1, 0);
       attempts++;
-      if (rule_expansion(r) > dnb_model_free_rows(profile)) continue;
       re_insert(r);
     end
     $display("reencode_random: profile %0d at %0d of %0d positions", profile,
@@ -474,7 +482,8 @@ task automatic test_reencode_random();
     quiet = round == rounds - 1;
     attempts = 0;
     do begin
-      plan = re_make_plan(stim, 6 + stim.pick(10), 30, 40, 20, max_entries);
+      if (occupancy > 0) plan = re_make_plan(stim, 1 + stim.pick(3), 2, 10, 20, max_entries);
+      else plan = re_make_plan(stim, 6 + stim.pick(10), 30, 40, 20, max_entries);
       status = re_model_status(plan, reason);
       attempts++;
     end while (status != DNB_CS_OK && attempts < (occupancy > 0 ? 20 : 5));
