@@ -240,13 +240,15 @@ module tb_top;
   // re-encode sequencer to the ring unit, before any later command runs
 `ifndef DNB_GATE_LEVEL
   always @(posedge clk) begin
-    if (rst_n && ring != null && ring.pm.enabled) begin
-      if (dut.ue_hu_cpl_valid === 1'b1 && dut.hu_ue_cpl_ready === 1'b1)
-        ring.pm.sample(dut.ta_row_state, dut.ta_row_rule_id, dut.ta_row_version,
-                       dut.ue_hu_cpl_status, kif.cycle);
-      else if (dut.u_rs.rs_hu_cpl_valid === 1'b1 && dut.u_rs.hu_ue_cpl_ready === 1'b1)
-        ring.pm.sample(dut.ta_row_state, dut.ta_row_rule_id, dut.ta_row_version,
-                       dut.u_rs.rs_hu_cpl_status, kif.cycle);
+    if (rst_n && ring != null) begin
+      if (ring.pm.enabled) begin
+        if (dut.ue_hu_cpl_valid === 1'b1 && dut.hu_ue_cpl_ready === 1'b1)
+          ring.pm.sample(dut.ta_row_state, dut.ta_row_rule_id, dut.ta_row_version,
+                         dut.ue_hu_cpl_status, kif.cycle);
+        else if (dut.u_rs.rs_hu_cpl_valid === 1'b1 && dut.u_rs.hu_ue_cpl_ready === 1'b1)
+          ring.pm.sample(dut.ta_row_state, dut.ta_row_rule_id, dut.ta_row_version,
+                         dut.u_rs.rs_hu_cpl_status, kif.cycle);
+      end
     end
   end
 `endif
