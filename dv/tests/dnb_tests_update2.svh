@@ -350,11 +350,13 @@ endtask
 // =============================================================================
 // Banks 0 and 2 form the IPv4 profile, so that position 127 in bank 0 and
 // position 128 in bank 2 are neighbours across the unbound bank 1. Fillers
-// of one entry that overlap nothing take most of the profile, half of them
-// ahead of and half behind a head rule and a group of rules that only the
-// new rule overlaps. The new rule's precedence lies between the head, which
-// takes only TCP, and the group, so its entries need moves once no free position is left
-// between them. The fill is chosen by playing candidate fills into the
+// of one entry that overlap nothing take most of the profile, some ahead of
+// and the rest behind a head rule (TCP only), a group of eight rules and a
+// new rule of four entries. The head and the new rule overlap each other
+// and every group rule, the group rules do not overlap one another, and no
+// filler overlaps any of them. The new rule's precedence lies between the
+// head and the group, so its entries need moves once no free position is
+// left between them. The fill is chosen by playing candidate fills into the
 // placement model until one makes the new rule move a group entry from one
 // bank to the other, and is then run on the block with every command
 // compared with the model.
