@@ -194,6 +194,9 @@ task automatic test_place_window();
                   fewest, bounded));
   place_insert(middle, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "middle rule");
+  check(ring.model_status[cmd] == DNB_CS_OK && ring.pm.moves == 0,
+        $sformatf("middle rule: the placement model gives status %0d with %0d moves",
+                  ring.model_status[cmd], ring.pm.moves));
   check(ring.result[cmd].moves == 0, $sformatf("middle rule placed with %0d moves",
                                                ring.result[cmd].moves));
   if (bounded && fewest >= rule_expansion(middle)) begin
@@ -219,6 +222,9 @@ task automatic test_place_window();
     check(ring.result[cmd].status == DNB_CS_OK && ring.result[cmd].moves == 0,
           $sformatf("rule %0d of %0d entries with %0d free positions in each window: status %0d, %0d moves",
                     r.rule_id, entries, fewest, ring.result[cmd].status, ring.result[cmd].moves));
+    check(ring.model_status[cmd] == DNB_CS_OK && ring.pm.moves == 0,
+          $sformatf("rule %0d of %0d entries with %0d free positions in each window: the placement model gives status %0d with %0d moves",
+                    r.rule_id, entries, fewest, ring.model_status[cmd], ring.pm.moves));
   end
   rules_traffic_stop();
   sb.settle();
@@ -288,6 +294,9 @@ task automatic place_lone_rule(dnb_stimulus stim, int profile, int entries, int 
                   dnb_model_free_rows(profile), entries));
   place_insert(r, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, what);
+  check(ring.model_status[cmd] == DNB_CS_OK && ring.pm.moves == 0,
+        $sformatf("%s: the placement model gives status %0d with %0d moves", what,
+                  ring.model_status[cmd], ring.pm.moves));
   check(ring.result[cmd].entries == 10'(entries) && ring.result[cmd].moves == 0,
         $sformatf("%s: ENTRIES %0d MOVES %0d", what, ring.result[cmd].entries,
                   ring.result[cmd].moves));
