@@ -36,25 +36,33 @@ static int      profile_binding;
 static int      profile_size;
 static int      profile_words;
 static int      position_row[DNB_PM_MAX_ROWS];
-static int      row_position[DNB_PM_MAX_ROWS];
 
 /* Command */
 static int      command_rule;
 static int      command_version;
 static int      command_priority;
 static int      command_written;
+static int      command_entries;
 static int      command_moves;
 static uint64_t command_scale;
+static int      command_used;
 static unsigned char overlap_rows[DNB_PM_MAX_ROWS];
 static unsigned char moved_rows[DNB_PM_MAX_ROWS];
+
+/* Last entry of any rule that precedes the entry being placed, and first
+ * that follows it, from the precedence output of its search */
+static int any_before;
+static int any_after;
 
 /* P and F of the entry being placed, by position */
 static unsigned char in_precede[DNB_PM_MAX_ROWS];
 static unsigned char in_follow[DNB_PM_MAX_ROWS];
 
 /* Policy and tally */
+static const dnb_pm_policy_t policy_default = {DNB_PM_TARGET_ENDS, DNB_PM_MOVE_FAR, DNB_PM_UNWIND_FREED, 0,
+                                               DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0};
+static dnb_pm_policy_t policy = policy_default;
 #ifdef DNB_PLACE_STANDALONE
-static dnb_pm_policy_t policy = {DNB_PM_RANK, DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER};
 static dnb_pm_tally_t  tally;
 #define TALLY(field, amount) (tally.field += (amount))
 #else
@@ -77,7 +85,6 @@ static void profile_map(int binding)
     profile_binding = binding;
     profile_size = 0;
     profile_words = binding == DNB_PM_IPV6 ? DNB_PM_ENTRY_WORDS : DNB_PM_ENTRY_WORDS / 2;
-    for (index = 0; index < DNB_PM_MAX_ROWS; index++) row_position[index] = NONE;
 
     for (bank = 0; bank < bank_count; bank++) {
         if (bank_binding[bank] != binding) continue;
@@ -87,7 +94,6 @@ static void profile_map(int binding)
         }
         for (index = 0; index < rows_per_bank; index++) {
             int row = bank * rows_per_bank + index;
-            row_position[row] = profile_size;
             position_row[profile_size++] = row;
         }
     }
@@ -167,11 +173,15 @@ typedef struct {
     int rank;
     int last_before;   /* last overlapped position before a given one */
     int first_after;   /* first overlapped position after it */
+    int next_before;   /* the overlapped position before last_before */
+    int next_after;    /* the overlapped position after first_after */
 } search_t;
 
 /* Overlap search of one entry over the profile, leaving out the rows of
- * rule_id. Every reported row joins OV. With mark set, the reported rows
- * also fill P and F. around is the position whose neighbours are wanted. */
+ * rule_id. around is the position whose neighbours are wanted. Only the
+ * searches of the rule's own entries (mark set) fill OV, P and F. A
+ * candidate's search adds nothing to OV, because OV must hold only entries
+ * that overlap the rule, which bounds the moves of a command by them. */
 static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int priority,
                                int rule_id, int mark, int around)
 {
@@ -181,9 +191,13 @@ static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int 
     result.rank = 0;
     result.last_before = NONE;
     result.first_after = profile_size;
+    result.next_before = NONE;
+    result.next_after = profile_size;
     if (mark) {
         memset(in_precede, 0, sizeof(in_precede));
         memset(in_follow, 0, sizeof(in_follow));
+        any_before = NONE;
+        any_after = profile_size;
     }
     TALLY(searches, 1);
 
@@ -193,15 +207,23 @@ static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int 
         if (position_free(position) || row->rule_id == rule_id) continue;
         before = precedes(row->priority, row->rule_id, priority, rule_id);
         if (before) result.rank++;
+        if (mark && before) any_before = position;
+        if (mark && !before && any_after == profile_size) any_after = position;
         if (!entries_overlap(value, mask, row->value, row->mask)) continue;
 
-        overlap_rows[position_row[position]] = 1;
         if (mark) {
+            overlap_rows[position_row[position]] = 1;
             if (before) in_precede[position] = 1;
             else in_follow[position] = 1;
         }
-        if (position < around) result.last_before = position;
-        if (position > around && result.first_after == profile_size) result.first_after = position;
+        if (position < around) {
+            result.next_before = result.last_before;
+            result.last_before = position;
+        }
+        if (position > around) {
+            if (result.first_after == profile_size) result.first_after = position;
+            else if (result.next_after == profile_size) result.next_after = position;
+        }
     }
     return result;
 }
@@ -266,7 +288,14 @@ static int last_free(int low, int high)
     return NONE;
 }
 
-#ifdef DNB_PLACE_STANDALONE
+static int free_count(int low, int high)
+{
+    int position;
+    int count = 0;
+    for (position = low + 1; position < high; position++) count += position_free(position);
+    return count;
+}
+
 /* Earlier rules: the first free position at or after the middle of the
  * window, else the last free one, and the first free one of the profile for
  * an entry without neighbours */
@@ -284,23 +313,92 @@ static int middle_free(int low, int high)
     if (found != NONE) return found;
     return last_free(low, middle);
 }
-#endif
 
+/* New entry in the window (low, high) */
 static int entry_destination(int low, int high, int rank)
 {
-#ifdef DNB_PLACE_STANDALONE
-    if (policy.placement == DNB_PM_MIDDLE) return middle_free(low, high);
-#endif
+    int open_low = low < 0;
+    int open_high = high >= profile_size;
+
+    switch (policy.target) {
+    case DNB_PM_TARGET_MIDDLE:
+        return middle_free(low, high);
+    case DNB_PM_TARGET_ENDS:
+        if (any_before == NONE && any_after == profile_size) return first_free(low, high);
+        if (any_after == profile_size) {
+            int found = first_free(any_before > low ? any_before : low, high);
+            return found != NONE ? found : first_free(low, high);
+        }
+        if (any_before == NONE) {
+            int found = last_free(low, any_after < high ? any_after : high);
+            return found != NONE ? found : last_free(low, high);
+        }
+        break;
+    case DNB_PM_TARGET_LEAN:
+        if (open_low && open_high) {
+            if (any_before == NONE && any_after == profile_size) return first_free(low, high);
+            break;
+        }
+        if (open_high) return first_free(low, high);
+        if (open_low) return last_free(low, high);
+        break;
+    case DNB_PM_TARGET_SKEW:
+    case DNB_PM_TARGET_SOFT:
+        if (policy.target == DNB_PM_TARGET_SKEW && open_high && !open_low)
+            return nearest_free(low, high, rank < profile_size ? rank : profile_size - 1);
+        if (policy.target == DNB_PM_TARGET_SKEW && open_low && !open_high) {
+            int target = rank + profile_size - command_used - command_entries;
+            if (target < 0) target = 0;
+            if (target > profile_size - 1) target = profile_size - 1;
+            return nearest_free(low, high, target);
+        }
+        if (open_low && open_high) {
+            int found;
+            if (any_before != NONE && any_after < profile_size) break;
+            if (any_before != NONE) {
+                found = first_free(any_before, high);
+                return found != NONE ? found : first_free(low, high);
+            }
+            if (any_after < profile_size) {
+                found = last_free(low, any_after);
+                return found != NONE ? found : last_free(low, high);
+            }
+            return first_free(low, high);
+        }
+        if (open_high) return first_free(low, high);
+        if (open_low) return last_free(low, high);
+        break;
+    case DNB_PM_TARGET_SHAPE:
+    case DNB_PM_TARGET_OPEN:
+        if (open_low && open_high) {
+            if (policy.target == DNB_PM_TARGET_SHAPE) return first_free(low, high);
+            break;
+        }
+        if (open_high) return first_free(low, high);
+        if (open_low) return last_free(low, high);
+        break;
+    default:
+        break;
+    }
     return nearest_free(low, high, rank_position(rank));
 }
 
+/* Chain candidate in the window (low, high), bounded on its far side
+ * unless the bound lies past the end of the profile */
 static int candidate_destination(int low, int high, int rank, int down)
 {
-#ifdef DNB_PLACE_STANDALONE
-    if (policy.placement == DNB_PM_MIDDLE) return down ? last_free(low, high) : first_free(low, high);
-#else
-    (void)down;
-#endif
+    int open_end = down ? high >= profile_size : low < 0;
+
+    if (policy.target == DNB_PM_TARGET_MIDDLE) return down ? last_free(low, high) : first_free(low, high);
+    switch (policy.move) {
+    case DNB_PM_MOVE_FAR:
+        return down ? last_free(low, high) : first_free(low, high);
+    case DNB_PM_MOVE_SHAPE:
+        if (open_end) return down ? last_free(low, high) : first_free(low, high);
+        break;
+    default:
+        break;
+    }
     return nearest_free(low, high, rank_position(rank));
 }
 
@@ -335,6 +433,7 @@ static void move_entry(int source, int destination)
 static int run_chain(int down, int start, int inner)
 {
     int stack[DNB_PM_MAX_ROWS];
+    int stack_next[DNB_PM_MAX_ROWS];
     int depth = 0;
     int candidate = start;
     int limit = inner;
@@ -343,15 +442,27 @@ static int run_chain(int down, int start, int inner)
         const row_t *row = &array_rows[position_row[candidate]];
         search_t found;
         int bound;
+        int next;
         int destination;
+        int can_push;
         int position;
 
         found = overlap_search(row->value, row->mask, row->priority, row->rule_id, 0, candidate);
         depth++;
         bound = down ? found.first_after : found.last_before;
+        next = down ? found.next_after : found.next_before;
 
         if (down) destination = candidate_destination(limit, bound, found.rank, 1);
         else destination = candidate_destination(bound, limit, found.rank, 0);
+        can_push = depth < chain_depth && movable(bound) && (down ? bound > limit : bound < limit);
+
+        /* Gathering: while the free positions between the chain's inner
+         * limit and the bound cannot take the entries left, the candidate is
+         * pushed if the chain can grow, so that the unwinding opens them */
+        if (destination != NONE && policy.gather && can_push) {
+            int room = down ? free_count(inner, bound) : free_count(bound, inner);
+            if (room < command_entries - command_written) destination = NONE;
+        }
 
         if (destination != NONE) {
 #ifdef DNB_PLACE_STANDALONE
@@ -362,15 +473,24 @@ static int run_chain(int down, int start, int inner)
             move_entry(candidate, destination);
             position = candidate;
             while (depth > 1) {
-                int next = stack[--depth - 1];
-                move_entry(next, position);
-                position = next;
+                int stacked = stack[depth - 2];
+                int target = position;
+                if (policy.unwind == DNB_PM_UNWIND_FAR) {
+                    int reach = stack_next[depth - 2];
+                    if (down) target = last_free(stacked, destination < reach ? destination : reach);
+                    else target = first_free(destination > reach ? destination : reach, stacked);
+                }
+                depth--;
+                move_entry(stacked, target);
+                destination = target;
+                position = stacked;
             }
             return 1;
         }
 
-        if (depth < chain_depth && movable(bound) && (down ? bound > limit : bound < limit)) {
+        if (can_push) {
             stack[depth - 1] = candidate;
+            stack_next[depth - 1] = next;
             candidate = bound;
             limit = bound;
             continue;
@@ -378,6 +498,12 @@ static int run_chain(int down, int start, int inner)
 
         TALLY(chains_failed, 1);
         TALLY(candidates_failed, depth);
+#ifdef DNB_PLACE_STANDALONE
+        if (bound < 0 || bound >= profile_size) tally.failed_end++;
+        else if (!movable(bound)) tally.failed_blocked++;
+        else if (down ? bound <= limit : bound >= limit) tally.failed_inner++;
+        else tally.failed_depth++;
+#endif
         return 0;
     }
 }
@@ -389,7 +515,7 @@ void dnb_pm_init(int banks, int rows, int depth)
 {
     memset(array_rows, 0, sizeof(array_rows));
     memset(bank_binding, 0, sizeof(bank_binding));
-    bank_count = banks > BANKS_MAX ? BANKS_MAX : banks;
+    bank_count = banks > BANKS_MAX ? BANKS_MAX : banks < 1 ? 1 : banks;
     rows_per_bank = rows;
     if (bank_count * rows_per_bank > DNB_PM_MAX_ROWS) rows_per_bank = DNB_PM_MAX_ROWS / bank_count;
     chain_depth = depth < 1 ? 1 : depth;
@@ -415,11 +541,13 @@ void dnb_pm_begin(int binding, int rule_id, int version, int priority, int entri
     command_version = version;
     command_priority = priority;
     command_written = 0;
+    command_entries = entries < 1 ? 1 : entries;
     command_moves = 0;
     memset(overlap_rows, 0, sizeof(overlap_rows));
     memset(moved_rows, 0, sizeof(moved_rows));
 
-    shares = (uint64_t)used_positions() + (uint64_t)(entries < 1 ? 1 : entries);
+    command_used = used_positions();
+    shares = (uint64_t)command_used + (uint64_t)(entries < 1 ? 1 : entries);
     command_scale = ((uint64_t)profile_size << 16) / shares;
 }
 
@@ -429,6 +557,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
     uint32_t entry_mask[DNB_PM_ENTRY_WORDS];
     search_t found;
     int word;
+    int moved;
 
     for (word = 0; word < DNB_PM_ENTRY_WORDS; word++) {
         entry_value[word] = (uint32_t)value[word];
@@ -437,6 +566,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
     if (profile_size == 0) return DNB_PM_NO_SLOT;
 
     found = overlap_search(entry_value, entry_mask, command_priority, command_rule, 1, NONE);
+    moved = 0;
 
     /* A chain that found room can still leave the window without a free
      * position when P and F interleave, so the window is looked at again
@@ -448,6 +578,10 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
         int position;
         int destination;
         int down_first;
+        int down_inner;
+        int up_inner;
+        int down_ready;
+        int up_ready;
         int down_distance = INT_MAX;
         int up_distance = INT_MAX;
         int done;
@@ -465,6 +599,11 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
             TALLY(writes, 1);
             return DNB_PM_PLACED;
         }
+        if (moved) TALLY(window_passes, 1);
+        else if (high > low) TALLY(crossed, 1);
+#ifdef DNB_PLACE_STANDALONE
+        if (moved && policy.single_chain) return DNB_PM_NO_SLOT;
+#endif
 
         if (low < profile_size) {
             position = first_free(low, profile_size);
@@ -476,19 +615,40 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
         }
         down_first = down_distance <= up_distance;
 #ifdef DNB_PLACE_STANDALONE
-        if (policy.sides == DNB_PM_SIDE_DOWN || policy.placement == DNB_PM_MIDDLE) down_first = 1;
+        if (policy.sides == DNB_PM_SIDE_DOWN || policy.target == DNB_PM_TARGET_MIDDLE) down_first = 1;
 #endif
+
+        /* With hi after lo, each chain stops short of the free position
+         * next to the far neighbour, which it leaves for the entry */
+        down_inner = high;
+        up_inner = low;
+        if (high > low) {
+            down_inner = first_free(high, profile_size);
+            up_inner = last_free(NONE, low);
+        } else if (low < profile_size) {
+            down_inner = low;
+            up_inner = high;
+        } else {
+            up_inner = high;
+        }
+        down_ready = low < profile_size && movable(low) && down_inner != NONE;
+        up_ready = high != NONE && movable(high) && up_inner != NONE;
 
         done = 0;
         if (down_first) {
-            if (low < profile_size && movable(low)) done = run_chain(1, low, low > high ? low : high);
-            if (!done && high != NONE && movable(high)) done = run_chain(0, high, high < low ? high : low);
+            if (down_ready) done = run_chain(1, low, down_inner);
+            if (!done && up_ready) done = run_chain(0, high, up_inner);
         } else {
-            if (high != NONE && movable(high)) done = run_chain(0, high, high < low ? high : low);
-            if (!done && low < profile_size && movable(low)) done = run_chain(1, low, low > high ? low : high);
+            if (up_ready) done = run_chain(0, high, up_inner);
+            if (!done && down_ready) done = run_chain(1, low, down_inner);
         }
-        if (!done) return DNB_PM_NO_SLOT;
-        TALLY(window_passes, 1);
+        if (!done) {
+#ifdef DNB_PLACE_STANDALONE
+            if (!down_ready && !up_ready) tally.no_start++;
+#endif
+            return DNB_PM_NO_SLOT;
+        }
+        moved = 1;
     }
 }
 
@@ -582,19 +742,16 @@ int dnb_pm_free(int binding)
     int saved_size = profile_size;
     int saved_words = profile_words;
     int saved_position[DNB_PM_MAX_ROWS];
-    int saved_row[DNB_PM_MAX_ROWS];
     int count;
 
     /* The command's profile map is kept across the count */
     memcpy(saved_position, position_row, sizeof(saved_position));
-    memcpy(saved_row, row_position, sizeof(saved_row));
     profile_map(binding);
     count = profile_size - used_positions();
     profile_binding = saved_binding;
     profile_size = saved_size;
     profile_words = saved_words;
     memcpy(position_row, saved_position, sizeof(saved_position));
-    memcpy(row_position, saved_row, sizeof(saved_row));
     return count;
 }
 
@@ -604,12 +761,30 @@ int dnb_pm_free(int binding)
 #ifdef DNB_PLACE_STANDALONE
 void dnb_pm_policy(const dnb_pm_policy_t *chosen)
 {
-    policy = *chosen;
+    policy = chosen ? *chosen : policy_default;
 }
 
-void dnb_pm_depth(int depth)
+int dnb_pm_entry(int row, uint32_t *value, uint32_t *mask, int *priority)
 {
-    chain_depth = depth < 1 ? 1 : depth;
+    if (row < 0 || row >= bank_count * rows_per_bank) return DNB_PM_FREE;
+    memcpy(value, array_rows[row].value, sizeof(array_rows[row].value));
+    memcpy(mask, array_rows[row].mask, sizeof(array_rows[row].mask));
+    *priority = array_rows[row].priority;
+    return array_rows[row].state;
+}
+
+void dnb_pm_load(int row, int state, int rule_id, int version, int priority, const uint32_t *value,
+                 const uint32_t *mask)
+{
+    row_t *target;
+    if (row < 0 || row >= bank_count * rows_per_bank) return;
+    target = &array_rows[row];
+    target->state = state;
+    target->rule_id = rule_id;
+    target->version = version;
+    target->priority = priority;
+    memcpy(target->value, value, sizeof(target->value));
+    memcpy(target->mask, mask, sizeof(target->mask));
 }
 
 void dnb_pm_tally(dnb_pm_tally_t *out, int clear)

@@ -7,6 +7,11 @@
 
 #include "svdpi.h"
 
+/* The simulator may build the model as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* -----------------------------------------------------------------------------
  * Sizes and codes
  * ----------------------------------------------------------------------------- */
@@ -71,5 +76,82 @@ int dnb_pm_row(int row, int *rule_id, int *version);
 
 /* Free positions of a binding (pairs for IPv6) */
 int dnb_pm_free(int binding);
+
+/* -----------------------------------------------------------------------------
+ * Placement policies
+ * ----------------------------------------------------------------------------- */
+/* Target of a new entry */
+#define DNB_PM_TARGET_RANK    0     /* rank position */
+#define DNB_PM_TARGET_SHAPE   1     /* rank when both neighbours exist, else next to the one that does, else position 0 */
+#define DNB_PM_TARGET_OPEN    2     /* as SHAPE, but the rank position when neither neighbour exists */
+#define DNB_PM_TARGET_MIDDLE  3     /* earlier rules: middle of the window */
+#define DNB_PM_TARGET_SKEW    5     /* rank scaled to the whole profile from the open side */
+#define DNB_PM_TARGET_LEAN    6     /* as SHAPE, but the rank position without neighbours unless the profile is empty */
+#define DNB_PM_TARGET_ENDS    7     /* rank position, but next to the other rules when ahead of or behind all of them */
+#define DNB_PM_TARGET_SOFT    4     /* as SHAPE, and without neighbours next to the entries of other rules around its rank */
+
+/* Destination of a chain candidate */
+#define DNB_PM_MOVE_RANK      0     /* rank position */
+#define DNB_PM_MOVE_SHAPE     1     /* rank position, the far end of the profile without a bound */
+#define DNB_PM_MOVE_FAR       2     /* farthest free position of the window */
+
+/* Destination of a stacked candidate */
+#define DNB_PM_UNWIND_FREED   0     /* the row that the move before it freed */
+#define DNB_PM_UNWIND_FAR     1     /* farthest free position before its next overlapped row */
+
+#define DNB_PM_ROUND_CENTRE   0     /* t = (2r + 1) x SCALE / 131,072 */
+#define DNB_PM_ROUND_START    1     /* t = r x SCALE / 65,536 */
+#define DNB_PM_SIDE_NEARER    0
+#define DNB_PM_SIDE_DOWN      1
+
+typedef struct {
+    int target;
+    int move;
+    int unwind;
+    int gather;             /* push while the window holds fewer free positions than entries left */
+    int rounding;
+    int sides;
+    int single_chain;       /* NO_SLOT when the window is full after a chain */
+} dnb_pm_policy_t;
+
+/* -----------------------------------------------------------------------------
+ * Sweep build
+ * ----------------------------------------------------------------------------- */
+/* Other placement policies, for the standalone sweep only. The DPI build
+ * always follows the default policy. */
+#ifdef DNB_PLACE_STANDALONE
+#include <stdint.h>
+
+typedef struct {
+    int64_t searches;
+    int64_t writes;
+    int64_t moves;
+    int64_t chains_found;
+    int64_t chains_failed;
+    int64_t candidates_found;
+    int64_t candidates_failed;
+    int64_t chain_longest;
+    int64_t window_passes;     /* window still full after a chain */
+    int64_t failed_end;        /* chain reached the end of the profile */
+    int64_t failed_blocked;    /* bound not in OV or already moved */
+    int64_t failed_inner;      /* bound not beyond the inner limit */
+    int64_t failed_depth;      /* CHAIN_DEPTH candidates */
+    int64_t no_start;          /* neither chain could start */
+    int64_t crossed;           /* full window with hi after lo */
+} dnb_pm_tally_t;
+
+/* A null policy restores the default */
+void dnb_pm_policy(const dnb_pm_policy_t *chosen);
+void dnb_pm_tally(dnb_pm_tally_t *out, int clear);
+
+/* Direct row write and read, the whole pair at an even row */
+void dnb_pm_load(int row, int state, int rule_id, int version, int priority, const uint32_t *value,
+                 const uint32_t *mask);
+int  dnb_pm_entry(int row, uint32_t *value, uint32_t *mask, int *priority);
+#endif
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif
