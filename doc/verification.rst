@@ -438,7 +438,7 @@ is certain to leave one free for each entry of the rule.
    :header: Test, Checks
    :widths: 16, 84
 
-   place_window, "Two rules on the same keys and then a 4-entry rule whose precedence lies between them, with free positions between their entries, which must be placed with MOVES 0. Then 80 random IPv4 rules of up to eight entries into two banks. Every insert whose entries' windows each hold at least E free positions must complete OK with MOVES 0, in the block and in the placement model, and its rows must be where the model puts them. At least a quarter of the inserts and two windows between overlapping entries must be found."
+   place_window, "Two rules on the same keys with a spacer rule between them in precedence, which is deleted again to leave a free position between them, and then a rule on the same keys whose precedence lies between them, which must be placed with MOVES 0. Then 80 random IPv4 rules of up to eight entries into two banks. Every insert whose entries' windows each hold at least E free positions must complete OK with MOVES 0, in the block and in the placement model, and its rows must be where the model puts them. At least a quarter of the inserts and two windows between overlapping entries must be found."
    place_no_overlap, "Bank 2 as the IPv4 profile is filled with random rules and then single-entry rules until exactly four positions are free, and a 4-entry rule that overlaps no rule of the profile must complete OK with MOVES 0, in the block and in the placement model, and fill the profile. Banks 0 and 1 as an IPv6 pair are filled in the same way to one free pair, which an IPv6 rule that overlaps nothing must take."
    place_fill, "Random IPv4 rules of up to 30 entries whose expansions add up to the profile's size, sorted by precedence, are inserted in precedence order and in reverse order into an empty profile of one bank and of eight banks, the block being reset between the four runs. Each sequence is first played into the placement model alone, which must place every rule. On the block every insert must complete OK, and one more rule must then be refused with TABLE_FULL. The first refusal must be that TABLE_FULL."
 

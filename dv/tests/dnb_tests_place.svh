@@ -144,13 +144,14 @@ endfunction
 // =============================================================================
 // place_window
 // =============================================================================
-// A rule between two rules that it overlaps, with free positions between
+// A rule between two rules that it overlaps, with a free position between
 // them, then random rules into two banks. Every insert whose entries' windows
 // each hold at least E free positions must be placed without a move, and
 // every command is compared with the placement model.
 task automatic test_place_window();
   dnb_stimulus stim;
   dnb_rule_t first;
+  dnb_rule_t spacer;
   dnb_rule_t last;
   dnb_rule_t middle;
   int rules;
@@ -170,10 +171,17 @@ task automatic test_place_window();
   cases = 0;
   bounded_cases = 0;
 
-  // Three rules on the same keys, the middle one last
+  // Two rules on the same keys with a spacer between them in precedence,
+  // which overlaps neither and is deleted again, so that a free position
+  // is left between them, then a rule between them on the same keys
   first = rule_any(DNB_PROF_IPV4, 10, take_rule_id(), 1'b0, 32'h0000_0a01);
   first.proto_value = 8'd6;
   first.proto_mask = 8'h00;
+  spacer = first;
+  spacer.rule_id = 10'(take_rule_id());
+  spacer.prio = 16'd20;
+  spacer.proto_value = 8'd17;
+  spacer.action = 32'h0000_0a04;
   last = first;
   last.rule_id = 10'(take_rule_id());
   last.prio = 16'd30;
@@ -182,23 +190,26 @@ task automatic test_place_window();
   middle.rule_id = 10'(take_rule_id());
   middle.prio = 16'd20;
   middle.action = 32'h0000_0a02;
-  middle.src_lo = 16'd1;
-  middle.src_hi = 16'd6;
   place_insert(first, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "first rule");
+  place_insert(spacer, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "spacer rule");
   place_insert(last, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "last rule");
+  rules_command(DNB_CMD_DELETE, spacer, cmd);
+  rules_known.delete(int'(spacer.rule_id));
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "DELETE of the spacer rule");
   fewest = place_window_free(rule_record(DNB_CMD_INSERT, middle), bounded, touched);
   check(bounded && fewest >= rule_expansion(middle),
-        $sformatf("the middle rule's windows lie between both rules with %0d free positions (bounded %0b)",
+        $sformatf("the middle rule's window lies between both rules with %0d free positions (bounded %0b)",
                   fewest, bounded));
   place_insert(middle, cmd);
   rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "middle rule");
+  check(ring.result[cmd].moves == 0, $sformatf("middle rule placed with %0d moves",
+                                               ring.result[cmd].moves));
   check(ring.model_status[cmd] == DNB_CS_OK && ring.pm.moves == 0,
         $sformatf("middle rule: the placement model gives status %0d with %0d moves",
                   ring.model_status[cmd], ring.pm.moves));
-  check(ring.result[cmd].moves == 0, $sformatf("middle rule placed with %0d moves",
-                                               ring.result[cmd].moves));
   if (bounded && fewest >= rule_expansion(middle)) begin
     cases++;
     bounded_cases++;
