@@ -942,11 +942,11 @@ is counted in cycles after its hand-off.
 .. csv-table::
    :header: Seed, Binding, Commands, OK (INSERT / DELETE / MODIFY), NO_SLOT, Moves, Longest command, Shortest with a move
 
-   1, "Egress, IPv4", "2,786", "443 (215 / 215 / 13)", 2, 12, 112 cycles, 65 cycles
-   2, "IPv6 pair", "3,508", "268 (132 / 131 / 5)", 0, 5, 114 cycles, 65 cycles
-   3, "Egress, IPv4", "2,797", "433 (211 / 210 / 12)", 1, 13, 108 cycles, 64 cycles
-   4, "IPv4 on both", "2,650", "403 (185 / 184 / 34)", 3, 26, 170 cycles, 64 cycles
-   5, "IPv6 pair", "3,442", "265 (129 / 129 / 7)", 0, 6, 115 cycles, 64 cycles
+   1, "Egress, IPv4", "2,773", "450 (218 / 218 / 14)", 0, 11, 112 cycles, 64 cycles
+   2, "IPv6 pair", "3,511", "268 (132 / 131 / 5)", 0, 5, 114 cycles, 69 cycles
+   3, "Egress, IPv4", "2,783", "432 (210 / 209 / 13)", 0, 9, 108 cycles, 64 cycles
+   4, "IPv4 on both", "2,644", "404 (188 / 185 / 31)", 3, 27, 170 cycles, 64 cycles
+   5, "IPv6 pair", "3,442", "265 (129 / 129 / 7)", 0, 5, 115 cycles, 64 cycles
 
 The placement harness, in the same runs, gave the figures below. A command
 here is one that the driver took, and the shortest command with a move is
@@ -955,11 +955,11 @@ counted from its hand-off to the completion of its broadcast.
 .. csv-table::
    :header: Seed, Binding, Commands, OK, NO_SLOT, Moves, Commands OK with a move, Shortest with a move
 
-   1, "IPv4 on bank 0", "1,208", "1,187", 21, 155, 140, 47 cycles
-   2, "IPv4 on both", "1,156", "1,104", 52, 202, 124, 47 cycles
-   3, "IPv6 pair", "1,200", "1,190", 10, 105, 98, 48 cycles
-   4, "IPv6 pair", "1,217", "1,207", 10, 109, 102, 47 cycles
-   5, "IPv4 on both", "1,202", "1,165", 37, 183, 133, 47 cycles
+   1, "IPv4 on bank 0", "1,197", "1,181", 16, 185, 171, 47 cycles
+   2, "IPv4 on both", "1,137", "1,096", 41, 261, 197, 47 cycles
+   3, "IPv6 pair", "1,232", "1,224", 8, 129, 120, 47 cycles
+   4, "IPv6 pair", "1,222", "1,216", 6, 119, 113, 48 cycles
+   5, "IPv4 on both", "1,189", "1,151", 38, 212, 166, 47 cycles
 
 None of these seeds drew IPv4 with egress for the placement harness.
 
@@ -970,8 +970,8 @@ the overlap search failed ``a_order`` (seed 1, before rank placement). A
 copy of the placement environment that hands the placement the overlapping
 rows that follow in place of those that precede fails ``a_order`` and
 ``a_order_changed`` (seed 1). A copy of the array's bank whose MOVE leaves
-its source row VALID fails ``a_count`` in both table harnesses, and
-``a_order`` and ``a_slot`` in the placement harness (seed 1).
+its source row VALID fails ``a_count`` and ``a_order`` in both table
+harnesses, and ``a_slot`` in the placement harness (seed 1).
 
 6.7 Not proved
 --------------
