@@ -863,13 +863,13 @@ SymbiYosys reports, on one core of a machine shared with other work.
    :widths: 44, 14, 16, 26
 
    "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order, "Bounded, depth 98, from any legal table", "Not proved. Cycles 0 to 32 passed, and cycle 33 was not decided when the run was stopped after 10 minutes. Not in make formal"
-   "Rule counts, ownership, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count, "Bounded, depth 98, from any legal table", "Not proved. Cycles 0 to 23 passed, and cycle 24 was not decided when the run was stopped after 10 minutes. Not in make formal"
+   "Rule counts, ownership, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count, "Bounded, depth 98, from any legal table", "Not proved. Cycles 0 to 22 passed, and cycle 23 was not decided when the run was stopped after 10 minutes. Not in make formal"
    "Two commands that complete OK after moves end within the depth (c_two_moved)", place_reach, "Cover, depth 98, from any legal table", "Not run on rank placement. Before it, reached in cycle 64 in 669 s with yices, and bitwuzla had reached cycle 52 in 520 s. Not in make formal"
    "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 383 s, and the run was stopped in cycle 15. Not in make formal"
    "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 370 s, and the run was stopped in cycle 15. Not in make formal"
-   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 131 s"
-   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 56 s"
-   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 51 s"
+   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 96 s"
+   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 60 s"
+   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 54 s"
    "A command completes within 448 cycles of its hand-off", none, "Simulation only", "Not proved"
 
 The placement tasks run only when named (``make formal
@@ -979,7 +979,7 @@ harnesses, and ``a_slot`` in the placement harness (seed 1).
 The limits of the proofs are listed below.
 
 * Neither invariant of the table is proved. The placement tasks passed
-  cycles 0 to 32 (order) and 0 to 23 (count) of the 98 that two commands
+  cycles 0 to 32 (order) and 0 to 22 (count) of the 98 that two commands
   with moves need, and the engine's table tasks cycles 0 to 14 of 120. The
   precedence order, the rule counts and the free rows are checked by the
   simulation of section 6.6 and by the bound checker ``dnb_rules_chk`` in
