@@ -193,7 +193,7 @@ module dnb_fv_place_env #(
   logic [DNB_OP_W-1:0] bcast_op_q;
   logic                bcast_version_q;
 
-  // Rule ledger: the driver's record of every rule, as the rule table holds it
+  // Rule ledger, as the rule table would hold it
   logic [   RULES-1:0] live_q;
   logic [   RULES-1:0] version_q;
   logic [         1:0] profile_q       [RULES];
