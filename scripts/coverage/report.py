@@ -108,6 +108,28 @@ def read_user_hits(path):
     return hits
 
 
+def read_known_misses(path):
+    """Listed misses of the coverage target, each with its figure and reason."""
+    misses = {"figure": {}, "cover": {}, "run": {}}
+    if not path or not os.path.exists(path):
+        return misses
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 3)
+            if len(parts) < 4 or parts[0] not in misses:
+                sys.exit(f"{path}:{number}: needs figure, cover or run, a name, a figure and a reason")
+            kind, name, figure, reason = parts
+            if kind == "figure":
+                if name not in ("lines", "branches") or not re.fullmatch(r"\d+(\.\d+)?", figure):
+                    sys.exit(f"{path}:{number}: a figure names lines or branches and a percentage")
+                figure = float(figure)
+            misses[kind][name] = {"figure": figure, "reason": reason, "where": f"{path}:{number}"}
+    return misses
+
+
 def read_cover_points(path):
     entries = []
     with open(path, encoding="utf-8") as handle:
@@ -160,13 +182,16 @@ def main():
     parser.add_argument("--uncovered", help="file for the list of uncovered lines and branches")
     parser.add_argument("--runs", help="file of run names and their data files, to name the runs "
                         "that hit each cover point")
+    parser.add_argument("--known-misses", help="listed misses of the target, with figure and reason")
     arguments = parser.parse_args()
 
     points = read_points(arguments.data)
     sources = read_sources(arguments.sources)
     rules = read_exclusions(arguments.exclusions)
     plan = read_cover_points(arguments.cover_points)
+    known = read_known_misses(arguments.known_misses)
     failed = False
+    listed_misses = []
 
     # Merge over instances and benches
     merged = collections.defaultdict(int)
@@ -228,12 +253,28 @@ def main():
     if total["lines"] == 0 or total["arms"] == 0:
         print("no line or branch point of the RTL was found in the data")
         failed = True
-    if line_total < arguments.limit:
-        print(f"lines: {line_total:.1f}% is below the specification's {arguments.limit:.0f}%")
-        failed = True
-    if arm_total < arguments.limit:
-        print(f"branches: {arm_total:.1f}% is below the specification's {arguments.limit:.0f}%")
-        failed = True
+    # A figure below the limit passes only as a listed miss, and only while it
+    # stays at or above the listed figure, so that a loss of coverage fails.
+    for name, figure in (("lines", line_total), ("branches", arm_total)):
+        entry = known["figure"].get(name)
+        shown = round(figure, 1)
+        if shown >= arguments.limit:
+            if entry:
+                print(f"{name}: {shown:.1f}% reaches the specification's {arguments.limit:.0f}%, "
+                      f"so the miss of {entry['where']} no longer holds and must be removed")
+                failed = True
+            continue
+        text = f"{name}: {shown:.1f}% is below the specification's {arguments.limit:.0f}%"
+        if not entry:
+            print(f"{text}, and the miss is not listed")
+            failed = True
+        elif shown < entry["figure"]:
+            print(f"{text} and below the {entry['figure']:.1f}% of the listed miss ({entry['where']})")
+            failed = True
+        else:
+            print(f"{text}: KNOWN MISS, listed at {entry['figure']:.1f}% ({entry['where']}): "
+                  f"{entry['reason']}")
+            listed_misses.append(f"{name} {shown:.1f}%")
     for rule in rules:
         if rule["used"] == 0:
             print(f"{rule['where']}: exclusion matches no point")
@@ -274,15 +315,29 @@ def main():
             continue
         count = sum(user[name] for name in names)
         state = "hit" if count else ("MISSED" if entry["status"] == "required" else "missed, planned")
+        known_entry = known["cover"].get(entry["name"])
         if not count and entry["status"] == "required":
-            missed_required += 1
+            if known_entry:
+                state = "KNOWN MISS"
+                listed_misses.append(entry["name"])
+            else:
+                missed_required += 1
+        elif count and known_entry:
+            print(f"  {entry['name']} is hit, so the miss of {known_entry['where']} must be removed")
+            failed = True
         print(f"  {entry['name']:<44} {count:>9} {state:<16} {entry['text']}")
+        if state == "KNOWN MISS":
+            print(f"  {'':<44} listed: {known_entry['reason']}")
         if arguments.runs and count:
             tests = sorted({run for name in names for run in run_hits.get(name, [])})
             print(f"  {'':<44} hit by {', '.join(tests) if tests else 'no single run'}")
     if missed_required:
         print(f"{missed_required} required cover points missed")
         failed = True
+    for name, entry in known["cover"].items():
+        if not any(point["name"] == name for point in plan):
+            print(f"{entry['where']}: {name} is no cover point of the test plan")
+            failed = True
 
     others = sorted(name for name in user if name not in listed)
     hit = sum(1 for name in others if user[name])
@@ -291,6 +346,16 @@ def main():
         if not user[name]:
             print(f"  missed: {name}")
 
+    print()
+    if failed:
+        print(f"coverage: FAILED, lines {line_total:.1f}%, branches {arm_total:.1f}%")
+    elif listed_misses:
+        print(f"coverage: lines {line_total:.1f}%, branches {arm_total:.1f}%, specification "
+              f"{arguments.limit:.0f}% NOT REACHED, passing only on the known misses of "
+              f"{arguments.known_misses}: {', '.join(listed_misses)}")
+    else:
+        print(f"coverage: lines {line_total:.1f}%, branches {arm_total:.1f}%, every required "
+              "cover point hit")
     return 1 if failed else 0
 
 

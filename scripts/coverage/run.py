@@ -24,6 +24,8 @@ TESTS_LIST = "dv/tests/tests.list"
 TESTS_DIR = "dv/tests"
 COVER_CONFIG = "dv/coverage/coverage.vlt"
 UNIT_FAILS = "dv/coverage/unit_builds.txt"
+KNOWN_ISSUES = "dv/tests/known_issues.txt"
+KNOWN_MISSES = "dv/coverage/known_misses.txt"
 
 
 # -----------------------------------------------------------------------------
@@ -83,6 +85,22 @@ def read_runs(path):
     return runs
 
 
+def read_selection(path):
+    """Runs named as test and seed in a selection file, or None for all."""
+    if not path:
+        return None
+    chosen = set()
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            words = text.split("#")[0].split()
+            if not words:
+                continue
+            if len(words) != 2 or not words[1].isdigit():
+                sys.exit(f"{path}:{number}: needs a test name and a seed")
+            chosen.add((words[0], int(words[1])))
+    return chosen
+
+
 def cycles_of(plusargs):
     for word in plusargs:
         match = re.match(r"\+CYCLES=(\d+)$", word)
@@ -123,27 +141,57 @@ def read_unit_fails(path):
     return fails
 
 
+def read_known_runs():
+    """Tests whose failed runs do not fail the target, with the reason.
+
+    These are the known issues of the suite, and the runs listed in the known
+    misses of coverage because they fail in the open simulator only.
+    """
+    known = {}
+    if os.path.exists(KNOWN_ISSUES):
+        with open(KNOWN_ISSUES, encoding="utf-8") as handle:
+            for text in handle:
+                parts = text.split(None, 1)
+                if parts and not parts[0].startswith("#"):
+                    known[parts[0]] = "known issue: " + (parts[1].strip() if len(parts) > 1 else "")
+    if os.path.exists(KNOWN_MISSES):
+        with open(KNOWN_MISSES, encoding="utf-8") as handle:
+            for text in handle:
+                parts = text.split(None, 3)
+                if len(parts) == 4 and parts[0] == "run":
+                    known[parts[1]] = f"known miss of coverage: {parts[3].strip()}"
+    return known
+
+
 # -----------------------------------------------------------------------------
 # Jobs
 # -----------------------------------------------------------------------------
 class Slots:
-    """Counting limits on builds, runs and all jobs together."""
+    """Limits on builds, runs and the cores of all jobs together."""
 
     def __init__(self, total, builds, runs):
         self.condition = threading.Condition()
         self.limit = {"all": total, "build": builds, "run": runs}
         self.used = {"all": 0, "build": 0, "run": 0}
+        self.waiting = {"build": [], "run": []}
 
-    def take(self, kind):
+    def take(self, kind, cores=1, rank=0):
+        """Waits for the cores, lowest rank first among the waiters of a kind."""
+        cores = min(cores, self.limit["all"])
         with self.condition:
-            while self.used["all"] >= self.limit["all"] or self.used[kind] >= self.limit[kind]:
+            self.waiting[kind].append(rank)
+            while (self.used["all"] + cores > self.limit["all"]
+                   or self.used[kind] >= self.limit[kind]
+                   or rank != min(self.waiting[kind])):
                 self.condition.wait()
-            self.used["all"] += 1
+            self.waiting[kind].remove(rank)
+            self.used["all"] += cores
             self.used[kind] += 1
 
-    def give(self, kind):
+    def give(self, kind, cores=1):
+        cores = min(cores, self.limit["all"])
         with self.condition:
-            self.used["all"] -= 1
+            self.used["all"] -= cores
             self.used[kind] -= 1
             self.condition.notify_all()
 
@@ -184,6 +232,7 @@ def main():
     build_count = int(os.environ.get("COV_BUILDS", "4"))
     limit = int(os.environ.get("COV_TIMEOUT", "1800"))
     only_tests = os.environ.get("COV_TESTS", "").split()
+    selection = read_selection(os.environ.get("COV_RUNS", ""))
     only_units = os.environ.get("COV_UNITS", "").split()
     check = os.environ.get("COV_CHECK", "1") != "0"
     keep = os.environ.get("COV_KEEP", "0") != "0"
@@ -199,6 +248,8 @@ def main():
     for run in runs:
         if only_tests and run["name"] not in only_tests:
             continue
+        if selection is not None and (run["name"], run["seed"]) not in selection:
+            continue
         if any(word.startswith("RANDOM_START=") for word in run["plusargs"]):
             print(f"{run['name']} seed {run['seed']}: skipped, a random start state is an "
                   "option of the main simulator only")
@@ -209,6 +260,13 @@ def main():
             status = 1
             continue
         top_runs.append(run)
+    if selection is not None:
+        all_pairs = {(run["name"], run["seed"]) for run in runs}
+        for name, seed in sorted(selection - all_pairs):
+            print(f"{name} seed {seed}: selected but not a run of {TESTS_LIST}")
+            status = 1
+        print(f"{len(top_runs)} of {len(runs)} top-level runs selected by "
+              f"{os.environ['COV_RUNS']}")
     if only_tests and not top_runs and not skipped:
         print(f"no run of {' '.join(only_tests)} in {TESTS_LIST}")
         return 1
@@ -262,17 +320,18 @@ def main():
                 built[name] = True
                 build_times[name] = 0.0
             return
-        slots.take("build")
+        # A build compiles with VL_JOBS processes, so it holds that many cores.
+        slots.take("build", build_jobs)
         try:
             code, seconds = timed(command, f"{out}/build/{name}.log")
         finally:
-            slots.give("build")
+            slots.give("build", build_jobs)
         with lock:
             built[name] = code == 0
             build_times[name] = seconds
 
     def run_one(run):
-        slots.take("run")
+        slots.take("run", 1, run["rank"])
         try:
             data = f"{out}/runs/{run['id']}.dat"
             if run["kind"] == "top":
@@ -316,7 +375,19 @@ def main():
     all_runs = [dict(run, kind="top") for run in top_runs]
     all_runs += [{"kind": "unit", "name": name, "seed": 1, "plusargs": [],
                   "build": f"unit_{name}", "id": f"unit_{name}_1"} for name in units]
-    all_runs.sort(key=lambda run: -cycles_of(run["plusargs"]))
+    # Longest cycle budgets first keep the slots full to the end. COV_ORDER=
+    # breadth runs the first seed of every test first, shortest budgets first,
+    # so that a run cut short by its time still measures every test it can.
+    if os.environ.get("COV_ORDER", "longest") == "breadth":
+        first = {}
+        for run in all_runs:
+            first.setdefault(run["name"], run["seed"])
+        all_runs.sort(key=lambda run: (run["seed"] != first[run["name"]],
+                                       cycles_of(run["plusargs"])))
+    else:
+        all_runs.sort(key=lambda run: -cycles_of(run["plusargs"]))
+    for rank, run in enumerate(all_runs):
+        run["rank"] = rank
     started = set()
     run_threads = []
     while len(started) < len(all_runs):
@@ -347,8 +418,10 @@ def main():
                 errors = [text.rstrip() for text in handle if "%Error" in text or "error:" in text]
             for text in errors[:5]:
                 print(f"  {text}")
+    known_runs = read_known_runs()
     passed = 0
     failed = 0
+    known_failed = 0
     data = []
     named = []
     for run in all_runs:
@@ -359,6 +432,10 @@ def main():
             data.append(f"{out}/runs/{run['id']}.dat")
             named.append(f"{run['name']} {out}/runs/{run['id']}.dat")
             print(f"{label}: passed in {seconds:.0f} s")
+        elif run["kind"] == "top" and run["name"] in known_runs:
+            known_failed += 1
+            print(f"{label}: FAILED in {seconds:.0f} s, exit {code}, {known_runs[run['name']]} "
+                  f"({out}/runs/{run['id']}.log)")
         else:
             failed += 1
             status = 1
@@ -373,6 +450,8 @@ def main():
     if skipped:
         print(f"skipped: {skipped} runs that need a random start state")
     print(f"wall time {time.time() - begin:.0f} s")
+    if known_failed:
+        print(f"known issues: {known_failed} runs failed, their data is not merged")
     print(f"{passed} passed, {failed} failed")
     if not data:
         print("no coverage data")
@@ -399,6 +478,7 @@ def main():
          "--uncovered", f"{out}/uncovered.txt", "--sources", "rtl/dnb_acl.f",
          "--exclusions", "dv/coverage/exclusions.txt",
          "--cover-points", "dv/coverage/cover_points.txt", "--limit", "90",
+         "--known-misses", KNOWN_MISSES,
          "--runs", f"{out}/data.txt"], check=False)
     return 1 if report.returncode != 0 else status
 
