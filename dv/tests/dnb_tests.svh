@@ -18,6 +18,7 @@
 `include "dnb_tests_reencode_err.svh"
 `include "dnb_tests_scrub2.svh"
 `include "dnb_tests_netlist.svh"
+`include "dnb_tests_cover.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -40,6 +41,7 @@
 `define DNB_TESTS_REENCODE_ERR
 `define DNB_TESTS_SCRUB2
 `define DNB_TESTS_NETLIST
+`define DNB_TESTS_COVER
 `endif
 
 // Dispatch
@@ -130,6 +132,9 @@ task automatic run_test(string name, output bit found);
 `ifdef DNB_TESTS_NETLIST
     "reset_known":            test_reset_known();
     "gate_ipv4":              test_gate_ipv4();
+`endif
+`ifdef DNB_TESTS_COVER
+    "cover_reset_wait":       test_cover_reset_wait();
 `endif
     default:        found = 1'b0;
   endcase
