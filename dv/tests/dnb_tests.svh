@@ -135,6 +135,7 @@ task automatic run_test(string name, output bit found);
 `endif
 `ifdef DNB_TESTS_COVER
     "cover_reset_wait":       test_cover_reset_wait();
+    "cover_pair0":            test_cover_pair0();
 `endif
     default:        found = 1'b0;
   endcase

@@ -60,3 +60,48 @@ task automatic test_cover_reset_wait();
     expect_row(row, image, 1'b0, DNB_ST_FREE, "row of the command cut by reset");
   end
 endtask
+
+// =============================================================================
+// cover_pair0
+// =============================================================================
+// IPv6 rules in the pair of banks 0 and 1, which no other test binds to the
+// IPv6 profile, beside IPv4 rules in banks 2 to 7.
+task automatic test_cover_pair0();
+  dnb_stimulus stim;
+  dnb_rule_t rules4[$];
+  dnb_rule_t rules6[$];
+  dnb_rule_t all_rules[$];
+  int written;
+  int entries;
+  int keys;
+
+  stim = new();
+  keys = plusarg_int("KEYS", 2000);
+  shuffle_rule_ids();
+  random_result_words();
+  set_bank_bind(16'h555A);
+  check(banks_of(DNB_PROF_IPV6) == 8'h03, "IPv6 profile on banks 0 and 1 only");
+
+  random_rules(stim, DNB_PROF_IPV6, 40, 100, 31, 8, rules6);
+  random_rules(stim, DNB_PROF_IPV4, 80, 500, 31, 30, rules4);
+  check(rules6.size() > 0 && rules4.size() > 0, "rules drawn for both profiles");
+  entries = 0;
+  foreach (rules6[i]) entries += rule_expansion(rules6[i]);
+  writer.place_rules(rules6, banks_of(DNB_PROF_IPV6), written);
+  check(written == entries, $sformatf("%0d of %0d IPv6 entries written", written, entries));
+  entries = 0;
+  foreach (rules4[i]) entries += rule_expansion(rules4[i]);
+  writer.place_rules(rules4, banks_of(DNB_PROF_IPV4), written);
+  check(written == entries, $sformatf("%0d of %0d IPv4 entries written", written, entries));
+  $display("cover_pair0: %0d IPv6 and %0d IPv4 rules", rules6.size(), rules4.size());
+  set_profile_en(3'b011);
+
+  foreach (rules6[i]) all_rules.push_back(rules6[i]);
+  foreach (rules4[i]) all_rules.push_back(rules4[i]);
+  send_mixed(stim, all_rules, keys, 3'b011);
+  check(sb.keys == keys, $sformatf("%0d keys accepted, %0d sent", sb.keys, keys));
+  check(sb.hits > keys / 4, $sformatf("enough hits (%0d)", sb.hits));
+  check(sb.profile_hits[DNB_PROF_IPV6] > 0,
+        $sformatf("%0d IPv6 hits in banks 0 and 1", sb.profile_hits[DNB_PROF_IPV6]));
+  $display("cover_pair0: %0d IPv6 hits", sb.profile_hits[DNB_PROF_IPV6]);
+endtask
