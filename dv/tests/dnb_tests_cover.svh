@@ -5,15 +5,16 @@
 // =============================================================================
 // cover_reset_wait
 // =============================================================================
-// Reset in the second cycle of an ENTRY_CMD write that waits for its slot. In
-// the first cycle of the access the command has not yet reached the
-// scheduler, so reset_mid, which resets there, leaves the request unseen.
+// Reset while an ENTRY_CMD write waits for its slot with its request already
+// at the scheduler. reset_mid resets in the first cycle of the access, before
+// the command reaches the scheduler, so the request is never seen waiting.
+// The request is watched at the top level only to time the reset.
 task automatic test_cover_reset_wait();
   dnb_stimulus stim;
   dnb_rule_t rules[$];
   int written;
   int row;
-  int waited;
+  bit waiting;
 
   stim = new();
   shuffle_rule_ids();
@@ -25,12 +26,13 @@ task automatic test_cover_reset_wait();
   check(written == 24, $sformatf("%0d of 24 entries written", written));
   send_mixed(stim, rules, 200, 3'b101, 100);
 
-  // A command that meets its slot within two cycles is let finish and retried
+  // A command that meets its slot before its request is seen is let finish
+  // and retried
   row = 2 * DNB_ROWS + 17;
   writer.stage({5{32'h3c3c_c3c3}}, '0,
                dnb_entry_writer::meta_word(16'h2, 10'h1a5, 1'b0, 1'b0, DNB_SW_VALID));
-  waited = 0;
-  for (int attempt = 0; attempt < 16 && waited < 2; attempt++) begin
+  waiting = 1'b0;
+  for (int attempt = 0; attempt < 16 && !waiting; attempt++) begin
     @(posedge clk);
     aif.psel    <= 1'b1;
     aif.penable <= 1'b0;
@@ -40,17 +42,23 @@ task automatic test_cover_reset_wait();
     aif.pstrb   <= 4'hf;
     @(posedge clk);
     aif.penable <= 1'b1;
-    waited = 0;
-    for (int cycle = 0; cycle < 2; cycle++) begin
+    for (int cycle = 0; cycle < 12; cycle++) begin
       @(posedge clk);
       #2;
       if (aif.pready !== 1'b0) break;
-      waited++;
+      if (dut.hu_ms_req === 1'b1) begin
+        waiting = 1'b1;
+        break;
+      end
     end
-    if (waited < 2) apb.idle();
+    if (!waiting) apb.idle();
   end
-  check(waited == 2, "ENTRY_CMD still waiting for its slot in its second access cycle");
-  reset_quiet(4, "reset during the second cycle of a waiting ENTRY_CMD");
+  check(waiting, "ENTRY_CMD request at the scheduler while the access waits");
+
+  // The next edge samples the waiting request, and reset is low at the one after
+  @(posedge clk);
+  #2;
+  reset_quiet(4, "reset while an ENTRY_CMD request waits for its slot");
   reset_after(stim, rules);
   begin
     row_image_t image;
