@@ -151,16 +151,25 @@ test-one:
 # Line, branch and cover point coverage
 # -----------------------------------------------------------------------------
 # The top-level testbench is built in COV_BUILDS shares of the test groups
-# side by side, with the unit benches, and every run of tests.list but those
-# that need a random start state runs on the build of its group. Fails below
-# the specification's 90% of lines or of branches, on a missed cover point of
-# the test plan, or on any failed build or run. test-vl runs the same builds
-# without the figures (TEST=NAME for one test).
+# side by side, with the unit benches, and each selected run of tests.list
+# runs on the build of its group. Fails below the specification's 90% of
+# lines or of branches, on a missed cover point of the test plan, or on any
+# failed build or run, unless the miss is listed in
+# dv/coverage/known_misses.txt with its figure and reason. Failed runs of the
+# known issues of dv/tests/known_issues.txt are reported and not merged.
+# test-vl runs the same builds without the figures (TEST=NAME for one test).
+#
+# The runs are those of COV_RUNS, a file of test names and seeds. The whole
+# suite takes several hours of processor time in the open simulator, so the
+# default, dv/coverage/runs.txt, holds one seed of each test that the figures
+# need (doc/verification.rst, section 5.4). COV_RUNS= (empty) runs every run
+# of tests.list but those that need a random start state.
 COV_BUILD      := $(BUILD)/coverage
 COV_BUILDS     ?= 4
 COV_BUILD_JOBS ?= $(COV_BUILDS)
 COV_JOBS       ?= $(shell nproc)
 COV_TIMEOUT    ?= 1800
+COV_RUNS       ?= dv/coverage/runs.txt
 VL_JOBS        ?= 2
 
 # The C++ of a build is compiled without optimization. At the default of -Os
@@ -171,10 +180,10 @@ COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM) $(VL_OPT)" VL_JOBS=$(VL_JOBS) 
                   COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_JOBS=$(COV_JOBS) COV_TIMEOUT=$(COV_TIMEOUT)
 
 coverage:
-	@$(COV_ENV) scripts/coverage/run.py $(COV_BUILD)
+	@$(COV_ENV) COV_RUNS="$(COV_RUNS)" scripts/coverage/run.py $(COV_BUILD)
 
 test-vl:
-	@$(COV_ENV) COV_CHECK=0 COV_UNITS=none COV_TESTS="$(TEST)" scripts/coverage/run.py $(BUILD)/vl
+	@$(COV_ENV) COV_RUNS= COV_CHECK=0 COV_UNITS=none COV_TESTS="$(TEST)" scripts/coverage/run.py $(BUILD)/vl
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -315,17 +315,28 @@ def main():
     begin = time.time()
 
     def build(name, command, executable):
-        if keep and os.path.exists(executable):
-            with lock:
-                built[name] = True
-                build_times[name] = 0.0
-            return
+        # A kept build is reused only if it was made by the same command, so
+        # that a build whose groups have changed is made again.
+        stamp = f"{out}/build/{name}.command"
+        text = " ".join(command) + "\n"
+        if keep and os.path.exists(executable) and os.path.exists(stamp):
+            with open(stamp, encoding="utf-8") as handle:
+                if handle.read() == text:
+                    with lock:
+                        built[name] = True
+                        build_times[name] = 0.0
+                    return
+        if os.path.exists(stamp):
+            os.remove(stamp)
         # A build compiles with VL_JOBS processes, so it holds that many cores.
         slots.take("build", build_jobs)
         try:
             code, seconds = timed(command, f"{out}/build/{name}.log")
         finally:
             slots.give("build", build_jobs)
+        if code == 0:
+            with open(stamp, "w", encoding="utf-8") as handle:
+                handle.write(text)
         with lock:
             built[name] = code == 0
             build_times[name] = seconds
