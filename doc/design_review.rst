@@ -121,7 +121,7 @@ listed below.
    R4, High, "REENCODE commits the new entries of a rule under its other version, where no action was written. The first hit reads the word left by an earlier modify or by a deleted rule.", "The action word is copied to the other version before the commit, and the new version is recorded in the rule table.", "review_r4 leaves a stale word at the rule's other action version by an earlier MODIFY and requires every hit after the REENCODE to return the rule's own action. unit/uesvc reads the copied word back after PLACE."
    R5, High, "One upset in a bound of the active code bank flags every IPv4 lookup with the fail-safe verdict. The only repair, a REENCODE, fails for lack of free rows. Traffic is then denied indefinitely and the error queue fills with one record per lookup.", "Both code banks get a SECDED backing copy in SRAM, which the scrubber compares with the flip-flop tables to rewrite bad entries. A location already waiting for repair is logged once. The idle bank is checked again before a flip.", "upsets and upsets_more check that a code table parity error flags exactly the lookups that use its layer, and upsets_more that a flip to a bank with a parity error is refused. errq upsets an entry of the active bank under full IPv4 traffic and checks that it is recorded once however many lookups it flags, and that the scrubber rewrites it from the backing copy within 2 ms, after which no lookup is flagged."
    R6, Medium, "An IPv6 rule coded in layer 1 passes the code table check, but the IPv6 key carries no layer-1 bits. The rule matches any port or cares about another field.", "A coded field that names a layer which the profile's key does not carry is MALFORMED, in INSERT, MODIFY and REENCODE.", "review_r6 for INSERT and MODIFY, and cmd_checks for the order of the LAYER check. review_r6_reencode and reencode_malformed for REENCODE."
-   R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "counters_clear hits one counter word in every accepted cycle for longer than a counter scrub pass while it is read with and without CLEAR, and finds every increment in exactly one read. unit/hc scrubs words inside bursts of counts to the same word at 12 lead times. unit/srscrub writes a word through the engine or direct port in each cycle between the store scrub's read and its write-back, and unit/sc does the same to the array scrubber's shadow write-back. scrub_races hits the counter word that the counter scrub reaches next until the scrub has passed it, requires the scrub to meet an increment of the word in the pipeline and finds every increment in one read. dnb_scrub_race_chk asserts in every top-level test that the array scrubber writes no shadow word back after an engine write of it, but no test has been seen to bring the two together. The shadow and action store write-back race has no top-level test."
+   R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "counters_clear hits one counter word in every accepted cycle for longer than a counter scrub pass while it is read with and without CLEAR, and finds every increment in exactly one read. unit/hc scrubs words inside bursts of counts to the same word at 12 lead times. unit/srscrub writes a word through the engine or direct port in each cycle between the store scrub's read and its write-back, and unit/sc does the same to the array scrubber's shadow write-back. scrub_races hits the counter word that the counter scrub reaches next until the scrub has passed it, requires the scrub to meet an increment of the word in the pipeline and finds every increment in one read. dnb_scrub_race_chk asserts in every top-level test that the array scrubber writes no shadow word back after an engine write of it. scrub_shadow_race plants a single-bit upset in the shadow word of the row that an INSERT takes and lands the INSERT's shadow write between the array scrubber's read of the word and its write-back, requires dnb_scrub_race_chk to count it, and reads the row and its shadow word back as the entry that the testbench builds for the rule. shadow_store_race and action_store_race land a direct write (WRITE of a FREE row, ACTION_CMD write) and an INSERT's shadow or action write between the shadow or action store scrub's read of an upset word and its write-back, require the store's dnb_sram_scrub_chk to count each, and read the word back as written. A MODIFY's action write and a direct WRITE against the array scrubber are not run."
    R8, High, "The slot budget gave the engine 160 slots per insert, leaving out the scrubber's share and the deletes that hold 90% occupancy. Rows left by RETIRE were never freed, and repeated modifies ended in TABLE_FULL with nothing added.", "RETIRE, SWAP and MOVE free rows at once, because S4 has already taken the payload of every lookup in flight. The scrubber is guaranteed one slot in twelve, which leaves the engine about 146 slots per insert with its delete. The throughput test reports moves per insert and NO_SLOT rejections.", "tb_ta checks that RETIRE, SWAP and MOVE leave their rows FREE. review_r8 modifies a 60-entry rule twelve times in 128 rows and requires every MODIFY to be OK. traffic_target measures the insert rate at 90% occupancy and reports moves per insert and NO_SLOT completions."
    R9, Medium, "A re-encode that duplicates all coded rules needs more free rows than 90% occupancy leaves (four 30-entry coded rules need 120 rows where 102 are free), even when only one range changes.", "Entries leave the phase bit don't-care in steady state. Only rules whose codes change are pinned, duplicated and retired. Free space is checked before anything is written, and a shortfall is TABLE_FULL.", "review_r9 lists only the rule whose range changes at 90% occupancy and requires TABLE_FULL with nothing changed, then OK once enough rows are free. flip_traffic checks that entries with the phase bit don't-care match in both phases and pinned entries in their own phase only, across flips under traffic."
 
@@ -158,5 +158,5 @@ kept out of the project.
    R17, Medium, "During a MODIFY of rule 7 a row of its old version is poisoned and stays VALID, because no broadcast changes it. If the search of a new entry of rule 7 took the row, the row could be lo of an empty window. A poisoned row may not move, so the MODIFY would end with NO_SLOT on a row of the version that it replaces.", "Rows of the rule's own ID that are not FREE, poisoned rows included, are left out of the search, of P and F, of OV and of the rank. Section 3.2, step 1 states this for every own row that is not FREE. The step should name poisoned rows.", No test yet
    R18, High, "A profile has 16 positions. f is inserted first and placed at 8. a1, a2 and a3, each of higher precedence than the one before and none overlapping another rule, follow at 4, 7 and 10. X, between a3 and f in precedence, overlaps only a3 and f, so hi is 10 and lo is 8. SCALE is 209,715 and dd and du are both 1, so the down chain runs with inner limit 10. f overlaps no other entry and has rank 3, so it moves to its rank position 11. Step 2 then gives hi 10 and lo 11, and step 3 finds no free position, a case that the rules do not cover. The up chain fails in the same way, because a3 moves to 6 and position 7 holds a2. X fits if f moves to 12. One chain also cannot help when two entries of F lie before hi.", "When hi lies after lo, the inner limit of a down chain is the first free position after hi and that of an up chain the last free position before lo, and the chain does not start when that position does not exist. The chain then leaves that position free for the entry. When the window still holds no free position after a chain, step 4 is applied again to the new hi and lo.", No test yet
    R19, High, "Section 3.2 defines OV as the rows that any overlap search of the command reported, which includes the searches of candidates in step 5. Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, g at 6 overlaps f but not X, and positions 7 to 15 are free. The search of f puts g into OV, so g may move. The chain pushes f, moves g to 13 and f to 6, and X takes 5. The INSERT moves two entries while X overlaps one, and g does not overlap X at all.", "OV holds only the rows that the searches of the rule's own entries (step 1) reported. The search of a candidate adds no row to OV.", No test yet
-   R20, Medium, "Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, and positions 6 to 15 are free. The search of X reports no row in error, and an upset then lands in the row of f before step 4 decides. f has a parity error and may not be moved, no up chain exists because hi is missing, and the INSERT ends with NO_SLOT. The scrubber would have repaired f within about two slots, after which f moves to 6 and X takes 5. A stacked candidate in the same state is waited for under rule 8.", "A parity error or illegal state delays a move and does not forbid it. Every candidate, stacked or not, whose row is in error when it is checked or when it is to move is waited for as in rule 8, and only poison or a hard fault keeps it from moving.", No test yet
-   R21, Medium, "Rules that all overlap one another are inserted in precedence order into an empty profile of 1,024 positions. Each must follow every earlier entry and takes the free position nearest its rank position (512, 768, 853, 896, 921 and onwards), so the entries crowd the end of the profile. Inserts 46 to 49 move 27, 29, 32 and 32 entries. The 50th ends with NO_SLOT with 975 positions free, because positions 989 to 1,023 hold 35 entries in a row and a chain of 32 candidates up from position 1,023 finds no free position. In reverse order the 49th insert is refused in the same way at the start of the profile. The first refusal is NO_SLOT and not TABLE_FULL, although every entry overlaps the new rule and may move.", "An entry whose window is open on one side is placed next to its overlapping neighbour on the other side (the free position nearest hi + 1, or lo - 1), and an entry with an open window on both sides at the free position nearest position 0. A chain candidate that has no bound moves to the free position of its window nearest that end of the profile. The rank position is kept for windows bounded on both sides. The choice must be checked with the placement model on loads in precedence order, in reverse order and in random order.", No test yet
+   R20, Medium, "Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, and positions 6 to 15 are free. The search of X reports no row in error, and an upset then lands in the row of f before step 4 decides. f has a parity error and may not be moved, no up chain exists because hi is missing, and the INSERT ends with NO_SLOT. The scrubber would have repaired f within about two slots, after which f moves to 6 and X takes 5. A stacked candidate in the same state is waited for under rule 8.", "No change. The refusal leaves no partial state and the host can repeat the command once the row is repaired. The upset must land in the few cycles between the entry's search and its decision, in the row of the chain's first candidate. Waiting would add a repeat of the search at every decision that meets a row in error. The case is listed in the README's known issues.", No test yet
+   R21, Medium, "Rules that all overlap one another are inserted in precedence order into an empty profile of 1,024 positions. Each must follow every earlier entry and takes the free position nearest its rank position (512, 768, 853, 896, 921 and onwards), so the entries crowd the end of the profile. Inserts 46 to 49 move 27, 29, 32 and 32 entries. The 50th ends with NO_SLOT with 975 positions free, because positions 989 to 1,023 hold 35 entries in a row and a chain of 32 candidates up from position 1,023 finds no free position. In reverse order the 49th insert is refused in the same way at the start of the profile. The first refusal is NO_SLOT and not TABLE_FULL, although every entry overlaps the new rule and may move.", "An entry that precedes or follows every entry of the other rules is packed next to them (after the last preceding entry, or before the first following one), and an entry with no other rule in the profile takes the first free position. Chain candidates move to the farthest free position of their window. The rank position is kept for every other entry. The policy was chosen with the placement model over loads in precedence order, reverse order and random order (Rule Management Specification, section 3.3). Reverse-order loads of multi-entry rules still end in NO_SLOT, which the README lists.", No test yet

@@ -20,6 +20,12 @@ Concurrent assertions sit in checkers bound to the RTL. Every test runs in
 the simulator on fixed seeds with assertions on, and fails on any $error,
 failed assertion or expiry of its cycle watchdog.
 
+A test builds the case that it checks from the model's answers, whatever
+the seed. Keys meant to hit a rule are taken only where the model gives them
+to that rule, and rule sets are drawn again where the model finds none. A
+test that counts its cases (keys that a rule wins, counted hits, flagged
+results of a row in error) fails with a message when it finds none.
+
 The parts of the environment are listed below.
 
 .. csv-table::
@@ -60,9 +66,10 @@ that its VALUE and MASK care about matches the key that the model builds
 from the packet fields, and each RANGE or CODED port lies in [LO, HI]. The
 model keeps one table per completed command, so that a lookup can be
 answered under the table before or after any command still in flight.
-NO_SLOT depends on placement, which the model does not see. A NO_SLOT
-completion of a command that the model would accept is taken as no change
-and counted. For the move check the model also counts the existing entries
+NO_SLOT depends on placement, which this model does not see. In the tests
+that run the placement model (section 1.7) a command is NO_SLOT exactly when
+the placement model refuses it. In the other tests a NO_SLOT completion of a
+command that the model would accept is taken as no change and counted. For the move check the model also counts the existing entries
 that share a point with the new rule, entry by entry, from both rules'
 expansions as ternary words.
 
@@ -88,7 +95,8 @@ The checkers of this release are listed below.
    dnb_as_chk, "Result latency and origin, known results, rule ID zero on a miss, the fail-safe action with its cause on every flagged result, sweep writes and length, host SRAM access only in the free cycle with its handshake"
    dnb_ms_chk, "Slot vector one-hot and advancing one stage per cycle with period 8, at most one grant and only in the slot, none before the sweep ends, grants only on request, responses one cycle after grants, host progress, the scrubber's share, every row swept before INIT_DONE"
    dnb_fifo_chk, "No push when full, no pop when empty, count bounds and flags"
-   dnb_scrub_race_chk, "No COMMIT, RETIRE or SWAP granted while ta_err_any is high, no shadow write-back of the array scrubber after the engine wrote the word since the scrubber read it, and the counts that the tests of section 2.4 read: broadcasts landing between a scrubber read and its correction, broadcasts followed by ta_err_any, counter scrubs meeting an increment and slots by requester"
+   dnb_scrub_race_chk, "No COMMIT, RETIRE or SWAP granted while ta_err_any is high, no shadow write-back of the array scrubber after the engine wrote the word since the scrubber read it, and the counts that the tests of sections 2.4 and 2.5 read: broadcasts landing between a scrubber read and its correction, engine shadow writes landing between a scrubber read that found a single-bit error and its write-back, broadcasts followed by ta_err_any, counter scrubs meeting an increment and slots by requester"
+   dnb_sram_scrub_chk, "Bound to each SRAM scrub. Requests held until granted, no grant without a request or in a cycle that another port writes, the wait bounded by the claim, a write-back only of a corrected word and never after another port wrote the word since the read, and the count that the tests of section 2.5 read: writes of another port landing between a scrub read that found a single-bit error and its write-back"
 
 1.4 AXI4 memory model
 ---------------------
@@ -97,8 +105,11 @@ The memory model offers each ready and each response valid in a set share
 of cycles and can stall every channel for up to a set number of cycles. It
 answers a chosen burst with SLVERR or DECERR, on one random beat of a read
 burst or on the B response of a write burst, and a failed write leaves the
-memory unchanged. Its assertions check the manager side of the port, as
-listed below.
+memory unchanged. It can also rewrite a word once a set number of read
+bursts at a watched address have taken their data, as a host would that
+changes a buffer between two reads. The ring host then gives the model
+that word both as the first read saw it and as later reads see it. Its
+assertions check the manager side of the port, as listed below.
 
 .. csv-table::
    :header: Assertion, Rule
@@ -148,7 +159,13 @@ against its own model of the Danube-ACL Interface Specification, section
 every MALFORMED reason, UNCORRECTABLE on check 4 and in the sweep,
 TABLE_FULL, NO_SLOT on the second rule with its rollback, a hard fault,
 BUS_ERROR on a table, check and placement read, a failed flip, uncorrectable
-words after the flip and a reset in mid sequence. Its code table model marks
+words after the flip and a reset in mid sequence. Its read port model can
+return a changed list record from the second read on. A field changed, an
+entry renamed to an unlisted rule, to an already placed rule or on the first
+entry, two entries swapped, E3 set and one bit of the second list record
+changed must each end in LIST_CHANGED with the rollback of what was placed.
+A record rewritten with its own bytes, and an entry past LIST_LEN
+changed, must leave the command OK. Its code table model marks
 entries whose table copy reads back with a flipped bit and a parity error,
 and entries whose backing copy has a double-bit error. Such entries are read
 by check 9 in the idle bank and by check 10 in both banks, alone, in pairs
@@ -167,6 +184,43 @@ also checks move chains (down chains of four and eight, one past the depth
 limit, an up chain after a blocked down chain, an IPv6 chain and an upset
 on a stacked candidate) against its own placement model.
 
+1.7 Placement model
+-------------------
+
+The placement model (``dv/model/dnb_place.c``) follows the placement rules of
+the Danube-ACL Rule Management Specification, section 3.2, row by row, with
+chains of up to 32 candidates. It is compiled into every testbench build and
+called over DPI. The ring host replays every command into it when the
+command's completion is taken, in ring order, as the engine runs it. The
+replay of each kind of command is listed below.
+
+.. csv-table::
+   :header: Command, Replay
+
+   INSERT, "The rule's entries under the version that the rule ID did not last use, source prefixes outer and destination prefixes inner, then COMMIT"
+   MODIFY, "The new entries in the same way, then SWAP"
+   DELETE, "RETIRE of the live version"
+   NO_SLOT of a placement, "RETIRE of the new version, the moves made being kept"
+   REENCODE, "For each listed rule in list order, the old entries pinned to the active phase and the new entries placed under the other version pinned to the opposite phase, then COMMIT. After a refused placement, the new version of every committed rule is retired and the old version of every rule placed so far unpinned. Otherwise the old versions are retired and then the new versions unpinned"
+
+Commands that the reference model refuses (MALFORMED, EXISTS, NOT_FOUND,
+TABLE_FULL) are not replayed. For every placed command the completion's
+STATUS and MOVES must equal the placement model's, and the reference model
+applies the command with the placement model's outcome. A NO_SLOT that the
+placement model does not give fails the test, and so does an insert that it
+refuses and the block places.
+
+The testbench samples the state, rule ID and version of every array row
+(``ta_row_state``, ``ta_row_rule_id`` and ``ta_row_version``) on the edge
+that passes a completion from the engine or the re-encode sequencer to the
+ring unit. At the completion every row must hold the state that the model
+gives, and a row that is not FREE its rule ID and version as well. The
+status carried at the sampled handoff must equal the completion's, which
+keeps the samples in step with the commands. The comparison runs in
+rules_random, move_limit, move_chain_bank, traffic_target, reencode_random,
+reencode_flip_full and the tests of section 2.5. It cannot run on the
+gate-level netlist.
+
 2 Tests of This Release
 =======================
 
@@ -183,7 +237,7 @@ testbenches they make up ``make test``, which reports their results.
    range_coded, dv/tb, "Code tables loaded from the model's layering, rules with coded port fields in both layers (layer 0 only for IPv6) and keys on and next to each bound. The tables are loaded into the idle bank and made active by a flip. A flip to a bank with overlapping slots is refused with PSLVERR and the phase stays."
    throughput, dv/tb, "A key offered in each cycle for many frames. Exactly seven keys must be accepted in every frame of eight (56 M lookups/s at 64 MHz against the required 53.6 M lookups/s), with a fixed latency of 10 cycles and results in key order."
    regs, dv/tests, "Reset values and access types of all registers, the ring, counter and error queue windows included, byte strobes, PSLVERR for unmapped offsets and writes to read-only registers, RW1C and the event-and-clear collision in INT_STATUS, irq against INT_ENABLE, refusal of direct commands, BANK_BIND and ring base and size writes while not paused, the three BANK_BIND refusals, refused ring sizes and indices, and the error queue records of a corrected and an uncorrectable action word read."
-   direct, dv/tests, "Entry WRITE, READ_ROW and READ_SHADOW on single and paired rows, action and code table reads and writes, refusal of STATE 3 and OP 3, and the order of a direct row write against the lookups around it and of an action write against a lookup of the same word."
+   direct, dv/tests, "Entry WRITE, READ_ROW and READ_SHADOW on single and paired rows, action and code table reads and writes, refusal of STATE 3 and OP 3, and the order of a direct row write against the lookups around it and of an action write against a lookup of the same word. The keys sent across each write must include keys that the model gives to the written rule."
    sweep_access, dv/tests, "Writes to each command register and to BANK_BIND made during the initialization sweep hold apb_pready low until the sweep ends, then execute, and their effect is still present afterwards. Other registers answer at once during the sweep. A key and an APB access in the first cycle after the sweep are served."
    reset_mid, dv/tests, "rst_n asserted in mid traffic and while an APB command waits. Outputs stay quiet through the reset and the synchronizer cycles, registers return to their reset values, the sweep runs again, no result of a key in flight appears, and a key and an APB access in the first cycle after the sweep are served."
    random_init, dv/tests, "Every flip-flop starts from random values before reset, then random traffic runs against the model, which shows that no behaviour relies on initial values."
@@ -194,38 +248,37 @@ testbenches they make up ``make test``, which reports their results.
    flip_traffic, dv/tests, "Two code sets from the model's layering, rules with coded fields pinned to a phase where their codes differ, and six flips while a key is offered in every cycle. Keys accepted before a flip write get the old answer, keys after its completion the new one, and no key after a new answer gets an old one. A flip to a malformed bank under traffic is refused and changes nothing."
    bank_order, dv/tests, "The IPv4 profile on three non-adjacent banks with the other profiles on the rest, entries placed so that only bank order picks the right winner. Every result must equal the model's, and no other profile's bank may answer."
    sweep_check, dv/tests, "After power-on and after a reset in mid run, every array row reads FREE and zero with good parity, every shadow and action word reads zero with no ECC error, both code banks are invalid, and keys miss with the miss action."
-   rules_random, dv/tests, "Random INSERT, DELETE and MODIFY of IPv4, IPv6 and egress rules with zero, one or two port fields, RANGE or CODED, up to three commands in flight, a key offered in every cycle and random AXI delays. Every completion field is checked against the model and every result against the update scoreboard."
+   rules_random, dv/tests, "Random INSERT, DELETE and MODIFY of IPv4, IPv6 and egress rules with zero, one or two port fields, RANGE or CODED, up to three commands in flight, a key offered in every cycle and random AXI delays. Every completion field is checked against the model and every result against the update scoreboard. Status, MOVES and rows are compared with the placement model (section 1.7)."
+   move_limit, dv/tests, "90 mutually overlapping IPv4 rules in random priority order into one bank, then a 30-entry rule ahead of all of them. The MOVE operations seen on ms_ta_op must equal each completion's MOVES and stay within the entries that its rule overlaps. Status, MOVES and rows are compared with the placement model, and the NO_SLOT count is printed."
    cmd_checks, dv/tests, "One record for each MALFORMED reason, for EXISTS and for NOT_FOUND, several of them failing two checks at once to show the order, and a DELETE whose words after W0 are not zero. Status and reason are checked against the test's own expectation and the model's, and lookups against the live rules throughout. UNCORRECTABLE needs an upset of a rule table word and is not run."
    review_r6, dv/tests, "An IPv6 rule coded in layer 1 is MALFORMED LAYER in INSERT and in MODIFY, while an IPv4 rule coded in layer 1 is accepted."
    review_r8, dv/tests, "A 60-entry rule in a bank of 128 rows is modified twelve times. Each MODIFY must be OK, and another 60-entry rule must fit afterwards."
-   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then rounds of one DELETE and one single-range INSERT while a key is offered in every cycle. The test reports lookups per second, inserts per second, moves per insert and NO_SLOT completions, and fails below 53.6 M lookups/s or 50,000 inserts/s in 64 MHz cycles of simulation."
+   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then 500 rounds on each of three seeds while a key is offered in every cycle. A round deletes a live rule and inserts single-range rules from the generator until at least 90% of the positions are used again, a refused rule being followed by another. Every command is compared with the placement model. The test prints lookups per second, inserts completed with OK per second over the whole measured interval (refused inserts included in the time), moves per insert, the NO_SLOT count and rate and the lowest occupancy at the end of a round. It fails below 53.6 M lookups/s, below 50,000 inserts/s or below 90% occupancy at the end of any round, in 64 MHz cycles of simulation."
    ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
-   delete_counters, dv/tests, "(R13) A rule R of four entries takes about half of the keys, offered in every cycle, while it is read and cleared, deleted, refused with MALFORMED and EXISTS, and inserted again, twice. Counts are checked against a ledger built from the model's answer for each key under the first table of its window that gives its result. Right after each DELETE completes, R must read the counts of every lookup that matched it, those accepted inside the DELETE's window included, and a MALFORMED INSERT must leave them. An INSERT over unread counts reads zero before the first hit, and reads under traffic must be a prefix of the ledger. Some counted results of R must be accepted inside the first DELETE's window."
-   move_chain_bank, dv/tests, "A profile of three banks whose first two are filled in row order with single-entry rules. The last rows of each full bank hold rules that only a new rule of 4 or 30 entries overlaps, after a rule that precedes it, so each entry of the new rule takes one down move into bank 2. Both inserts run with a key offered in every cycle, must be OK with MOVES equal to the entry count and to the MOVE operations seen on ms_ta_op, and must leave every row where Rule Management Specification section 3.2 places it. Keys of every moved rule must then return the new rule."
+   delete_counters, dv/tests, "(R13) A rule R of four entries takes about half of the keys, offered in every cycle, while it is read and cleared, deleted, refused with MALFORMED and EXISTS, and inserted again, twice. Counts are checked against a ledger built from the model's answer for each key under the first table of its window that gives its result. Right after each DELETE completes, R must read the counts of every lookup that matched it, those accepted inside the DELETE's window included, and a MALFORMED INSERT must leave them. An INSERT over unread counts reads zero before the first hit, and reads under traffic must be a prefix of the ledger. Some counted results of R must be accepted inside the first DELETE's window. The background rules and the address of R are drawn again, up to 40 times, until R wins at least 12 of 48 keys built from it by the model, and keys that R wins must be counted in the ledger."
+   move_chain_bank, dv/tests, "An IPv4 profile of banks 0 and 2, filled with single-entry rules that overlap nothing, a head rule and eight group rules that a new 4-entry rule overlaps, its precedence between them. Candidate fills are played into the placement model alone until one makes the new rule move a group entry from one bank to the other, and that fill then runs on the block with every command compared with the placement model. The new rule, inserted with a key offered in every cycle, must be OK with MOVES equal to the model's and to the MOVE operations seen on ms_ta_op. Keys of every group rule must then return the new rule."
    broadcast_upset, dv/tests, "(R10) Rules 4 and 5 overlap on two IPv4 banks with a key offered in every cycle. A single-bit upset turns a row of rule 5 into one that claims rule 4 under the same version, forced after the fetch of DELETE 5 has started and again, on another row, after that of DELETE 4, while the record is still arriving. After DELETE 5 no row of rule 5 is left and no key matches it over a full scrub pass of 100,000 cycles, while rule 4 keeps all its rows and wins keys. After DELETE 4 rule 5 keeps all 30 rows. In three rounds a row of rule 5 is upset to rule 7 at 16 to 43 cycles before the expected completion of INSERT 7, and every entry of rule 7 must be VALID with rule 5 whole. Each completion must be OK, each upset row must have a corrected ARRAY record, and the error queue may hold no other record. Rows are read by READ_ROW with the engine paused. Inside a command window a result may also be flagged with the fail-safe action when it names the rule ID of the upset row. The time of the COMMIT or RETIRE is not visible, so the test does not show that an upset came before the broadcast."
 
-2.1 Measured update figures
----------------------------
+2.1 Update figures
+------------------
 
-The figures below were measured by ``make test-one TEST=traffic_target`` on
-seed 1, over 40 rounds of one DELETE and one single-range INSERT with a key
-offered in every cycle, in 64 MHz cycles of simulation.
+traffic_target prints the figures below for each seed (``make test-one
+TEST=traffic_target``), measured over its 500 rounds in 64 MHz cycles of
+simulation, and fails where a figure with a requirement misses it.
 
 .. csv-table::
-   :header: Figure, Measured, Required
+   :header: Figure, Required
 
-   Lookups, "56.00 M lookups/s", "53.6 M lookups/s"
-   Inserts completed with OK, "200,192 inserts/s (26 inserts in 8,312 cycles)", "50,000 inserts/s"
-   Moves per completed insert, 1.50, \-
-   NO_SLOT completions, "14 of 40 inserts", \-
-   Occupancy, "90.4% at the start, 86.2% at the end", 90%
+   Lookups per second, "53.6 M lookups/s or more"
+   "Inserts completed with OK per second, over the whole interval with refused inserts included", "50,000 inserts/s or more"
+   Lowest occupancy at the end of a round, "90% or more"
+   Moves per completed insert, \-
+   "NO_SLOT completions, their share of the inserts and their rate", \-
+   TABLE_FULL completions, \-
 
-The insert figure counts only inserts that completed with OK. Because 14 of
-the 40 inserts ended in NO_SLOT while their rounds still deleted a rule, the
-occupancy fell below 90% during the rounds, so the figure was not measured at
-a steady 90%.
+No figure of placement by rank has been measured on the block yet.
 
 2.2 Hit counters, scrubber and error queue
 ------------------------------------------
@@ -262,9 +315,9 @@ The tests are listed below.
    :header: Test, Checks
    :widths: 16, 84
 
-   counters_random, "Random IPv4 rules on all banks, runs of up to 419 identical keys back to back, mixed hits, misses and egress keys of a disabled profile, and frame lengths 0 and 65535. A rule whose action word has a double-bit error is hit and must not be counted. Every rule ID is then read through CNT_CMD and must equal the ledger with CNT_STATUS zero. A read without CLEAR is repeated, then a read with CLEAR and a read of zero follow. CNT_CMD is also written while CTRL.PAUSE is clear. The counter window's access types, strobes and unmapped offsets are checked."
-   counters_clear, "One rule is hit by a key in every accepted cycle while it is read at random moments, three in four reads with CLEAR, at least 300 times and for longer than one counter scrub pass of 65,536 cycles. Each read must be a prefix of the ledger, and the sum of the reads with CLEAR and the final count must equal the model's total."
-   counters_upset, "A single-bit upset in a counter word that keys hit is corrected and counting goes on with no increment lost. One in a word that no key hits is recorded by the counter scrub within the limit and then reads clean. A double-bit upset reads UNCORRECTABLE in CNT_STATUS, is recorded as uncorrectable with ERR_UNCORRECTABLE, and after a read with CLEAR the word counts from zero again. A reset in mid traffic follows, with a CNT_CMD written during the sweep that completes at its end with zero counts and a key held through the sweep that is accepted in the first cycle after it."
+   counters_random, "Random IPv4 rules on all banks, runs of up to 419 identical keys back to back, mixed hits, misses and egress keys of a disabled profile, and frame lengths 0 and 65535. A rule that contains every key of a sample, judged alone in the model, is left out of the set. Every rule that the model gives a key is first sent up to four keys that it wins, and runs use these keys. A rule whose action word has a double-bit error is chosen among them, so it wins some keys and not all, is hit and must not be counted. Every other such rule must be counted, and a set in which fewer than two rules win keys fails. Every rule ID is then read through CNT_CMD and must equal the ledger with CNT_STATUS zero. A read without CLEAR is repeated, then a read with CLEAR and a read of zero follow. CNT_CMD is also written while CTRL.PAUSE is clear. The counter window's access types, strobes and unmapped offsets are checked."
+   counters_clear, "One rule is hit by a key in every accepted cycle while it is read at random moments, three in four reads with CLEAR, at least 300 times and for longer than one counter scrub pass of 65,536 cycles. Each read must be a prefix of the ledger, and the sum of the reads with CLEAR and the final count must equal the model's total. The rule must have counted hits."
+   counters_upset, "Both words that keys hit must have counted hits before the upsets. A single-bit upset in a counter word that keys hit is corrected and counting goes on with no increment lost. One in a word that no key hits is recorded by the counter scrub within the limit and then reads clean. A double-bit upset reads UNCORRECTABLE in CNT_STATUS, is recorded as uncorrectable with ERR_UNCORRECTABLE, and after a read with CLEAR the word counts from zero again. A reset in mid traffic follows, with a CNT_CMD written during the sweep that completes at its end with zero counts and a key held through the sweep that is accepted in the first cycle after it."
    scrub_rows, "Single-bit upsets of value, mask, priority, poison, parity and state bits on winning IPv4 rows, of all eight kinds on egress rows that no key reaches and on FREE rows, and the mask upset of an entry whose one cared bit is the phase bit, which then matches every key. Two-bit upsets, which keep parity good, of a value and of a rule ID in egress rows are found by the pass. Each row must be recorded, repaired within the limit and read back as written, except that the row whose rule ID no longer names the rule of its shadow word must end FREE with the shadow contents, because direct writes leave the rule table without the rule. After the repairs every result must equal the model's."
    scrub_target, "24 two-bit upsets, which keep parity good, at random times over 120,000 cycles in egress rows that no key reaches, so that only the compare of the scrub pass finds them, while back-to-back READ_ROW commands take most maintenance slots in place of the engine. Reports the longest time from upset to record and to repair and the share of slots that the commands took, and fails beyond the limit."
    scrub_sram, "Single-bit upsets in action words (unused and hit by keys), in shadow words (VALID and FREE rows) and in rule table words must be repaired within the limit. A double-bit upset in a rule table word must be recorded as uncorrectable. A double-bit upset in an action word must be recorded as uncorrectable and still read uncorrectable. A double-bit upset in a shadow word of a VALID row must be recorded as uncorrectable by the read that finds it, then rebuilt with the row's contents and recorded as corrected."
@@ -322,9 +375,11 @@ reference as in scrub_sram. Every test below passes on its seed in
    reencode_axi_error, "(R3, R12) An error response on the second read of the second list record, while entries are written: the rings halt with RING_ERR_INFO CHANNEL 2, the command's index and the burst address, the phase is unchanged, nothing completes while halted, and after RESTART the completion is BUS_ERROR with every rule in its old rows, unpinned. An error response on the completion write of the next REENCODE: the rings halt with CHANNEL 1, STATUS.PHASE has toggled, no buffer read follows the first STATUS poll that shows the flip, and after RESTART the completion is written with OK. A DELETE of each listed rule then leaves no row. A buffer read issued between the flip and the poll that sees it is not caught."
    reencode_uncorrectable, "A double-bit upset of the rule table word of a listed rule before the command gives UNCORRECTABLE from check 4 with nothing changed. The same upset forced at the second read of the first list record, with the rule last in the list, gives UNCORRECTABLE from check 14 with the earlier rules rolled back and the phase unchanged. Once the word is restored the command is accepted. The test assumes that the sequencer reads the word again in step 4."
    reencode_reset, "Reset at a random time after the first buffer read of a REENCODE with a 30-entry rule, under traffic. Outputs stay quiet, a STATUS read started in the first cycle after the reset reads phase 0, a key held through the sweep is accepted on the first edge of key_ready, an ID read in the first cycle after the sweep completes in two cycles, and both code banks read invalid. The rule and the same REENCODE then succeed."
-   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. At least half of the accepted plans must complete OK. Listed as a known issue, because every REENCODE ends in NO_SLOT (Danube-ACL Rule Management Specification, section 3)."
-   reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table. Listed as a known issue for the same NO_SLOT as reencode_random."
+   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. Every command, each PLACE of a REENCODE included, is compared with the placement model, and a NO_SLOT passes only where the placement model gives it. At least half of the accepted plans must complete OK. Seeds 1 to 4 run as drawn. Seed 5 (+OCCUPANCY=85) first fills every profile to at least 85% with one-entry rules whose port fields are ANY, draws fewer new ranges and lists about 2% of the rules besides those that must be listed, keeps each profile at 85% or more at every REENCODE, posts only plans whose new entries fit, and requires every REENCODE to complete OK."
+   reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table, and every command compared with the placement model."
    review_r4, "(R4) A REENCODE of two coded rules whose other action version holds a stale word left by an earlier MODIFY. Every hit after the flip must return the rule's own action, and the action word of the new version must read back as the rule's action."
+   reencode_list_changed, "(Interface Specification, section 8.7, check 15) Five listed rules in two list records, and a sixth rule that is never listed. The memory rewrites one list word right after the checks have read its record: the destination field of the second entry turned RANGE, which the CRC finds after the last PLACE, the last entry renamed to the unlisted rule and the first entry renamed to the second entry's rule, both found before the PLACE of the entry, and the destination field of the second entry turned into a RANGE with LO above HI, which the engine places unchecked before the CRC compare. Each must end in MALFORMED LIST_CHANGED with ENTRIES 0, MOVES within the model's bound, STATUS.PHASE unchanged, the new tables in the idle bank, every result equal to the old table and every rule in its old rows, unpinned. The unchanged command is then accepted, and so are a command whose word is rewritten with its own value and one whose entry past LIST_LEN is rewritten. An INSERT of a listed rule ID is EXISTS, and a DELETE of every rule and an INSERT then complete as the model gives."
+   reencode_check_order, "(Interface Specification, section 8.7, checks 10 and 11) The coded rule A changes and is left out of a list whose only entry gives rule B two fields of [1, 65534], 900 entries, with 256 IPv4 rows. The model, given the new tables, must require A alone, and none under the active tables. The command must end in MALFORMED LIST_MISSING, and with A listed in TABLE_FULL, each with no row or phase changed. With B given [1, 6] it is accepted."
    reencode_exclusion, "CODE_CMD writes (table write and active bank read) and a PHASE_CTRL flip during a REENCODE are refused with PSLVERR, first with CTRL.PAUSE clear and then with it set, when STATUS.PAUSED must stay clear until the command completes. The command then completes with OK after one flip and the refused writes, and PAUSED sets once it has ended."
 
 2.4 Scrubber races, broadcast slots and scrub at load
@@ -357,30 +412,115 @@ The tests are listed below.
 
    scrub_races, "(R1, R7) Two IPv4 banks with a rule of 30 entries on a protocol of its own and six other rules. The COMMIT of its INSERT, held on a PENDING row, the SWAP of its MODIFY, held on a VALID row of the old version, and the RETIRE of its DELETE, held on a VALID row, must each land between a scrubber read of the held row and its correction. The rule must then hold 30 VALID rows of one version after the COMMIT and after the SWAP and none after the RETIRE, the held row must be VALID with the contents that the engine wrote after the COMMIT and FREE after the SWAP and the RETIRE, every result must pass the update scoreboard, with flagged results of the rule allowed while its row is in error, and the error queue may hold only corrected ARRAY records of the held rows. The live rule whose counter word the counter scrub reaches next, found from the scrub's address in the counter pipeline, is then hit by a key in every accepted cycle until the scrub has passed that word. The word must read the model's count exactly, and the scrub must have met an increment of the word in the pipeline."
    broadcast_slot, "(R10) The same table. In the slot cycle of the COMMIT of an INSERT of the 30-entry rule, of the SWAP of its MODIFY and of the RETIRE of its DELETE, found as the engine's operation on ms_ta_op, one rule ID bit of a row of the rule is inverted: a PENDING row for the COMMIT and a VALID row of the old version for the SWAP and the RETIRE. ta_err_any must be high in the cycle after the slot and the broadcast must be issued again. The rule must then hold 30 VALID rows after the COMMIT, all of the new version after the SWAP with the upset row FREE, and none after the RETIRE, and the error queue may hold only corrected ARRAY records of the upset rows."
-   scrub_load, "The scrub target under load. IPv4 on banks 0 to 3 is filled towards 90% with single-range rules, until a command ends in NO_SLOT, and egress takes banks 4 to 7. DELETE and INSERT commands then follow each other with up to eight outstanding while a key is offered in every cycle, for at least 130,000 cycles. Rules that upsets hit have protocols that no other rule uses, so no MOVE carries them. In the first 40,000 cycles 48 upsets are forced at random times: 16 two-bit upsets of value or priority bits of egress rows, which only the pass finds, a single-bit upset of each kind of row bit in an egress row and in an IPv4 row that keys win, and single-bit upsets of four action words, shadow words, rule table words, counter words and idle code table entries. Each upset is polled in its storage once a frame, and the time to repair must not exceed 128,000 cycles. The scrubber's reads of each row are timed at the scheduler, and the longest time between two reads of one row must not exceed 128,000 cycles, nor may a row go unread in the last 128,000 cycles. Flagged results naming an upset row's rule are taken only while that row is in error, and at least one must be seen. The share of the maintenance slots taken by the engine and by the scrubber is reported."
+   scrub_load, "The scrub target under load. IPv4 on banks 0 to 3 is filled to 90% with single-range rules, trying further rules after a NO_SLOT up to 64 refusals, and the fill must reach 90%. Egress takes banks 4 to 7. DELETE and INSERT commands then follow each other with up to eight outstanding while a key is offered in every cycle, for at least 130,000 cycles. Rules that upsets hit have protocols that no other rule uses, so no MOVE carries them. In the first 40,000 cycles 48 upsets are forced at random times: 16 two-bit upsets of value or priority bits of egress rows, which only the pass finds, a single-bit upset of each kind of row bit in an egress row and in an IPv4 row that keys win, and single-bit upsets of four action words, shadow words, rule table words, counter words and idle code table entries. Each upset row is probed by four keys that the model gives to its rule, offered ahead of the traffic from the cycle after the upset. The row is compared with its saved contents in every cycle for 64 cycles after its upset and once a frame afterwards. A probe accepted at least 4 cycles before the last edge on which its row was seen corrupt must come back flagged with the fail-safe action and the rule ID as stored where the upset shows in parity or state, and must equal the model's answer where two bits keep parity good. Every upset row needs at least one such probe. Each upset is polled in its storage once a frame, and the time to repair must not exceed 128,000 cycles. The scrubber's reads of each row are timed at the scheduler, and the longest time between two reads of one row must not exceed 128,000 cycles, nor may a row go unread in the last 128,000 cycles. Flagged results naming an upset row's rule are taken only while that row is in error, and at least one must be seen. Keys, inserts and deletes must complete under load, and the share of the maintenance slots taken by the engine and by the scrubber is reported."
    reencode_code_copy, "(Interface Specification, section 8.7, check 10) A rule coded on source layer 1 slot 2, whose range the new tables keep, and a rule coded on destination layer 1 slot 1, which they narrow. Bit 0 of LO in the first rule's active entry is inverted just after the compare with the backing copy has read the entry, and a REENCODE that lists only the second rule is posted. The entry must still be in error when the completion is written, and the completion must be OK with a flip, because the check takes the value of the backing copy. Within one compare pass the entry must be rewritten and logged once as a corrected CODE_TABLE record. Listed as a known issue, because the block ends the command in LIST_MISSING."
    reencode_code_uncorrectable, "(section 8.7, check 10) The same rules. The parity bit of the first rule's active entry and two bits of its backing copy are inverted, and the model is told that the entry cannot be read. The REENCODE must end in UNCORRECTABLE without a flip, with both copies unchanged and the active entry still reading a parity error. Within one compare pass the entry must be logged once as an uncorrectable CODE_TABLE record and left as it is. Once the testbench has restored both copies, the same command must complete OK and every rule must hold its entries. Listed as a known issue, because the block completes the command with OK."
 
-The figures below were measured by ``make test-one TEST=scrub_load`` on
-seeds 1 and 2, in 64 MHz cycles of simulation.
+The figures below were measured on seeds 1 to 4 by ``dv/run_tests.sh
+scrub_load``, the runs of ``make test-one TEST=scrub_load``, in 64 MHz cycles
+of simulation.
 
 .. csv-table::
-   :header: Figure, Seed 1, Seed 2, Required
+   :header: Figure, Seed 1, Seed 2, Seed 3, Seed 4, Required
 
-   IPv4 occupancy at the start of the load, "87.3% (65 of 512 rows free)", "85.2% (76 free)", \-
-   Lookups, "56.00 M lookups/s", "56.00 M lookups/s", "53.6 M lookups/s"
-   Inserts and deletes completed with OK in 130,000 cycles, "466 and 475 (229,415 inserts/s)", "451 and 459 (222,031 inserts/s)", "50,000 inserts/s"
-   NO_SLOT completions, 127, 129, \-
-   "Maintenance slots taken by the engine, by the scrubber", "71%, 28%", "72%, 27%", \-
-   Longest time between two scrubber reads of one row, "31,248 cycles (0.49 ms)", "31,144 cycles (0.49 ms)", "128,000 cycles (2 ms)"
-   Longest time from upset to repair, "62,193 cycles, a counter word", "63,937 cycles, a counter word", "128,000 cycles (2 ms)"
-   Flagged results of rows in error, 1, 3, "at least 1"
+   IPv4 occupancy at the start of the load, "90.0% (51 of 512 rows free)", "90.6% (48 free)", "90.2% (50 free)", "90.8% (47 free)", "90%"
+   Inserts refused while filling, 3, 8, 1, 7, \-
+   Lookups, "56.00 M lookups/s", "56.00 M lookups/s", "56.00 M lookups/s", "56.00 M lookups/s", "53.6 M lookups/s"
+   Inserts and deletes completed with OK in 130,000 cycles, "450 and 465 (221,538 inserts/s)", "469 and 476 (230,892 inserts/s)", "446 and 455 (219,569 inserts/s)", "445 and 451 (219,077 inserts/s)", "50,000 inserts/s"
+   NO_SLOT completions, 150, 178, 153, 132, \-
+   "Maintenance slots taken by the engine, by the scrubber", "71%, 28%", "70%, 29%", "71%, 28%", "72%, 27%", \-
+   Longest time between two scrubber reads of one row, "31,104 cycles (0.49 ms)", "30,120 cycles (0.47 ms)", "30,712 cycles (0.48 ms)", "32,048 cycles (0.50 ms)", "128,000 cycles (2 ms)"
+   Longest time from upset to repair, "41,637 cycles, a counter word", "53,646 cycles, a counter word", "61,046 cycles, a counter word", "37,426 cycles, a counter word", "128,000 cycles (2 ms)"
+   "Probe keys sent, met their row corrupt, flagged", "128, 128, 64", "128, 128, 64", "128, 128, 64", "128, 128, 64", "at least one met per upset row"
+   Flagged results of rows in error, 65, 66, 65, 69, "at least 1"
 
 Under back-to-back commands the engine took about 71% of the slots, not
 the 11 in 12 that it may take, because it did not request every slot. The
 pass at the scrubber's guaranteed share alone (98,304 cycles) is therefore
-measured by unit/sc only. A run took about 600 s of wall-clock time on a
-loaded machine, which is the limit of one run in ``dv/run_tests.sh``.
+measured by unit/sc only. A run took 187 s to 301 s of wall-clock time on a
+loaded machine, against the limit of 600 s for one run in ``dv/run_tests.sh``.
+
+2.5 Scrub write-back races
+--------------------------
+
+These tests land a write of an engine command or of direct access on a
+word between a scrub read that found a single-bit error in it and the
+write-back of the corrected word. The write must win and the write-back
+must be dropped (Danube-ACL Rule Management Specification, section 2.2,
+rule 8, and Danube-ACL Interface Specification, sections 4.6 and 4.7). Each
+test plants the upset by hierarchical reference a few frames before the
+scrub reaches the word, and times the write from the scrub's position, read
+from the scrub ports that the bound checkers watch. Rules are written by
+INSERT and DELETE through the rings on two IPv4 banks with four other
+rules, each on a protocol of its own, while a key is offered in every cycle
+and every result is compared with the model's table through the update
+scoreboard (section 1.5). Direct access runs with the engine paused.
+
+The write is timed as follows. An INSERT of a single-entry rule is posted
+once to find the row and action word that it takes and the lead from the
+CMD_PROD write to its overlap search, shadow write or action write, and the
+rule is deleted again. Each attempt then plants the upset, posts the INSERT
+of the same rule at the lead before the scrub is due at the word, and
+requires the race to be counted by the checker. A missed attempt deletes
+the rule, keeps the shortest lead seen, and is repeated up to 12 times
+(plusarg ATTEMPTS), after which the test fails. Every race must be counted
+on the target word, after a scrub read of it that found the upset, with the
+write made by the expected port after that read and no write-back of the
+word after it.
+
+The tests are listed below.
+
+.. csv-table::
+   :header: Test, Checks
+   :widths: 16, 84
+
+   scrub_shadow_race, "(R7) The array scrubber reads the shadow word of its next row in the cycle before the slot that it requests for the row. The INSERT is posted so that its overlap search takes that slot, and its shadow write of the row, made before the grant of its row write, lands before the scrubber's write-back. ``races_shadow_corrected`` of dnb_scrub_race_chk must count it. With the engine paused, READ_SHADOW and READ_ROW of the row must then give the entry that the testbench builds for the rule under the model's version, clean and VALID."
+   shadow_store_race, "(R7) A direct WRITE of a FREE row of an unbound bank is started so that its shadow write comes one cycle after the shadow store scrub's read of the word. READ_SHADOW and READ_ROW must give the staged row. Host READ_SHADOW commands, each of which takes the cycle of the scrub's next read, then move the scrub to phase 5 of the frame, counted from the grant cycle, so that the engine's shadow write of an INSERT, made in phase 7, comes two cycles after the read. The shadow word and row must then hold the rule's entry as in scrub_shadow_race. ``races`` of the shadow store's dnb_sram_scrub_chk must count both."
+   action_store_race, "(R7) The action store grants its port once a frame in the maintenance bubble. An ACTION_CMD write of an unused word is started as soon as the scrub read of the word is seen, so that it takes the next bubble, which the write-back would have taken. The INSERT's action write at the rule's new version is posted to take the bubble after the scrub read of that word. ``races`` of the action store's dnb_sram_scrub_chk must count both, and ACTION_CMD reads must give the written word and the rule's action, clean."
+
+The races seen by ``make test-one TEST=NAME`` for each test are listed below,
+with the attempt in which each race was counted.
+
+.. csv-table::
+   :header: Test, Seed, Race, Attempt, Counted
+
+   scrub_shadow_race, 1, "INSERT against the array scrubber", 1, 1
+   scrub_shadow_race, 2, "INSERT against the array scrubber", 1, 1
+   shadow_store_race, 1, "Direct WRITE, then INSERT, against the shadow store scrub", "1, 2", 2
+   shadow_store_race, 2, "Direct WRITE, then INSERT, against the shadow store scrub", "1, 2", 2
+   action_store_race, 1, "ACTION_CMD write, then INSERT, against the action store scrub", "1, 1", 2
+   action_store_race, 2, "ACTION_CMD write, then INSERT, against the action store scrub", "1, 2", 2
+
+Both seeds draw the same row (4) and the same leads, because the rule set is
+placed the same way, so the second seed adds other upset bits and rule IDs
+but no other timing. In every race of scrub_shadow_race the engine's write
+came before the scrubber had decided, so ``races_shadow``, which counts an
+engine write made while the write-back is already requested, stayed at zero.
+The race of a direct WRITE with the array scrubber's write-back, and of a
+MODIFY's action write with the action store scrub, is not run.
+
+2.5 Placement guarantees
+------------------------
+
+These tests build the cases of the guarantees of the Danube-ACL Rule
+Management Specification, section 3.2, through the rings while a key is
+offered in every cycle, and compare every command with the placement model
+(section 1.7). Each test builds its case whatever the seed and fails with a
+message when it finds nothing to check.
+
+A test that needs the window of an entry takes it from the placement model's
+rows. A position counts as overlapping when the rule that it holds has any
+entry that overlaps the new entry. This can only narrow a window, so a
+window that holds at least E free positions, E being the rule's entry count,
+is certain to leave one free for each entry of the rule.
+
+.. csv-table::
+   :header: Test, Checks
+   :widths: 16, 84
+
+   place_window, "Two rules on the same keys with a spacer rule between them in precedence, which is deleted again to leave a free position between them, and then a rule on the same keys whose precedence lies between them, which must be placed with MOVES 0. Then 80 random IPv4 rules of up to eight entries into two banks. Every insert whose entries' windows each hold at least E free positions must complete OK with MOVES 0, in the block and in the placement model, and its rows must be where the model puts them. At least a quarter of the inserts and two windows between overlapping entries must be found."
+   place_no_overlap, "Bank 2 as the IPv4 profile is filled with random rules and then single-entry rules until exactly four positions are free, and a 4-entry rule that overlaps no rule of the profile must complete OK with MOVES 0, in the block and in the placement model, and fill the profile. Banks 0 and 1 as an IPv6 pair are filled in the same way to one free pair, which an IPv6 rule that overlaps nothing must take."
+   place_fill, "Random IPv4 rules of up to 30 entries whose expansions add up to the profile's size, sorted by precedence, are inserted in precedence order and in reverse order into an empty profile of one bank and of eight banks, the block being reset between the four runs. Each sequence is first played into the placement model alone, which must place every rule. On the block every insert must complete OK, and one more rule must then be refused with TABLE_FULL. The first refusal must be that TABLE_FULL."
 
 3 Cover Points
 ==============
@@ -420,6 +560,7 @@ The cover points of this release's own features are listed below.
    "A command whose MOVE operations are seen on ms_ta_op (moves_probed)", move_limit
    "Each MALFORMED reason of the command checks", cmd_checks
    "Each MALFORMED reason of the REENCODE checks", reencode_malformed
+   "A REENCODE list changed between its two reads (c_list_changed)", reencode_list_changed
    "A completion written into a wrapped ring with the phase tag toggled", ring_wrap
    "RING_STATUS.CPL_WAIT set by an unconsumed completion ring", ring_wrap
    "An error response on a fetch and on a completion write", ring_errors
@@ -829,6 +970,7 @@ The survivors are listed below.
    M27, "Proved at the ports of dnb_ms_sched at 2 banks of 4 rows (abc pdr): every output and register equal, and the source row equal in every MOVE. The premises that the host unit drives a zero source row and issues only NOP, WRITE and READ, and that the array, the scrubber's mirror and its row check read the source row only in a MOVE, are read from the RTL and not proved. The top has no size parameters, and a miter of the whole block at full size is out of reach"
    M35, "Proved equal at the ports of dnb_hc_counters by its miter (abc pdr)"
    M44, "Proved equal at the ports of dnb_hu_regs by its miter (abc pdr)"
+   M81, "Proved at the ports of dnb_rs_place by its miter (smtbmc k-induction at depth 2): every output and register equal, slot_index from the end of the first buffer read on. The compare of the two list CRCs is cut into an input that the miter drives alike in both copies. That they are alike, because both copies have the same CRC logic fed by registers that the invariant matches, is read from the RTL and not proved"
 
 No mutant is waived.
 

@@ -16,8 +16,10 @@
 `include "dnb_tests_broadcast.svh"
 `include "dnb_tests_reencode.svh"
 `include "dnb_tests_reencode_err.svh"
+`include "dnb_tests_place.svh"
 `include "dnb_tests_scrub2.svh"
 `include "dnb_tests_netlist.svh"
+`include "dnb_tests_races.svh"
 `include "dnb_tests_cover.svh"
 
 // Test groups
@@ -39,8 +41,10 @@
 `define DNB_TESTS_BROADCAST
 `define DNB_TESTS_REENCODE
 `define DNB_TESTS_REENCODE_ERR
+`define DNB_TESTS_PLACE
 `define DNB_TESTS_SCRUB2
 `define DNB_TESTS_NETLIST
+`define DNB_TESTS_RACES
 `define DNB_TESTS_COVER
 `endif
 
@@ -121,6 +125,13 @@ task automatic run_test(string name, output bit found);
     "reencode_uncorrectable": test_reencode_uncorrectable();
     "reencode_reset":         test_reencode_reset();
     "reencode_exclusion":     test_reencode_exclusion();
+    "reencode_list_changed":  test_reencode_list_changed();
+    "reencode_check_order":   test_reencode_check_order();
+`endif
+`ifdef DNB_TESTS_PLACE
+    "place_window":           test_place_window();
+    "place_no_overlap":       test_place_no_overlap();
+    "place_fill":             test_place_fill();
 `endif
 `ifdef DNB_TESTS_SCRUB2
     "scrub_races":            test_scrub_races();
@@ -132,6 +143,11 @@ task automatic run_test(string name, output bit found);
 `ifdef DNB_TESTS_NETLIST
     "reset_known":            test_reset_known();
     "gate_ipv4":              test_gate_ipv4();
+`endif
+`ifdef DNB_TESTS_RACES
+    "scrub_shadow_race":      test_scrub_shadow_race();
+    "shadow_store_race":      test_shadow_store_race();
+    "action_store_race":      test_action_store_race();
 `endif
 `ifdef DNB_TESTS_COVER
     "cover_reset_wait":       test_cover_reset_wait();

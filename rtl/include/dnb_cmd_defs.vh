@@ -76,6 +76,7 @@ localparam [7:0] DNB_CR_TABLE_ORDER   = 8'd12;
 localparam [7:0] DNB_CR_LIST_UNKNOWN  = 8'd13;
 localparam [7:0] DNB_CR_LIST_REPEAT   = 8'd14;
 localparam [7:0] DNB_CR_LIST_MISSING  = 8'd15;
+localparam [7:0] DNB_CR_LIST_CHANGED  = 8'd16;  // re-encode list differs between its two reads
 
 // Completion record, bit positions in the 128-bit record
 localparam DNB_CPLF_TAG           = 0;      // 16 bits
@@ -110,6 +111,9 @@ localparam DNB_RTF_MODE           = 0;      // 2 bits
 localparam DNB_RTF_LAYER          = 2;
 localparam DNB_RTF_CODE           = 3;      // 7 bits
 localparam DNB_RTF_W              = 10;
+
+// Entries of a rule (pairs for IPv6), as counted by the engine
+localparam DNB_UE_COUNT_W         = 10;
 
 // Re-encode record: W0 holds OPCODE and TAG only, W3 to W15 are zero
 localparam DNB_CMDF_RE_BUF        = 64;     // W1[39:0], byte address
