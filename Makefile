@@ -173,6 +173,11 @@ COV_TIMEOUT    ?= 1800
 COV_RUNS       ?= dv/coverage/runs.txt
 VL_JOBS        ?= 2
 
+# Unit benches of the coverage target. unit/sc times its full-size array
+# pass, which had not ended after 25 minutes of processor time in the open
+# simulator, so it is left out. unit/ue is not built (dv/coverage/unit_builds.txt).
+COV_UNITS      ?= $(filter-out sc,$(UNIT_BENCHES))
+
 # The C++ of a build is compiled without optimization. At the default of -Os
 # the compiler had not finished a share after 17 minutes of CPU time, where a
 # whole share took 9 minutes at -O0.
@@ -181,7 +186,7 @@ COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM) $(VL_OPT)" VL_JOBS=$(VL_JOBS) 
                   COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_JOBS=$(COV_JOBS) COV_TIMEOUT=$(COV_TIMEOUT)
 
 coverage:
-	@$(COV_ENV) COV_RUNS="$(COV_RUNS)" scripts/coverage/run.py $(COV_BUILD)
+	@$(COV_ENV) COV_RUNS="$(COV_RUNS)" COV_UNITS="$(COV_UNITS)" scripts/coverage/run.py $(COV_BUILD)
 
 test-vl:
 	@$(COV_ENV) COV_RUNS= COV_CHECK=0 COV_UNITS=none COV_TESTS="$(TEST)" scripts/coverage/run.py $(BUILD)/vl
