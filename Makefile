@@ -175,8 +175,10 @@ VL_JOBS        ?= 2
 
 # Unit benches of the coverage target. unit/sc times its full-size array
 # pass, which had not ended after 25 minutes of processor time in the open
-# simulator, so it is left out. unit/ue is not built (dv/coverage/unit_builds.txt).
-COV_UNITS      ?= $(filter-out sc,$(UNIT_BENCHES))
+# simulator, and unit/ue is not built (dv/coverage/unit_builds.txt). The
+# benches expand, pr, rulechk, secded and ta reached no line, branch or cover
+# point that the other runs missed, so they are left out to save their builds.
+COV_UNITS      ?= errq hc rebacking ring rs rtab srscrub uesvc
 
 # The C++ of a build is compiled without optimization. At the default of -Os
 # the compiler had not finished a share after 17 minutes of CPU time, where a
