@@ -160,11 +160,12 @@ test-one:
 # known issues of dv/tests/known_issues.txt are reported and not merged.
 # test-vl runs the same builds without the figures (TEST=NAME for one test).
 #
-# The runs are those of COV_RUNS, a file of test names and seeds. The whole
-# suite takes several hours of processor time in the open simulator, so the
-# default, dv/coverage/runs.txt, holds one seed of each test that the figures
-# need (doc/verification.rst, section 5.4). COV_RUNS= (empty) runs every run
-# of tests.list but those that need a random start state.
+# The runs are those of COV_RUNS, a file of test names and seeds. A run takes
+# up to 330 s of processor time in the open simulator, too long for the whole
+# suite in CI, so the default, dv/coverage/runs.txt, holds one seed of each
+# test that the figures and the cover points need (doc/verification.rst,
+# section 5.4). COV_RUNS= (empty) runs every run of tests.list but those that
+# need a random start state.
 COV_BUILD      := $(BUILD)/coverage
 COV_BUILDS     ?= 4
 COV_BUILD_JOBS ?= $(COV_BUILDS)
