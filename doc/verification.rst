@@ -733,9 +733,9 @@ the top level.
    c_flip_pipeline_full, "flip_traffic, reencode_exclusion, reencode_reset, review_r3"
    c_write_held_in_sweep, sweep_access
    c_key_after_init, "reencode_reset, reset_mid, sweep_access"
-   c_reset_while_waiting, "Not measured yet. The first version of cover_reset_wait, which reset two cycles into the access, missed it"
+   c_reset_while_waiting, "cover_reset_wait, seed 1, after the merge of the rank placement (below). The first version of the test, which reset two cycles into the access, missed it"
    c_win_bank0 to c_win_bank7, "Each by four runs or more. table_full hits every bank but bank 5, which bank_order, formats, rand_ipv4 and range_coded hit"
-   c_win_pair0, "cover_pair0, seeds 1 and 2, run by ``make test-vl``"
+   c_win_pair0, "cover_pair0, seeds 1 and 2, run by ``make test-vl`` on the tree before the merge"
    c_win_pair1 to c_win_pair3, "bank_order and formats (pair 1), cmd_checks and five others (pair 2), range_coded (pair 3)"
    c_direct_write_in_flight, direct
    c_action_double_error, "errq, upsets"
@@ -764,7 +764,19 @@ the main simulator.
 
    ring_errors seed 1, "Fails at 65 us: the command posted while the ring is halted ends in NO_SLOT, which the comparison with the placement model accepts, and the test itself requires OK. The open simulator draws other random rules than the main simulator on the same seed, and the test does not allow a designed NO_SLOT refusal there. Seed 2 passes and is the run that the coverage target takes"
 
-
+After the merge of the rank placement, ``make coverage`` (``BUILD=build/post
+COV_JOBS=3 VL_JOBS=1 COV_BUILD_JOBS=3 COV_ORDER=breadth``) was started on
+the selection of ``dv/coverage/runs.txt`` as it stood then, without
+reencode_list_changed, and with every unit bench but unit/sc and unit/ue.
+The four top-level shares built in 7 to 11 minutes each. The build of
+unit/ta was stopped to free its core for the runs. When this was written 8
+of the 25 top-level runs had passed (bank_order, cover_reset_wait, direct,
+flip_traffic, regs, reset_mid, sweep_access and upsets), none had failed,
+and no unit bench had run. Their merged data reaches 2,320 of 3,838 lines
+(60.4%) and 824 of 1,324 branches (62.2%) of the merged ``rtl/``, which is
+not the figure of the target. cover_reset_wait hit c_reset_while_waiting
+there. c_list_changed, added to the test plan by the merge, has not been
+measured.
 
 
 5.5 Continuous integration
