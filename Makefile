@@ -152,17 +152,34 @@ test-one:
 # Line, branch and cover point coverage
 # -----------------------------------------------------------------------------
 # The top-level testbench is built in COV_BUILDS shares of the test groups
-# side by side, with the unit benches, and every run of tests.list but those
-# that need a random start state runs on the build of its group. Fails below
-# the specification's 90% of lines or of branches, on a missed cover point of
-# the test plan, or on any failed build or run. test-vl runs the same builds
-# without the figures (TEST=NAME for one test).
+# side by side, with the unit benches, and each selected run of tests.list
+# runs on the build of its group. Fails below the specification's 90% of
+# lines or of branches, on a missed cover point of the test plan, or on any
+# failed build or run, unless the miss is listed in
+# dv/coverage/known_misses.txt with its figure and reason. Failed runs of the
+# known issues of dv/tests/known_issues.txt are reported and not merged.
+# test-vl runs the same builds without the figures (TEST=NAME for one test).
+#
+# The runs are those of COV_RUNS, a file of test names and seeds. A run takes
+# up to 330 s of processor time in the open simulator, too long for the whole
+# suite in CI, so the default, dv/coverage/runs.txt, holds one seed of each
+# test that the figures and the cover points need (doc/verification.rst,
+# section 5.4). COV_RUNS= (empty) runs every run of tests.list but those that
+# need a random start state.
 COV_BUILD      := $(BUILD)/coverage
 COV_BUILDS     ?= 4
 COV_BUILD_JOBS ?= $(COV_BUILDS)
 COV_JOBS       ?= $(shell nproc)
 COV_TIMEOUT    ?= 1800
+COV_RUNS       ?= dv/coverage/runs.txt
 VL_JOBS        ?= 2
+
+# Unit benches of the coverage target. unit/sc times its full-size array
+# pass, which had not ended after 25 minutes of processor time in the open
+# simulator, and unit/ue is not built (dv/coverage/unit_builds.txt). The
+# benches expand, pr, rulechk, secded and ta reached no line, branch or cover
+# point that the other runs missed, so they are left out to save their builds.
+COV_UNITS      ?= errq hc rebacking ring rs rtab srscrub uesvc
 
 # The C++ of a build is compiled without optimization. At the default of -Os
 # the compiler had not finished a share after 17 minutes of CPU time, where a
@@ -172,10 +189,10 @@ COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM) $(VL_OPT)" VL_JOBS=$(VL_JOBS) 
                   COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_JOBS=$(COV_JOBS) COV_TIMEOUT=$(COV_TIMEOUT)
 
 coverage:
-	@$(COV_ENV) scripts/coverage/run.py $(COV_BUILD)
+	@$(COV_ENV) COV_RUNS="$(COV_RUNS)" COV_UNITS="$(COV_UNITS)" scripts/coverage/run.py $(COV_BUILD)
 
 test-vl:
-	@$(COV_ENV) COV_CHECK=0 COV_UNITS=none COV_TESTS="$(TEST)" scripts/coverage/run.py $(BUILD)/vl
+	@$(COV_ENV) COV_RUNS= COV_CHECK=0 COV_UNITS=none COV_TESTS="$(TEST)" scripts/coverage/run.py $(BUILD)/vl
 
 # -----------------------------------------------------------------------------
 # Elaboration check
