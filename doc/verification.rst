@@ -994,10 +994,10 @@ The limits of the proofs are listed below.
   in the top-level tests. After a COMMIT or SWAP no row of its tag outside
   error is left PENDING, and after one held by ``ta_err_any`` in its slot
   no row of the tag has gone VALID.
-
+* The completion bound is checked in simulation only.
 
 7 Gate-Level Runs and Layout
-=====================
+============================
 
 7.1 Reduced size
 ----------------
@@ -1051,8 +1051,6 @@ measured it.
    make pnr-layout, "Not passed. With the flow's default global routing arguments, global routing failed with 4,785 gcell edges over capacity (GRT-0116), on 3.4% of the die and up to 288% of capacity next to the code table backing macro and along the port rows. After clock tree synthesis, with placement parasitics, the worst slacks were +0.313 ns setup and +0.370 ns hold at the slow corner and +1.971 ns setup and +0.200 ns hold at the fast corner, with 7,973 hold buffers. Resumed with congestion allowed, global routing finished, but its closing timing shows -5.36 ns setup at the slow corner (u_rs.record[1] to u_re.re_phase), -1.67 ns hold at the fast corner (u_re.u_backing.bk_fix_data[17] to u_re.re_code_table[152][17]) and -1.04 ns reset removal at the fast corner. Detailed routing still had 13,606 violations in its fifth iteration after 16 minutes, and was stopped."
    make lec, "The synthesized netlist of the reduced size (``LEC_NETLIST=build/pnr/synth/dnb_acl_top.v``) was proved equal to the RTL in 1,356 s of wall time and 867 s of CPU time, with a peak of 3.0 GB, after the job's first start had left its stage ladder out for lack of time or memory. The proof compared 291 outputs and 4,094 macro pins, with 66,115 netlist registers against 67,394 register bits of the RTL, in mode replace with golden_x dont_care, which the reads past the end of the code table check require. The routed netlist has not been checked."
 
-=======
-* The completion bound is checked in simulation only.
 
 8 Mutants
 =========
