@@ -20,6 +20,7 @@
 `include "dnb_tests_scrub2.svh"
 `include "dnb_tests_netlist.svh"
 `include "dnb_tests_races.svh"
+`include "dnb_tests_cover.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -44,6 +45,7 @@
 `define DNB_TESTS_SCRUB2
 `define DNB_TESTS_NETLIST
 `define DNB_TESTS_RACES
+`define DNB_TESTS_COVER
 `endif
 
 // Dispatch
@@ -146,6 +148,10 @@ task automatic run_test(string name, output bit found);
     "scrub_shadow_race":      test_scrub_shadow_race();
     "shadow_store_race":      test_shadow_store_race();
     "action_store_race":      test_action_store_race();
+`endif
+`ifdef DNB_TESTS_COVER
+    "cover_reset_wait":       test_cover_reset_wait();
+    "cover_pair0":            test_cover_pair0();
 `endif
     default:        found = 1'b0;
   endcase
