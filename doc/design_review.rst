@@ -153,10 +153,10 @@ kept out of the project.
    :header: No., Severity, Failing case, Fix, Covered by
    :widths: 5, 8, 32, 32, 23
 
-   R15, Medium, "X overlaps only p at position 4, which precedes it, and f at position 5, which follows it. q at position 3 overlaps p and g at position 6 overlaps f, and neither q nor g overlaps X. p cannot pass q, f cannot pass g, and q and g may not move because X does not overlap them. The insert is refused while the profile has free positions.", "Rank placement with spread free rows and deeper two-way chains, refusal a designed outcome, every command compared with a placement model.", No test yet
-   R16, High, "An upset in a row of rule Y turns a cared bit into a don't-care bit, so the overlap search of an entry of X reports the row as overlapping, together with the row error. If OV took the row, the scrubber would repair it and a later chain could move it, although X does not overlap Y. The command would then move more entries than X overlaps.", "OV takes rows only from an overlap search that reported no row in error, and such a search is repeated after the repair. Section 3.2, rule 8 states this.", No test yet
+   R15, Medium, "X overlaps only p at position 4, which precedes it, and f at position 5, which follows it. q at position 3 overlaps p and g at position 6 overlaps f, and neither q nor g overlaps X. p cannot pass q, f cannot pass g, and q and g may not move because X does not overlap them. The insert is refused while the profile has free positions.", "Rank placement with spread free rows and deeper two-way chains, refusal a designed outcome, every command compared with a placement model.", "traffic_target, rules_random, move_limit and move_chain_bank compare the status, MOVES and rows of every command with the placement model, so a NO_SLOT passes only where the rules give it. make place-model checks the minimal case in the model."
+   R16, High, "An upset in a row of rule Y turns a cared bit into a don't-care bit, so the overlap search of an entry of X reports the row as overlapping, together with the row error. If OV took the row, the scrubber would repair it and a later chain could move it, although X does not overlap Y. The command would then move more entries than X overlaps.", "OV takes rows only from an overlap search that reported no row in error, and such a search is repeated after the repair. Section 3.2, rule 8 states this.", "No test yet. unit/ue repeats a search that meets a row in error, but no test checks that the row stays out of OV."
    R17, Medium, "During a MODIFY of rule 7 a row of its old version is poisoned and stays VALID, because no broadcast changes it. If the search of a new entry of rule 7 took the row, the row could be lo of an empty window. A poisoned row may not move, so the MODIFY would end with NO_SLOT on a row of the version that it replaces.", "Rows of the rule's own ID that are not FREE, poisoned rows included, are left out of the search, of P and F, of OV and of the rank. Section 3.2, step 1 states this for every own row that is not FREE. The step should name poisoned rows.", No test yet
-   R18, High, "A profile has 16 positions. f is inserted first and placed at 8. a1, a2 and a3, each of higher precedence than the one before and none overlapping another rule, follow at 4, 7 and 10. X, between a3 and f in precedence, overlaps only a3 and f, so hi is 10 and lo is 8. SCALE is 209,715 and dd and du are both 1, so the down chain runs with inner limit 10. f overlaps no other entry and has rank 3, so it moves to its rank position 11. Step 2 then gives hi 10 and lo 11, and step 3 finds no free position, a case that the rules do not cover. The up chain fails in the same way, because a3 moves to 6 and position 7 holds a2. X fits if f moves to 12. One chain also cannot help when two entries of F lie before hi.", "When hi lies after lo, the inner limit of a down chain is the first free position after hi and that of an up chain the last free position before lo, and the chain does not start when that position does not exist. The chain then leaves that position free for the entry. When the window still holds no free position after a chain, step 4 is applied again to the new hi and lo.", No test yet
-   R19, High, "Section 3.2 defines OV as the rows that any overlap search of the command reported, which includes the searches of candidates in step 5. Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, g at 6 overlaps f but not X, and positions 7 to 15 are free. The search of f puts g into OV, so g may move. The chain pushes f, moves g to 13 and f to 6, and X takes 5. The INSERT moves two entries while X overlaps one, and g does not overlap X at all.", "OV holds only the rows that the searches of the rule's own entries (step 1) reported. The search of a candidate adds no row to OV.", No test yet
+   R18, High, "A profile has 16 positions. f is inserted first and placed at 8. a1, a2 and a3, each of higher precedence than the one before and none overlapping another rule, follow at 4, 7 and 10. X, between a3 and f in precedence, overlaps only a3 and f, so hi is 10 and lo is 8. SCALE is 209,715 and dd and du are both 1, so the down chain runs with inner limit 10. f overlaps no other entry and has rank 3, so it moves to its rank position 11. Step 2 then gives hi 10 and lo 11, and step 3 finds no free position, a case that the rules do not cover. The up chain fails in the same way, because a3 moves to 6 and position 7 holds a2. X fits if f moves to 12. One chain also cannot help when two entries of F lie before hi.", "When hi lies after lo, the inner limit of a down chain is the first free position after hi and that of an up chain the last free position before lo, and the chain does not start when that position does not exist. The chain then leaves that position free for the entry. When the window still holds no free position after a chain, step 4 is applied again to the new hi and lo.", "make place-model checks the case in the placement model. traffic_target, rules_random and move_limit compare every command with the model, crossed windows included, but how many crossed windows the block met is not counted."
+   R19, High, "Section 3.2 defines OV as the rows that any overlap search of the command reported, which includes the searches of candidates in step 5. Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, g at 6 overlaps f but not X, and positions 7 to 15 are free. The search of f puts g into OV, so g may move. The chain pushes f, moves g to 13 and f to 6, and X takes 5. The INSERT moves two entries while X overlaps one, and g does not overlap X at all.", "OV holds only the rows that the searches of the rule's own entries (step 1) reported. The search of a candidate adds no row to OV.", "move_limit requires the MOVE operations of every command to stay within the entries that its rule overlaps, and the comparison with the placement model checks which entries move. dnb_ue_place_chk asserts in every test that no row's entry moves twice in one command."
    R20, Medium, "Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, and positions 6 to 15 are free. The search of X reports no row in error, and an upset then lands in the row of f before step 4 decides. f has a parity error and may not be moved, no up chain exists because hi is missing, and the INSERT ends with NO_SLOT. The scrubber would have repaired f within about two slots, after which f moves to 6 and X takes 5. A stacked candidate in the same state is waited for under rule 8.", "No change. The refusal leaves no partial state and the host can repeat the command once the row is repaired. The upset must land in the few cycles between the entry's search and its decision, in the row of the chain's first candidate. Waiting would add a repeat of the search at every decision that meets a row in error. The case is listed in the README's known issues.", No test yet
-   R21, Medium, "Rules that all overlap one another are inserted in precedence order into an empty profile of 1,024 positions. Each must follow every earlier entry and takes the free position nearest its rank position (512, 768, 853, 896, 921 and onwards), so the entries crowd the end of the profile. Inserts 46 to 49 move 27, 29, 32 and 32 entries. The 50th ends with NO_SLOT with 975 positions free, because positions 989 to 1,023 hold 35 entries in a row and a chain of 32 candidates up from position 1,023 finds no free position. In reverse order the 49th insert is refused in the same way at the start of the profile. The first refusal is NO_SLOT and not TABLE_FULL, although every entry overlaps the new rule and may move.", "An entry that precedes or follows every entry of the other rules is packed next to them (after the last preceding entry, or before the first following one), and an entry with no other rule in the profile takes the first free position. Chain candidates move to the farthest free position of their window. The rank position is kept for every other entry. The policy was chosen with the placement model over loads in precedence order, reverse order and random order (Rule Management Specification, section 3.3). Reverse-order loads of multi-entry rules still end in NO_SLOT, which the README lists.", No test yet
+   R21, Medium, "Rules that all overlap one another are inserted in precedence order into an empty profile of 1,024 positions. Each must follow every earlier entry and takes the free position nearest its rank position (512, 768, 853, 896, 921 and onwards), so the entries crowd the end of the profile. Inserts 46 to 49 move 27, 29, 32 and 32 entries. The 50th ends with NO_SLOT with 975 positions free, because positions 989 to 1,023 hold 35 entries in a row and a chain of 32 candidates up from position 1,023 finds no free position. In reverse order the 49th insert is refused in the same way at the start of the profile. The first refusal is NO_SLOT and not TABLE_FULL, although every entry overlaps the new rule and may move.", "An entry that precedes or follows every entry of the other rules is packed next to them (after the last preceding entry, or before the first following one), and an entry with no other rule in the profile takes the first free position. Chain candidates move to the farthest free position of their window. The rank position is kept for every other entry. The policy was chosen with the placement model over loads in precedence order, reverse order and random order (Rule Management Specification, section 3.3). Reverse-order loads of multi-entry rules still end in NO_SLOT, which the README lists.", "place_fill loads rules in precedence order and in reverse order into one bank and eight banks. It is listed as a known issue, because reverse order still ends in NO_SLOT, as the model gives."
