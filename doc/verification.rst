@@ -974,7 +974,7 @@ SymbiYosys reports, on one core of a machine shared with other work.
 
    "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order, "Bounded, depth 98, from any legal table", "Not proved. Cycles 0 to 32 passed, and cycle 33 was not decided when the run was stopped after 10 minutes. Not in make formal"
    "Rule counts, ownership, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count, "Bounded, depth 98, from any legal table", "Not proved. Cycles 0 to 22 passed, and cycle 23 was not decided when the run was stopped after 10 minutes. Not in make formal"
-   "Two commands that complete OK after moves end within the depth (c_two_moved)", place_reach, "Cover, depth 98, from any legal table", "Not run on rank placement. Before it, reached in cycle 64 in 669 s with yices, and bitwuzla had reached cycle 52 in 520 s. Not in make formal"
+   "Two commands that complete OK after moves end within the depth (c_two_moved)", place_reach, "Cover, depth 98, from any legal table", "Not reached in cycles 0 to 90 when the run was stopped after 40 minutes, which agrees with the depth of section 6.5. Before rank placement, reached in cycle 64 in 669 s with yices, and bitwuzla had reached cycle 52 in 520 s. Not in make formal"
    "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 383 s, and the run was stopped in cycle 15. Not in make formal"
    "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 370 s, and the run was stopped in cycle 15. Not in make formal"
    "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 96 s"
@@ -1004,8 +1004,9 @@ hand-off on each of seeds 1 to 5. With the first command taken in cycle 2,
 two such commands end in cycles 49 and 97, and the table is settled in
 cycle 98, which is the depth of the tasks. Before rank placement the cover
 task place_reach found the same run from any legal table at 64 cycles,
-which matched the simulation's 30 cycles a command. The cover has not been
-run to depth 98 on rank placement.
+which matched the simulation's 30 cycles a command. On rank placement the
+cover found no such run in cycles 0 to 90 before it was stopped after 40
+minutes, which agrees with the depth of 98 but does not confirm it.
 
 In the engine harness the sweep ends about 10 cycles after reset, and in
 simulation the shortest command that moved an entry took 64 cycles from its
