@@ -792,27 +792,25 @@ measured.
 --------------------------
 
 CI runs ``.ci/run``, which installs the Debian packages it uses, checks that
-every tool is on PATH and starts the steps side by side: ``make test`` and
-``make coverage`` with half of the cores each, ``make lint``, ``make elab``
-and ``make formal``. ``make mutants`` starts with half of the cores once
-``make test`` has ended. Each step's log is printed when it ends, with its
-wall time and the CPU time of its processes. The run closes with the wall
-time, the core count, the CPU time of all steps, an estimate for two cores of
-half that CPU time, the last line of the coverage report with any listed
-miss, and the closing line of the top-level suite. It exits non-zero if any
-step failed.
+every tool is on PATH and starts the steps side by side: ``make test`` with
+half of the cores, ``make lint``, ``make elab`` and ``make formal``.
+``make mutants`` starts with half of the cores once ``make test`` has ended.
+Each step's log is printed when it ends, with its wall time and the CPU time
+of its processes. The run closes with the wall time, the core count, the CPU
+time of all steps, an estimate for two cores of half that CPU time and the
+closing line of the top-level suite. It exits non-zero if any step failed.
 
-The coverage step has not been run in ``.ci/run``, which is never run on
-this machine. Its parts were timed with three cores on a machine shared
-with other work. A top-level share built in 7 to 11 minutes (about 10
-minutes of processor time, of which the front end takes about 2.5), a unit
-bench in 1 to 3 minutes, and the 25 top-level runs of
-``dv/coverage/runs.txt`` and the eight unit benches of ``COV_UNITS`` took
-about 2,900 s of processor time before the merge of the rank placement. The
-step therefore needs about 6,100 s of processor time, about 25 minutes with
-the four cores that it has on 8, beside the tests. On 2 cores it has one
-core and needs about 100 minutes alone, so CI on 2 cores will exceed its
-120 minutes together with the tests and the mutants.
+``make coverage`` is not run in CI. It was run once in ``.ci/run`` beside
+the tests, with half of the cores, and the compiler of one of its four
+top-level builds was killed for lack of memory, so the step failed with no
+figures. Its parts were timed with three cores on a machine shared with
+other work. A top-level share built in 7 to 11 minutes (about 10 minutes of
+processor time, of which the front end takes about 2.5), a unit bench in 1
+to 3 minutes, and the 25 top-level runs of ``dv/coverage/runs.txt`` and the
+eight unit benches of ``COV_UNITS`` took about 2,900 s of processor time
+before the merge of the rank placement. The step therefore needs about
+6,100 s of processor time, and on 2 cores CI would exceed its 120 minutes
+with it.
 
 6 Formal Proofs
 ===============
