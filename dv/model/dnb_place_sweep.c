@@ -1176,23 +1176,30 @@ static int reencode_apply(const plan_t *plan, reencode_t *result)
     return CMD_OK;
 }
 
-static void reencode_run(int seed, int rounds, int rules, reencode_t *result)
+/* Seed, profiles of the re-encode loads and the active code tables */
+static void reencode_start(uint64_t seed, int ranges[2][24][2])
 {
     static const int binding[8] = {1, 1, 1, 1, 2, 2, 3, 3};
-    static int ranges[2][24][2];
-    static plan_t plan;
     int f;
     int n;
-    int round;
 
-    random_seed((uint64_t)seed + 100000);
+    random_seed(seed);
     pools_draw();
     table_setup(8, 128, binding);
     phase = 0;
-
     for (f = 0; f < 2; f++)
         for (n = 0; n < 24; n++) random_range(&ranges[f][n][0], &ranges[f][n][1]);
     for (f = 0; f < 2; f++) tables_layer(f, ranges[f], 24, &active_tables);
+}
+
+static void reencode_run(int seed, int rounds, int rules, reencode_t *result)
+{
+    static int ranges[2][24][2];
+    static plan_t plan;
+    int n;
+    int round;
+
+    reencode_start((uint64_t)seed + 100000, ranges);
 
     for (n = 0; n < rules; n++) {
         rule_t r = reencode_rule(n % 3, free_rule_id(), 8, 45);
@@ -1290,20 +1297,11 @@ static void dense_plan(plan_t *plan)
 
 static void dense_run(int seed, int rounds, reencode_t *result)
 {
-    static const int binding[8] = {1, 1, 1, 1, 2, 2, 3, 3};
     static int ranges[2][24][2];
     static plan_t plan;
-    int f;
-    int n;
     int round;
 
-    random_seed((uint64_t)seed + 400000);
-    pools_draw();
-    table_setup(8, 128, binding);
-    phase = 0;
-    for (f = 0; f < 2; f++)
-        for (n = 0; n < 24; n++) random_range(&ranges[f][n][0], &ranges[f][n][1]);
-    for (f = 0; f < 2; f++) tables_layer(f, ranges[f], 24, &active_tables);
+    reencode_start((uint64_t)seed + 400000, ranges);
 
     dense_fill(DENSE_PERCENT, result);
     table_check("dense inserts");
