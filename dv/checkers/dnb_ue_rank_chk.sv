@@ -14,6 +14,8 @@ module dnb_ue_rank_chk #(
     input logic                          busy_q,
     input logic                          ready_q,
     input logic                          target_load_i,
+    input logic [  $clog2(BANKS*ROWS):0] rank_q,
+    input logic [$clog2(BANKS*ROWS)+16:0] quotient_q,
     input logic [$clog2(BANKS*ROWS)-1:0] target_pos,
     input logic [2*$clog2(BANKS*ROWS)+1:0] product_q,
     input logic                          entry_mode_i,
@@ -57,6 +59,17 @@ module dnb_ue_rank_chk #(
   a_target_loaded_ready :
   assert property (@(posedge clk) disable iff (!rst_n) target_load_i && !ready_q |=> $stable(product_q))
   else $error("rank position taken before the scale was ready");
+
+  // The product is formed here by a plain multiply, apart from the unit's
+  // digit selection, and compared bit for bit.
+  logic [2*$clog2(BANKS*ROWS)+18:0] whole_product;
+  assign whole_product = {rank_q, 1'b1} * quotient_q;
+
+  a_target_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) target_load_i && ready_q |=>
+      product_q == $past(whole_product[2*$clog2(BANKS*ROWS)+18:17]))
+  else $error("rank product %0d where (2r + 1) x SCALE / 2^17 gives %0d", product_q,
+              $past(whole_product[2*$clog2(BANKS*ROWS)+18:17]));
 
   a_target_in_profile :
   assert property (@(posedge clk) disable iff (!rst_n) $past(target_load_i && ready_q) |->
@@ -156,6 +169,8 @@ bind dnb_ue_rank dnb_ue_rank_chk #(
     .busy_q       (busy_q),
     .ready_q      (ready_q),
     .target_load_i(target_load_i),
+    .rank_q       (rank_q),
+    .quotient_q   (quotient_q),
     .target_pos   (target_pos),
     .product_q    (product_q),
     .entry_mode_i (entry_mode_i),

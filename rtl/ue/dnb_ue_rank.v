@@ -217,6 +217,7 @@ module dnb_ue_rank #(
   // cycle from the top
   reg [QUOT_W-1:0] dividend_q;
   reg [QUOT_W-1:0] quotient_q;
+  reg [QUOT_W+1:0] triple_q;
   reg [DEN_W-1:0] divisor_q;
   reg [DEN_W-2:0] remainder_q;
   reg [STEP_W-1:0] step_q;
@@ -234,6 +235,7 @@ module dnb_ue_rank #(
     if (!rst_n) begin
       dividend_q  <= {QUOT_W{1'b0}};
       quotient_q  <= {QUOT_W{1'b0}};
+      triple_q    <= {(QUOT_W + 2) {1'b0}};
       divisor_q   <= {DEN_W{1'b0}};
       remainder_q <= {(DEN_W - 1) {1'b0}};
       step_q      <= {STEP_W{1'b0}};
@@ -244,6 +246,7 @@ module dnb_ue_rank #(
     end else if (start_q) begin
       dividend_q  <= {psize, 16'd0};
       quotient_q  <= {QUOT_W{1'b0}};
+      triple_q    <= {(QUOT_W + 2) {1'b0}};
       divisor_q   <= divisor_d;
       remainder_q <= {(DEN_W - 1) {1'b0}};
       step_q      <= {STEP_W{1'b0}};
@@ -252,6 +255,7 @@ module dnb_ue_rank #(
     end else if (busy_q) begin
       dividend_q  <= {dividend_q[QUOT_W-2:0], 1'b0};
       quotient_q  <= {quotient_q[QUOT_W-2:0], fits};
+      triple_q    <= {triple_q[QUOT_W:0], 1'b0} + {{QUOT_W{1'b0}}, fits, fits};
       remainder_q <= fits ? reduced : partial[DEN_W-2:0];
       step_q      <= step_q + 1'b1;
       if (step_q == STEPS - 1'b1) begin
@@ -266,12 +270,52 @@ module dnb_ue_rank #(
   // ===========================================================================
   // Rank position
   // ===========================================================================
-  // t = (2r + 1) x SCALE / 2^17, at most PSIZE - 1. The product is
-  // registered whole and limited and mapped to its row in the next cycle,
-  // because the multiply fills the cycle on its own.
+  // t = (2r + 1) x SCALE / 2^17, at most PSIZE - 1. The divider keeps
+  // 3 x SCALE beside the quotient, so each base-4 digit of 2r + 1 selects a
+  // multiple of SCALE without an adder. The six multiples are reduced by
+  // carry-save adders to two words and added once. A plain multiply took the
+  // whole cycle at the slow corner.
+  // Six digits hold 2r + 1 for up to 1,024 rows.
+  localparam DIGITS = 6;
+  localparam TERM_W = QUOT_W + 2;
+
   wire [PROD_W-1:0] odd_rank = {{(PROD_W - RANK_W - 1) {1'b0}}, rank_q, 1'b1};
-  wire [PROD_W-1:0] scale = {{(PROD_W - QUOT_W) {1'b0}}, quotient_q};
-  wire [PROD_W-1:0] product = odd_rank * scale;
+  wire [TERM_W-1:0] single = {2'b00, quotient_q};
+  wire [TERM_W-1:0] double = {1'b0, quotient_q, 1'b0};
+  reg [DIGITS*PROD_W-1:0] terms;
+  integer d;
+
+  // Multiple of SCALE by each digit, at its weight
+  always @(*) begin
+    terms = {(DIGITS * PROD_W) {1'b0}};
+    for (d = 0; d < DIGITS; d = d + 1) begin
+      case (odd_rank[2*d+:2])
+        2'd1:    terms[d*PROD_W+:PROD_W] = {{(PROD_W - TERM_W) {1'b0}}, single} << (2 * d);
+        2'd2:    terms[d*PROD_W+:PROD_W] = {{(PROD_W - TERM_W) {1'b0}}, double} << (2 * d);
+        2'd3:    terms[d*PROD_W+:PROD_W] = {{(PROD_W - TERM_W) {1'b0}}, triple_q} << (2 * d);
+        default: terms[d*PROD_W+:PROD_W] = {PROD_W{1'b0}};
+      endcase
+    end
+  end
+
+  // Carry-save reduction, six terms to two
+  wire [PROD_W-1:0] term0 = terms[0*PROD_W+:PROD_W];
+  wire [PROD_W-1:0] term1 = terms[1*PROD_W+:PROD_W];
+  wire [PROD_W-1:0] term2 = terms[2*PROD_W+:PROD_W];
+  wire [PROD_W-1:0] term3 = terms[3*PROD_W+:PROD_W];
+  wire [PROD_W-1:0] term4 = terms[4*PROD_W+:PROD_W];
+  wire [PROD_W-1:0] term5 = terms[5*PROD_W+:PROD_W];
+
+  wire [PROD_W-1:0] sum_a = term0 ^ term1 ^ term2;
+  wire [PROD_W-1:0] carry_a = ((term0 & term1) | (term0 & term2) | (term1 & term2)) << 1;
+  wire [PROD_W-1:0] sum_b = term3 ^ term4 ^ term5;
+  wire [PROD_W-1:0] carry_b = ((term3 & term4) | (term3 & term5) | (term4 & term5)) << 1;
+  wire [PROD_W-1:0] sum_c = sum_a ^ carry_a ^ sum_b;
+  wire [PROD_W-1:0] carry_c = ((sum_a & carry_a) | (sum_a & sum_b) | (carry_a & sum_b)) << 1;
+  wire [PROD_W-1:0] sum_d = sum_c ^ carry_c ^ carry_b;
+  wire [PROD_W-1:0] carry_d = ((sum_c & carry_c) | (sum_c & carry_b) | (carry_c & carry_b)) << 1;
+
+  wire [PROD_W-1:0] product = sum_d + carry_d;
   wire [16:0] product_fraction_unused = product[16:0];
   reg [PROD_W-18:0] product_q;
 
