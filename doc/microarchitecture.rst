@@ -649,7 +649,12 @@ The command's scale is divided once, after the free-row check. The engine
 pulses ``pl_scale_start`` with the expansion count E and the profile's free
 positions. They are registered with the profile, and a restoring divider
 then produces one quotient bit a cycle, so the scale is ready 28 cycles
-after the pulse. A first entry whose rank position is due before the scale
+after the pulse. Beside the quotient it keeps 3 x SCALE, shifted and added
+with each quotient bit. The product (2r + 1) x SCALE takes one multiple of
+SCALE (0, 1, 2 or 3 times) for each of the six base-4 digits of 2r + 1,
+reduces the six shifted multiples to two words with carry-save adders and
+adds those once, which fits the cycle where a plain 12 by 27 bit multiply
+did not. A first entry whose rank position is due before the scale
 is ready waits at R + 2, which delays that entry by up to four frames once
 per command.
 
