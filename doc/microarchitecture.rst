@@ -110,6 +110,12 @@ e / ROWS, row e % ROWS) at bits [e*W +: W].
    hu_re_flip_req, in, 1, "Check the idle bank and flip, held until done"
    "re_hu_flip_done, re_hu_flip_ok", out, 1 each, "Pulse at the end of the check, ok when flipped"
 
+The flip check reads one slot of the four idle layers per cycle through the
+table read port that the host shares. The slot's entries are registered
+before they are checked, because the host address would otherwise time
+through the read mux and the checks into the phase. The done pulse therefore
+comes in the second cycle after the last slot is read.
+
 3.3 Ternary array
 -----------------
 

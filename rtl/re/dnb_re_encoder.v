@@ -146,6 +146,7 @@ module dnb_re_encoder (
 
   // Flip check state
   reg re_flip_busy;
+  reg re_flip_read;
   reg [DNB_SLOT_AW-1:0] re_flip_slot;
   reg re_flip_err;
   reg [TABLES-1:0] re_flip_prev_valid;
@@ -393,7 +394,9 @@ module dnb_re_encoder (
   // ===========================================================================
   // Flip check, one slot of all four idle layers per cycle
   // ===========================================================================
-
+  // The slot's entries are registered before they are checked. The table read
+  // mux is shared with the host port, so without the register the host
+  // address would time through the checks into the phase.
   wire flip_start;
   wire flip_last;
   wire [TABLES-1:0] slot_err;
@@ -401,23 +404,43 @@ module dnb_re_encoder (
   wire [TABLES*DNB_PORT_W-1:0] slot_hi;
   wire flip_good;
 
+  reg check_valid_q;
+  reg check_first_q;
+  reg check_last_q;
+  reg [TABLES*ENTRY_W-1:0] check_entries_q;
+
   assign flip_start = hu_re_flip_req & ~re_flip_busy & ~re_hu_flip_done;
   assign flip_last  = re_flip_slot == LAST_SLOT;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q   <= 1'b0;
+      check_first_q   <= 1'b0;
+      check_last_q    <= 1'b0;
+      check_entries_q <= {(TABLES * ENTRY_W) {1'b0}};
+    end else begin
+      check_valid_q <= re_flip_read;
+      if (re_flip_read) begin
+        check_first_q   <= re_flip_slot == {DNB_SLOT_AW{1'b0}};
+        check_last_q    <= flip_last;
+        check_entries_q <= read_entries;
+      end
+    end
+  end
+
   generate
     for (table_id = 0; table_id < TABLES; table_id = table_id + 1) begin : gen_check
-      wire [ENTRY_W-1:0] check_entry = read_entries[table_id*ENTRY_W+:ENTRY_W];
+      wire [ENTRY_W-1:0] check_entry = check_entries_q[table_id*ENTRY_W+:ENTRY_W];
       wire [DNB_PORT_W-1:0] lo = check_entry[ENTRY_LO+:DNB_PORT_W];
       wire [DNB_PORT_W-1:0] hi = check_entry[ENTRY_HI+:DNB_PORT_W];
       wire valid = check_entry[ENTRY_VALID];
-      wire first = re_flip_slot == {DNB_SLOT_AW{1'b0}};
       wire prev_valid = re_flip_prev_valid[table_id];
       wire [DNB_PORT_W-1:0] prev_hi = re_flip_prev_hi[table_id*DNB_PORT_W+:DNB_PORT_W];
 
       wire parity_err = ^check_entry;
       wire bounds_err = valid & (lo > hi);
-      wire gap_err = valid & ~first & ~prev_valid;
-      wire order_err = valid & ~first & prev_valid & ~(prev_hi < lo);
+      wire gap_err = valid & ~check_first_q & ~prev_valid;
+      wire order_err = valid & ~check_first_q & prev_valid & ~(prev_hi < lo);
 
       assign slot_err[table_id] = parity_err | bounds_err | gap_err | order_err;
       assign slot_valid[table_id] = valid;
@@ -427,9 +450,11 @@ module dnb_re_encoder (
 
   assign flip_good = ~re_flip_err & ~(|slot_err);
 
+  // Walk, then one more cycle to check the last slot
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       re_flip_busy       <= 1'b0;
+      re_flip_read       <= 1'b0;
       re_flip_slot       <= {DNB_SLOT_AW{1'b0}};
       re_flip_err        <= 1'b0;
       re_flip_prev_valid <= {TABLES{1'b0}};
@@ -441,14 +466,21 @@ module dnb_re_encoder (
       re_hu_flip_done <= 1'b0;
       if (flip_start) begin
         re_flip_busy <= 1'b1;
+        re_flip_read <= 1'b1;
         re_flip_slot <= {DNB_SLOT_AW{1'b0}};
         re_flip_err  <= 1'b0;
-      end else if (re_flip_busy) begin
-        re_flip_slot       <= re_flip_slot + 1'b1;
+      end else if (re_flip_read) begin
+        re_flip_slot <= re_flip_slot + 1'b1;
+        if (flip_last) begin
+          re_flip_read <= 1'b0;
+        end
+      end
+
+      if (check_valid_q) begin
         re_flip_err        <= re_flip_err | (|slot_err);
         re_flip_prev_valid <= slot_valid;
         re_flip_prev_hi    <= slot_hi;
-        if (flip_last) begin
+        if (check_last_q) begin
           re_flip_busy    <= 1'b0;
           re_hu_flip_done <= 1'b1;
           re_hu_flip_ok   <= flip_good;
