@@ -16,7 +16,7 @@ fail() {
   exit 1
 }
 
-for report in results.rpt paths.rpt area.rpt estimate.rpt; do
+for report in results.rpt paths.rpt endpoints.rpt area.rpt estimate.rpt; do
   [[ -s $outdir/$report ]] || fail "report $report is missing or empty"
 done
 [[ -s $log ]] || fail "log $log is missing or empty"
@@ -100,6 +100,20 @@ read -r endpoint startpoint levels path_slack < <(awk '
 
 [[ $path_slack == "$slack" ]] || fail "worst path slack $path_slack differs from worst slack $slack"
 
+# Five worst endpoints before repair, one line each in the report
+worst_endpoints=$(awk '
+  /^Endpoint [^ ]+, slack -?[0-9.]+, from [^ ]+$/ {
+    if (++count <= 5) {
+      end = $2; sub(",$", "", end); slack = $4; sub(",$", "", slack)
+      printf "%s ns at %s (from %s)\n", slack, end, $NF
+    }
+    next
+  }
+  /^$/ { next }
+  { print "unparsed line in endpoints.rpt: " $0 > "/dev/stderr"; bad = 1 }
+  END { exit (bad || count == 0) }' "$outdir/endpoints.rpt") ||
+  fail "endpoints.rpt is empty or holds unparsed lines"
+
 # The report's slacks are taken with ideal clocks and wires and before any
 # repair, and the synthesizer trades time it judges spare for area, so the
 # verdict goes by its closing estimate of the layout.
@@ -132,6 +146,9 @@ fi
   printf '%-26s %s um2\n' "area" "$area"
   printf '%-26s %s\n' "register path" "$internal"
   printf '%-26s %s\n' "layout estimate" "$estimate"
+  while read -r line; do
+    printf '%-26s %s\n' "worst endpoint" "$line"
+  done <<< "$worst_endpoints"
 } > "$outdir/summary.txt"
 cat "$outdir/summary.txt"
 
