@@ -131,6 +131,13 @@ changes no row, so that a row upset in the broadcast slot cannot leave the
 rule partly committed or retired. MOVE, STATE and row writes are applied as
 usual in such a slot.
 
+The compare key of a bank is the overlap key where ``ms_ta_ovl_bank`` is set
+and the search key elsewhere. Both the key and its select come from the
+scheduler's registers, so no operation decode, half select or OR gate lies
+between them and the rows of each bank. A bank outside the overlap scope
+compares the search key in an overlap slot, and its result is dropped with
+every other search of that slot.
+
 .. csv-table::
    :header: Port, Dir, Width, Description
 
@@ -148,6 +155,8 @@ usual in such a slot.
    "ms_ta_priority, ms_ta_rule_id, ms_ta_version, ms_ta_poison", in, "16, 10, 1, 1", "Row fields, also the broadcast tag and the overlap precedence"
    ms_ta_state, in, 3, "State code for WRITE and STATE"
    "ms_ta_bank_en, ms_ta_pair", in, "BANKS, 1", "Overlap scope, pair write or pair overlap"
+   "ms_ta_ovl_one, ms_ta_ovl_zero", in, "2*KEY_W each", "Dual-rail overlap key, value | mask and ~value | mask, the even banks' in the low half and the odd banks' in the high half"
+   ms_ta_ovl_bank, in, BANKS, "Banks that compare the overlap key in this slot, zero outside an overlap"
    ta_rsp_valid, out, 1, "Pulse the cycle after an operation"
    "ta_rd_value, ta_rd_mask", out, "KEY_W each", "Row read"
    "ta_rd_priority, ta_rd_rule_id, ta_rd_version, ta_rd_poison, ta_rd_state, ta_rd_parity_err", out, "16, 10, 1, 1, 3, 1", "Row read"
@@ -216,7 +225,9 @@ otherwise the order is host, engine, scrubber. The grant is made in the cycle
 ``ms_slot_vec[2]``, and the granted bundle is registered on that edge, so the
 array receives its operation from flip-flops in the slot cycle
 ``ms_slot_vec[3]``. During the sweep the scheduler's own row writes pass the
-same register.
+same register. For an overlap search it also registers the dual-rail key of
+each bank parity (the high half for the odd banks of a pair) and the banks in
+scope, which the array uses directly as its compare key and key select.
 
 .. csv-table::
    :header: Port, Dir, Width, Description

@@ -176,6 +176,9 @@ module dnb_fv_env #(
   logic [DNB_STATE_W-1:0] ms_ta_state;
   logic [      BANKS-1:0] ms_ta_bank_en;
   logic                   ms_ta_pair;
+  logic [    VALUE_W-1:0] ms_ta_ovl_one;
+  logic [    VALUE_W-1:0] ms_ta_ovl_zero;
+  logic [      BANKS-1:0] ms_ta_ovl_bank;
 
   logic [    ENTRIES-1:0] ta_ovl_hit;
   logic [    ENTRIES-1:0] ta_ovl_prec;
@@ -413,6 +416,9 @@ module dnb_fv_env #(
       .ms_ta_state    (ms_ta_state),
       .ms_ta_bank_en  (ms_ta_bank_en),
       .ms_ta_pair     (ms_ta_pair),
+      .ms_ta_ovl_one  (ms_ta_ovl_one),
+      .ms_ta_ovl_zero (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank (ms_ta_ovl_bank),
       .ms_slot_vec    (ms_slot_vec),
       .as_init_done   (1'b1),
       .ss_init_done   (ss_init_done),
@@ -462,6 +468,9 @@ module dnb_fv_env #(
       .ms_ta_state     (ms_ta_state),
       .ms_ta_bank_en   (ms_ta_bank_en),
       .ms_ta_pair      (ms_ta_pair),
+      .ms_ta_ovl_one   (ms_ta_ovl_one),
+      .ms_ta_ovl_zero  (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank  (ms_ta_ovl_bank),
       .ta_rsp_valid    (),
       .ta_rd_value     (),
       .ta_rd_mask      (),

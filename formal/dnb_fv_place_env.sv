@@ -140,6 +140,9 @@ module dnb_fv_place_env #(
   logic [        DNB_STATE_W-1:0] ms_ta_state;
   logic [              BANKS-1:0] ms_ta_bank_en;
   logic                           ms_ta_pair;
+  logic [            VALUE_W-1:0] ms_ta_ovl_one;
+  logic [            VALUE_W-1:0] ms_ta_ovl_zero;
+  logic [              BANKS-1:0] ms_ta_ovl_bank;
 
   logic [            ENTRIES-1:0] ta_ovl_hit;
   logic [            ENTRIES-1:0] ta_ovl_prec;
@@ -433,6 +436,16 @@ module dnb_fv_place_env #(
   assign ready     = bind_set_q && !sweep_q && !sweep_tail_q;
   assign ms_ue_gnt = ue_ms_req && pick_grant && ready;
 
+  // Overlap key as the scheduler forms it, the odd bank on the high half of
+  // a pair
+  wire [  KEY_W-1:0] low_value = ue_ms_value[KEY_W-1:0];
+  wire [  KEY_W-1:0] low_mask = ue_ms_mask[KEY_W-1:0];
+  wire [  KEY_W-1:0] odd_value = ue_ms_pair ? ue_ms_value[VALUE_W-1:KEY_W] : low_value;
+  wire [  KEY_W-1:0] odd_mask = ue_ms_pair ? ue_ms_mask[VALUE_W-1:KEY_W] : low_mask;
+  wire [VALUE_W-1:0] overlap_one = {odd_value | odd_mask, low_value | low_mask};
+  wire [VALUE_W-1:0] overlap_zero = {~odd_value | odd_mask, ~low_value | low_mask};
+  wire [  BANKS-1:0] overlap_bank = (ms_ue_gnt && ue_ms_op == DNB_OP_OVERLAP) ? ue_ms_bank_en : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_q         <= !FREE_START;
@@ -452,12 +465,16 @@ module dnb_fv_place_env #(
       ms_ta_state     <= DNB_ST_FREE;
       ms_ta_bank_en   <= '0;
       ms_ta_pair      <= 1'b0;
+      ms_ta_ovl_one   <= '0;
+      ms_ta_ovl_zero  <= '0;
+      ms_ta_ovl_bank  <= '0;
     end else if (sweep_q) begin
       sweep_row_q <= sweep_row_q + 1'b1;
       if (sweep_row_q == AW'(ENTRIES - 1)) sweep_q <= 1'b0;
-      sweep_tail_q <= 1'b1;
-      ms_ta_op     <= DNB_OP_WRITE;
-      ms_ta_row    <= sweep_row_q;
+      sweep_tail_q   <= 1'b1;
+      ms_ta_op       <= DNB_OP_WRITE;
+      ms_ta_row      <= sweep_row_q;
+      ms_ta_ovl_bank <= '0;
     end else begin
       sweep_tail_q    <= 1'b0;
       slot_q          <= ms_ue_gnt;
@@ -474,6 +491,9 @@ module dnb_fv_place_env #(
       ms_ta_state     <= ue_ms_state;
       ms_ta_bank_en   <= ue_ms_bank_en;
       ms_ta_pair      <= ue_ms_pair;
+      ms_ta_ovl_one   <= overlap_one;
+      ms_ta_ovl_zero  <= overlap_zero;
+      ms_ta_ovl_bank  <= overlap_bank;
     end
   end
 
@@ -513,6 +533,9 @@ module dnb_fv_place_env #(
       .ms_ta_state     (ms_ta_state),
       .ms_ta_bank_en   (ms_ta_bank_en),
       .ms_ta_pair      (ms_ta_pair),
+      .ms_ta_ovl_one   (ms_ta_ovl_one),
+      .ms_ta_ovl_zero  (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank  (ms_ta_ovl_bank),
       .ta_rsp_valid    (),
       .ta_rd_value     (),
       .ta_rd_mask      (),

@@ -66,6 +66,9 @@ module dnb_ms_sched #(
     ms_ta_state,
     ms_ta_bank_en,
     ms_ta_pair,
+    ms_ta_ovl_one,
+    ms_ta_ovl_zero,
+    ms_ta_ovl_bank,
     ms_slot_vec,
     as_init_done,
     ss_init_done,
@@ -156,6 +159,11 @@ module dnb_ms_sched #(
   output reg [DNB_STATE_W-1:0] ms_ta_state;
   output reg [BANKS-1:0] ms_ta_bank_en;
   output reg ms_ta_pair;
+
+  // Overlap compare key, even banks in the low half and odd banks in the high
+  output reg [VALUE_W-1:0] ms_ta_ovl_one;
+  output reg [VALUE_W-1:0] ms_ta_ovl_zero;
+  output reg [BANKS-1:0] ms_ta_ovl_bank;
 
   // Frame and initialization
   output wire [SLOT_W-1:0] ms_slot_vec;
@@ -332,6 +340,30 @@ module dnb_ms_sched #(
                        | ({BANKS{ms_hu_gnt}} & hu_ms_bank_en);
 
   wire op_pair_d = (ms_ue_gnt & ue_ms_pair) | (ms_sc_gnt & sc_ms_pair) | (ms_hu_gnt & hu_ms_pair);
+
+  // Overlap key
+  // The dual-rail key of an overlap search and its bank selects are formed
+  // here, one cycle ahead, so the array's compare starts from registers. The
+  // odd banks take the high half of a pair and the low half otherwise.
+  wire op_overlap_d = op_code_d == DNB_OP_OVERLAP;
+  wire [KEY_W-1:0] even_value_d = op_value_d[0+:KEY_W];
+  wire [KEY_W-1:0] even_mask_d = op_mask_d[0+:KEY_W];
+  wire [KEY_W-1:0] odd_value_d = op_pair_d ? op_value_d[KEY_W+:KEY_W] : op_value_d[0+:KEY_W];
+  wire [KEY_W-1:0] odd_mask_d = op_pair_d ? op_mask_d[KEY_W+:KEY_W] : op_mask_d[0+:KEY_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_ta_ovl_one  <= {VALUE_W{1'b0}};
+      ms_ta_ovl_zero <= {VALUE_W{1'b0}};
+      ms_ta_ovl_bank <= {BANKS{1'b0}};
+    end else begin
+      ms_ta_ovl_bank <= op_bank_en_d & {BANKS{op_overlap_d}};
+      if (op_overlap_d) begin
+        ms_ta_ovl_one  <= {odd_value_d | odd_mask_d, even_value_d | even_mask_d};
+        ms_ta_ovl_zero <= {~odd_value_d | odd_mask_d, ~even_value_d | even_mask_d};
+      end
+    end
+  end
 
   // Registered operation, NOP outside the slot
   always @(posedge clk or negedge rst_n) begin

@@ -40,6 +40,9 @@ module dnb_ta_array #(
     input wire [                   2:0] ms_ta_state,
     input wire [             BANKS-1:0] ms_ta_bank_en,
     input wire                          ms_ta_pair,
+    input wire [           2*KEY_W-1:0] ms_ta_ovl_one,
+    input wire [           2*KEY_W-1:0] ms_ta_ovl_zero,
+    input wire [             BANKS-1:0] ms_ta_ovl_bank,
 
     // Maintenance results
     output reg                  ta_rsp_valid,
@@ -160,9 +163,13 @@ module dnb_ta_array #(
       wire src_here = ms_ta_pair ? (src_bank | BANK_LSB) == (BANK | BANK_LSB) : src_bank == BANK;
 
       // Compare key
+      // A bank outside the overlap's profile compares the search key, whose
+      // result the overlap slot drops.
       wire [KEY_W-1:0] search_key = kb_ta_key_s2[b*KEY_W+:KEY_W];
-      wire [KEY_W-1:0] key_one = op_overlap ? value | mask : search_key;
-      wire [KEY_W-1:0] key_zero = op_overlap ? ~value | mask : ~search_key;
+      wire [KEY_W-1:0] overlap_one = ms_ta_ovl_one[ODD*KEY_W+:KEY_W];
+      wire [KEY_W-1:0] overlap_zero = ms_ta_ovl_zero[ODD*KEY_W+:KEY_W];
+      wire [KEY_W-1:0] key_one = ms_ta_ovl_bank[b] ? overlap_one : search_key;
+      wire [KEY_W-1:0] key_zero = ms_ta_ovl_bank[b] ? overlap_zero : ~search_key;
 
       dnb_ta_bank #(
           .ROWS (ROWS),

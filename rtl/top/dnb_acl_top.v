@@ -119,6 +119,9 @@ module dnb_acl_top #(
   wire [DNB_STATE_W-1:0]            ms_ta_state;
   wire [DNB_BANKS-1:0]              ms_ta_bank_en;
   wire                              ms_ta_pair;
+  wire [DNB_KEY6_W-1:0]             ms_ta_ovl_one;
+  wire [DNB_KEY6_W-1:0]             ms_ta_ovl_zero;
+  wire [DNB_BANKS-1:0]              ms_ta_ovl_bank;
   wire                              ms_hu_gnt;
   wire                              ms_hu_rsp_valid;
   wire                              ms_ue_gnt;
@@ -605,6 +608,9 @@ module dnb_acl_top #(
       .ms_ta_state      (ms_ta_state),
       .ms_ta_bank_en    (ms_ta_bank_en),
       .ms_ta_pair       (ms_ta_pair),
+      .ms_ta_ovl_one    (ms_ta_ovl_one),
+      .ms_ta_ovl_zero   (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank   (ms_ta_ovl_bank),
       .ta_rsp_valid     (ta_rsp_valid),
       .ta_rd_value      (ta_rd_value),
       .ta_rd_mask       (ta_rd_mask),
@@ -989,6 +995,9 @@ module dnb_acl_top #(
       .ms_ta_state     (ms_ta_state),
       .ms_ta_bank_en   (ms_ta_bank_en),
       .ms_ta_pair      (ms_ta_pair),
+      .ms_ta_ovl_one   (ms_ta_ovl_one),
+      .ms_ta_ovl_zero  (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank  (ms_ta_ovl_bank),
       .as_init_done    (as_init_done),
       .ss_init_done    (ss_init_done),
       .rt_init_done    (rt_init_done),

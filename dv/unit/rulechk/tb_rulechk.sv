@@ -71,6 +71,9 @@ module tb_rulechk_dut (
   logic [           2:0] ms_ta_state;
   logic [     BANKS-1:0] ms_ta_bank_en;
   logic                  ms_ta_pair;
+  logic [   2*KEY_W-1:0] ms_ta_ovl_one;
+  logic [   2*KEY_W-1:0] ms_ta_ovl_zero;
+  logic [     BANKS-1:0] ms_ta_ovl_bank;
   logic [           9:0] ms_slot_vec;
   logic [   ENTRIES-1:0] ta_hit_s3;
   logic                  ta_pair_s3;
@@ -163,6 +166,9 @@ module tb_rulechk_dut (
       .ms_ta_state    (ms_ta_state),
       .ms_ta_bank_en  (ms_ta_bank_en),
       .ms_ta_pair     (ms_ta_pair),
+      .ms_ta_ovl_one  (ms_ta_ovl_one),
+      .ms_ta_ovl_zero (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank (ms_ta_ovl_bank),
       .ms_slot_vec    (ms_slot_vec),
       .as_init_done   (1'b1),
       .ss_init_done   (1'b1),
@@ -203,6 +209,9 @@ module tb_rulechk_dut (
       .ms_ta_state     (ms_ta_state),
       .ms_ta_bank_en   (ms_ta_bank_en),
       .ms_ta_pair      (ms_ta_pair),
+      .ms_ta_ovl_one   (ms_ta_ovl_one),
+      .ms_ta_ovl_zero  (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank  (ms_ta_ovl_bank),
       .ta_rsp_valid    (ta_rsp_valid),
       .ta_rd_value     (ta_rd_value),
       .ta_rd_mask      (ta_rd_mask),

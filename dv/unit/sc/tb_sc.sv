@@ -105,6 +105,9 @@ module tb_sc_bench #(
   logic [2:0] ms_ta_state;
   logic [7:0] ms_ta_bank_en_full;
   logic ms_ta_pair;
+  logic [319:0] ms_ta_ovl_one;
+  logic [319:0] ms_ta_ovl_zero;
+  logic [BANKS-1:0] ms_ta_ovl_bank;
   logic [9:0] ms_slot_vec;
   logic ms_init_done;
 
@@ -252,6 +255,9 @@ module tb_sc_bench #(
       .ms_ta_state    (ms_ta_state),
       .ms_ta_bank_en  (ms_ta_bank_en_full[BANKS-1:0]),
       .ms_ta_pair     (ms_ta_pair),
+      .ms_ta_ovl_one  (ms_ta_ovl_one),
+      .ms_ta_ovl_zero (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank (ms_ta_ovl_bank),
       .ms_slot_vec    (ms_slot_vec),
       .as_init_done   (1'b1),
       .ss_init_done   (ss_init_done),
@@ -292,6 +298,9 @@ module tb_sc_bench #(
       .ms_ta_state     (ms_ta_state),
       .ms_ta_bank_en   (ms_ta_bank_en_full[BANKS-1:0]),
       .ms_ta_pair      (ms_ta_pair),
+      .ms_ta_ovl_one   (ms_ta_ovl_one),
+      .ms_ta_ovl_zero  (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank  (ms_ta_ovl_bank),
       .ta_rsp_valid    (ta_rsp_valid),
       .ta_rd_value     (ta_rd_value),
       .ta_rd_mask      (ta_rd_mask),

@@ -48,6 +48,9 @@ module tb_ta_bench #(
   logic [DNB_STATE_W-1:0] ms_ta_state;
   logic [BANKS-1:0] ms_ta_bank_en;
   logic ms_ta_pair;
+  logic [2*KEY_W-1:0] ms_ta_ovl_one;
+  logic [2*KEY_W-1:0] ms_ta_ovl_zero;
+  logic [BANKS-1:0] ms_ta_ovl_bank;
   logic ta_rsp_valid;
   logic [KEY_W-1:0] ta_rd_value;
   logic [KEY_W-1:0] ta_rd_mask;
@@ -90,6 +93,9 @@ module tb_ta_bench #(
       .ms_ta_state     (ms_ta_state),
       .ms_ta_bank_en   (ms_ta_bank_en),
       .ms_ta_pair      (ms_ta_pair),
+      .ms_ta_ovl_one   (ms_ta_ovl_one),
+      .ms_ta_ovl_zero  (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank  (ms_ta_ovl_bank),
       .ta_rsp_valid    (ta_rsp_valid),
       .ta_rd_value     (ta_rd_value),
       .ta_rd_mask      (ta_rd_mask),
@@ -464,6 +470,9 @@ module tb_ta_bench #(
     ms_ta_state      = 3'($urandom);
     ms_ta_bank_en    = BANKS'($urandom);
     ms_ta_pair       = 1'b0;
+    ms_ta_ovl_one    = {random_word(), random_word()};
+    ms_ta_ovl_zero   = {random_word(), random_word()};
+    ms_ta_ovl_bank   = '0;
     kb_ta_bank_en_s2 = '0;
     kb_ta_pair_s2    = 1'($urandom);
     for (int b = 0; b < BANKS; b++) kb_ta_key_s2[b*KEY_W+:KEY_W] = random_word();
@@ -503,6 +512,18 @@ module tb_ta_bench #(
     ms_ta_rule_id = random_rule_id();
     ms_ta_version = 1'($urandom);
     ms_ta_poison = ($urandom_range(15) == 0);
+  endtask
+
+  // Overlap key as the scheduler registers it, the odd banks on the high half
+  // of a pair
+  task automatic form_overlap_key();
+    logic [KEY_W-1:0] odd_value;
+    logic [KEY_W-1:0] odd_mask;
+    odd_value = ms_ta_pair ? ms_ta_value[2*KEY_W-1:KEY_W] : ms_ta_value[KEY_W-1:0];
+    odd_mask = ms_ta_pair ? ms_ta_mask[2*KEY_W-1:KEY_W] : ms_ta_mask[KEY_W-1:0];
+    ms_ta_ovl_one = {odd_value | odd_mask, ms_ta_value[KEY_W-1:0] | ms_ta_mask[KEY_W-1:0]};
+    ms_ta_ovl_zero = {~odd_value | odd_mask, ~ms_ta_value[KEY_W-1:0] | ms_ta_mask[KEY_W-1:0]};
+    ms_ta_ovl_bank = ms_ta_bank_en;
   endtask
 
   // even row of a pair
@@ -570,6 +591,7 @@ module tb_ta_bench #(
           for (int b = 0; b + 1 < BANKS; b += 2) ms_ta_bank_en[b+1] = ms_ta_bank_en[b];
           if (BANKS % 2 == 1) ms_ta_bank_en[BANKS-1] = 1'b0;
         end
+        form_overlap_key();
         expect_overlap(ms_ta_value, ms_ta_mask, ms_ta_priority, ms_ta_rule_id, ms_ta_bank_en,
                        ms_ta_pair);
       end

@@ -157,6 +157,9 @@ module tb_uesvc;
   logic [2:0]            ms_ta_state;
   logic [BANKS-1:0]      ms_ta_bank_en;
   logic                  ms_ta_pair;
+  logic [VALUE_W-1:0]    ms_ta_ovl_one;
+  logic [VALUE_W-1:0]    ms_ta_ovl_zero;
+  logic [BANKS-1:0]      ms_ta_ovl_bank;
   logic [9:0]            ms_slot_vec;
   logic                  ms_init_done;
   logic                  as_init_done;
@@ -334,6 +337,9 @@ module tb_uesvc;
       .ms_ta_state    (ms_ta_state),
       .ms_ta_bank_en  (ms_ta_bank_en),
       .ms_ta_pair     (ms_ta_pair),
+      .ms_ta_ovl_one  (ms_ta_ovl_one),
+      .ms_ta_ovl_zero (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank (ms_ta_ovl_bank),
       .ms_slot_vec    (ms_slot_vec),
       .as_init_done   (as_init_done),
       .ss_init_done   (ss_init_done),
@@ -374,6 +380,9 @@ module tb_uesvc;
       .ms_ta_state     (ms_ta_state),
       .ms_ta_bank_en   (ms_ta_bank_en),
       .ms_ta_pair      (ms_ta_pair),
+      .ms_ta_ovl_one   (ms_ta_ovl_one),
+      .ms_ta_ovl_zero  (ms_ta_ovl_zero),
+      .ms_ta_ovl_bank  (ms_ta_ovl_bank),
       .ta_rsp_valid    (ta_rsp_valid),
       .ta_rd_value     (ta_rd_value),
       .ta_rd_mask      (ta_rd_mask),

@@ -121,6 +121,9 @@ module m27_miter (
   wire [DNB_STATE_W-1:0] gold_ms_ta_state;
   wire [BANKS-1:0] gold_ms_ta_bank_en;
   wire gold_ms_ta_pair;
+  wire [VALUE_W-1:0] gold_ms_ta_ovl_one;
+  wire [VALUE_W-1:0] gold_ms_ta_ovl_zero;
+  wire [BANKS-1:0] gold_ms_ta_ovl_bank;
   wire [SLOT_W-1:0] gold_ms_slot_vec;
   wire gold_ms_init_done;
   wire [DNB_FRAME_AW-1:0] gold_frame_phase;
@@ -150,6 +153,9 @@ module m27_miter (
   wire [DNB_STATE_W-1:0] gate_ms_ta_state;
   wire [BANKS-1:0] gate_ms_ta_bank_en;
   wire gate_ms_ta_pair;
+  wire [VALUE_W-1:0] gate_ms_ta_ovl_one;
+  wire [VALUE_W-1:0] gate_ms_ta_ovl_zero;
+  wire [BANKS-1:0] gate_ms_ta_ovl_bank;
   wire [SLOT_W-1:0] gate_ms_slot_vec;
   wire gate_ms_init_done;
   wire [DNB_FRAME_AW-1:0] gate_frame_phase;
@@ -229,6 +235,9 @@ module m27_miter (
       .ms_ta_state     (gold_ms_ta_state),
       .ms_ta_bank_en   (gold_ms_ta_bank_en),
       .ms_ta_pair      (gold_ms_ta_pair),
+      .ms_ta_ovl_one   (gold_ms_ta_ovl_one),
+      .ms_ta_ovl_zero  (gold_ms_ta_ovl_zero),
+      .ms_ta_ovl_bank  (gold_ms_ta_ovl_bank),
       .ms_slot_vec     (gold_ms_slot_vec),
       .ms_init_done    (gold_ms_init_done),
       .frame_phase     (gold_frame_phase),
@@ -305,6 +314,9 @@ module m27_miter (
       .ms_ta_state     (gate_ms_ta_state),
       .ms_ta_bank_en   (gate_ms_ta_bank_en),
       .ms_ta_pair      (gate_ms_ta_pair),
+      .ms_ta_ovl_one   (gate_ms_ta_ovl_one),
+      .ms_ta_ovl_zero  (gate_ms_ta_ovl_zero),
+      .ms_ta_ovl_bank  (gate_ms_ta_ovl_bank),
       .ms_slot_vec     (gate_ms_slot_vec),
       .ms_init_done    (gate_ms_init_done),
       .frame_phase     (gate_frame_phase),
@@ -360,6 +372,9 @@ module m27_miter (
       assert (gold_ms_ta_state == gate_ms_ta_state);
       assert (gold_ms_ta_bank_en == gate_ms_ta_bank_en);
       assert (gold_ms_ta_pair == gate_ms_ta_pair);
+      assert (gold_ms_ta_ovl_one == gate_ms_ta_ovl_one);
+      assert (gold_ms_ta_ovl_zero == gate_ms_ta_ovl_zero);
+      assert (gold_ms_ta_ovl_bank == gate_ms_ta_ovl_bank);
       assert (gold_ms_slot_vec == gate_ms_slot_vec);
       assert (gold_ms_init_done == gate_ms_init_done);
     end
