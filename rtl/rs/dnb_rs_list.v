@@ -332,6 +332,11 @@ module dnb_rs_list (
     end
   endfunction
 
+  // One tree serves both sums. The check pass and the placement pass never
+  // step in the same cycle, so the running sum of the pass in work is fed in.
+  wire [31:0] crc_state = rs_crc_second ? crc_second : crc_first;
+  wire [31:0] crc_next = list_crc(crc_state, entry);
+
   assign rs_list_same = (crc_first == crc_second);
 
   // ===========================================================================
@@ -367,11 +372,11 @@ module dnb_rs_list (
       end
 
       if (rs_crc_first) begin
-        crc_first <= list_crc(crc_first, entry);
+        crc_first <= crc_next;
       end
 
       if (rs_crc_second) begin
-        crc_second <= list_crc(crc_second, entry);
+        crc_second <= crc_next;
       end
 
       if (rs_record_load) begin
