@@ -1191,39 +1191,7 @@ module tb_ue;
   // ===========================================================================
   // Placement model
   // ===========================================================================
-  // The C placement model keeps its own copy of the layout. Every command
-  // that reaches placement is applied to it, and the array must then hold
-  // exactly its rows. The model knows no row errors, so a command that ends
-  // in a fault leaves the copy out of step until the next restart.
-  localparam int CHAIN_DEPTH = 32;
-  localparam int PM_PLACED = 0;
-  localparam int PM_FREE = 0;
-  localparam int PM_VALID = 2;
-
-  import "DPI-C" function void dnb_pm_init(input int banks, input int rows, input int chain_depth);
-  import "DPI-C" function void dnb_pm_bind(input int bank, input int binding);
-  import "DPI-C" function void dnb_pm_begin(input int binding, input int rule_id, input int version,
-                                            input int prio, input int entries);
-  import "DPI-C" function int dnb_pm_place(input bit [VALUE_W-1:0] value, input bit [VALUE_W-1:0] mask);
-  import "DPI-C" function int dnb_pm_moves();
-  import "DPI-C" function void dnb_pm_commit(input int rule_id, input int version);
-  import "DPI-C" function void dnb_pm_retire(input int rule_id, input int version);
-  import "DPI-C" function void dnb_pm_swap(input int rule_id, input int new_version);
-  import "DPI-C" function int dnb_pm_row(input int row, output int rule_id, output int version);
-
-  bit pm_sync = 1'b0;
-  int pm_compares = 0;
-
-  function automatic void pm_restart();
-    dnb_pm_init(BANKS, ROWS, CHAIN_DEPTH);
-    for (int b = 0; b < BANKS; b++) dnb_pm_bind(b, int'(hu_bank_bind[2*b+:2]));
-    pm_sync = 1'b1;
-  endfunction
-
-  function automatic int binding_of(bit [1:0] profile);
-    return (profile == DNB_PROF_IPV6) ? int'(DNB_BIND_IPV6)
-         : (profile == DNB_PROF_EGRESS) ? int'(DNB_BIND_EGRESS) : int'(DNB_BIND_IPV4);
-  endfunction
+  `include "dnb_ue_place_model.svh"
 
   // Prefixes of a port field, one don't-care pattern for a field that is
   // not expanded
@@ -1284,7 +1252,7 @@ module tb_ue;
     bit placed = 1'b1;
     field_prefixes(r.src, sv, sm);
     field_prefixes(r.dst, dv, dm);
-    dnb_pm_begin(binding_of(r.profile), int'(r.rule_id), int'(version), int'(r.prio), count);
+    pm_begin(r, version, count);
     foreach (sv[i]) begin
       foreach (dv[j]) begin
         if (!placed) break;
@@ -1292,36 +1260,8 @@ module tb_ue;
         placed = (dnb_pm_place(value, mask) == PM_PLACED);
       end
     end
-    moves = dnb_pm_moves();
-    if (!placed) begin
-      dnb_pm_retire(int'(r.rule_id), int'(version));
-      return DNB_CS_NO_SLOT;
-    end
-    if (r.opcode == DNB_CMD_MODIFY) dnb_pm_swap(int'(r.rule_id), int'(version));
-    else dnb_pm_commit(int'(r.rule_id), int'(version));
-    return DNB_CS_OK;
+    return pm_end(r, version, placed, r.opcode == DNB_CMD_MODIFY, moves);
   endfunction
-
-  // Every row of the array against the model
-  task automatic pm_compare(string what);
-    for (int row = 0; row < ENTRIES; row++) begin
-      int id;
-      int version;
-      int model_state = dnb_pm_row(row, id, version);
-      bit [2:0] st = state_of(row);
-      bit differs;
-      if (model_state == PM_FREE) differs = (st != DNB_ST_FREE);
-      else differs = (st != ((model_state == PM_VALID) ? DNB_ST_VALID : DNB_ST_PENDING))
-                  || rule_of(row) != 10'(id) || ta_row_version[row] != 1'(version);
-      if (differs) begin
-        fail($sformatf("%s: row %0d holds state %b rule %0d, the model gives state %0d rule %0d", what, row,
-                       st, rule_of(row), model_state, (model_state == PM_FREE) ? -1 : id));
-        pm_sync = 1'b0;
-        return;
-      end
-    end
-    pm_compares++;
-  endtask
 
   // Semantic match of a rule against a key, fields and ranges
   function automatic bit key_matches(bit [9:0] id, bit [VALUE_W-1:0] key);

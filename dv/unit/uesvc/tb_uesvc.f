@@ -1,3 +1,4 @@
++incdir+dv/unit/include
 -f rtl/ue/dnb_ue.f
 -f rtl/common/dnb_common.f
 rtl/ta/dnb_ta_bank.v
