@@ -772,15 +772,16 @@ rule 8).
 
 The list is read twice, and the second read is checked against the first
 (Danube-ACL Interface Specification, section 8.7, check 15). ``dnb_rs_list``
-keeps one CRC-32 register for each read. The state that starts the checks
-of an entry and the state that starts its PLACE each fold the 256 bits of
-the entry into their register in one cycle. Each CRC bit is one XOR of the
-entry and CRC bits that feed it, and these taps are worked out at
-elaboration from the bit-serial form, which left a chain of about 100 gates
-when it was synthesized as written. ``dnb_rs_place`` spends one cycle before each
-PLACE on the entry's bits in ``listed`` and ``placed``, and compares the two
-registers after the last PLACE, before it hands the command over for the
-flip.
+keeps one CRC-32 register for each read. The state that starts the checks of
+an entry and the state that starts its PLACE each fold the 256 bits of the
+entry into their register in one cycle. These two states never coincide, so
+one CRC network serves both registers and takes the register of the state in
+work. Each CRC bit is one XOR of the entry and CRC bits that feed it, and
+these taps are worked out at elaboration from the bit-serial form, which
+left a chain of about 100 gates when it was synthesized as written.
+``dnb_rs_place`` spends one cycle before each PLACE on the entry's bits in
+``listed`` and ``placed``, and compares the two registers after the last
+PLACE, before it hands the command over for the flip.
 
 The sequencer is built from the modules below. ``dnb_rs_seq`` wires them
 and multiplexes the engine port and the vector walk, which the two control
