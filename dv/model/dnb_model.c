@@ -823,6 +823,35 @@ static void read_field(const svBitVecVal *rec, int pos, dnb_port_field_t *f)
     f->code  = (int)rec_bits(rec, pos + 40, 7);
 }
 
+/* Mode, range order, layer and code of both port fields, the source field
+ * first, as INSERT, MODIFY and REENCODE check them. Returns OK or MALFORMED. */
+static int field_checks(const dnb_port_field_t field[2], int profile, int *reason)
+{
+    int f;
+    for (f = 0; f < 2; f++)
+        if (field[f].mode == MODE_BAD) {
+            *reason = DNB_RSN_FIELD_MODE;
+            return DNB_ST_MALFORMED;
+        }
+    for (f = 0; f < 2; f++)
+        if (field[f].mode != MODE_ANY && field[f].lo > field[f].hi) {
+            *reason = DNB_RSN_RANGE_ORDER;
+            return DNB_ST_MALFORMED;
+        }
+    for (f = 0; f < 2; f++)
+        if (field[f].mode == MODE_CODED && field[f].layer == 1 &&
+            profile == DNB_MODEL_PROF_IPV6) {
+            *reason = DNB_RSN_LAYER;
+            return DNB_ST_MALFORMED;
+        }
+    for (f = 0; f < 2; f++)
+        if (field[f].mode == MODE_CODED && (field[f].code == 0 || field[f].code > 64)) {
+            *reason = DNB_RSN_CODE;
+            return DNB_ST_MALFORMED;
+        }
+    return DNB_ST_OK;
+}
+
 /* Status of a record against a table, in the order of the specification's
  * checks. On OK the new rule is returned in out. */
 static int cmd_check(const svBitVecVal *rec, const dnb_table_t *t, int *reason,
@@ -884,28 +913,9 @@ static int cmd_check(const svBitVecVal *rec, const dnb_table_t *t, int *reason,
             }
         }
 
-        /* Checks 5 to 8, source field first */
-        for (f = 0; f < 2; f++)
-            if (field[f].mode == MODE_BAD) {
-                *reason = DNB_RSN_FIELD_MODE;
-                return DNB_ST_MALFORMED;
-            }
-        for (f = 0; f < 2; f++)
-            if (field[f].mode != MODE_ANY && field[f].lo > field[f].hi) {
-                *reason = DNB_RSN_RANGE_ORDER;
-                return DNB_ST_MALFORMED;
-            }
-        for (f = 0; f < 2; f++)
-            if (field[f].mode == MODE_CODED && field[f].layer == 1 &&
-                profile == DNB_MODEL_PROF_IPV6) {
-                *reason = DNB_RSN_LAYER;
-                return DNB_ST_MALFORMED;
-            }
-        for (f = 0; f < 2; f++)
-            if (field[f].mode == MODE_CODED && (field[f].code == 0 || field[f].code > 64)) {
-                *reason = DNB_RSN_CODE;
-                return DNB_ST_MALFORMED;
-            }
+        /* Checks 5 to 8 */
+        if (field_checks(field, profile, reason) != DNB_ST_OK)
+            return DNB_ST_MALFORMED;
 
         /* Check 9 */
         for (w = 0; w < DNB_MODEL_KEY_WORDS; w++)
@@ -1414,27 +1424,8 @@ static int re_check(const svBitVecVal *rec, const dnb_table_t *t, dnb_re_plan_t 
         }
 
         /* Checks 7 to 9, those of INSERT in the same order */
-        for (f = 0; f < 2; f++)
-            if (pf[f].mode == MODE_BAD) {
-                *reason = DNB_RSN_FIELD_MODE;
-                return DNB_ST_MALFORMED;
-            }
-        for (f = 0; f < 2; f++)
-            if (pf[f].mode != MODE_ANY && pf[f].lo > pf[f].hi) {
-                *reason = DNB_RSN_RANGE_ORDER;
-                return DNB_ST_MALFORMED;
-            }
-        for (f = 0; f < 2; f++)
-            if (pf[f].mode == MODE_CODED && pf[f].layer == 1 &&
-                r->profile == DNB_MODEL_PROF_IPV6) {
-                *reason = DNB_RSN_LAYER;
-                return DNB_ST_MALFORMED;
-            }
-        for (f = 0; f < 2; f++)
-            if (pf[f].mode == MODE_CODED && (pf[f].code == 0 || pf[f].code > 64)) {
-                *reason = DNB_RSN_CODE;
-                return DNB_ST_MALFORMED;
-            }
+        if (field_checks(pf, r->profile, reason) != DNB_ST_OK)
+            return DNB_ST_MALFORMED;
         for (f = 0; f < 2; f++) {
             dnb_code_entry_t slot;
             if (pf[f].mode != MODE_CODED)
