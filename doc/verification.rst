@@ -182,7 +182,9 @@ fields, NO_SLOT with its rollback, IPv6 pairs, changed expansion counts,
 uncorrectable shadow, action and rule table words, and hard faults. tb_ue
 also checks move chains (down chains of four and eight, one past the depth
 limit, an up chain after a blocked down chain, an IPv6 chain and an upset
-on a stacked candidate) against its own placement model.
+on a stacked candidate) against its own placement model. The two benches
+take their placement model calls, repair model, upsets and host port read
+from the includes in ``dv/unit/include``.
 
 1.7 Placement model
 -------------------
