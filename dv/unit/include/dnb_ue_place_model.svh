@@ -2,10 +2,11 @@
 // dnb_ue_place_model.svh : placement model hookup of the engine benches
 // =============================================================================
 
-// The C placement model keeps its own copy of the layout, and every command
-// or operation that reaches placement is applied to it, so the array must
-// then hold exactly its rows. The model knows no row errors, so one that
-// ends in a fault leaves the copy out of step until the next restart.
+// The C placement model keeps its own copy of the layout. Every command or
+// operation that reaches placement is applied to it, and the array must then
+// hold exactly its rows. The model knows no row errors, so a command or
+// operation that ends in a fault leaves the copy out of step until the next
+// restart.
 localparam int CHAIN_DEPTH = 32;
 localparam int PM_PLACED = 0;
 localparam int PM_FREE = 0;
