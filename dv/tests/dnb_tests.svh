@@ -21,6 +21,7 @@
 `include "dnb_tests_netlist.svh"
 `include "dnb_tests_races.svh"
 `include "dnb_tests_cover.svh"
+`include "dnb_tests_release.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -46,6 +47,7 @@
 `define DNB_TESTS_NETLIST
 `define DNB_TESTS_RACES
 `define DNB_TESTS_COVER
+`define DNB_TESTS_RELEASE
 `endif
 
 // Dispatch
@@ -152,6 +154,11 @@ task automatic run_test(string name, output bit found);
 `ifdef DNB_TESTS_COVER
     "cover_reset_wait":       test_cover_reset_wait();
     "cover_pair0":            test_cover_pair0();
+`endif
+`ifdef DNB_TESTS_RELEASE
+    "failsafe_profiles":      test_failsafe_profiles();
+    "counters_profiles":      test_counters_profiles();
+    "modify_counters":        test_modify_counters();
 `endif
     default:        found = 1'b0;
   endcase

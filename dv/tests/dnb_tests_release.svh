@@ -1,0 +1,563 @@
+// =============================================================================
+// dnb_tests_release.svh : fail-safe verdicts, counters of every profile
+// =============================================================================
+
+// =============================================================================
+// Shared steps
+// =============================================================================
+// IPv4 on banks 0 and 1, IPv6 on the pairs 2 and 3 and 6 and 7, egress on
+// banks 4 and 5
+localparam bit [15:0] RELEASE_BINDING = 16'hafa5;
+
+localparam string RELEASE_PROFILES[3] = '{"IPv4", "IPv6", "egress"};
+
+// Position of the entry written at index n by place_rules for the banks given
+function automatic int release_position(int profile, bit [7:0] banks, int index);
+  int seen;
+  seen = 0;
+  for (int b = 0; b < DNB_BANKS; b++) begin
+    if (!banks[b]) continue;
+    if (profile == DNB_PROF_IPV6 && (b % 2) != 0) continue;
+    if (index < seen + TB_ROWS) return b * TB_ROWS + (index - seen);
+    seen += TB_ROWS;
+  end
+  return -1;
+endfunction
+
+// Single-entry rules of every profile, each narrowed to a destination
+// prefix of its own, written by direct access
+task automatic release_rules(dnb_stimulus stim, ref dnb_rule_t rules[3][$]);
+  int counts[3] = '{24, 20, 24};
+  int written;
+  for (int profile = 0; profile < 3; profile++) begin
+    rules[profile].delete();
+    single_entry_rules(stim, profile, counts[profile], rules[profile]);
+    for (int i = 0; i < rules[profile].size(); i++) begin
+      if (rules[profile][i].dst_len == 0 && rules[profile][i].ipver_value == 1'b0) begin
+        rules[profile][i].dst_addr = profile == DNB_PROF_IPV6 ?
+            {$urandom, $urandom, $urandom, $urandom} : {96'h0, $urandom};
+        rules[profile][i].dst_len  = 16 + stim.pick(17);
+      end
+    end
+    writer.place_rules(rules[profile], banks_of(profile), written);
+    check(written == counts[profile], $sformatf("%s: %0d entries written, %0d expected",
+                                                RELEASE_PROFILES[profile], written,
+                                                counts[profile]));
+  end
+endtask
+
+// Model answers of a batch counted by profile, flagged ones apart
+function automatic void release_tally(dnb_packet_t packets[$], ref int flagged[3],
+                                      ref int keys[3]);
+  for (int p = 0; p < 3; p++) begin
+    flagged[p] = 0;
+    keys[p] = 0;
+  end
+  foreach (packets[n]) begin
+    dnb_expect_t x;
+    x = stress_answer(packets[n]);
+    keys[x.profile]++;
+    if (x.error) flagged[x.profile]++;
+  end
+endfunction
+
+// Keys that the chosen rules win, mixed with keys of every profile
+function automatic void release_keys(dnb_stimulus stim, dnb_rule_t chosen[$], dnb_rule_t all[$],
+                                     int per_rule, int mixed, ref dnb_packet_t packets[$]);
+  packets.delete();
+  foreach (chosen[i])
+    for (int n = 0; n < per_rule; n++) packets.push_back(stim.packet_from_rule(chosen[i], 1'b0));
+  stim.mixed_keys(all, mixed, 3'b111, packets);
+  packets.shuffle();
+endfunction
+
+// Every profile must have flagged results by the model in the batch, and the
+// scoreboard compares each result with the model's answer
+task automatic release_send_flagged(dnb_packet_t packets[$], bit [2:0] profiles, string what);
+  int flagged[3];
+  int keys[3];
+  int flagged_before;
+  release_tally(packets, flagged, keys);
+  for (int p = 0; p < 3; p++) begin
+    if (profiles[p])
+      check(flagged[p] > 0, $sformatf("nothing to check: %s gives no %s key a flagged answer",
+                                      what, RELEASE_PROFILES[p]));
+    else
+      check(flagged[p] == 0, $sformatf("%s: %0d %s keys flagged by the model", what,
+                                       flagged[p], RELEASE_PROFILES[p]));
+  end
+  flagged_before = sb.flagged;
+  send(packets, 100, 64, 1);
+  $display("failsafe_profiles: %s, flagged keys by profile %0d of %0d, %0d of %0d, %0d of %0d, %0d flagged results compared",
+           what, flagged[0], keys[0], flagged[1], keys[1], flagged[2], keys[2],
+           sb.flagged - flagged_before);
+endtask
+
+// =============================================================================
+// failsafe_profiles
+// =============================================================================
+// Each profile has its own fail-safe verdict. In three rounds the verdicts
+// rotate, so that each profile gives deny, permit and punt once and no two
+// profiles share one. In each round a poisoned winning row, a double-bit
+// error in a winning action word and a code table entry bad in both copies
+// flag lookups of every profile that they reach, and every result must equal
+// the model's answer with the verdict of its own profile.
+task automatic test_failsafe_profiles();
+  dnb_stimulus stim;
+  dnb_rule_t rules[3][$];
+  dnb_rule_t all[$];
+  dnb_rule_t chosen[$];
+  dnb_packet_t packets[$];
+  int offset;
+  int flagged_before;
+  bit phase;
+  // Tables of the code upsets: source layer 0, destination layer 1, source layer 1
+  int code_field[3] = '{0, 1, 0};
+  int code_layer[3] = '{0, 1, 1};
+
+  stim = new();
+  shuffle_rule_ids();
+  set_bank_bind(RELEASE_BINDING);
+  set_profile_en(3'b111);
+  for (int p = 0; p < 3; p++) set_miss_action(p, $urandom);
+  release_rules(stim, rules);
+  all.delete();
+  for (int p = 0; p < 3; p++) all = {all, rules[p]};
+  offset = stim.pick(3);
+
+  packets.delete();
+  stim.mixed_keys(all, 600, 3'b111, packets);
+  flagged_before = sb.flagged;
+  send(packets, 100, 64, 1);
+  check(sb.flagged == flagged_before, "no flagged result before any error");
+  upset_int_check(DNB_INT_ROW_ERROR, 1'b0, "no row error before the upsets");
+
+  for (int round = 0; round < 3; round++) begin
+    bit [5:0] verdicts;
+    int winners[3];
+    int positions[3];
+    dnb_entry_t entries[3];
+    bit [10:0] addrs[3];
+    bit [38:0] words[3];
+    int table_index;
+    int index;
+    int copy_a;
+    int copy_b;
+    bit [CODE_ENTRY_PARITY:0] saved_entry;
+    bit [CODE_COPY_W-1:0] saved_copy;
+
+    // Permit, deny and punt, one to each profile
+    for (int p = 0; p < 3; p++) verdicts[2*p+:2] = 2'((p + round + offset) % 3);
+    set_failsafe(verdicts);
+    $display("failsafe_profiles: round %0d, FAILSAFE 0x%02h", round, verdicts);
+
+    // Poisoned winning rows. The IPv6 pair is poisoned in its odd row in
+    // rounds 0 and 2 and in its even row in round 1.
+    chosen.delete();
+    for (int p = 0; p < 3; p++) begin
+      bit [31:0] meta;
+      int bank;
+      int row;
+      winners[p] = winning_rule(stim, rules[p]);
+      positions[p] = release_position(p, banks_of(p), winners[p]);
+      entries[p] = only_entry(rules[p][winners[p]]);
+      bank = positions[p] / TB_ROWS;
+      row = positions[p] % TB_ROWS;
+      meta = dnb_entry_writer::meta_word(entries[p].prio, entries[p].rule_id, entries[p].version,
+                                         1'b1, 2'd2);
+      if (p == DNB_PROF_IPV6 && round != 1)
+        writer.write_row(bank + 1, row, entries[p].value[319:160], entries[p].mask[319:160], meta);
+      else writer.write_row(bank, row, entries[p].value[159:0], entries[p].mask[159:0], meta);
+      dnb_model_rule_fault(rules[p][winners[p]].handle, FAULT_ROW);
+      chosen.push_back(rules[p][winners[p]]);
+    end
+    release_keys(stim, chosen, all, 40, 200, packets);
+    release_send_flagged(packets, 3'b111, $sformatf("round %0d poisoned rows", round));
+    upset_int_check(DNB_INT_ROW_ERROR, 1'b1, "ROW_ERROR after poisoned winners");
+
+    // Rows written again without poison
+    for (int p = 0; p < 3; p++) begin
+      writer.write_entry(entries[p], positions[p] / TB_ROWS, positions[p] % TB_ROWS);
+      dnb_model_rule_fault(rules[p][winners[p]].handle, FAULT_NONE);
+    end
+    release_keys(stim, chosen, all, 20, 100, packets);
+    flagged_before = sb.flagged;
+    send(packets, 100, 64, 1);
+    check(sb.flagged == flagged_before, "no flagged result once the rows are written again");
+
+    // Double-bit errors in winning action words
+    chosen.delete();
+    for (int p = 0; p < 3; p++) begin
+      int bit_a;
+      int bit_b;
+      winners[p] = winning_rule(stim, rules[p]);
+      addrs[p] = {rules[p][winners[p]].version, rules[p][winners[p]].rule_id};
+      words[p] = dut.u_as.u_ram.mem[addrs[p]];
+      bit_a = stim.pick(39);
+      do bit_b = stim.pick(39); while (bit_b == bit_a);
+      dut.u_as.u_ram.mem[addrs[p]] = words[p] ^ (39'h1 << bit_a) ^ (39'h1 << bit_b);
+      dnb_model_action_fault(int'(addrs[p]), FAULT_DOUBLE);
+      chosen.push_back(rules[p][winners[p]]);
+    end
+    release_keys(stim, chosen, all, 40, 200, packets);
+    release_send_flagged(packets, 3'b111, $sformatf("round %0d uncorrectable action words", round));
+    upset_int_check(DNB_INT_ACT_UNCORRECTABLE, 1'b1, "ACT_UNCORRECTABLE after flagged actions");
+    for (int p = 0; p < 3; p++) writer.write_action(addrs[p], rules[p][winners[p]].action);
+
+    // A code table entry of the active bank bad in both copies, which the
+    // compare cannot repair. Layer 0 reaches every profile and layer 1 the
+    // IPv4 and egress keys only.
+    stress_phase(phase);
+    table_index = 2 * code_field[round] + code_layer[round];
+    index = s2_code_index(int'(phase), table_index, stim.pick(64));
+    saved_entry = dut.u_re.re_code_table[index];
+    saved_copy = dut.u_re.u_backing.u_ram.mem[index];
+    copy_a = stim.pick(CODE_COPY_W);
+    do copy_b = stim.pick(CODE_COPY_W); while (copy_b == copy_a);
+    dut.u_re.re_code_table[index][CODE_ENTRY_PARITY] =
+        ~dut.u_re.re_code_table[index][CODE_ENTRY_PARITY];
+    dut.u_re.u_backing.u_ram.mem[index][copy_a] = ~dut.u_re.u_backing.u_ram.mem[index][copy_a];
+    dut.u_re.u_backing.u_ram.mem[index][copy_b] = ~dut.u_re.u_backing.u_ram.mem[index][copy_b];
+    dnb_model_code_fault(code_field[round], code_layer[round], 1);
+    repeat (2) @(posedge clk);
+    packets.delete();
+    stim.mixed_keys(all, 300, 3'b111, packets);
+    release_send_flagged(packets, code_layer[round] == 0 ? 3'b111 : 3'b101,
+                         $sformatf("round %0d code table field %0d layer %0d", round,
+                                   code_field[round], code_layer[round]));
+    upset_int_check(DNB_INT_CODE_ERROR, 1'b1, "CODE_ERROR after flagged code lookups");
+    dut.u_re.re_code_table[index] = saved_entry;
+    dut.u_re.u_backing.u_ram.mem[index] = saved_copy;
+    dnb_model_code_fault(code_field[round], code_layer[round], 0);
+    repeat (2) @(posedge clk);
+  end
+
+  // Clean again
+  packets.delete();
+  stim.mixed_keys(all, 600, 3'b111, packets);
+  flagged_before = sb.flagged;
+  send(packets, 100, 64, 1);
+  check(sb.flagged == flagged_before, "no flagged result after the errors are gone");
+endtask
+
+// =============================================================================
+// counters_profiles
+// =============================================================================
+// Hit counters of IPv4, IPv6 and egress rules, keys of all three profiles
+// offered in every cycle with random frame lengths. A poisoned IPv6 winner
+// and an egress winner with an uncorrectable action word give flagged
+// results, which must not be counted. Every rule ID is then read and must
+// equal the ledger built from the model's answers.
+task automatic test_counters_profiles();
+  dnb_stimulus stim;
+  dnb_rule_t rules[3][$];
+  dnb_rule_t all[$];
+  dnb_packet_t won[int][$];
+  dnb_packet_t packets[$];
+  int winners[3][$];
+  int flagged_ids[$];
+  int keys;
+  int sent;
+  int counted_rules[3];
+  dnb_entry_t poisoned;
+  int poisoned_position;
+  int poisoned_index;
+  int action_index;
+  bit [10:0] action_addr;
+  bit [38:0] action_word;
+
+  cnt_env();
+  stim = new();
+  keys = plusarg_int("KEYS", 8000);
+  shuffle_rule_ids();
+  set_bank_bind(RELEASE_BINDING);
+  set_profile_en(3'b111);
+  random_result_words();
+  release_rules(stim, rules);
+  all.delete();
+  for (int p = 0; p < 3; p++) all = {all, rules[p]};
+
+  // Keys that each rule wins, by the model
+  for (int p = 0; p < 3; p++) begin
+    for (int i = 0; i < rules[p].size(); i++) begin
+      dnb_packet_t key;
+      int slot;
+      slot = p * 1024 + i;
+      for (int n = 0; n < 4; n++) begin
+        if (!cnt_key_for(stim, rules[p][i], key)) break;
+        won[slot].push_back(key);
+      end
+      if (won.exists(slot) && won[slot].size() > 0) winners[p].push_back(i);
+    end
+    $display("counters_profiles: %0d of %0d %s rules win keys of their own", winners[p].size(),
+             rules[p].size(), RELEASE_PROFILES[p]);
+    check(winners[p].size() >= 3, $sformatf("nothing to check: %0d %s rules win keys",
+                                            winners[p].size(), RELEASE_PROFILES[p]));
+    if (winners[p].size() < 3) return;
+  end
+
+  // A poisoned IPv6 winner, odd row, and an uncorrectable egress action word
+  poisoned_index = winners[DNB_PROF_IPV6][stim.pick(winners[DNB_PROF_IPV6].size())];
+  poisoned = only_entry(rules[DNB_PROF_IPV6][poisoned_index]);
+  poisoned_position = release_position(DNB_PROF_IPV6, banks_of(DNB_PROF_IPV6), poisoned_index);
+  writer.write_row(poisoned_position / TB_ROWS + 1, poisoned_position % TB_ROWS,
+                   poisoned.value[319:160], poisoned.mask[319:160],
+                   dnb_entry_writer::meta_word(poisoned.prio, poisoned.rule_id, poisoned.version,
+                                               1'b1, 2'd2));
+  dnb_model_rule_fault(rules[DNB_PROF_IPV6][poisoned_index].handle, FAULT_ROW);
+  flagged_ids.push_back(int'(poisoned.rule_id));
+  action_index = winners[DNB_PROF_EGRESS][stim.pick(winners[DNB_PROF_EGRESS].size())];
+  action_addr = {rules[DNB_PROF_EGRESS][action_index].version,
+                 rules[DNB_PROF_EGRESS][action_index].rule_id};
+  action_word = dut.u_as.u_ram.mem[action_addr];
+  dut.u_as.u_ram.mem[action_addr] = action_word ^ 39'h2 ^ (39'h1 << 30);
+  dnb_model_action_fault(int'(action_addr), FAULT_DOUBLE);
+  flagged_ids.push_back(int'(rules[DNB_PROF_EGRESS][action_index].rule_id));
+
+  // Traffic: the winners' keys, runs of one key, and mixed keys
+  sent = 0;
+  while (sent < keys) begin
+    packets.delete();
+    if (stim.chance(30)) begin
+      dnb_packet_t p;
+      int profile;
+      int length;
+      profile = stim.pick(3);
+      p = won[profile * 1024 + winners[profile][stim.pick(winners[profile].size())]][0];
+      length = 10 + stim.pick(60);
+      for (int n = 0; n < length; n++) packets.push_back(p);
+    end else if (stim.chance(60)) begin
+      for (int p = 0; p < 3; p++)
+        for (int k = 0; k < winners[p].size(); k++) begin
+          dnb_packet_t own[$];
+          own = won[p * 1024 + winners[p][k]];
+          packets.push_back(own[stim.pick(own.size())]);
+        end
+      packets.shuffle();
+    end else begin
+      stim.mixed_keys(all, 100 + stim.pick(100), 3'b111, packets);
+    end
+    foreach (packets[i]) packets[i].frame_len = dnb_count_driver::random_length();
+    cnt_drv.drive_all(packets);
+    sent += packets.size();
+  end
+  cnt_settle();
+  $display("counters_profiles: %0d keys, %0d counted, %0d flagged", cnt_drv.accepted,
+           cnt_ledger.counted, sb.flagged);
+
+  // Every winner counted by the model but the flagged ones
+  for (int p = 0; p < 3; p++) begin
+    counted_rules[p] = 0;
+    for (int k = 0; k < winners[p].size(); k++) begin
+      int id;
+      id = int'(rules[p][winners[p][k]].rule_id);
+      if (id inside {flagged_ids}) continue;
+      if (cnt_ledger.steps[id].size() > 0) counted_rules[p]++;
+    end
+    check(counted_rules[p] > 0, $sformatf("nothing to check: no %s rule counted by the model",
+                                          RELEASE_PROFILES[p]));
+  end
+  foreach (flagged_ids[i])
+    check(cnt_ledger.steps[flagged_ids[i]].size() == 0,
+          $sformatf("rule %0d with flagged results counted by the model", flagged_ids[i]));
+  check(sb.flagged > 0, "flagged results of the poisoned row and the uncorrectable action word");
+  $display("counters_profiles: counted rules IPv4 %0d, IPv6 %0d, egress %0d", counted_rules[0],
+           counted_rules[1], counted_rules[2]);
+
+  // Every rule ID, then reads with CLEAR of a few rules of each profile
+  for (int id = 0; id < 1024; id++) cnt_expect_exact(id, 1'b0, "after traffic");
+  for (int p = 0; p < 3; p++)
+    for (int k = 0; k < 3 && k < winners[p].size(); k++) begin
+      int id;
+      id = int'(rules[p][winners[p][k]].rule_id);
+      cnt_expect_exact(id, 1'b1, $sformatf("%s read with CLEAR", RELEASE_PROFILES[p]));
+      cnt_expect_exact(id, 1'b0, $sformatf("%s read after CLEAR", RELEASE_PROFILES[p]));
+    end
+  $display("counters_profiles: %0d counter reads checked", cnt_reads_checked);
+
+  dut.u_as.u_ram.mem[action_addr] = action_word;
+  dnb_model_action_fault(int'(action_addr), FAULT_NONE);
+endtask
+
+// =============================================================================
+// modify_counters
+// =============================================================================
+// Counts of an IPv6 rule R through the rings, under traffic that hits R in
+// about half of the cycles. Two MODIFY commands, one of them widening R's
+// source range, must keep the counts and go on counting. After a DELETE an
+// INSERT of R's ID refused with TABLE_FULL must leave the final totals, and
+// an INSERT that completes OK starts from zero. Reads are checked against a
+// ledger built from the model's answer for each key under the first table
+// of its window that gives its result.
+task automatic test_modify_counters();
+  dnb_stimulus stim;
+  dnb_rule_t others[$];
+  dnb_rule_t target;
+  dnb_rule_t changed;
+  dnb_rule_t huge;
+  dnb_packet_t hits[$];
+  dnb_packet_t rest[$];
+  int cmd;
+  int first_modify;
+  int second_modify;
+  int id;
+  int unmatched;
+  int in_first;
+  int in_second;
+  int cycles;
+  int background_ids[$];
+  int won;
+  int draws;
+  longint packets;
+  longint bytes;
+  bit [31:0] status;
+  longint start_edge;
+  longint end_edge;
+
+  cnt_env();
+  stim = new();
+  shuffle_rule_ids();
+  cycles = plusarg_int("TRAFFIC", 1500);
+
+  // IPv4 on banks 0 and 1, IPv6 on the pair 2 and 3 (128 row pairs)
+  rules_setup(16'h00a5);
+  update_templates.delete();
+  update_keys.delete();
+  update_accept.delete();
+  update_results.delete();
+  update_events.delete();
+
+  // Background rules of both profiles ahead of R in precedence, of at most
+  // eight entries so that a MODIFY of R finds free row pairs, drawn again
+  // until the model finds keys that R wins
+  for (int i = 0; i < 10; i++) background_ids.push_back(take_rule_id());
+  id = take_rule_id();
+  draws = 0;
+  do begin
+    others.delete();
+    foreach (background_ids[i]) begin
+      dnb_rule_t r;
+      do
+        r = rules_random_rule(stim, i < 6 ? DNB_PROF_IPV6 : DNB_PROF_IPV4, background_ids[i],
+                              stim.pick(2), 1'b0);
+      while (rule_expansion(r) > 8);
+      others.push_back(r);
+    end
+    target = rule_any(DNB_PROF_IPV6, 1000, id, 1'b0, 32'h0000_0e02);
+    target.dst_addr = {$urandom, $urandom, $urandom, $urandom};
+    target.dst_len = 24;
+    target.src_lo = 16'd1;
+    target.src_hi = 16'd6;
+    won = update_target_wins(stim, others, target, 48);
+    draws++;
+  end while (won < 12 && draws < 40);
+  $display("modify_counters: R wins %0d of 48 sample keys by the model after %0d draws", won,
+           draws);
+  check(won >= 12, $sformatf("nothing to check: R wins %0d of 48 sample keys after %0d draws",
+                             won, draws));
+  sort_rules(others);
+  foreach (others[i]) begin
+    rules_command(DNB_CMD_INSERT, others[i], cmd);
+    rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "rule of the background set");
+  end
+  rules_command(DNB_CMD_INSERT, target, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of R");
+
+  // Keys that R wins, keys on the ports that the second MODIFY adds, and
+  // keys near the other rules
+  for (int n = 0; n < 24; n++) begin
+    dnb_packet_t p;
+    if (cnt_key_for(stim, target, p)) hits.push_back(p);
+  end
+  check(hits.size() >= 8, $sformatf("%0d keys found that R wins", hits.size()));
+  foreach (hits[i]) begin
+    dnb_packet_t p;
+    update_templates.push_back(hits[i]);
+    p = hits[i];
+    p.src_port = 16'(7 + stim.pick(3));
+    update_templates.push_back(p);
+  end
+  stim.mixed_keys(others, hits.size(), 3'b011, rest);
+  foreach (rest[i]) update_templates.push_back(rest[i]);
+
+  update_watching = 1'b1;
+  fork
+    update_watch();
+  join_none
+  update_read(id, 1'b0, 1'b1, "R after its INSERT, before traffic");
+
+  // Two MODIFY commands under traffic
+  update_stream_start();
+  repeat (cycles) @(posedge clk);
+  update_read(id, 1'b0, 1'b0, "R before the first MODIFY");
+  changed = target;
+  changed.action = 32'h0000_0f01;
+  rules_command(DNB_CMD_MODIFY, changed, first_modify);
+  rules_expect(first_modify, DNB_CS_OK, DNB_CR_NONE, "MODIFY of R's action under traffic");
+  update_read(id, 1'b0, 1'b0, "R right after the first MODIFY");
+  repeat (cycles / 2) @(posedge clk);
+  changed.action = 32'h0000_1002;
+  changed.src_hi = 16'd9;
+  rules_command(DNB_CMD_MODIFY, changed, second_modify);
+  rules_expect(second_modify, DNB_CS_OK, DNB_CR_NONE, "MODIFY of R's range under traffic");
+  update_read(id, 1'b0, 1'b0, "R right after the second MODIFY");
+  repeat (cycles / 2) @(posedge clk);
+  update_read(id, 1'b1, 1'b0, "read-and-clear of R after the MODIFY commands");
+  repeat (cycles / 2) @(posedge clk);
+
+  // DELETE, then an INSERT of the ID refused with TABLE_FULL
+  rules_command(DNB_CMD_DELETE, changed, cmd);
+  rules_known.delete(id);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "DELETE of R under traffic");
+  update_read(id, 1'b0, 1'b1, "R right after its DELETE");
+  update_stream_stop();
+  cnt_host.read(id, 1'b0, packets, bytes, status, start_edge, end_edge);
+  check(packets > 0, "the deleted R holds counts that were never read");
+  huge = target;
+  huge.src_lo = 16'd1;
+  huge.src_hi = 16'd65534;
+  huge.dst_lo = 16'd1;
+  huge.dst_hi = 16'd65534;
+  rules_record(rule_record(DNB_CMD_INSERT, huge), cmd);
+  rules_expect(cmd, DNB_CS_TABLE_FULL, DNB_CR_NONE, "INSERT of R's ID with 900 entries");
+  update_read(id, 1'b0, 1'b1, "deleted R after a TABLE_FULL INSERT");
+
+  // INSERT with OK starts from zero, then its own hits
+  rules_command(DNB_CMD_INSERT, target, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of R over unread counts");
+  update_insert_clear(id, cmd, "INSERT of R over unread counts");
+  update_read(id, 1'b0, 1'b1, "R inserted over unread counts, before any hit");
+  cnt_host.read(id, 1'b0, packets, bytes, status, start_edge, end_edge);
+  check(packets == 0 && bytes == 0,
+        $sformatf("R inserted over unread counts reads %0d packets %0d bytes before its first hit",
+                  packets, bytes));
+  update_stream_start();
+  repeat (cycles / 2) @(posedge clk);
+  update_stream_stop();
+  update_read(id, 1'b1, 1'b1, "read-and-clear of R with its own hits");
+  repeat (4) @(posedge clk);
+  update_watching = 1'b0;
+  repeat (2) @(posedge clk);
+
+  // Judge every result, then the reads
+  sb.settle();
+  check(sb.held_count() == 0, $sformatf("%0d results not yet judged", sb.held_count()));
+  unmatched = update_build_ledger();
+  check(unmatched == 0, $sformatf("%0d keys whose result no table of their window gives", unmatched));
+  update_check_events();
+
+  // Counted results of R before and inside each MODIFY's window
+  in_first = cnt_ledger.count_by(id, sb.cpl_aw_at[first_modify]) -
+             cnt_ledger.count_by(id, sb.fetch_at[first_modify] - 1);
+  in_second = cnt_ledger.count_by(id, sb.cpl_aw_at[second_modify]) -
+              cnt_ledger.count_by(id, sb.fetch_at[second_modify] - 1);
+  $display("modify_counters: %0d keys, %0d counted results of R, %0d before the first MODIFY, %0d and %0d inside the MODIFY windows, %0d reads",
+           update_keys.size(), cnt_ledger.steps[id].size(),
+           cnt_ledger.count_by(id, sb.fetch_at[first_modify] - 1), in_first, in_second,
+           update_events.size());
+  check(cnt_ledger.count_by(id, sb.fetch_at[first_modify] - 1) > 0,
+        "no counted result of R before the first MODIFY");
+  check(in_first > 0 && in_second > 0,
+        "counted results of R accepted inside both MODIFY windows");
+  rules_report("modify_counters");
+endtask
