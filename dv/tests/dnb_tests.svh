@@ -159,6 +159,7 @@ task automatic run_test(string name, output bit found);
     "failsafe_profiles":      test_failsafe_profiles();
     "counters_profiles":      test_counters_profiles();
     "modify_counters":        test_modify_counters();
+    "cmd_uncorrectable":      test_cmd_uncorrectable();
 `endif
     default:        found = 1'b0;
   endcase

@@ -561,3 +561,115 @@ task automatic test_modify_counters();
         "counted results of R accepted inside both MODIFY windows");
   rules_report("modify_counters");
 endtask
+
+// =============================================================================
+// cmd_uncorrectable
+// =============================================================================
+// Check 11 of the command checks: a rule table word with a double-bit error
+// makes every INSERT, DELETE and MODIFY of its rule ID complete with
+// UNCORRECTABLE and change nothing, while a record that fails an earlier
+// check keeps its MALFORMED reason. The word of a live rule and that of an
+// unused ID are upset in turn, under traffic, and each is logged as an
+// uncorrectable RULE_TABLE record. Once the word is restored, the commands
+// complete as the model gives.
+task automatic test_cmd_uncorrectable();
+  dnb_stimulus stim;
+  dnb_rule_t live[$];
+  dnb_rule_t target;
+  dnb_rule_t spare;
+  dnb_rule_t changed;
+  dnb_record_t rec;
+  int cmd;
+  int popped;
+  int records;
+  bit [31:0] status;
+
+  cnt_env();
+  stim = new();
+  shuffle_rule_ids();
+  rules_setup(16'hf0a5);
+  cnt_errq.records.delete();
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+
+  // Live rules of all three profiles
+  for (int i = 0; i < 9; i++) begin
+    dnb_rule_t r;
+    do r = rules_random_rule(stim, i % 3, take_rule_id(), stim.pick(2), 1'b0);
+    while (rule_expansion(r) > 8);
+    live.push_back(r);
+  end
+  sort_rules(live);
+  foreach (live[i]) begin
+    rules_command(DNB_CMD_INSERT, live[i], cmd);
+    rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of a live rule");
+  end
+  rules_traffic_start(stim);
+
+  // -------------------------------------------------------------------------
+  // Word of a live rule
+  // -------------------------------------------------------------------------
+  target = live[stim.pick(live.size())];
+  rve_rt_upset(int'(target.rule_id));
+  $display("cmd_uncorrectable: rule table word of live rule %0d upset on edge %0d",
+           target.rule_id, kif.cycle);
+  rules_record(rule_record(DNB_CMD_DELETE, target), cmd);
+  rules_expect(cmd, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, "DELETE of the live rule");
+  changed = target;
+  changed.action = ~target.action;
+  rules_record(rule_record(DNB_CMD_MODIFY, changed), cmd);
+  rules_expect(cmd, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, "MODIFY of the live rule");
+  rules_record(rule_record(DNB_CMD_INSERT, target), cmd);
+  rules_expect(cmd, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, "INSERT of the live rule's ID");
+  rec = rule_record(DNB_CMD_MODIFY, changed);
+  rec[DNB_CMDF_RSVD_TAIL+5] = 1'b1;
+  rules_record(rec, cmd);
+  rules_expect(cmd, DNB_CS_MALFORMED, DNB_CR_RESERVED, "MODIFY with a reserved bit, word upset");
+  rules_traffic_stop();
+  rve_rt_restore();
+  rules_traffic_start(stim);
+  rules_record(rule_record(DNB_CMD_MODIFY, changed), cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "MODIFY of the live rule, word restored");
+  rules_known[int'(changed.rule_id)] = changed;
+
+  // -------------------------------------------------------------------------
+  // Word of an unused rule ID
+  // -------------------------------------------------------------------------
+  spare = rules_random_rule(stim, DNB_PROF_IPV6, take_rule_id(), 1, 1'b0);
+  rve_rt_upset(int'(spare.rule_id));
+  $display("cmd_uncorrectable: rule table word of unused ID %0d upset on edge %0d",
+           spare.rule_id, kif.cycle);
+  rules_record(rule_record(DNB_CMD_INSERT, spare), cmd);
+  rules_expect(cmd, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, "INSERT of the unused ID");
+  rules_record(rule_record(DNB_CMD_DELETE, spare), cmd);
+  rules_expect(cmd, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, "DELETE of the unused ID");
+  rules_record(rule_record(DNB_CMD_MODIFY, spare), cmd);
+  rules_expect(cmd, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, "MODIFY of the unused ID");
+  rules_traffic_stop();
+  rve_rt_restore();
+  rules_traffic_start(stim);
+  rules_command(DNB_CMD_INSERT, spare, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of the unused ID, word restored");
+  rules_command(DNB_CMD_DELETE, target, cmd);
+  rules_known.delete(int'(target.rule_id));
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "DELETE of the live rule, word restored");
+  repeat (2000) @(posedge clk);
+  rules_traffic_stop();
+
+  // Error queue and interrupt
+  cnt_errq.pop_all(64, popped);
+  records = 0;
+  foreach (cnt_errq.records[i]) $display("cmd_uncorrectable: record %s",
+                                         dnb_errq_host::describe(cnt_errq.records[i]));
+  check(cnt_errq.seen(DNB_ES_RULE_TABLE, int'(target.rule_id), DNB_EK_UNCORRECTABLE) > 0,
+        $sformatf("no uncorrectable RULE_TABLE record of rule %0d", target.rule_id));
+  check(cnt_errq.seen(DNB_ES_RULE_TABLE, int'(spare.rule_id), DNB_EK_UNCORRECTABLE) > 0,
+        $sformatf("no uncorrectable RULE_TABLE record of rule %0d", spare.rule_id));
+  foreach (cnt_errq.records[i])
+    if (dnb_errq_host::source(cnt_errq.records[i]) != DNB_ES_RULE_TABLE) records++;
+  check(records == 0, $sformatf("%0d error queue records of another source", records));
+  apb.read_ok(DNB_REG_INT_STATUS, status);
+  check(status[DNB_INT_ERR_UNCORRECTABLE], $sformatf(
+        "INT_STATUS 0x%08h without ERR_UNCORRECTABLE after the uncorrectable words", status));
+  sb.settle();
+  rules_report("cmd_uncorrectable");
+endtask
