@@ -160,6 +160,7 @@ task automatic run_test(string name, output bit found);
     "counters_profiles":      test_counters_profiles();
     "modify_counters":        test_modify_counters();
     "cmd_uncorrectable":      test_cmd_uncorrectable();
+    "hard_fault_cmd":         test_hard_fault_cmd();
 `endif
     default:        found = 1'b0;
   endcase

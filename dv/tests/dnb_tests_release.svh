@@ -673,3 +673,170 @@ task automatic test_cmd_uncorrectable();
   sb.settle();
   rules_report("cmd_uncorrectable");
 endtask
+
+// =============================================================================
+// hard_fault_cmd
+// =============================================================================
+// One priority bit of a row is held stuck at the value that it was not
+// written with, so that neither the correction nor the poisoning clears the
+// parity error. The row must be logged as corrected, poisoned and a hard
+// fault. An INSERT posted then needs a COMMIT while only the hard fault is
+// in error, so it must complete with UNCORRECTABLE and halt the rings with
+// CHANNEL and RESP zero, its ring index and its record address. Once the bit
+// is free and the host has written the row again, RESTART lets the same
+// INSERT complete with OK, and every result matches the model.
+bit     hard_stuck_on = 1'b0;
+int     hard_stuck_position;
+int     hard_stuck_bit;
+bit     hard_stuck_value;
+event   hard_snap_event;
+bit [2:0] hard_row_state[DNB_ENTRIES];
+bit [9:0] hard_row_rule[DNB_ENTRIES];
+bit [15:0] hard_row_priority[DNB_ENTRIES];
+
+for (genvar b = 0; b < DNB_BANKS; b++) begin : g_hard_stuck
+  always @(negedge clk) begin
+    if (hard_stuck_on && hard_stuck_position / DNB_ROWS == b)
+      dut.u_ta.g_bank[b].u_bank.ta_priority_q[hard_stuck_position%DNB_ROWS][hard_stuck_bit] =
+          hard_stuck_value;
+  end
+
+  always @(hard_snap_event) begin
+    for (int r = 0; r < DNB_ROWS; r++) begin
+      hard_row_state[b*DNB_ROWS+r]    = dut.u_ta.g_bank[b].u_bank.ta_state_q[r];
+      hard_row_rule[b*DNB_ROWS+r]     = dut.u_ta.g_bank[b].u_bank.ta_rule_id_q[r];
+      hard_row_priority[b*DNB_ROWS+r] = dut.u_ta.g_bank[b].u_bank.ta_priority_q[r];
+    end
+  end
+end
+
+task automatic hard_snapshot();
+  ->hard_snap_event;
+  #0;
+endtask
+
+task automatic test_hard_fault_cmd();
+  dnb_stimulus stim;
+  dnb_rule_t live[$];
+  dnb_rule_t faulty;
+  dnb_rule_t added;
+  int positions[$];
+  int cmd;
+  int first;
+  int popped;
+  int kinds[4];
+  int elsewhere;
+  longint start;
+  bit [39:0] addr;
+  bit [31:0] data;
+  bit [159:0] value;
+  bit [159:0] mask;
+  bit [31:0] meta;
+  bit [31:0] status;
+
+  cnt_env();
+  stim = new();
+  shuffle_rule_ids();
+  rules_setup(16'h0055);
+  cnt_errq.records.delete();
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+
+  // Single-entry rules, each on a protocol of its own
+  for (int i = 0; i < 6; i++) begin
+    dnb_rule_t r;
+    r = rule_any(DNB_PROF_IPV4, 10 * i + 5, take_rule_id(), 1'b0, 32'h0000_0400 | 32'(i));
+    r.proto_value = 8'(60 + i);
+    r.proto_mask = 8'h00;
+    r.dst_addr = {96'h0, $urandom};
+    r.dst_len = 16 + stim.pick(9);
+    live.push_back(r);
+  end
+  foreach (live[i]) begin
+    rules_command(DNB_CMD_INSERT, live[i], cmd);
+    rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of a live rule");
+  end
+  rules_traffic_start(stim);
+  repeat (1000) @(posedge clk);
+  rules_traffic_stop();
+
+  // The stuck bit, on the row of one rule
+  faulty = live[stim.pick(live.size())];
+  hard_snapshot();
+  positions.delete();
+  foreach (hard_row_state[p])
+    if (hard_row_state[p] == DNB_ST_VALID && hard_row_rule[p] == faulty.rule_id)
+      positions.push_back(p);
+  check(positions.size() == 1, $sformatf("rule %0d holds %0d VALID rows, 1 expected",
+                                         faulty.rule_id, positions.size()));
+  if (positions.size() != 1) return;
+  hard_stuck_position = positions[0];
+  hard_stuck_bit = stim.pick(DNB_PRI_W);
+  hard_stuck_value = ~hard_row_priority[hard_stuck_position][hard_stuck_bit];
+  hard_stuck_on = 1'b1;
+  $display("hard_fault_cmd: priority bit %0d of row %0d (rule %0d) stuck at %0b from edge %0d",
+           hard_stuck_bit, hard_stuck_position, faulty.rule_id, hard_stuck_value, kif.cycle);
+
+  // Corrected, poisoned and a hard fault, each logged at the row
+  start = kif.cycle;
+  do begin
+    repeat (200) @(posedge clk);
+    cnt_errq.pop_all(64, popped);
+  end while (cnt_errq.seen(DNB_ES_ARRAY, hard_stuck_position, DNB_EK_HARD_FAULT) == 0 &&
+             kif.cycle - start < 40000);
+  foreach (kinds[k]) kinds[k] = cnt_errq.seen(DNB_ES_ARRAY, hard_stuck_position, k);
+  elsewhere = cnt_errq.records.size() - kinds[0] - kinds[1] - kinds[2] - kinds[3];
+  $display("hard_fault_cmd: row %0d logged %0d corrected, %0d poisoned, %0d hard fault records by edge %0d, %0d other records",
+           hard_stuck_position, kinds[DNB_EK_CORRECTED], kinds[DNB_EK_POISONED],
+           kinds[DNB_EK_HARD_FAULT], kif.cycle, elsewhere);
+  foreach (cnt_errq.records[i]) $display("hard_fault_cmd: record %s",
+                                         dnb_errq_host::describe(cnt_errq.records[i]));
+  check(kinds[DNB_EK_CORRECTED] == 1 && kinds[DNB_EK_POISONED] == 1 &&
+        kinds[DNB_EK_HARD_FAULT] == 1 && kinds[DNB_EK_UNCORRECTABLE] == 0,
+        "the stuck row logged once as corrected, once as poisoned and once as a hard fault");
+  check(elsewhere == 0, $sformatf("%0d records of other rows or sources", elsewhere));
+
+  // An INSERT that needs a COMMIT while only the hard fault is in error. The
+  // model does not see hard faults, so it is told that the command ends in
+  // UNCORRECTABLE by an uncorrectable rule table word of the new ID.
+  added = rule_any(DNB_PROF_IPV4, 200, take_rule_id(), 1'b0, 32'h0000_0501);
+  added.proto_value = 8'd90;
+  added.proto_mask = 8'h00;
+  added.src_lo = 16'd1;
+  added.src_hi = 16'd6;
+  dnb_model_rule_table_fault(int'(added.rule_id), 1);
+  first = ring.record.size();
+  ring.post(rule_record(DNB_CMD_INSERT, added), cmd);
+  ring.collect(cmd + 1);
+  dnb_model_rule_table_fault(int'(added.rule_id), 0);
+  rules_expect(cmd, DNB_CS_UNCORRECTABLE, DNB_CR_NONE, "INSERT while a hard fault is in error");
+  ring_wait_halted(1'b1, "UNCORRECTABLE of a hard fault");
+  addr = ring.cmd_base + 40'(DNB_CMD_BYTES * ring.index[cmd]);
+  ring_expect_error(1'b0, 2'b00, ring.index[cmd], addr, "UNCORRECTABLE of a hard fault");
+  apb.read_ok(DNB_REG_INT_STATUS, data);
+  check(data[DNB_INT_RING_ERROR], $sformatf("INT_STATUS 0x%08h without RING_ERROR", data));
+
+  // The host frees the bit, writes the row again and restarts the rings
+  hard_stuck_on = 1'b0;
+  ring.pause();
+  writer.read_row(hard_stuck_position / TB_ROWS, hard_stuck_position % TB_ROWS, value, mask,
+                  meta, status);
+  check(meta[DNB_META_POISON], $sformatf("row %0d not poisoned (meta 0x%08h)", hard_stuck_position,
+                                         meta));
+  meta[DNB_META_PRIORITY+hard_stuck_bit] = ~hard_stuck_value;
+  meta[DNB_META_POISON] = 1'b0;
+  writer.write_row(hard_stuck_position / TB_ROWS, hard_stuck_position % TB_ROWS, value, mask, meta);
+  ring.resume();
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+  apb.write_ok(DNB_REG_RING_CTRL, 32'h1 << DNB_RCTRL_RESTART);
+  ring_status(data);
+  check(!data[DNB_RSTAT_HALTED], "HALTED clear after RESTART");
+
+  // The same INSERT, then traffic over every rule
+  rules_traffic_start(stim);
+  rules_command(DNB_CMD_INSERT, added, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT after the row was written again");
+  repeat (3000) @(posedge clk);
+  rules_traffic_stop();
+  sb.settle();
+  rules_report("hard_fault_cmd");
+endtask
