@@ -1226,3 +1226,98 @@ times are far above those of an idle machine.
 
 A time-out is not a kill, so the first run failed, and the runner now gives
 the unit benches the same limits as the top-level tests.
+
+9 Features and Their Tests
+==========================
+
+9.1 Method
+----------
+
+Every feature and figure of the customer's requirements and of the
+specifications (Interface Specification, Rule Management Specification and
+Microarchitecture) is listed below with the top-level tests that check it
+against the reference model. The table was built from the requirements, the
+specifications, the test plan of section 2 and the test sources under
+``dv/tests``. The RTL was not read. A check counts only where its expected
+values come from the model, from the placement model or from the test's own
+row model, and where a wrong block would give a different value. The test
+sources of the counter, update counter, upset and re-encode counter checks
+were read in full for this table. For the other tests the descriptions of
+section 2 were compared with the structure of their sources, and their
+assertions were not traced line by line.
+
+9.2 Features
+------------
+
+The features and figures of this release are listed below with their tests
+and what each test compares with the model.
+
+.. csv-table::
+   :header: Feature, Requirement, Tests, Compared with the model
+   :widths: 18, 24, 22, 36
+
+   "Table size and widths", "1,024 entries of 160 bits, or 512 double-width IPv6 entries in bank pairs", "rand_ipv4, formats, cover_pair0, bank_order, place_no_overlap", "Every result (hit, rule ID, action, error, tag, profile) of random and rule-built keys, with IPv4 on all eight banks and IPv6 on every bank pair"
+   "Lookup rate", "One search per cycle, 53.6 M lookups/s needed, 56 M lookups/s at 64 MHz with one slot in eight for maintenance", "throughput, traffic_target, scrub_load", "Keys accepted per frame against seven of eight. traffic_target and scrub_load measured 56.00 M lookups/s under updates (sections 2.1 and 2.4)"
+   "Latency", "Fixed, 10 cycles or less, unchanged by updates", "dnb_top_chk in every test, throughput", "A result exactly 10 cycles after each key and never without one. Not a model comparison, the bound is the specification's"
+   "Key formats and profiles", "IPv4, IPv6 and egress keys, fixed profile selection, miss action of a disabled profile or one without a bank", "formats, rand_ipv4, counters_random", "Rules that care about one field each, egress keys of IPv6 packets, miss actions drawn at random"
+   "Bank binding and order", "Eight banks of 128 rows bound at run time, precedence by bank then row", "bank_order, regs, formats", "Results where only bank order picks the winner. BANK_BIND refusals against the register model"
+   "Range-to-prefix conversion", "[1, 6] gives 001, 01*, 10*, 110, the worst 16-bit range 30 prefixes, a two-range rule 900", "range_prefix, range_expand, table_full", "Rows read back against an independent cover check, results against the model"
+   "Layered range codes", "Two port fields, two layers, up to 64 disjoint ranges per layer, MSIS layering from the model", "range_coded, flip_traffic, rules_random, upsets_more", "Results of keys on and next to every bound, code tables loaded from the model's layering"
+   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model. reencode_random fails on seeds 1, 3 and 5 and reencode_flip_full on seed 1 (known issues)"
+   "Hitless rule updates", "INSERT, DELETE, MODIFY with up to two range fields under full traffic, every result the old or the new table, a lookup never sees a half-committed rule", "rules_random, delete_counters, traffic_target, modify_counters", "Every result against the model's tables of the commands in flight (section 1.5), completions against the model"
+   "Location-boundary placement", "A new entry between its overlapping neighbours, only overlapping entries moved, never more than it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES. place_fill fails in reverse order (known issue)"
+   "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
+   "Command checks", "MALFORMED reasons in order, EXISTS, NOT_FOUND, UNCORRECTABLE", "cmd_checks, review_r6, reencode_malformed, reencode_uncorrectable, cmd_uncorrectable", "Status and reason against the model and the test's own expectation. UNCORRECTABLE of INSERT, DELETE and MODIFY was not run before this release, and cmd_uncorrectable now runs it"
+   "Hard faults", "A row still in error after it was poisoned is a hard fault, and a command that needs a broadcast then ends in UNCORRECTABLE and halts the rings", "hard_fault_cmd", "Error queue records, status, RING_ERR_INFO and RING_ERR_ADDR against the specification, results against the model after the repair. Not run at the top level before this release"
+   "Update rate", "50,000 single-range inserts/s at 90% occupancy under 53.6 M lookups/s", "traffic_target, scrub_load", "Inserts completed OK per second, counted by the test, 194,245 to 199,558 inserts/s (section 2.1)"
+   "Winner error check", "Parity and state of every row, the winning entry checked before use, a corrupted winner never returns its action unflagged", "upsets, upsets_more, scrub_rows, scrub_load, failsafe_profiles", "Flagged results against the model's answer for the faulty row, or the test's own row model"
+   "Fail-safe verdict per profile", "Each profile has its own fail-safe action, deny, permit or punt", "failsafe_profiles, upsets, upsets_more", "Before this release flagged results were compared only for IPv4 and IPv6, with one random FAILSAFE value per run. failsafe_profiles gives the three profiles three different verdicts in each of three rounds, and flags every profile by a poisoned winner, an uncorrectable action word and a code table entry bad in both copies"
+   "SECDED stores", "Shadow store, action store, rule table, counters and code table backing copy", "upsets, upsets_more, scrub_sram, errq, counters_upset, reencode_code_copy", "Read-back values, ECC outcomes and error queue records against the upset that the test forced"
+   "Scrub period", "Every entry checked once per 2 ms at full load, a single-bit upset corrected within 2 ms", "scrub_target, scrub_load, scrub_rows, upsets", "Time from upset to repair and between two scrubber reads of a row against 128,000 cycles. scrub_load measured at most 32,048 cycles between reads and 61,046 cycles to repair (section 2.4)"
+   "Scrub races", "A delete on a row under correction wins, a scrub write-back never overwrites a newer word", "scrub_races, broadcast_slot, shadow_store_race, action_store_race, scrub_shadow_race", "Rows, shadow words and action words after the race against the testbench's images. scrub_shadow_race fails on both seeds (known issue)"
+   "Error queue", "32 records, repeat memory, overflow, drop count", "errq, regs, upsets, upsets_more", "Records against the upsets forced, counts and flags against the test's expectation"
+   "Hit counters", "1,024 packet and byte counters, one update per cycle with forwarding, read-and-clear with no lost increment", "counters_random, counters_clear, counters_upset, delete_counters, counters_profiles", "Counts against a ledger of the model's answers. Before this release only IPv4 hits were counted against the model. counters_profiles counts IPv4, IPv6 and egress hits, with flagged results of a poisoned IPv6 pair and of an uncorrectable egress action word left uncounted"
+   "Counters across rule commands", "DELETE keeps the counts, a refused INSERT leaves them, an INSERT with OK starts from zero, MODIFY and REENCODE keep them", "delete_counters, modify_counters, reencode_random", "Ledger of the model's answers. MODIFY and a TABLE_FULL INSERT were not checked before this release. reencode_random compares the block's counts before and after a quiet REENCODE, not the model's. A NO_SLOT INSERT over unread counts is not run"
+   "APB4 registers and direct access", "Register map, access types, strobes, PSLVERR, entry, action and code table commands", "regs, direct, sweep_access", "Register model of the test, rows and words read back against what was written"
+   "Rings and AXI4 manager", "Command and completion rings in system memory over a 64-bit AXI4 port, phase tags, halts and restart", "ring_wrap, ring_errors, reset_cmd, rules_random", "Completion records against the model, AXI4 rules by the memory model's assertions"
+   "Interrupt", "One level line from INT_STATUS and INT_ENABLE", "regs, ring_errors, errq, upsets, sweep_check, failsafe_profiles", "INT_STATUS bits against the events that the test causes, irq against INT_ENABLE"
+   "Reset under traffic", "Reset in mid traffic, quiet outputs, an access in the first cycle after reset", "reset_mid, reset_cmd, reset_scrub, reencode_reset, counters_upset, cover_reset_wait, sweep_access, random_init, reset_known", "Register values, swept contents and results after the reset against the model"
+   "Backpressure", "Keys on valid and ready, AXI4 ready and response delays, a full completion ring", "All key tests, ring_wrap, rules_random", "Random gaps on key_valid, random AXI4 delays and stalls by the memory model, CPL_WAIT with unconsumed records"
+   "Per-bank search gating", "Later work in the requirements", none, "Not built. The specifications define no register or port for it, so no test is possible"
+   "Packet-length range, multi-match, policers, second IPv6 lookup", "Later work in the requirements", none, "Not built. key_frame_len is carried for the byte counts only"
+
+9.3 Tests added by the audit
+----------------------------
+
+The tests below were written for the gaps of section 9.2, in
+``dv/tests/dnb_tests_release.svh``, each on seeds 1 and 2 of
+``tests.list``. Their rules are written by direct access unless the test
+uses the rings.
+
+.. csv-table::
+   :header: Test, Checks
+   :widths: 16, 84
+
+   failsafe_profiles, "IPv4 on banks 0 and 1, IPv6 on the pairs 2 and 3 and 6 and 7, egress on banks 4 and 5, with single-entry rules on each. In three rounds FAILSAFE gives the profiles permit, deny and punt in turn, so no two profiles share a verdict and each profile has each verdict once. In each round a winning row of each profile is written poisoned (the odd row of the IPv6 pair in rounds 0 and 2, the even row in round 1), then a winning action word of each profile has two bits upset, then one entry of the active code bank has its parity bit and two bits of its backing copy upset, which the compare cannot repair. Keys of all three profiles are offered in every cycle, and every result must equal the model's answer, which carries the fail-safe verdict of the key's own profile. A code table upset of layer 1 must flag IPv4 and egress keys and no IPv6 key. Each case must have flagged keys by the model in every profile that it reaches, and ROW_ERROR, ACT_UNCORRECTABLE and CODE_ERROR must be set."
+   counters_profiles, "The same binding, with random miss actions and fail-safe verdicts. Keys that each rule wins by the model, runs of one key and mixed keys of all three profiles, with frame lengths 0, 65535 and random, are offered in every cycle. A poisoned odd row of an IPv6 winner and a double-bit error in an egress winner's action word give flagged results, which must not be counted. Every rule ID is read and must equal the ledger of the model's answers, and three rules of each profile are read with CLEAR and again. At least one rule of each profile must be counted."
+   cmd_uncorrectable, "All three profiles through the rings, with a key offered in every cycle. The rule table word of a live rule has two bits upset, and DELETE, MODIFY and INSERT of its ID must end in UNCORRECTABLE with nothing changed, while a MODIFY with a reserved bit set keeps MALFORMED RESERVED. The word of an unused ID is then upset, and INSERT, DELETE and MODIFY of it must end in UNCORRECTABLE. Once each word is restored, the commands complete with OK. Each word must be logged as an uncorrectable RULE_TABLE record, no record of another source may appear, and ERR_UNCORRECTABLE must be set."
+   hard_fault_cmd, "Six IPv4 rules through the rings, each on a protocol of its own. One priority bit of a rule's row is held at the value that it was not written with, by the testbench in every cycle, so that the correction and the poisoning leave the parity error. The row must be logged exactly once as corrected, once as poisoned and once as a hard fault, with no other record. An INSERT posted then must complete with UNCORRECTABLE, and the rings must halt with RING_ERROR, CHANNEL and RESP zero, the command's ring index and the address of its record. The model does not see hard faults, so it is told the outcome through an uncorrectable rule table word of the new ID. The bit is then freed, the host writes the row again by direct access, RESTART clears HALTED, the same INSERT completes with OK, and every result under traffic equals the model's."
+   modify_counters, "An IPv6 rule R on a bank pair beside IPv4 rules, through the rings, with R winning about half of the keys offered in every cycle. Two MODIFY commands under traffic, the second widening R's source range from [1, 6] to [1, 9], must keep the counts and go on counting. After a DELETE, an INSERT of R's ID with two ranges of [1, 65534] (900 row pairs) must end in TABLE_FULL and leave the final totals, and an INSERT with OK must read zero before its first hit. Every read is checked against the ledger built as in delete_counters, and counted results of R must lie before and inside both MODIFY windows."
+
+The runs of ``make test-one TEST=NAME`` for these tests gave the results
+below.
+
+.. csv-table::
+   :header: Test, Seed, Result
+   :widths: 18, 8, 74
+
+   failsafe_profiles, 1, "Passed. 4,500 keys, 1,409 flagged results, no mismatch"
+   failsafe_profiles, 2, "Passed. 4,500 keys, 1,416 flagged results, no mismatch"
+   counters_profiles, 1, "Passed. 8,010 keys, 5,721 counted and 123 flagged results, 63 rules counted (22 IPv4, 19 IPv6, 22 egress), 1,042 counter reads"
+   counters_profiles, 2, "Passed. 8,023 keys, 5,215 counted and 127 flagged results, 63 rules counted (24 IPv4, 19 IPv6, 20 egress), 1,042 counter reads"
+   modify_counters, 1, "Passed. 4,338 keys, 1,918 counted results of R, 488 before the first MODIFY and 43 and 37 inside the two MODIFY windows, 10 reads"
+   modify_counters, 2, "Passed. 4,331 keys, 1,900 counted results of R, 466 before the first MODIFY and 49 and 38 inside the two MODIFY windows, 10 reads"
+   cmd_uncorrectable, 1, "Passed. 19 commands, 6 UNCORRECTABLE, one uncorrectable RULE_TABLE record for each of the two words"
+   cmd_uncorrectable, 2, "Passed. 19 commands, 6 UNCORRECTABLE, one uncorrectable RULE_TABLE record for each of the two words"
+   hard_fault_cmd, 1, "Passed. Row 5 logged as corrected, poisoned and a hard fault within 226 cycles of the stuck bit, the INSERT UNCORRECTABLE with the rings halted, and OK after RESTART"
+   hard_fault_cmd, 2, "Passed. Row 3 logged as corrected, poisoned and a hard fault within 226 cycles of the stuck bit, the INSERT UNCORRECTABLE with the rings halted, and OK after RESTART"
