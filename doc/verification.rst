@@ -1240,10 +1240,13 @@ against the reference model. The table was built from the requirements, the
 specifications, the test plan of section 2 and the test sources under
 ``dv/tests``. The RTL was not read. A check counts only where its expected
 values come from the model, from the placement model or from the test's own
-row model, and where a wrong block would give a different value. The test
-sources of the counter, update counter, upset and re-encode counter checks
-were read in full for this table. For the other tests the descriptions of
-section 2 were compared with the structure of their sources, and their
+row model, and where a wrong block would give a different value. The sources
+of counters_random, delete_counters, throughput, ring_errors,
+reencode_uncorrectable, the counter ledger and driver, and the counter check
+of reencode_random were read in full for this table, as was the part of
+upsets that chooses and flags its rows. For the other tests the
+descriptions of section 2 and the places where each takes its fail-safe
+verdict and miss actions were compared with their sources, and their
 assertions were not traced line by line.
 
 9.2 Features
@@ -1273,7 +1276,7 @@ and what each test compares with the model.
    "Winner error check", "Parity and state of every row, the winning entry checked before use, a corrupted winner never returns its action unflagged", "upsets, upsets_more, scrub_rows, scrub_load, failsafe_profiles", "Flagged results against the model's answer for the faulty row, or the test's own row model"
    "Fail-safe verdict per profile", "Each profile has its own fail-safe action, deny, permit or punt", "failsafe_profiles, upsets, upsets_more", "Before this release flagged results were compared only for IPv4 and IPv6, with one random FAILSAFE value per run. failsafe_profiles gives the three profiles three different verdicts in each of three rounds, and flags every profile by a poisoned winner, an uncorrectable action word and a code table entry bad in both copies"
    "SECDED stores", "Shadow store, action store, rule table, counters and code table backing copy", "upsets, upsets_more, scrub_sram, errq, counters_upset, reencode_code_copy", "Read-back values, ECC outcomes and error queue records against the upset that the test forced"
-   "Scrub period", "Every entry checked once per 2 ms at full load, a single-bit upset corrected within 2 ms", "scrub_target, scrub_load, scrub_rows, upsets", "Time from upset to repair and between two scrubber reads of a row against 128,000 cycles. scrub_load measured at most 32,048 cycles between reads and 61,046 cycles to repair (section 2.4)"
+   "Scrub period", "Every entry checked once per 2 ms at full load, a single-bit upset corrected within 2 ms", "scrub_target, scrub_load, scrub_rows, upsets", "Time from upset to repair and between two scrubber reads of a row against 128,000 cycles. scrub_load measured at most 32,048 cycles between reads and 61,046 cycles to repair (section 2.4). The engine took about 71% of the slots there, so the pass at the scrubber's guaranteed share alone is measured by unit/sc only"
    "Scrub races", "A delete on a row under correction wins, a scrub write-back never overwrites a newer word", "scrub_races, broadcast_slot, shadow_store_race, action_store_race, scrub_shadow_race", "Rows, shadow words and action words after the race against the testbench's images. scrub_shadow_race fails on both seeds (known issue)"
    "Error queue", "32 records, repeat memory, overflow, drop count", "errq, regs, upsets, upsets_more", "Records against the upsets forced, counts and flags against the test's expectation"
    "Hit counters", "1,024 packet and byte counters, one update per cycle with forwarding, read-and-clear with no lost increment", "counters_random, counters_clear, counters_upset, delete_counters, counters_profiles", "Counts against a ledger of the model's answers. Before this release only IPv4 hits were counted against the model. counters_profiles counts IPv4, IPv6 and egress hits, with flagged results of a poisoned IPv6 pair and of an uncorrectable egress action word left uncounted"
@@ -1321,3 +1324,22 @@ below.
    cmd_uncorrectable, 2, "Passed. 19 commands, 6 UNCORRECTABLE, one uncorrectable RULE_TABLE record for each of the two words"
    hard_fault_cmd, 1, "Passed. Row 5 logged as corrected, poisoned and a hard fault within 226 cycles of the stuck bit, the INSERT UNCORRECTABLE with the rings halted, and OK after RESTART"
    hard_fault_cmd, 2, "Passed. Row 3 logged as corrected, poisoned and a hard fault within 226 cycles of the stuck bit, the INSERT UNCORRECTABLE with the rings halted, and OK after RESTART"
+
+9.4 Weaknesses of the earlier checks
+------------------------------------
+
+The weaknesses below were found while the table was built. Each is either
+closed by a test of section 9.3 or still open, as stated.
+
+.. csv-table::
+   :header: Weakness, State
+   :widths: 60, 40
+
+   "broadcast_upset and the tests of section 2.4 (scrub_races, broadcast_slot, scrub_load) read the fail-safe verdict that they expect from the FAILSAFE register of the block, at its reset value, which gives deny to every profile. A block that took the verdict of the wrong profile would pass them", "Closed by failsafe_profiles"
+   "No flagged result of an egress key, and no code table error on an egress key, was compared with the model", "Closed by failsafe_profiles"
+   "Hit counts of IPv6 and egress rules were never compared with the model", "Closed by counters_profiles"
+   "reencode_random compares the counts that the block gives before and after a quiet REENCODE, so its expected values come from the block", "Open. The counts across MODIFY are now compared with the model by modify_counters, and those across REENCODE are not"
+   "Counter wrap at 2^40 packets and 2^48 bytes", "Open at the top level. unit/hc checks it. A top-level test would need a counter word preset with check bits, whose code the specifications do not give"
+   "An INSERT refused with NO_SLOT over unread counts", "Open. It needs a placement built to refuse the rule, as in move_chain_bank"
+   "A hard fault in a row that lookups win is flagged", "Open at the top level for hard faults. Poisoned winners are compared by upsets_more and failsafe_profiles"
+
