@@ -161,6 +161,7 @@ task automatic run_test(string name, output bit found);
     "modify_counters":        test_modify_counters();
     "cmd_uncorrectable":      test_cmd_uncorrectable();
     "hard_fault_cmd":         test_hard_fault_cmd();
+    "hard_fault_lookup":      test_hard_fault_lookup();
 `endif
     default:        found = 1'b0;
   endcase

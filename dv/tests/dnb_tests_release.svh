@@ -685,20 +685,22 @@ endtask
 // CHANNEL and RESP zero, its ring index and its record address. Once the bit
 // is free and the host has written the row again, RESTART lets the same
 // INSERT complete with OK, and every result matches the model.
-bit     hard_stuck_on = 1'b0;
-int     hard_stuck_position;
-int     hard_stuck_bit;
-bit     hard_stuck_value;
-event   hard_snap_event;
+// Up to two rows, each with one priority bit held stuck
+bit       hard_stuck_on[2] = '{1'b0, 1'b0};
+int       hard_stuck_position[2];
+int       hard_stuck_bit[2];
+bit       hard_stuck_value[2];
+event     hard_snap_event;
 bit [2:0] hard_row_state[DNB_ENTRIES];
 bit [9:0] hard_row_rule[DNB_ENTRIES];
 bit [15:0] hard_row_priority[DNB_ENTRIES];
 
 for (genvar b = 0; b < DNB_BANKS; b++) begin : g_hard_stuck
   always @(negedge clk) begin
-    if (hard_stuck_on && hard_stuck_position / DNB_ROWS == b)
-      dut.u_ta.g_bank[b].u_bank.ta_priority_q[hard_stuck_position%DNB_ROWS][hard_stuck_bit] =
-          hard_stuck_value;
+    for (int k = 0; k < 2; k++)
+      if (hard_stuck_on[k] && hard_stuck_position[k] / DNB_ROWS == b)
+        dut.u_ta.g_bank[b].u_bank.ta_priority_q[hard_stuck_position[k]%DNB_ROWS][hard_stuck_bit[k]] =
+            hard_stuck_value[k];
   end
 
   always @(hard_snap_event) begin
@@ -713,6 +715,15 @@ end
 task automatic hard_snapshot();
   ->hard_snap_event;
   #0;
+endtask
+
+// A priority bit of a row held at the value that it does not hold now
+task automatic hard_stick(int k, int position, int bit_index);
+  hard_snapshot();
+  hard_stuck_position[k] = position;
+  hard_stuck_bit[k] = bit_index;
+  hard_stuck_value[k] = ~hard_row_priority[position][bit_index];
+  hard_stuck_on[k] = 1'b1;
 endtask
 
 task automatic test_hard_fault_cmd();
@@ -769,24 +780,21 @@ task automatic test_hard_fault_cmd();
   check(positions.size() == 1, $sformatf("rule %0d holds %0d VALID rows, 1 expected",
                                          faulty.rule_id, positions.size()));
   if (positions.size() != 1) return;
-  hard_stuck_position = positions[0];
-  hard_stuck_bit = stim.pick(DNB_PRI_W);
-  hard_stuck_value = ~hard_row_priority[hard_stuck_position][hard_stuck_bit];
-  hard_stuck_on = 1'b1;
+  hard_stick(0, positions[0], stim.pick(DNB_PRI_W));
   $display("hard_fault_cmd: priority bit %0d of row %0d (rule %0d) stuck at %0b from edge %0d",
-           hard_stuck_bit, hard_stuck_position, faulty.rule_id, hard_stuck_value, kif.cycle);
+           hard_stuck_bit[0], hard_stuck_position[0], faulty.rule_id, hard_stuck_value[0], kif.cycle);
 
   // Corrected, poisoned and a hard fault, each logged at the row
   start = kif.cycle;
   do begin
     repeat (200) @(posedge clk);
     cnt_errq.pop_all(64, popped);
-  end while (cnt_errq.seen(DNB_ES_ARRAY, hard_stuck_position, DNB_EK_HARD_FAULT) == 0 &&
+  end while (cnt_errq.seen(DNB_ES_ARRAY, hard_stuck_position[0], DNB_EK_HARD_FAULT) == 0 &&
              kif.cycle - start < 40000);
-  foreach (kinds[k]) kinds[k] = cnt_errq.seen(DNB_ES_ARRAY, hard_stuck_position, k);
+  foreach (kinds[k]) kinds[k] = cnt_errq.seen(DNB_ES_ARRAY, hard_stuck_position[0], k);
   elsewhere = cnt_errq.records.size() - kinds[0] - kinds[1] - kinds[2] - kinds[3];
   $display("hard_fault_cmd: row %0d logged %0d corrected, %0d poisoned, %0d hard fault records by edge %0d, %0d other records",
-           hard_stuck_position, kinds[DNB_EK_CORRECTED], kinds[DNB_EK_POISONED],
+           hard_stuck_position[0], kinds[DNB_EK_CORRECTED], kinds[DNB_EK_POISONED],
            kinds[DNB_EK_HARD_FAULT], kif.cycle, elsewhere);
   foreach (cnt_errq.records[i]) $display("hard_fault_cmd: record %s",
                                          dnb_errq_host::describe(cnt_errq.records[i]));
@@ -816,15 +824,15 @@ task automatic test_hard_fault_cmd();
   check(data[DNB_INT_RING_ERROR], $sformatf("INT_STATUS 0x%08h without RING_ERROR", data));
 
   // The host frees the bit, writes the row again and restarts the rings
-  hard_stuck_on = 1'b0;
+  hard_stuck_on[0] = 1'b0;
   ring.pause();
-  writer.read_row(hard_stuck_position / TB_ROWS, hard_stuck_position % TB_ROWS, value, mask,
+  writer.read_row(hard_stuck_position[0] / TB_ROWS, hard_stuck_position[0] % TB_ROWS, value, mask,
                   meta, status);
-  check(meta[DNB_META_POISON], $sformatf("row %0d not poisoned (meta 0x%08h)", hard_stuck_position,
+  check(meta[DNB_META_POISON], $sformatf("row %0d not poisoned (meta 0x%08h)", hard_stuck_position[0],
                                          meta));
-  meta[DNB_META_PRIORITY+hard_stuck_bit] = ~hard_stuck_value;
+  meta[DNB_META_PRIORITY+hard_stuck_bit[0]] = ~hard_stuck_value[0];
   meta[DNB_META_POISON] = 1'b0;
-  writer.write_row(hard_stuck_position / TB_ROWS, hard_stuck_position % TB_ROWS, value, mask, meta);
+  writer.write_row(hard_stuck_position[0] / TB_ROWS, hard_stuck_position[0] % TB_ROWS, value, mask, meta);
   ring.resume();
   apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
   apb.write_ok(DNB_REG_RING_CTRL, 32'h1 << DNB_RCTRL_RESTART);
@@ -839,4 +847,216 @@ task automatic test_hard_fault_cmd();
   rules_traffic_stop();
   sb.settle();
   rules_report("hard_fault_cmd");
+endtask
+
+// =============================================================================
+// hard_fault_lookup
+// =============================================================================
+// A priority bit held stuck in the row of an IPv4 winner and in the odd row
+// of an IPv6 winner, with keys offered in every cycle. Every key that either
+// rule wins must be flagged with its profile's fail-safe verdict, through
+// the correction, the poisoning and the hard fault, each logged once per
+// row. A direct write of a row whose bit is still stuck makes the block
+// forget the hard fault, so the row must be repaired and poisoned again, and
+// logged again where the repeat memory of the error queue lets the record
+// through. Once the bits are free and the rows are written again, no result
+// may be flagged.
+function automatic bit hard_same(dnb_errq_record_t a, dnb_errq_record_t b);
+  return dnb_errq_host::kind(a) == dnb_errq_host::kind(b) &&
+         dnb_errq_host::location(a) == dnb_errq_host::location(b);
+endfunction
+
+// ARRAY records from index first on, against the memory of the last four
+// ARRAY records before each. None may repeat one of them. Each kind of each
+// row may be logged once, and may be missing only where an equal record was
+// in that memory at some point.
+function automatic void hard_repeat_check(int positions[2], int first, string what);
+  dnb_errq_record_t array[$];
+  int kinds[3] = '{DNB_EK_CORRECTED, DNB_EK_POISONED, DNB_EK_HARD_FAULT};
+  foreach (cnt_errq.records[i])
+    if (dnb_errq_host::source(cnt_errq.records[i]) == DNB_ES_ARRAY) array.push_back(cnt_errq.records[i]);
+  for (int i = first; i < array.size(); i++)
+    for (int j = (i >= 4 ? i - 4 : 0); j < i; j++)
+      check(!hard_same(array[i], array[j]), $sformatf("%s: repeat logged, %s", what,
+                                                      dnb_errq_host::describe(array[i])));
+  for (int k = 0; k < 2; k++)
+    foreach (kinds[n]) begin
+      int logged;
+      bit remembered;
+      logged = 0;
+      remembered = 1'b0;
+      for (int i = first; i < array.size(); i++)
+        if (dnb_errq_host::location(array[i]) == positions[k] &&
+            dnb_errq_host::kind(array[i]) == kinds[n])
+          logged++;
+      for (int i = first; i <= array.size(); i++)
+        for (int j = (i >= 4 ? i - 4 : 0); j < i; j++)
+          if (dnb_errq_host::location(array[j]) == positions[k] &&
+              dnb_errq_host::kind(array[j]) == kinds[n])
+            remembered = 1'b1;
+      $display("hard_fault_lookup: %s, row %0d kind %0d logged %0d times, %0sin the repeat memory",
+               what, positions[k], kinds[n], logged, remembered ? "" : "never ");
+      check(logged == 1 || (logged == 0 && remembered), $sformatf(
+            "%s: row %0d kind %0d logged %0d times", what, positions[k], kinds[n], logged));
+    end
+endfunction
+
+task automatic hard_lookup_records(int positions[2], string what);
+  longint start;
+  int popped;
+  int kinds[4];
+  start = kif.cycle;
+  do begin
+    repeat (100) @(posedge clk);
+    cnt_errq.pop_all(64, popped);
+  end while ((cnt_errq.seen(DNB_ES_ARRAY, positions[0], DNB_EK_HARD_FAULT) == 0 ||
+              cnt_errq.seen(DNB_ES_ARRAY, positions[1], DNB_EK_HARD_FAULT) == 0) &&
+             kif.cycle - start < 40000);
+  for (int k = 0; k < 2; k++) begin
+    foreach (kinds[n]) kinds[n] = cnt_errq.seen(DNB_ES_ARRAY, positions[k], n);
+    $display("hard_fault_lookup: %s, row %0d logged %0d corrected, %0d poisoned, %0d hard fault records by edge %0d",
+             what, positions[k], kinds[DNB_EK_CORRECTED], kinds[DNB_EK_POISONED],
+             kinds[DNB_EK_HARD_FAULT], kif.cycle);
+    check(kinds[DNB_EK_CORRECTED] == 1 && kinds[DNB_EK_POISONED] == 1 &&
+          kinds[DNB_EK_HARD_FAULT] == 1 && kinds[DNB_EK_UNCORRECTABLE] == 0,
+          $sformatf("%s: row %0d logged %0d corrected, %0d poisoned and %0d hard fault records, one of each expected",
+                    what, positions[k], kinds[DNB_EK_CORRECTED], kinds[DNB_EK_POISONED],
+                    kinds[DNB_EK_HARD_FAULT]));
+  end
+endtask
+
+// READ_ROW until the row is poisoned, while keys of the chosen rules run
+task automatic hard_wait_poisoned(int position, dnb_stimulus stim, dnb_rule_t chosen[$],
+                                  dnb_rule_t all[$], string what);
+  bit [159:0] value;
+  bit [159:0] mask;
+  bit [31:0] meta;
+  bit [31:0] status;
+  dnb_packet_t packets[$];
+  longint start;
+  start = kif.cycle;
+  do begin
+    release_keys(stim, chosen, all, 10, 30, packets);
+    send(packets, 100, 64, 1);
+    writer.read_row(position / TB_ROWS, position % TB_ROWS, value, mask, meta, status);
+  end while (!meta[DNB_META_POISON] && kif.cycle - start < 20000);
+  $display("hard_fault_lookup: %s, row %0d meta 0x%08h ENTRY_STATUS 0x%08h on edge %0d", what,
+           position, meta, status, kif.cycle);
+  check(meta[DNB_META_POISON] && status[DNB_ESTAT_PARITY_ERR],
+        $sformatf("%s: row %0d not poisoned with its parity error after %0d cycles", what,
+                  position, kif.cycle - start));
+endtask
+
+task automatic test_hard_fault_lookup();
+  dnb_stimulus stim;
+  dnb_rule_t rules[3][$];
+  dnb_rule_t all[$];
+  dnb_rule_t chosen[$];
+  dnb_packet_t packets[$];
+  dnb_entry_t entries[2];
+  int winners[2];
+  int positions[2];
+  int banks[2];
+  int flagged_before;
+  int other;
+  int first;
+  longint start;
+  bit [159:0] value;
+  bit [159:0] mask;
+  bit [31:0] meta;
+  bit [31:0] status;
+
+  cnt_env();
+  stim = new();
+  shuffle_rule_ids();
+  set_bank_bind(RELEASE_BINDING);
+  set_profile_en(3'b111);
+  random_result_words();
+  release_rules(stim, rules);
+  for (int p = 0; p < 3; p++) all = {all, rules[p]};
+  cnt_errq.records.delete();
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+
+  // The IPv4 row and the odd row of the IPv6 pair
+  for (int k = 0; k < 2; k++) begin
+    int profile;
+    profile = k == 0 ? DNB_PROF_IPV4 : DNB_PROF_IPV6;
+    winners[k] = winning_rule(stim, rules[profile]);
+    entries[k] = only_entry(rules[profile][winners[k]]);
+    positions[k] = release_position(profile, banks_of(profile), winners[k]);
+    if (k == 1) positions[k] += TB_ROWS;
+    chosen.push_back(rules[profile][winners[k]]);
+  end
+
+  // Bits stuck and the rules marked in the model, with no key in flight
+  for (int k = 0; k < 2; k++) begin
+    hard_stick(k, positions[k], stim.pick(DNB_PRI_W));
+    dnb_model_rule_fault(chosen[k].handle, FAULT_ROW);
+    $display("hard_fault_lookup: priority bit %0d of row %0d (rule %0d) stuck at %0b from edge %0d",
+             hard_stuck_bit[k], positions[k], chosen[k].rule_id, hard_stuck_value[k], kif.cycle);
+  end
+  flagged_before = sb.flagged;
+  start = kif.cycle;
+  while (kif.cycle - start < 3000) begin
+    release_keys(stim, chosen, all, 30, 100, packets);
+    send(packets, 100, 64, 1);
+  end
+  hard_lookup_records(positions, "stuck bits");
+  $display("hard_fault_lookup: %0d flagged results while the bits were stuck",
+           sb.flagged - flagged_before);
+  check(sb.flagged > flagged_before, "no flagged result of the stuck rows");
+  upset_int_check(DNB_INT_ROW_ERROR, 1'b1, "ROW_ERROR after flagged hard faults");
+
+  // Written again with the bits still stuck: repaired and poisoned again
+  first = 0;
+  foreach (cnt_errq.records[i])
+    if (dnb_errq_host::source(cnt_errq.records[i]) == DNB_ES_ARRAY) first++;
+  for (int k = 0; k < 2; k++) begin
+    bit [31:0] row_meta;
+    row_meta = dnb_entry_writer::meta_word(entries[k].prio, entries[k].rule_id,
+                                           entries[k].version, 1'b0, 2'd2);
+    if (k == 0)
+      writer.write_row(positions[k] / TB_ROWS, positions[k] % TB_ROWS, entries[k].value[159:0],
+                       entries[k].mask[159:0], row_meta);
+    else
+      writer.write_row(positions[k] / TB_ROWS, positions[k] % TB_ROWS, entries[k].value[319:160],
+                       entries[k].mask[319:160], row_meta);
+  end
+  for (int k = 0; k < 2; k++)
+    hard_wait_poisoned(positions[k], stim, chosen, all, "written again with the bits stuck");
+  start = kif.cycle;
+  while (kif.cycle - start < 3000) begin
+    release_keys(stim, chosen, all, 30, 100, packets);
+    send(packets, 100, 64, 1);
+  end
+  begin
+    int popped;
+    cnt_errq.pop_all(64, popped);
+  end
+  hard_repeat_check(positions, first, "written again with the bits stuck");
+
+  // Bits freed and rows written again
+  for (int k = 0; k < 2; k++) hard_stuck_on[k] = 1'b0;
+  writer.write_entry(entries[0], positions[0] / TB_ROWS, positions[0] % TB_ROWS);
+  writer.write_entry(entries[1], (positions[1] - TB_ROWS) / TB_ROWS, positions[1] % TB_ROWS);
+  for (int k = 0; k < 2; k++) dnb_model_rule_fault(chosen[k].handle, FAULT_NONE);
+  for (int k = 0; k < 2; k++) begin
+    writer.read_row(positions[k] / TB_ROWS, positions[k] % TB_ROWS, value, mask, meta, status);
+    check(status[DNB_ESTAT_PARITY_ERR] == 1'b0 && !meta[DNB_META_POISON] &&
+          meta[DNB_META_PRIORITY+:16] == entries[k].prio,
+          $sformatf("row %0d after the bits were freed: meta 0x%08h, ENTRY_STATUS 0x%08h",
+                    positions[k], meta, status));
+  end
+  release_keys(stim, chosen, all, 40, 400, packets);
+  flagged_before = sb.flagged;
+  send(packets, 100, 64, 1);
+  check(sb.flagged == flagged_before, "no flagged result once the rows are written again");
+
+  // Records of other rows or sources
+  other = 0;
+  foreach (cnt_errq.records[i])
+    if (dnb_errq_host::source(cnt_errq.records[i]) != DNB_ES_ARRAY ||
+        !(dnb_errq_host::location(cnt_errq.records[i]) inside {positions[0], positions[1]}))
+      other++;
+  check(other == 0, $sformatf("%0d records of other rows or sources", other));
 endtask
