@@ -1271,7 +1271,7 @@ and what each test compares with the model.
    "Location-boundary placement", "A new entry between its overlapping neighbours, only overlapping entries moved, never more than it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES. place_fill fails in reverse order (known issue)"
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
    "Command checks", "MALFORMED reasons in order, EXISTS, NOT_FOUND, UNCORRECTABLE", "cmd_checks, review_r6, reencode_malformed, reencode_uncorrectable, cmd_uncorrectable", "Status and reason against the model and the test's own expectation. UNCORRECTABLE of INSERT, DELETE and MODIFY was not run before this release, and cmd_uncorrectable now runs it"
-   "Hard faults", "A row still in error after it was poisoned is a hard fault, and a command that needs a broadcast then ends in UNCORRECTABLE and halts the rings", "hard_fault_cmd", "Error queue records, status, RING_ERR_INFO and RING_ERR_ADDR against the specification, results against the model after the repair. Not run at the top level before this release"
+   "Hard faults", "A row still in error after it was poisoned is a hard fault, flags every key that it wins, and a command that needs a broadcast then ends in UNCORRECTABLE and halts the rings", "hard_fault_cmd, hard_fault_lookup", "Flagged results against the model's answer for a faulty rule, error queue records against the specification and its repeat memory, status, RING_ERR_INFO and RING_ERR_ADDR against the specification. Not run at the top level before this release"
    "Update rate", "50,000 single-range inserts/s at 90% occupancy under 53.6 M lookups/s", "traffic_target, scrub_load", "Inserts completed OK per second, counted by the test, 194,245 to 199,558 inserts/s (section 2.1)"
    "Winner error check", "Parity and state of every row, the winning entry checked before use, a corrupted winner never returns its action unflagged", "upsets, upsets_more, scrub_rows, scrub_load, failsafe_profiles", "Flagged results against the model's answer for the faulty row, or the test's own row model"
    "Fail-safe verdict per profile", "Each profile has its own fail-safe action, deny, permit or punt", "failsafe_profiles, upsets, upsets_more", "Before this release flagged results were compared only for IPv4 and IPv6, with one random FAILSAFE value per run. failsafe_profiles gives the three profiles three different verdicts in each of three rounds, and flags every profile by a poisoned winner, an uncorrectable action word and a code table entry bad in both copies"
@@ -1305,6 +1305,7 @@ uses the rings.
    counters_profiles, "The same binding, with random miss actions and fail-safe verdicts. Keys that each rule wins by the model, runs of one key and mixed keys of all three profiles, with frame lengths 0, 65535 and random, are offered in every cycle. A poisoned odd row of an IPv6 winner and a double-bit error in an egress winner's action word give flagged results, which must not be counted. Every rule ID is read and must equal the ledger of the model's answers, and three rules of each profile are read with CLEAR and again. At least one rule of each profile must be counted."
    cmd_uncorrectable, "All three profiles through the rings, with a key offered in every cycle. The rule table word of a live rule has two bits upset, and DELETE, MODIFY and INSERT of its ID must end in UNCORRECTABLE with nothing changed, while a MODIFY with a reserved bit set keeps MALFORMED RESERVED. The word of an unused ID is then upset, and INSERT, DELETE and MODIFY of it must end in UNCORRECTABLE. Once each word is restored, the commands complete with OK. Each word must be logged as an uncorrectable RULE_TABLE record, no record of another source may appear, and ERR_UNCORRECTABLE must be set."
    hard_fault_cmd, "Six IPv4 rules through the rings, each on a protocol of its own. One priority bit of a rule's row is held at the value that it was not written with, by the testbench in every cycle, so that the correction and the poisoning leave the parity error. The row must be logged exactly once as corrected, once as poisoned and once as a hard fault, with no other record. An INSERT posted then must complete with UNCORRECTABLE, and the rings must halt with RING_ERROR, CHANNEL and RESP zero, the command's ring index and the address of its record. The model does not see hard faults, so it is told the outcome through an uncorrectable rule table word of the new ID. The bit is then freed, the host writes the row again by direct access, RESTART clears HALTED, the same INSERT completes with OK, and every result under traffic equals the model's."
+   hard_fault_lookup, "The binding of failsafe_profiles with direct-access rules. One priority bit of an IPv4 winner's row and of the odd row of an IPv6 winner is held stuck, and keys of all three profiles are offered in every cycle. Every key that either rule wins must be flagged with its profile's fail-safe verdict, through the correction, the poisoning and the hard fault, and each row must be logged once of each kind. Both rows are then written again with the bits still stuck, and each must read back poisoned with its parity error. Each of its three records must be logged again, or be missing only where an equal record was among the last four ARRAY records, and no record may repeat one of those. Once the bits are free and the rows are written again, the rows read back clean and no result is flagged. No record of another row or source may appear."
    modify_counters, "An IPv6 rule R on a bank pair beside IPv4 rules, through the rings, with R winning about half of the keys offered in every cycle. Two MODIFY commands under traffic, the second widening R's source range from [1, 6] to [1, 9], must keep the counts and go on counting. After a DELETE, an INSERT of R's ID with two ranges of [1, 65534] (900 row pairs) must end in TABLE_FULL and leave the final totals, and an INSERT with OK must read zero before its first hit. Every read is checked against the ledger built as in delete_counters, and counted results of R must lie before and inside both MODIFY windows."
 
 The runs of ``make test-one TEST=NAME`` for these tests gave the results
@@ -1323,6 +1324,8 @@ below.
    cmd_uncorrectable, 1, "Passed. 19 commands, 6 UNCORRECTABLE, one uncorrectable RULE_TABLE record for each of the two words"
    cmd_uncorrectable, 2, "Passed. 19 commands, 6 UNCORRECTABLE, one uncorrectable RULE_TABLE record for each of the two words"
    hard_fault_cmd, 1, "Passed. Row 5 logged as corrected, poisoned and a hard fault within 226 cycles of the stuck bit, the INSERT UNCORRECTABLE with the rings halted, and OK after RESTART"
+   hard_fault_lookup, 1, "Passed. 979 flagged results while the bits were stuck, one record of each kind per row before and after the rows were written again, 5,700 keys with no mismatch"
+   hard_fault_lookup, 2, "Passed. 987 flagged results while the bits were stuck, one record of each kind per row before and after the rows were written again, 5,700 keys with no mismatch"
    hard_fault_cmd, 2, "Passed. Row 3 logged as corrected, poisoned and a hard fault within 226 cycles of the stuck bit, the INSERT UNCORRECTABLE with the rings halted, and OK after RESTART"
 
 9.4 Weaknesses of the earlier checks
@@ -1341,5 +1344,6 @@ closed by a test of section 9.3 or still open, as stated.
    "reencode_random compares the counts that the block gives before and after a quiet REENCODE, so its expected values come from the block", "Open. The counts across MODIFY are now compared with the model by modify_counters, and those across REENCODE are not"
    "Counter wrap at 2^40 packets and 2^48 bytes", "Open at the top level. unit/hc checks it. A top-level test would need a counter word preset with check bits, whose code the specifications do not give"
    "An INSERT refused with NO_SLOT over unread counts", "Open. It needs a placement built to refuse the rule, as in move_chain_bank"
-   "A hard fault in a row that lookups win is flagged", "Open at the top level for hard faults. Poisoned winners are compared by upsets_more and failsafe_profiles"
+   "A hard fault in a row that lookups win, and the UNCORRECTABLE completion and halt that it causes, were not run at the top level", "Closed by hard_fault_lookup and hard_fault_cmd"
+   "UNCORRECTABLE of INSERT, DELETE and MODIFY from a rule table word was not run", "Closed by cmd_uncorrectable"
 
