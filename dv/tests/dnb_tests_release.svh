@@ -1060,3 +1060,143 @@ task automatic test_hard_fault_lookup();
       other++;
   check(other == 0, $sformatf("%0d records of other rows or sources", other));
 endtask
+
+// =============================================================================
+// reencode_counters
+// =============================================================================
+// Counts across a REENCODE, with keys offered in every cycle. Rule C is
+// coded on source layer 0 and listed with the new tables, which widen its
+// range, and rule D, coded on destination layer 1, keeps its range and is
+// not listed. Both must keep their counts through the command and go on
+// counting, C also on the ports that the new range adds. Reads are checked
+// against a ledger built from the model's answer for each key under the
+// first table of its window that gives its result.
+task automatic test_reencode_counters();
+  dnb_stimulus stim;
+  rve_tables_t t;
+  dnb_rule_t coded;
+  dnb_rule_t kept;
+  dnb_rule_t others[$];
+  dnb_rule_t updated;
+  dnb_packet_t hits[$];
+  dnb_packet_t rest[$];
+  dnb_cpl_t c;
+  int cmd;
+  int reencode;
+  int unmatched;
+  int cycles;
+  int in_window;
+  int widened;
+
+  cnt_env();
+  stim = new();
+  shuffle_rule_ids();
+  cycles = plusarg_int("TRAFFIC", 1500);
+  rve_setup(stim, 16'hfa55);
+  rules_traffic_stop();
+  update_templates.delete();
+  update_keys.delete();
+  update_accept.delete();
+  update_results.delete();
+  update_events.delete();
+
+  // C on source layer 0 slot 1, D on destination layer 1 slot 3, and rules
+  // of other protocols
+  coded = rve_rule(DNB_PROF_IPV4, 5, take_rule_id(), 6);
+  rve_code_rule_field(coded, rve_active, 0, 1);
+  kept = rve_rule(DNB_PROF_IPV4, 7, take_rule_id(), 17);
+  rve_code_rule_field(kept, rve_active, 3, 3);
+  for (int k = 0; k < 4; k++) begin
+    dnb_rule_t r;
+    r = rve_rule(k == 3 ? DNB_PROF_EGRESS : DNB_PROF_IPV4, 20 + k, take_rule_id(), 40 + k);
+    r.src_lo = 16'(1000 * k);
+    r.src_hi = 16'(1000 * k + 999);
+    others.push_back(r);
+  end
+  rules_command(DNB_CMD_INSERT, coded, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "coded rule C");
+  rules_command(DNB_CMD_INSERT, kept, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "coded rule D");
+  foreach (others[i]) begin
+    rules_command(DNB_CMD_INSERT, others[i], cmd);
+    rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "rule of another protocol");
+  end
+
+  // Keys of C, of D, of the ports that C's new range adds, and of the rest
+  for (int n = 0; n < 16; n++) begin
+    dnb_packet_t p;
+    if (cnt_key_for(stim, coded, p)) begin
+      hits.push_back(p);
+      p.src_port = 16'(4096 + stim.pick(905));
+      hits.push_back(p);
+    end
+    if (cnt_key_for(stim, kept, p)) hits.push_back(p);
+  end
+  check(hits.size() >= 16, $sformatf("%0d keys found that C and D win", hits.size()));
+  stim.mixed_keys(others, hits.size(), 3'b101, rest);
+  foreach (hits[i]) update_templates.push_back(hits[i]);
+  foreach (rest[i]) update_templates.push_back(rest[i]);
+
+  update_watching = 1'b1;
+  fork
+    update_watch();
+  join_none
+  update_read(int'(coded.rule_id), 1'b0, 1'b1, "C before traffic");
+  update_read(int'(kept.rule_id), 1'b0, 1'b1, "D before traffic");
+
+  // The REENCODE under traffic, C's slot widened to [1024, 5000]
+  update_stream_start();
+  repeat (cycles) @(posedge clk);
+  update_read(int'(coded.rule_id), 1'b0, 1'b0, "C before the REENCODE");
+  update_read(int'(kept.rule_id), 1'b0, 1'b0, "D before the REENCODE");
+  t = rve_active;
+  t.hi[0][1] = 5000;
+  updated = coded;
+  rve_code_rule_field(updated, t, 0, 1);
+  reencode = ring.record.size();
+  rve_accepted(t, '{rve_entry_of(updated)}, "C listed with its widened range", c);
+  rve_known('{updated});
+  update_read(int'(coded.rule_id), 1'b0, 1'b0, "C right after the REENCODE");
+  update_read(int'(kept.rule_id), 1'b0, 1'b0, "D right after the REENCODE");
+  repeat (cycles) @(posedge clk);
+  update_read(int'(coded.rule_id), 1'b1, 1'b0, "read-and-clear of C after the REENCODE");
+  repeat (cycles / 2) @(posedge clk);
+  update_stream_stop();
+  update_read(int'(coded.rule_id), 1'b0, 1'b1, "C at the end");
+  update_read(int'(kept.rule_id), 1'b0, 1'b1, "D at the end");
+  repeat (4) @(posedge clk);
+  update_watching = 1'b0;
+  repeat (2) @(posedge clk);
+
+  // Judge every result, then the reads
+  sb.settle();
+  check(sb.held_count() == 0, $sformatf("%0d results not yet judged", sb.held_count()));
+  unmatched = update_build_ledger();
+  check(unmatched == 0, $sformatf("%0d keys whose result no table of their window gives", unmatched));
+  update_check_events();
+
+  // C and D counted on both sides of the REENCODE, C on its new ports too
+  in_window = cnt_ledger.count_by(int'(coded.rule_id), sb.cpl_aw_at[reencode]) -
+              cnt_ledger.count_by(int'(coded.rule_id), sb.fetch_at[reencode] - 1);
+  widened = 0;
+  foreach (update_keys[n])
+    if (update_keys[n].src_port > 16'd4095 && update_keys[n].src_port <= 16'd5000 &&
+        update_accept[n] > sb.cpl_aw_at[reencode] && update_results[n].hit &&
+        update_results[n].rule_id == coded.rule_id)
+      widened++;
+  $display("reencode_counters: %0d keys, C counted %0d (%0d before the REENCODE, %0d inside its window), D counted %0d (%0d before), %0d results of C on the added ports",
+           update_keys.size(), cnt_ledger.steps[coded.rule_id].size(),
+           cnt_ledger.count_by(int'(coded.rule_id), sb.fetch_at[reencode] - 1), in_window,
+           cnt_ledger.steps[kept.rule_id].size(),
+           cnt_ledger.count_by(int'(kept.rule_id), sb.fetch_at[reencode] - 1), widened);
+  check(cnt_ledger.count_by(int'(coded.rule_id), sb.fetch_at[reencode] - 1) > 0 &&
+        cnt_ledger.count_by(int'(kept.rule_id), sb.fetch_at[reencode] - 1) > 0,
+        "C and D counted before the REENCODE");
+  check(cnt_ledger.steps[coded.rule_id].size() >
+        cnt_ledger.count_by(int'(coded.rule_id), sb.cpl_aw_at[reencode]) &&
+        cnt_ledger.steps[kept.rule_id].size() >
+        cnt_ledger.count_by(int'(kept.rule_id), sb.cpl_aw_at[reencode]),
+        "C and D counted after the REENCODE");
+  check(widened > 0, "no result of C on the ports that its new range adds");
+  rules_report("reencode_counters");
+endtask
