@@ -1274,7 +1274,7 @@ and what each test compares with the model.
    "Hard faults", "A row still in error after it was poisoned is a hard fault, flags every key that it wins, and a command that needs a broadcast then ends in UNCORRECTABLE and halts the rings", "hard_fault_cmd, hard_fault_lookup", "Flagged results against the model's answer for a faulty rule, error queue records against the specification and its repeat memory, status, RING_ERR_INFO and RING_ERR_ADDR against the specification. Not run at the top level before this release"
    "Update rate", "50,000 single-range inserts/s at 90% occupancy under 53.6 M lookups/s", "traffic_target, scrub_load", "Inserts completed OK per second, counted by the test, 194,245 to 199,558 inserts/s (section 2.1)"
    "Winner error check", "Parity and state of every row, the winning entry checked before use, a corrupted winner never returns its action unflagged", "upsets, upsets_more, scrub_rows, scrub_load, failsafe_profiles", "Flagged results against the model's answer for the faulty row, or the test's own row model"
-   "Fail-safe verdict per profile", "Each profile has its own fail-safe action, deny, permit or punt", "failsafe_profiles, upsets, upsets_more", "Before this release flagged results were compared only for IPv4 and IPv6, with one random FAILSAFE value per run. failsafe_profiles gives the three profiles three different verdicts in each of three rounds, and flags every profile by a poisoned winner, an uncorrectable action word and a code table entry bad in both copies"
+   "Fail-safe verdict per profile", "Each profile has its own fail-safe action, deny, permit or punt", "failsafe_profiles, upsets, upsets_more", "Before this release flagged results were compared with a random FAILSAFE value, one per run, for IPv4 and IPv6 keys only (upsets, upsets_more). Flagged egress results were compared only in scrub_load, with the verdict read from the block at its reset value, which is the same for every profile. failsafe_profiles gives the three profiles three different verdicts in each of three rounds, and flags every profile by a poisoned winner, an uncorrectable action word and a code table entry bad in both copies"
    "SECDED stores", "Shadow store, action store, rule table, counters and code table backing copy", "upsets, upsets_more, scrub_sram, errq, counters_upset, reencode_code_copy", "Read-back values, ECC outcomes and error queue records against the upset that the test forced"
    "Scrub period", "Every entry checked once per 2 ms at full load, a single-bit upset corrected within 2 ms", "scrub_target, scrub_load, scrub_rows, upsets", "Time from upset to repair and between two scrubber reads of a row against 128,000 cycles. scrub_load measured at most 32,048 cycles between reads and 61,046 cycles to repair (section 2.4). The engine took about 71% of the slots there, so the pass at the scrubber's guaranteed share alone is measured by unit/sc only"
    "Scrub races", "A delete on a row under correction wins, a scrub write-back never overwrites a newer word", "scrub_races, broadcast_slot, shadow_store_race, action_store_race, scrub_shadow_race", "Rows, shadow words and action words after the race against the testbench's images. scrub_shadow_race fails on both seeds (known issue)"
@@ -1359,7 +1359,7 @@ closed by a test of section 9.3 or still open, as stated.
    :widths: 60, 40
 
    "broadcast_upset and the tests of section 2.4 (scrub_races, broadcast_slot, scrub_load) read the fail-safe verdict that they expect from the FAILSAFE register of the block, at its reset value, which gives deny to every profile. A block that took the verdict of the wrong profile would pass them", "Closed by failsafe_profiles"
-   "No flagged result of an egress key, and no code table error on an egress key, was compared with the model", "Closed by failsafe_profiles"
+   "Flagged egress results were compared only in scrub_load, with the verdict of the block's register, and no code table error on an egress key was compared with the model", "Closed by failsafe_profiles"
    "Hit counts of IPv6 and egress rules were never compared with the model", "Closed by counters_profiles"
    "reencode_random compares the counts that the block gives before and after a quiet REENCODE, so its expected values come from the block", "Closed by reencode_counters for one listed and one unlisted coded rule. reencode_random keeps its own check"
    "Counter wrap at 2^40 packets and 2^48 bytes", "Open at the top level. unit/hc checks it. A top-level test would need a counter word preset with check bits, whose code the specifications do not give"
