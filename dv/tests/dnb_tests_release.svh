@@ -30,16 +30,17 @@ task automatic release_rules(dnb_stimulus stim, ref dnb_rule_t rules[3][$]);
   int counts[3] = '{24, 20, 24};
   int written;
   for (int profile = 0; profile < 3; profile++) begin
-    rules[profile].delete();
-    single_entry_rules(stim, profile, counts[profile], rules[profile]);
-    for (int i = 0; i < rules[profile].size(); i++) begin
-      if (rules[profile][i].dst_len == 0 && rules[profile][i].ipver_value == 1'b0) begin
-        rules[profile][i].dst_addr = profile == DNB_PROF_IPV6 ?
-            {$urandom, $urandom, $urandom, $urandom} : {96'h0, $urandom};
-        rules[profile][i].dst_len  = 16 + stim.pick(17);
+    dnb_rule_t set[$];
+    single_entry_rules(stim, profile, counts[profile], set);
+    foreach (set[i]) begin
+      if (set[i].dst_len == 0 && set[i].ipver_value == 1'b0) begin
+        set[i].dst_addr = profile == DNB_PROF_IPV6 ? {$urandom, $urandom, $urandom, $urandom} :
+                                                     {96'h0, $urandom};
+        set[i].dst_len  = 16 + stim.pick(17);
       end
     end
-    writer.place_rules(rules[profile], banks_of(profile), written);
+    writer.place_rules(set, banks_of(profile), written);
+    rules[profile] = set;
     check(written == counts[profile], $sformatf("%s: %0d entries written, %0d expected",
                                                 RELEASE_PROFILES[profile], written,
                                                 counts[profile]));
