@@ -1293,9 +1293,11 @@ and what each test compares with the model.
 ----------------------------
 
 The tests below were written for the gaps of section 9.2, in
-``dv/tests/dnb_tests_release.svh``, each on seeds 1 and 2 of
-``tests.list``. Their rules are written by direct access unless the test
-uses the rings.
+``dv/tests/dnb_tests_release.svh`` under the group ``DNB_TESTS_RELEASE``,
+each on seeds 1 and 2 of ``tests.list``. Their rules are written by direct
+access unless the test uses the rings. The group passes the open
+simulator's front end (``--lint-only`` with ``DNB_TEST_BUILD`` and the
+group defined), and its coverage build and runs have not been made.
 
 .. csv-table::
    :header: Test, Checks
