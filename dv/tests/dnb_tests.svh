@@ -163,6 +163,7 @@ task automatic run_test(string name, output bit found);
     "hard_fault_cmd":         test_hard_fault_cmd();
     "hard_fault_lookup":      test_hard_fault_lookup();
     "reencode_counters":      test_reencode_counters();
+    "noslot_counters":        test_noslot_counters();
 `endif
     default:        found = 1'b0;
   endcase

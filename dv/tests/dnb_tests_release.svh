@@ -1201,3 +1201,127 @@ task automatic test_reencode_counters();
   check(widened > 0, "no result of C on the ports that its new range adds");
   rules_report("reencode_counters");
 endtask
+
+// =============================================================================
+// noslot_counters
+// =============================================================================
+// An INSERT refused with NO_SLOT must leave the counts of its rule ID. Rule
+// W, on a protocol of its own, is inserted, counted under traffic and
+// deleted. Random rules that fill one bank are then inserted in reverse
+// precedence order, drawn again until the placement model alone refuses one
+// of them with NO_SLOT, and that rule goes in under W's ID. The deleted W's
+// totals must read the same after the refusal, and a read with CLEAR then
+// takes them.
+task automatic test_noslot_counters();
+  dnb_stimulus stim;
+  dnb_rule_t rules[$];
+  dnb_rule_t target;
+  dnb_rule_t counted;
+  dnb_packet_t hits[$];
+  int size;
+  int found;
+  int attempts;
+  int free_then;
+  int moves;
+  int cmd;
+  int id;
+  int unmatched;
+  int cycles;
+
+  cnt_env();
+  stim = new();
+  shuffle_rule_ids();
+  cycles = plusarg_int("TRAFFIC", 1500);
+  rules_setup(16'h0001);
+  size = rules_profile_size(DNB_PROF_IPV4);
+  update_templates.delete();
+  update_keys.delete();
+  update_accept.delete();
+  update_results.delete();
+  update_events.delete();
+
+  // A fill that the placement model refuses before the profile is full
+  found = -1;
+  attempts = 0;
+  while (found <= 0 && attempts < 40) begin
+    int left;
+    rules.delete();
+    left = size;
+    while (left > 0) begin
+      dnb_rule_t r;
+      r = rules_random_rule(stim, DNB_PROF_IPV4, take_rule_id(), stim.pick(3), 1'b0);
+      if (rule_expansion(r) > left || rule_expansion(r) > 30) continue;
+      rules.push_back(r);
+      left -= rule_expansion(r);
+    end
+    sort_rules(rules);
+    rules.reverse();
+    found = place_model_play(rules, cfg_bank_bind, free_then, moves);
+    attempts++;
+  end
+  $display("noslot_counters: the placement model refuses rule %0d of %0d with %0d of %0d positions free, after %0d draws",
+           found, rules.size(), free_then, size, attempts);
+  check(found > 0, $sformatf("nothing to check: no fill refused before the profile was full in %0d draws",
+                             attempts));
+  if (found <= 0) return;
+  while (rules.size() > found + 1) void'(rules.pop_back());
+  target = rules[found];
+  id = int'(target.rule_id);
+  counted = rule_any(DNB_PROF_IPV4, 5, id, 1'b0, 32'h0000_0d02);
+  counted.proto_value = 8'd253;
+  counted.proto_mask = 8'h00;
+  rules_place_check();
+
+  // W counted under traffic, then deleted
+  rules_command(DNB_CMD_INSERT, counted, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of W");
+  for (int n = 0; n < 16; n++) begin
+    dnb_packet_t p;
+    if (cnt_key_for(stim, counted, p)) hits.push_back(p);
+  end
+  check(hits.size() >= 8, $sformatf("%0d keys found that W wins", hits.size()));
+  foreach (hits[i]) begin
+    dnb_packet_t p;
+    update_templates.push_back(hits[i]);
+    p = stim.random_packet(DNB_PROF_IPV4);
+    update_templates.push_back(p);
+  end
+  update_watching = 1'b1;
+  fork
+    update_watch();
+  join_none
+  update_stream_start();
+  repeat (cycles) @(posedge clk);
+  update_read(id, 1'b0, 1'b0, "W under traffic");
+  rules_command(DNB_CMD_DELETE, counted, cmd);
+  rules_known.delete(id);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "DELETE of W under traffic");
+  update_stream_stop();
+  update_read(id, 1'b0, 1'b1, "W after its DELETE");
+
+  // The fill, then the refused rule under W's ID
+  for (int i = 0; i < found; i++) begin
+    rules_command(DNB_CMD_INSERT, rules[i], cmd);
+    rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, $sformatf("INSERT %0d of the fill", i));
+  end
+  rules_command(DNB_CMD_INSERT, target, cmd);
+  rules_known.delete(id);
+  rules_expect(cmd, DNB_CS_NO_SLOT, DNB_CR_NONE, "INSERT under W's ID that cannot be placed");
+  update_read(id, 1'b0, 1'b1, "deleted W after the NO_SLOT INSERT of its ID");
+  update_read(id, 1'b1, 1'b1, "read-and-clear of the deleted W");
+  update_read(id, 1'b0, 1'b1, "deleted W after its read-and-clear");
+  repeat (4) @(posedge clk);
+  update_watching = 1'b0;
+  repeat (2) @(posedge clk);
+
+  // Judge every result, then the reads
+  sb.settle();
+  check(sb.held_count() == 0, $sformatf("%0d results not yet judged", sb.held_count()));
+  unmatched = update_build_ledger();
+  check(unmatched == 0, $sformatf("%0d keys whose result no table of their window gives", unmatched));
+  update_check_events();
+  $display("noslot_counters: %0d keys, W counted %0d times, NO_SLOT completion with MOVES %0d",
+           update_keys.size(), cnt_ledger.steps[id].size(), ring.result[cmd].moves);
+  check(cnt_ledger.steps[id].size() > 0, "no counted result of W");
+  rules_report("noslot_counters");
+endtask
