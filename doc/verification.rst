@@ -1280,7 +1280,7 @@ and what each test compares with the model.
    "Scrub races", "A delete on a row under correction wins, a scrub write-back never overwrites a newer word", "scrub_races, broadcast_slot, shadow_store_race, action_store_race, scrub_shadow_race", "Rows, shadow words and action words after the race against the testbench's images. scrub_shadow_race fails on both seeds (known issue)"
    "Error queue", "32 records, repeat memory, overflow, drop count", "errq, regs, upsets, upsets_more", "Records against the upsets forced, counts and flags against the test's expectation"
    "Hit counters", "1,024 packet and byte counters, one update per cycle with forwarding, read-and-clear with no lost increment", "counters_random, counters_clear, counters_upset, delete_counters, counters_profiles", "Counts against a ledger of the model's answers. Before this release only IPv4 hits were counted against the model. counters_profiles counts IPv4, IPv6 and egress hits, with flagged results of a poisoned IPv6 pair and of an uncorrectable egress action word left uncounted"
-   "Counters across rule commands", "DELETE keeps the counts, a refused INSERT leaves them, an INSERT with OK starts from zero, MODIFY and REENCODE keep them", "delete_counters, modify_counters, reencode_counters, reencode_random", "Ledger of the model's answers. MODIFY, REENCODE and a TABLE_FULL INSERT were not compared with the model before this release (reencode_random compares the block's counts before and after a quiet REENCODE). A NO_SLOT INSERT over unread counts is not run"
+   "Counters across rule commands", "DELETE keeps the counts, a refused INSERT leaves them, an INSERT with OK starts from zero, MODIFY and REENCODE keep them", "delete_counters, modify_counters, reencode_counters, noslot_counters, reencode_random", "Ledger of the model's answers. MODIFY, REENCODE and INSERTs refused with TABLE_FULL or NO_SLOT were not compared with the model before this release (reencode_random compares the block's counts before and after a quiet REENCODE)"
    "APB4 registers and direct access", "Register map, access types, strobes, PSLVERR, entry, action and code table commands", "regs, direct, sweep_access", "Register model of the test, rows and words read back against what was written"
    "Rings and AXI4 manager", "Command and completion rings in system memory over a 64-bit AXI4 port, phase tags, halts and restart", "ring_wrap, ring_errors, reset_cmd, rules_random", "Completion records against the model, AXI4 rules by the memory model's assertions"
    "Interrupt", "One level line from INT_STATUS and INT_ENABLE", "regs, ring_errors, errq, upsets, sweep_check, failsafe_profiles", "INT_STATUS bits against the events that the test causes, irq against INT_ENABLE"
@@ -1309,6 +1309,7 @@ group defined), and its coverage build and runs have not been made.
    hard_fault_cmd, "Six IPv4 rules through the rings, each on a protocol of its own. One priority bit of a rule's row is held at the value that it was not written with, by the testbench in every cycle, so that the correction and the poisoning leave the parity error. The row must be logged exactly once as corrected, once as poisoned and once as a hard fault, with no other record. An INSERT posted then must complete with UNCORRECTABLE, and the rings must halt with RING_ERROR, CHANNEL and RESP zero, the command's ring index and the address of its record. The model does not see hard faults, so it is told the outcome through an uncorrectable rule table word of the new ID. The bit is then freed, the host writes the row again by direct access, RESTART clears HALTED, the same INSERT completes with OK, and every result under traffic equals the model's."
    hard_fault_lookup, "The binding of failsafe_profiles with direct-access rules. One priority bit of an IPv4 winner's row and of the odd row of an IPv6 winner is held stuck, and keys of all three profiles are offered in every cycle. Every key that either rule wins must be flagged with its profile's fail-safe verdict, through the correction, the poisoning and the hard fault, and each row must be logged once of each kind. Both rows are then written again with the bits still stuck, and each must read back poisoned with its parity error. Each of its three records must be logged again, or be missing only where an equal record was among the last four ARRAY records, and no record may repeat one of those. Once the bits are free and the rows are written again, the rows read back clean and no result is flagged. No record of another row or source may appear."
    reencode_counters, "A coded IPv4 rule C on source layer 0 and a coded rule D on destination layer 1, with rules of other protocols, through the rings and with a key offered in every cycle. A REENCODE widens C's slot from [1024, 4095] to [1024, 5000] and lists C, while D is left unlisted with its range. Reads of both under traffic before, right after and well after the command, one with CLEAR, and exact reads at the end are checked against the ledger built as in delete_counters. Both rules must be counted before and after the command, and C must win keys on the ports that its new range adds."
+   noslot_counters, "IPv4 on bank 0 with the placement model. Rule W, on a protocol of its own, is inserted, hit by about half of the keys offered in every cycle and deleted. Random rules that fill the bank are drawn in reverse precedence order until the placement model alone refuses one with NO_SLOT before the bank is full. The rules ahead of it are inserted, and the refused rule goes in under W's ID and must end in NO_SLOT as the placement model gives. The deleted W's totals must read the same after the refusal, and a read with CLEAR must take them, against the ledger built as in delete_counters."
    modify_counters, "An IPv6 rule R on a bank pair beside IPv4 rules, through the rings, with R winning about half of the keys offered in every cycle. Two MODIFY commands under traffic, the second widening R's source range from [1, 6] to [1, 9], must keep the counts and go on counting. After a DELETE, an INSERT of R's ID with two ranges of [1, 65534] (900 row pairs) must end in TABLE_FULL and leave the final totals, and an INSERT with OK must read zero before its first hit. Every read is checked against the ledger built as in delete_counters, and counted results of R must lie before and inside both MODIFY windows."
 
 The runs of ``make test-one TEST=NAME`` for these tests gave the results
@@ -1328,12 +1329,14 @@ below.
    cmd_uncorrectable, 2, "Passed. 19 commands, 6 UNCORRECTABLE, one uncorrectable RULE_TABLE record for each of the two words"
    reencode_counters, 1, "Passed. 5,020 keys, C counted 1,295 times (232 before the REENCODE, 209 inside its window, 392 results on the added ports), D 785 times"
    reencode_counters, 2, "Passed. 5,024 keys, C counted 1,285 times (198 before the REENCODE, 196 inside its window, 468 results on the added ports), D 837 times"
+   noslot_counters, 1, "Passed. Rule 8 of 35 refused with NO_SLOT and 94 of 128 positions free, W counted 692 times"
+   noslot_counters, 2, "Passed. Rule 3 of 27 refused with NO_SLOT and 122 of 128 positions free, W counted 662 times"
    hard_fault_cmd, 1, "Passed. Row 5 logged as corrected, poisoned and a hard fault within 226 cycles of the stuck bit, the INSERT UNCORRECTABLE with the rings halted, and OK after RESTART"
    hard_fault_lookup, 1, "Passed. 979 flagged results while the bits were stuck, one record of each kind per row before and after the rows were written again, 5,700 keys with no mismatch"
    hard_fault_lookup, 2, "Passed. 987 flagged results while the bits were stuck, one record of each kind per row before and after the rows were written again, 5,700 keys with no mismatch"
    hard_fault_cmd, 2, "Passed. Row 3 logged as corrected, poisoned and a hard fault within 226 cycles of the stuck bit, the INSERT UNCORRECTABLE with the rings halted, and OK after RESTART"
 
-To show that the new checks can fail, four of the tests were run on seed 1
+To show that the new checks can fail, five of the tests were run on seed 1
 in a copy of the tree whose testbench was changed as listed below. Each
 run failed. The RTL was not changed.
 
@@ -1345,6 +1348,7 @@ run failed. The RTL was not changed.
    counters_profiles, "The ledger leaves out IPv6 hits, as a block that did not count them would", "Every IPv6 rule's read differs from the ledger"
    modify_counters, "A read with CLEAR that the ledger does not see follows the first MODIFY, as a block that cleared the counts on MODIFY would", "The reads after the MODIFY fall outside the ledger's bounds"
    reencode_counters, "The same hidden read with CLEAR of D follows the REENCODE", "The reads of D after the REENCODE fall outside the ledger's bounds"
+   noslot_counters, "A hidden read with CLEAR follows the NO_SLOT INSERT, as a block that cleared the counts before placing would", "The reads after the refusal give 0 packets where the ledger holds 692"
 
 cmd_uncorrectable, hard_fault_cmd and hard_fault_lookup were not run this
 way. Their status, record and halt checks compare with fixed expectations
@@ -1365,7 +1369,7 @@ closed by a test of section 9.3 or still open, as stated.
    "Hit counts of IPv6 and egress rules were never compared with the model", "Closed by counters_profiles"
    "reencode_random compares the counts that the block gives before and after a quiet REENCODE, so its expected values come from the block", "Closed by reencode_counters for one listed and one unlisted coded rule. reencode_random keeps its own check"
    "Counter wrap at 2^40 packets and 2^48 bytes", "Open at the top level. unit/hc checks it. A top-level test would need a counter word preset with check bits, whose code the specifications do not give"
-   "An INSERT refused with NO_SLOT over unread counts", "Open. It needs a placement built to refuse the rule, as in move_chain_bank"
+   "An INSERT refused with NO_SLOT over unread counts was not run", "Closed by noslot_counters"
    "A hard fault in a row that lookups win, and the UNCORRECTABLE completion and halt that it causes, were not run at the top level", "Closed by hard_fault_lookup and hard_fault_cmd"
    "UNCORRECTABLE of INSERT, DELETE and MODIFY from a rule table word was not run", "Closed by cmd_uncorrectable"
 
