@@ -1278,12 +1278,12 @@ and what each test compares with the model.
    "SECDED stores", "Shadow store, action store, rule table, counters and code table backing copy", "upsets, upsets_more, scrub_sram, errq, counters_upset, reencode_code_copy", "Read-back values, ECC outcomes and error queue records against the upset that the test forced"
    "Scrub period", "Every entry checked once per 2 ms at full load, a single-bit upset corrected within 2 ms", "scrub_target, scrub_load, scrub_rows, upsets", "Time from upset to repair and between two scrubber reads of a row against 128,000 cycles. scrub_load measured at most 32,048 cycles between reads and 61,046 cycles to repair (section 2.4). The engine took about 71% of the slots there, so the pass at the scrubber's guaranteed share alone is measured by unit/sc only"
    "Scrub races", "A delete on a row under correction wins, a scrub write-back never overwrites a newer word", "scrub_races, broadcast_slot, shadow_store_race, action_store_race, scrub_shadow_race", "Rows, shadow words and action words after the race against the testbench's images. scrub_shadow_race fails on both seeds (known issue)"
-   "Error queue", "32 records, repeat memory, overflow, drop count", "errq, regs, upsets, upsets_more", "Records against the upsets forced, counts and flags against the test's expectation"
+   "Error queue", "32 records, repeat memory, overflow, drop count", "errq, regs, upsets, upsets_more, hard_fault_lookup", "Records against the upsets forced, counts and flags against the test's expectation"
    "Hit counters", "1,024 packet and byte counters, one update per cycle with forwarding, read-and-clear with no lost increment", "counters_random, counters_clear, counters_upset, delete_counters, counters_profiles", "Counts against a ledger of the model's answers. Before this release only IPv4 hits were counted against the model. counters_profiles counts IPv4, IPv6 and egress hits, with flagged results of a poisoned IPv6 pair and of an uncorrectable egress action word left uncounted"
    "Counters across rule commands", "DELETE keeps the counts, a refused INSERT leaves them, an INSERT with OK starts from zero, MODIFY and REENCODE keep them", "delete_counters, modify_counters, reencode_counters, noslot_counters, reencode_random", "Ledger of the model's answers. MODIFY, REENCODE and INSERTs refused with TABLE_FULL or NO_SLOT were not compared with the model before this release (reencode_random compares the block's counts before and after a quiet REENCODE)"
    "APB4 registers and direct access", "Register map, access types, strobes, PSLVERR, entry, action and code table commands", "regs, direct, sweep_access", "Register model of the test, rows and words read back against what was written"
    "Rings and AXI4 manager", "Command and completion rings in system memory over a 64-bit AXI4 port, phase tags, halts and restart", "ring_wrap, ring_errors, reset_cmd, rules_random", "Completion records against the model, AXI4 rules by the memory model's assertions"
-   "Interrupt", "One level line from INT_STATUS and INT_ENABLE", "regs, ring_errors, errq, upsets, sweep_check, failsafe_profiles", "INT_STATUS bits against the events that the test causes, irq against INT_ENABLE"
+   "Interrupt", "One level line from INT_STATUS and INT_ENABLE", "regs, ring_errors, errq, upsets, sweep_check, failsafe_profiles, cmd_uncorrectable, hard_fault_cmd", "INT_STATUS bits against the events that the test causes, irq against INT_ENABLE"
    "Reset under traffic", "Reset in mid traffic, quiet outputs, an access in the first cycle after reset", "reset_mid, reset_cmd, reset_scrub, reencode_reset, counters_upset, cover_reset_wait, sweep_access, random_init, reset_known", "Register values, swept contents and results after the reset against the model"
    "Backpressure", "Keys on valid and ready, AXI4 ready and response delays, a full completion ring", "All key tests, ring_wrap, rules_random", "Random gaps on key_valid, random AXI4 delays and stalls by the memory model, CPL_WAIT with unconsumed records"
    "Per-bank search gating", "Later work in the requirements", none, "Not built. The specifications define no register or port for it, so no test is possible"
