@@ -1,5 +1,5 @@
 // =============================================================================
-// dnb_tests_release.svh : fail-safe verdicts, counters of every profile
+// dnb_tests_release.svh : fail-safe, counter and hard fault tests
 // =============================================================================
 
 // =============================================================================
@@ -686,6 +686,7 @@ endtask
 // CHANNEL and RESP zero, its ring index and its record address. Once the bit
 // is free and the host has written the row again, RESTART lets the same
 // INSERT complete with OK, and every result matches the model.
+
 // Up to two rows, each with one priority bit held stuck
 bit       hard_stuck_on[2] = '{1'b0, 1'b0};
 int       hard_stuck_position[2];
