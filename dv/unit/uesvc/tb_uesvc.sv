@@ -736,7 +736,7 @@ module tb_uesvc;
   );
 
   // ===========================================================================
-  // Code table, counter clear and repair models
+  // Code table and counter clear models
   // ===========================================================================
   bit [15:0] ct_lo[2][2][64];
   bit [15:0] ct_hi[2][2][64];
@@ -756,62 +756,22 @@ module tb_uesvc;
     end
   end
 
-  // While the engine waits for repair, rewrite the first faulty row from its
-  // shadow word with its present legal state
-  bit repair_enable = 1'b1;
-  int repairs = 0;
+  `include "dnb_ue_bench.svh"
 
-  initial begin : p_repair
-    int row;
-    forever begin
-      @(posedge clk);
-      if (rst_n && repair_enable && ue_sc_repair_wait && |ta_row_fault) begin
-        row = -1;
-        for (int i = 0; i < ENTRIES; i++) begin
-          if (ta_row_fault[i] && row < 0) row = i;
-        end
-        sc_ss_req  <= 1'b1;
-        sc_ss_addr <= row[AW-1:0];
-        do @(posedge clk); while (!ss_sc_ack);
-        sc_ss_req <= 1'b0;
-        do @(posedge clk); while (!ss_sc_rvalid);
-        sc_ms_req      <= 1'b1;
-        sc_ms_op       <= DNB_OP_WRITE;
-        sc_ms_row      <= row[AW-1:0];
-        sc_ms_value    <= {{KEY_W{1'b0}}, ss_sc_rdata[0+:KEY_W]};
-        sc_ms_mask     <= {{KEY_W{1'b0}}, ss_sc_rdata[KEY_W+:KEY_W]};
-        sc_ms_priority <= ss_sc_rdata[2*KEY_W+:16];
-        sc_ms_rule_id  <= ss_sc_rdata[2*KEY_W+16+:10];
-        sc_ms_version  <= ss_sc_rdata[2*KEY_W+26];
-        sc_ms_state    <= ta_row_state[row*3+:3];
-        do @(posedge clk); while (!ms_sc_gnt);
-        sc_ms_req <= 1'b0;
-        sc_ms_op  <= DNB_OP_NOP;
-        do @(posedge clk); while (!ms_sc_rsp_valid);
-        repairs++;
-      end
-    end
-  end
-
-  int wait_cycles = 0;
+  // Cycles spent waiting for repair
   int repair_wait_seen = 0;
   always @(posedge clk) begin
-    wait_cycles <= ue_sc_repair_wait ? wait_cycles + 1 : 0;
     if (ue_sc_repair_wait) repair_wait_seen++;
-    sc_ue_hard_fault <= !repair_enable && ue_sc_repair_wait && wait_cycles > HARD_FAULT_WAIT;
   end
 
   // ===========================================================================
-  // Row access
+  // Row snapshots
   // ===========================================================================
   bit [KEY_W-1:0] row_value[ENTRIES];
   bit [KEY_W-1:0] row_mask[ENTRIES];
   bit [15:0]      row_priority[ENTRIES];
   bit             row_poison[ENTRIES];
   event snapshot_event;
-  event upset_event;
-  int upset_row;
-  int upset_bit;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_rows
     always @(snapshot_event) begin
@@ -822,38 +782,12 @@ module tb_uesvc;
         row_poison[b*ROWS+r]   = u_ta.g_bank[b].u_bank.ta_poison_q[r];
       end
     end
-    always @(upset_event) begin
-      if (upset_row / ROWS == b) begin
-        u_ta.g_bank[b].u_bank.ta_value_q[upset_row%ROWS][upset_bit] =
-            ~u_ta.g_bank[b].u_bank.ta_value_q[upset_row%ROWS][upset_bit];
-      end
-    end
   end
 
   task automatic snapshot();
     ->snapshot_event;
     #0;
     #0;
-  endtask
-
-  task automatic upset(int row, int bit_index);
-    upset_row = row;
-    upset_bit = bit_index;
-    ->upset_event;
-    #0;
-  endtask
-
-  function automatic bit [2:0] state_of(int row);
-    return ta_row_state[row*3+:3];
-  endfunction
-
-  function automatic bit [9:0] rule_of(int row);
-    return ta_row_rule_id[row*10+:10];
-  endfunction
-
-  task automatic fail(string what);
-    errors++;
-    $error("%s", what);
   endtask
 
   // ===========================================================================
@@ -871,16 +805,6 @@ module tb_uesvc;
 
   function automatic bit pair_profile(bit [1:0] profile);
     return profile == DNB_PROF_IPV6;
-  endfunction
-
-  // Row is a position of the profile (the even row of a pair for IPv6)
-  function automatic bit in_scope(bit [1:0] profile, int row);
-    int b = row / ROWS;
-    bit [1:0] bind_code = hu_bank_bind[2*b+:2];
-    if (profile == DNB_PROF_IPV6) begin
-      return b % 2 == 0 && bind_code == DNB_BIND_IPV6 && hu_bank_bind[2*(b+1)+:2] == DNB_BIND_IPV6;
-    end
-    return bind_code == ((profile == DNB_PROF_IPV4) ? DNB_BIND_IPV4 : DNB_BIND_EGRESS);
   endfunction
 
   // Prefixes of the minimal cover of [lo, hi], ascending
@@ -906,14 +830,6 @@ module tb_uesvc;
     bit [15:0] pv[$], pm[$];
     prefixes(f, pv, pm);
     return pv.size();
-  endfunction
-
-  // Key bits that the block fills in, by the key formats of the interface
-  function automatic bit filled_bit(bit [1:0] profile, int i);
-    if (profile == DNB_PROF_IPV6) begin
-      return i == 0 || (i >= 257 && i < 289) || (i >= 297 && i < 311);
-    end
-    return i == 0 || (i >= 65 && i < 97) || (i >= 105 && i < 133);
   endfunction
 
   // Entries of a rule with the given port fields. pin 0 leaves the phase
@@ -1089,15 +1005,6 @@ module tb_uesvc;
     else if (word != want) fail($sformatf("%s: rule table word %0d is %h, model %h", what, id, word, want));
   endtask
 
-  task automatic read_action(bit [10:0] addr, output bit [31:0] word);
-    hu_as_req  <= 1'b1;
-    hu_as_addr <= addr;
-    do @(posedge clk); while (!as_hu_ack);
-    word = as_hu_rdata;
-    hu_as_req <= 1'b0;
-    @(posedge clk);
-  endtask
-
   // Free rows of each profile against the engine's counts
   task automatic check_free(string what);
     int free4 = 0, free6 = 0, freee = 0;
@@ -1218,35 +1125,7 @@ module tb_uesvc;
   // ===========================================================================
   // Placement model
   // ===========================================================================
-  // The C placement model keeps its own copy of the layout, and every
-  // command and operation is applied to it. The model knows no row errors,
-  // so an operation that ends in a fault leaves it out of step until the
-  // next restart.
-  localparam int CHAIN_DEPTH = 32;
-  localparam int PM_PLACED = 0;
-  localparam int PM_FREE = 0;
-  localparam int PM_VALID = 2;
-
-  import "DPI-C" function void dnb_pm_init(input int banks, input int rows, input int chain_depth);
-  import "DPI-C" function void dnb_pm_bind(input int bank, input int binding);
-  import "DPI-C" function void dnb_pm_begin(input int binding, input int rule_id, input int version,
-                                            input int prio, input int entries);
-  import "DPI-C" function int dnb_pm_place(input bit [VALUE_W-1:0] value, input bit [VALUE_W-1:0] mask);
-  import "DPI-C" function int dnb_pm_moves();
-  import "DPI-C" function void dnb_pm_commit(input int rule_id, input int version);
-  import "DPI-C" function void dnb_pm_retire(input int rule_id, input int version);
-  import "DPI-C" function void dnb_pm_swap(input int rule_id, input int new_version);
-  import "DPI-C" function void dnb_pm_pin(input int rule_id, input int version, input int phase);
-  import "DPI-C" function void dnb_pm_unpin(input int rule_id, input int version);
-  import "DPI-C" function int dnb_pm_row(input int row, output int rule_id, output int version);
-
-  bit pm_sync = 1'b0;
-
-  function automatic void pm_restart();
-    dnb_pm_init(BANKS, ROWS, CHAIN_DEPTH);
-    for (int b = 0; b < BANKS; b++) dnb_pm_bind(b, int'(hu_bank_bind[2*b+:2]));
-    pm_sync = 1'b1;
-  endfunction
+  `include "dnb_ue_place_model.svh"
 
   // The entries of a rule placed one at a time under a new version, then
   // the COMMIT or SWAP, or the RETIRE after a NO_SLOT. Returns the status.
@@ -1254,42 +1133,13 @@ module tb_uesvc;
                                         bit swap, output int moves);
     entry_t list[$];
     bit placed = 1'b1;
-    int binding = (r.profile == DNB_PROF_IPV6) ? int'(DNB_BIND_IPV6)
-                : (r.profile == DNB_PROF_EGRESS) ? int'(DNB_BIND_EGRESS) : int'(DNB_BIND_IPV4);
     entries_of(r, s, d, pin, phase, list);
-    dnb_pm_begin(binding, int'(r.rule_id), int'(version), int'(r.prio), list.size());
+    pm_begin(r, version, list.size());
     foreach (list[i]) begin
       if (placed) placed = (dnb_pm_place(list[i].value, list[i].mask) == PM_PLACED);
     end
-    moves = dnb_pm_moves();
-    if (!placed) begin
-      dnb_pm_retire(int'(r.rule_id), int'(version));
-      return DNB_CS_NO_SLOT;
-    end
-    if (swap) dnb_pm_swap(int'(r.rule_id), int'(version));
-    else dnb_pm_commit(int'(r.rule_id), int'(version));
-    return DNB_CS_OK;
+    return pm_end(r, version, placed, swap, moves);
   endfunction
-
-  // Every row of the array against the model
-  task automatic pm_compare(string what);
-    for (int row = 0; row < ENTRIES; row++) begin
-      int id;
-      int version;
-      int model_state = dnb_pm_row(row, id, version);
-      bit [2:0] st = state_of(row);
-      bit differs;
-      if (model_state == PM_FREE) differs = (st != DNB_ST_FREE);
-      else differs = (st != ((model_state == PM_VALID) ? DNB_ST_VALID : DNB_ST_PENDING))
-                  || rule_of(row) != 10'(id) || ta_row_version[row] != 1'(version);
-      if (differs) begin
-        fail($sformatf("%s: row %0d holds state %b rule %0d, the model gives state %0d rule %0d", what, row,
-                       st, rule_of(row), model_state, (model_state == PM_FREE) ? -1 : id));
-        pm_sync = 1'b0;
-        return;
-      end
-    end
-  endtask
 
   // ===========================================================================
   // Drivers
