@@ -110,6 +110,12 @@ e / ROWS, row e % ROWS) at bits [e*W +: W].
    hu_re_flip_req, in, 1, "Check the idle bank and flip, held until done"
    "re_hu_flip_done, re_hu_flip_ok", out, 1 each, "Pulse at the end of the check, ok when flipped"
 
+The flip check reads one slot of the four idle layers per cycle through the
+table read port that the host shares. The slot's entries are registered
+before they are checked, because the host address would otherwise time
+through the read mux and the checks into the phase. The done pulse therefore
+comes in the second cycle after the last slot is read.
+
 3.3 Ternary array
 -----------------
 
@@ -124,6 +130,13 @@ set. A COMMIT, RETIRE or SWAP in a slot in which ``ta_err_any`` is high
 changes no row, so that a row upset in the broadcast slot cannot leave the
 rule partly committed or retired. MOVE, STATE and row writes are applied as
 usual in such a slot.
+
+The compare key of a bank is the overlap key where ``ms_ta_ovl_bank`` is set
+and the search key elsewhere. Both the key and its select come from the
+scheduler's registers, so no operation decode, half select or OR gate lies
+between them and the rows of each bank. A bank outside the overlap scope
+compares the search key in an overlap slot, and its result is dropped with
+every other search of that slot.
 
 .. csv-table::
    :header: Port, Dir, Width, Description
@@ -142,6 +155,8 @@ usual in such a slot.
    "ms_ta_priority, ms_ta_rule_id, ms_ta_version, ms_ta_poison", in, "16, 10, 1, 1", "Row fields, also the broadcast tag and the overlap precedence"
    ms_ta_state, in, 3, "State code for WRITE and STATE"
    "ms_ta_bank_en, ms_ta_pair", in, "BANKS, 1", "Overlap scope, pair write or pair overlap"
+   "ms_ta_ovl_one, ms_ta_ovl_zero", in, "2*KEY_W each", "Dual-rail overlap key, value | mask and ~value | mask, the even banks' in the low half and the odd banks' in the high half"
+   ms_ta_ovl_bank, in, BANKS, "Banks that compare the overlap key in this slot, zero outside an overlap"
    ta_rsp_valid, out, 1, "Pulse the cycle after an operation"
    "ta_rd_value, ta_rd_mask", out, "KEY_W each", "Row read"
    "ta_rd_priority, ta_rd_rule_id, ta_rd_version, ta_rd_poison, ta_rd_state, ta_rd_parity_err", out, "16, 10, 1, 1, 3, 1", "Row read"
@@ -210,7 +225,9 @@ otherwise the order is host, engine, scrubber. The grant is made in the cycle
 ``ms_slot_vec[2]``, and the granted bundle is registered on that edge, so the
 array receives its operation from flip-flops in the slot cycle
 ``ms_slot_vec[3]``. During the sweep the scheduler's own row writes pass the
-same register.
+same register. For an overlap search it also registers the dual-rail key of
+each bank parity (the high half for the odd banks of a pair) and the banks in
+scope, which the array uses directly as its compare key and key select.
 
 .. csv-table::
    :header: Port, Dir, Width, Description
@@ -649,7 +666,12 @@ The command's scale is divided once, after the free-row check. The engine
 pulses ``pl_scale_start`` with the expansion count E and the profile's free
 positions. They are registered with the profile, and a restoring divider
 then produces one quotient bit a cycle, so the scale is ready 28 cycles
-after the pulse. A first entry whose rank position is due before the scale
+after the pulse. Beside the quotient it keeps 3 x SCALE, shifted and added
+with each quotient bit. The product (2r + 1) x SCALE takes one multiple of
+SCALE (0, 1, 2 or 3 times) for each of the six base-4 digits of 2r + 1,
+reduces the six shifted multiples to two words with carry-save adders and
+adds those once, which fits the cycle where a plain 12 by 27 bit multiply
+did not. A first entry whose rank position is due before the scale
 is ready waits at R + 2, which delays that entry by up to four frames once
 per command.
 
