@@ -81,6 +81,7 @@ dnb_fv_src.f
 ../rtl/common/dnb_secded_enc.v
 ../rtl/common/dnb_secded_dec.v
 ../rtl/common/dnb_ram_1p.v
+../rtl/common/dnb_clk_gate.v
 ../rtl/ta/dnb_ta_bank.v
 ../rtl/ta/dnb_ta_array.v
 ../rtl/ms/dnb_ms_sched.v

@@ -21,6 +21,7 @@ dnb_ue_engine.v
 dnb_secded_enc.v
 dnb_secded_dec.v
 dnb_ram_1p.v
+dnb_clk_gate.v
 dnb_ta_bank.v
 dnb_ta_array.v
 dnb_ms_sched.v

@@ -32,3 +32,9 @@ lint_off -rule SPECIFYIGN
 // A word narrower than the 64-bit macro leaves the top pad bits unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dnb_ram_1p.v" -match "*'dout_pad'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dnb_ram_2p.v" -match "*'dout_pad'*"
+
+// Array rows
+// Every row of a bank loads on its own gated clock, so each element of the
+// row arrays has a block of its own and no element has two drivers. The
+// check looks at the array as a whole.
+lint_off -rule MULTIDRIVEN -file "*rtl/ta/dnb_ta_bank.v" -match "*'ta_*_q'"

@@ -160,38 +160,50 @@ module dnb_ta_bank #(
   // Storage update
   // ===========================================================================
 
-  // Contents, no reset
-  // One enable per row, so synthesis can gate the row clock.
-  always @(posedge clk) begin : p_content
-    integer i;
-    for (i = 0; i < ROWS; i = i + 1) begin
-      if (content_we[i]) begin
-        ta_value_q[i]    <= ta_wr_value;
-        ta_mask_q[i]     <= ta_wr_mask;
-        ta_priority_q[i] <= ms_ta_priority;
-        ta_rule_id_q[i]  <= ms_ta_rule_id;
-        ta_version_q[i]  <= ms_ta_version;
-        ta_poison_q[i]   <= ms_ta_poison;
-        ta_parity_q[i]   <= ta_wr_parity;
-      end
-    end
-  end
+  // Row clock gates
+  // Each row has its own gated clock for its contents and one for its state,
+  // enabled exactly in the cycles that load them, so the rows hold without
+  // multiplexers and an idle row takes no clock.
+  generate
+    for (r = 0; r < ROWS; r = r + 1) begin : g_store
+      wire content_clk;
+      wire state_clk;
 
-  // State
-  always @(posedge clk or negedge rst_n) begin : p_state
-    integer i;
-    if (!rst_n) begin
-      for (i = 0; i < ROWS; i = i + 1) begin
-        ta_state_q[i] <= DNB_ST_FREE;
+      dnb_clk_gate u_content_gate (
+          .clk      (clk),
+          .en_i     (content_we[r]),
+          .test_en_i(1'b0),
+          .gclk_o   (content_clk)
+      );
+
+      dnb_clk_gate u_state_gate (
+          .clk      (clk),
+          .en_i     (state_we[r]),
+          .test_en_i(1'b0),
+          .gclk_o   (state_clk)
+      );
+
+      // Contents, no reset
+      always @(posedge content_clk) begin
+        ta_value_q[r]    <= ta_wr_value;
+        ta_mask_q[r]     <= ta_wr_mask;
+        ta_priority_q[r] <= ms_ta_priority;
+        ta_rule_id_q[r]  <= ms_ta_rule_id;
+        ta_version_q[r]  <= ms_ta_version;
+        ta_poison_q[r]   <= ms_ta_poison;
+        ta_parity_q[r]   <= ta_wr_parity;
       end
-    end else begin
-      for (i = 0; i < ROWS; i = i + 1) begin
-        if (state_we[i]) begin
-          ta_state_q[i] <= state_d[i*DNB_STATE_W+:DNB_STATE_W];
+
+      // State
+      always @(posedge state_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ta_state_q[r] <= DNB_ST_FREE;
+        end else begin
+          ta_state_q[r] <= state_d[r*DNB_STATE_W+:DNB_STATE_W];
         end
       end
     end
-  end
+  endgenerate
 
   // ===========================================================================
   // Row read

@@ -1,5 +1,6 @@
 -f rtl/ue/dnb_ue.f
 -f rtl/common/dnb_common.f
+rtl/common/dnb_clk_gate.v
 rtl/ta/dnb_ta_bank.v
 rtl/ta/dnb_ta_array.v
 rtl/ms/dnb_ms_sched.v
