@@ -30,7 +30,8 @@ fail() {
 [[ -d $stages ]] || fail "stage folder $stages is missing"
 command -v eqcheck > /dev/null || fail "eqcheck is not on PATH"
 
-ref_options=()
+# The reference holds the same clock gate cells as the netlist.
+ref_options=(-D DNB_CLOCK_GATE_CELLS)
 for word in "$@"; do
   if [[ $word == -G* ]]; then
     ref_options+=(-G "${word#-G}")

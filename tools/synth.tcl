@@ -15,7 +15,8 @@ if {[llength $argv] < 5} {
   error "usage: synth.tcl TOP FILELIST SDC OUTDIR THREADS \[OPTION ..\]"
 }
 lassign $argv top filelist sdc outdir threads
-set defines {}
+# The clock gate wrapper always maps to the kit's gate cell here.
+set defines {DNB_CLOCK_GATE_CELLS}
 set parameters {}
 set stages 0
 foreach word [lrange $argv 5 end] {
