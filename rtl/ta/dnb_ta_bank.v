@@ -161,13 +161,15 @@ module dnb_ta_bank #(
   // ===========================================================================
 
   // Row clock gates
-  // Each row has its own gated clock for its contents and one for its state,
-  // enabled exactly in the cycles that load them, so the rows hold without
-  // multiplexers and an idle row takes no clock.
   generate
     for (r = 0; r < ROWS; r = r + 1) begin : g_store
       wire content_clk;
       wire state_clk;
+
+      // The state gate stays open in reset. A reset that is low from the
+      // start has no falling edge, and a simulator then clears the state
+      // only on a clock edge.
+      wire state_load = state_we[r] | ~rst_n;
 
       dnb_clk_gate u_content_gate (
           .clk      (clk),
@@ -178,7 +180,7 @@ module dnb_ta_bank #(
 
       dnb_clk_gate u_state_gate (
           .clk      (clk),
-          .en_i     (state_we[r]),
+          .en_i     (state_load),
           .test_en_i(1'b0),
           .gclk_o   (state_clk)
       );
