@@ -152,15 +152,40 @@ module dnb_hu_ring_fetch (
   end
 
   // Record and buffer data, data only. A buffer burst leaves a fetched
-  // record that waits for its hand-off as it is.
-  always @(posedge clk) begin
-    if (beat_taken && !buffer_burst) begin
-      fetch_record[beat*DNB_AXI_DW+:DNB_AXI_DW] <= axi_rdata;
+  // record that waits for its hand-off as it is. Each beat of either buffer
+  // is clocked through its own clock gate.
+  genvar slice;
+  generate
+    for (slice = 0; slice < DNB_CMD_BEATS; slice = slice + 1) begin : g_beat
+      localparam [BEAT_AW-1:0] SLICE = slice;
+
+      wire beat_here = beat_taken && (beat == SLICE);
+      wire record_clk;
+      wire buffer_clk;
+
+      dnb_clk_gate u_record_gate (
+          .clk      (clk),
+          .en_i     (beat_here && !buffer_burst),
+          .test_en_i(1'b0),
+          .gclk_o   (record_clk)
+      );
+
+      dnb_clk_gate u_buffer_gate (
+          .clk      (clk),
+          .en_i     (beat_here && buffer_burst),
+          .test_en_i(1'b0),
+          .gclk_o   (buffer_clk)
+      );
+
+      always @(posedge record_clk) begin
+        fetch_record[slice*DNB_AXI_DW+:DNB_AXI_DW] <= axi_rdata;
+      end
+
+      always @(posedge buffer_clk) begin
+        hu_rs_rd_data[slice*DNB_AXI_DW+:DNB_AXI_DW] <= axi_rdata;
+      end
     end
-    if (beat_taken && buffer_burst) begin
-      hu_rs_rd_data[beat*DNB_AXI_DW+:DNB_AXI_DW] <= axi_rdata;
-    end
-  end
+  endgenerate
 
   // ===========================================================================
   // Buffer read completion

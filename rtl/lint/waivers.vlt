@@ -38,3 +38,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dnb_ram_2p.v" -match "*'dout_pad'
 // row arrays has a block of its own and no element has two drivers. The
 // check looks at the array as a whole.
 lint_off -rule MULTIDRIVEN -file "*rtl/ta/dnb_ta_bank.v" -match "*'ta_*_q'"
+
+// Ring fetch buffers
+// Each 64-bit beat of the record and buffer registers loads on its own gated
+// clock, in a block of its own, so no bit has two drivers.
+lint_off -rule MULTIDRIVEN -file "*rtl/hu/dnb_hu_ring_fetch.v" -match "*'fetch_record'"
+lint_off -rule MULTIDRIVEN -file "*rtl/hu/dnb_hu_ring_fetch.v" -match "*'hu_rs_rd_data'"
