@@ -16,7 +16,7 @@ fail() {
   exit 1
 }
 
-for report in results.rpt paths.rpt area.rpt estimate.rpt; do
+for report in results.rpt paths.rpt area.rpt estimate.rpt cells.rpt; do
   [[ -s $outdir/$report ]] || fail "report $report is missing or empty"
 done
 [[ -s $log ]] || fail "log $log is missing or empty"
@@ -70,6 +70,10 @@ internal=$(awk '
     sub(/^Path from /, ""); sub(/: starts at .*, slack /, ", slack "); print; exit
   }' "$outdir/estimate.rpt")
 [[ -n $internal ]] || fail "no register-to-register path in estimate.rpt"
+
+# Clock gate cells of the kit, as the wrapper instantiates them
+grep -qE '^ +[0-9]+ +[0-9.]+ +cells$' "$outdir/cells.rpt" || fail "no cell total in cells.rpt"
+clock_gates=$(awk '$3 ~ /^sg13g2_s?lgcp_[0-9]+$/ { gates += $1 } END { print gates + 0 }' "$outdir/cells.rpt")
 
 # -----------------------------------------------------------------------------
 # Worst path
@@ -129,6 +133,7 @@ fi
   printf '%-26s %s\n' "worst path levels" "$levels"
   printf '%-26s %s\n' "cells" "$cells"
   printf '%-26s %s\n' "registers" "$registers"
+  printf '%-26s %s\n' "clock gates" "$clock_gates"
   printf '%-26s %s um2\n' "area" "$area"
   printf '%-26s %s\n' "register path" "$internal"
   printf '%-26s %s\n' "layout estimate" "$estimate"
