@@ -44,3 +44,6 @@ lint_off -rule MULTIDRIVEN -file "*rtl/ta/dnb_ta_bank.v" -match "*'ta_*_q'"
 // clock, in a block of its own, so no bit has two drivers.
 lint_off -rule MULTIDRIVEN -file "*rtl/hu/dnb_hu_ring_fetch.v" -match "*'fetch_record'"
 lint_off -rule MULTIDRIVEN -file "*rtl/hu/dnb_hu_ring_fetch.v" -match "*'hu_rs_rd_data'"
+// The same registers are reported again on the top-level nets they drive.
+lint_off -rule MULTIDRIVEN -file "*rtl/top/dnb_acl_top.v" -match "*'dnb_acl_top.hu_ue_cmd'"
+lint_off -rule MULTIDRIVEN -file "*rtl/top/dnb_acl_top.v" -match "*'dnb_acl_top.hu_rs_rd_data'"
