@@ -831,6 +831,16 @@ simulator. ``make formal`` runs the tasks of ``formal/dnb_fv.sby`` named in
 task that does not end in PASS, so a time-out, an undecided induction or a
 bound not reached fails it.
 
+The array rows are clocked through clock gates, so the prover runs with
+its clock model (``multiclock on``). Each prover step is half a clock
+period, clk toggles on every step, and the task depths in
+``formal/dnb_fv.sby`` are twice the cycle counts given below. The harnesses
+change the stimulus only with the rising edge, as a register would. Under
+``FORMAL`` the clock gate wrapper takes its enable at the falling edge
+instead of through an open latch, which would close a loop from the gated
+registers through their own enable. With inputs that change only at the
+rising edge, both give the same gated clock.
+
 The parts of the two environments are listed below.
 
 .. csv-table::

@@ -13,16 +13,19 @@ place_count place pbmc pcount
 place_reach place reach
 
 [options]
+# The row clock gates need the prover's clock model. Every step is half a
+# period, so each depth below is twice the number of clock cycles.
+multiclock on
 bmc: mode bmc
-table: depth 120
+table: depth 240
 # The order lemma assumes a registered value, which must not be moved to the
 # cycle that it describes.
 table: assume_early off
-slot: depth 60
+slot: depth 120
 slot: assume_early off
 prove: mode prove
-prove: depth 12
-place: depth 98
+prove: depth 24
+place: depth 196
 reach: mode cover
 pbmc: mode bmc
 
@@ -33,6 +36,7 @@ pbmc: smtbmc bitwuzla
 prove: smtbmc yices
 
 [script]
+read_verilog -formal dnb_fv_clock.v
 order: read_slang -D FORMAL -D ORDER_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
 count: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_src.f --top dnb_fv_table
 slot: read_slang -D FORMAL -D COUNT_ONLY -D SLOT_ONLY -D FROM_RESET -I . -F dnb_fv_src.f --top dnb_fv_table
@@ -56,6 +60,7 @@ opt -fast
 
 [files]
 dnb_fv_src.f
+dnb_fv_clock.v
 ../rtl/include/dnb_params.vh
 ../rtl/include/dnb_entry_defs.vh
 ../rtl/include/dnb_place_defs.vh

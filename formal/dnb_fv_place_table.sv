@@ -22,6 +22,24 @@ module dnb_fv_place_table #(
 
 `ifdef FORMAL
 
+  // Clock and inputs
+  // The row clock gates make clk one of several clocks to the prover, so each
+  // prover step is half a period. The stimulus changes only with the rising
+  // edge, as a register would drive it.
+  logic         prover_clock;
+  logic [127:0] stim_held;
+
+  dnb_fv_clock u_clock (.clock(prover_clock));
+
+  dnb_fv_hold u_hold (
+      .value({{(128 - STIM_W) {1'b0}}, stim}),
+      .held (stim_held)
+  );
+
+  always @(*) assume (clk == prover_clock);
+
+  always @(*) if (!clk) assume (stim == stim_held[STIM_W-1:0]);
+
   // Reset in the first cycle only
   logic first_q;
 

@@ -21,6 +21,23 @@ module dnb_clk_gate (
       .GCLK(gclk_o)
   );
 
+`elsif FORMAL
+
+  // ===========================================================================
+  // Prover model
+  // ===========================================================================
+  // The enable is taken at the falling edge. The proof harnesses change their
+  // inputs only with the rising edge, so it is the value that the latch holds
+  // at the next rising edge. An open latch would close a loop from the gated
+  // registers through their own enable, which the prover refuses.
+  reg en_latched;
+
+  always @(negedge clk) begin
+    en_latched <= en_i | test_en_i;
+  end
+
+  assign gclk_o = clk & en_latched;
+
 `else
 
   // ===========================================================================
