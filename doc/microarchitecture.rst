@@ -34,7 +34,7 @@ accepting edge is stage 0.
    Rule table, rt\_, dnb_ue_rtab, "1,024 x 128 SRAM with SECDED, initialization sweep, background scrub"
    Array scrubber, sc\_, "dnb_sc_scrub, dnb_sc_scrub_decide, dnb_sc_scrub_faults, dnb_sc_mirror, dnb_sc_scrub_find", "Row state mirror, row check against the shadow store, repair, poisoning"
    Error manager, sc\_, "dnb_sc_errq, dnb_sc_sram_scrub, dnb_re_backing", "Error queue, action and shadow store scrub, code table backing copy"
-   Shared, none, "dnb_secded_enc, dnb_secded_dec, dnb_ram_1p, dnb_ram_2p, dnb_rst_sync, dnb_fifo, dnb_prio_enc", "Building blocks"
+   Shared, none, "dnb_secded_enc, dnb_secded_dec, dnb_ram_1p, dnb_ram_2p, dnb_rst_sync, dnb_clk_gate, dnb_fifo, dnb_prio_enc", "Building blocks"
 
 2 Frame and Stages
 ==================
@@ -1149,3 +1149,63 @@ The engine read port of the range encoder is listed below.
    "ue_re_field, ue_re_layer, ue_re_slot", in, "1, 1, 6", "Entry of the active bank"
    "re_ue_lo, re_ue_hi, re_ue_valid", out, "16, 16, 1", "Entry contents"
    re_ue_parity_err, out, 1, "Stored parity does not match"
+
+6 Clock Gating
+==============
+
+Every array row is clocked through clock gates of its own, so a row that is
+not loaded takes no clock edge and its registers hold without a multiplexer.
+A row has two gates. The content gate clocks the value, mask, priority, rule
+ID, version, poison and parity registers (349 bits at KEY_W = 160) and is
+enabled by a WRITE or MOVE to the row. The state gate clocks the three state
+bits and is enabled by every state change of the row, which is a WRITE,
+STATE or MOVE to the row, the MOVE that frees it as source, and a COMMIT,
+RETIRE or SWAP that its tag matches. A broadcast held on a row fault enables
+no gate. Scrub repairs and the initialization sweep reach the rows as
+WRITE and STATE operations, so they need no term of their own. The state
+gate is also held open while rst_n is asserted. A reset that is low from
+the start of a simulation has no falling edge, and the state registers would
+then be cleared only by a clock edge. The state registers keep their
+asynchronous reset, and the contents have none, as before.
+
+Each gate is an instance of dnb_clk_gate. Synthesis maps it to the kit's
+integrated clock gate sg13g2_slgcp_1, whose test enable is placed ahead of
+the latch. In simulation, lint and the proofs it is a latch that is open
+while clk is low and an AND of its output with clk. The wrapper ports are
+listed below.
+
+.. csv-table::
+   :header: Port, Dir, Width, Description
+
+   clk, in, 1, "Free-running clock"
+   en_i, in, 1, "Load enable, sampled while clk is low"
+   test_en_i, in, 1, "Test enable, ORed with en_i ahead of the latch. Tied low in the block"
+   gclk_o, out, 1, "Gated clock"
+
+At 8 rows per bank (``make pnr-synth``) the block holds 160 gate cells,
+128 for the array rows and 32 for the ring buffers, and synthesis gives
+371,015 cells, against 423,344 with the hold multiplexers.
+
+The enable must settle before the rising edge like any register input. The
+setup and hold checks on the enable are the gate cell's clock gating checks,
+which synthesis and the router time from the cell's library, so the
+constraints hold no clock gating command.
+
+The ring unit's command record and REENCODE buffer registers load one
+64-bit beat at a time, and only while a record or a buffer line is fetched,
+so each beat of each of them has a gate of its own. Every RAM wrapper
+instance of the block holds more than 4,096 bits and maps to SRAM macros, so
+the wrappers' flip-flop storage is not built and needs no gate. The other
+wide registers that load rarely are listed below with the decision taken for
+each.
+
+.. csv-table::
+   :header: Register, Bits, Loaded by, Gated
+
+   "Array rows, contents", "349 per row, 357,376 in all", "WRITE, MOVE", Yes
+   "Array rows, state", "3 per row, 3,072 in all", "State changes, reset", Yes
+   "fetch_record, hu_rs_rd_data", "1,024 each, 16 gates each", "A beat of a command or buffer fetch", Yes
+   "ta_ovl_hit, ta_ovl_prec, ta_ovl_err", "2,049", OVERLAP, "No, not yet"
+   "ta_rd_value to ta_rd_parity_err", 353, READ, "No, not yet"
+   Range encoder code tables, "512 entries of 34 bits", "Host writes, code table repair, reset", "No, not yet"
+   Re-encode sequencer record (record_data), "1,024", "A REENCODE buffer record", "No, not yet"
