@@ -985,10 +985,15 @@ SymbiYosys reports, on one core of a machine shared with other work.
    "Two commands that complete OK after moves end within the depth (c_two_moved)", place_reach, "Cover, depth 98, from any legal table", "Not reached in cycles 0 to 90 when the run was stopped after 40 minutes, which agrees with the depth of section 6.5. Before rank placement, reached in cycle 64 in 669 s with yices, and bitwuzla had reached cycle 52 in 520 s. Not in make formal"
    "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 383 s, and the run was stopped in cycle 15. Not in make formal"
    "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 370 s, and the run was stopped in cycle 15. Not in make formal"
-   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 96 s"
-   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 60 s"
-   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 54 s"
+   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 529 s (1,395 s of wall-clock time). An earlier run under heavier load reached the 1,800 s limit of the task in cycle 51"
+   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 105 s"
+   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 131 s"
    "A command completes within 448 cycles of its hand-off", none, "Simulation only", "Not proved"
+
+The three tasks of ``make formal`` were run again with the clock model of
+section 6.1 for the row clock gates. The table and placement tasks were not
+run again, so their figures are those of the single-clock model before the
+gates.
 
 The placement tasks run only when named (``make formal
 FORMAL_TASKS=place_order``). Each cycle in which the placement searches,
