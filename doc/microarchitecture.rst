@@ -1184,7 +1184,9 @@ listed below.
 
 At 8 rows per bank (``make pnr-synth``) the block holds 160 gate cells,
 128 for the array rows and 32 for the ring buffers, and synthesis gives
-371,015 cells, against 423,344 with the hold multiplexers.
+371,015 cells, against 423,344 with the hold multiplexers. At full size
+(``make synth``) it holds 2,080 gate cells in 2,120,958 cells, against
+3,008,516.
 
 The enable must settle before the rising edge like any register input. The
 setup and hold checks on the enable are the gate cell's clock gating checks,
@@ -1209,3 +1211,4 @@ each.
    "ta_rd_value to ta_rd_parity_err", 353, READ, "No, not yet"
    Range encoder code tables, "512 entries of 34 bits", "Host writes, code table repair, reset", "No, not yet"
    Re-encode sequencer record (record_data), "1,024", "A REENCODE buffer record", "No, not yet"
+   Error queue storage (dnb_fifo), "32 words of 54 bits", "A queued error record", "No, not yet"
