@@ -11,6 +11,7 @@ a test file joins by its include, its group define and its dispatch block.
 """
 
 import argparse
+import fcntl
 import os
 import re
 import shlex
@@ -196,9 +197,74 @@ class Slots:
             self.condition.notify_all()
 
 
-def timed(command, log, limit=None):
+def available_memory():
+    """MemAvailable of the host in GB, or None where it cannot be read."""
+    try:
+        with open("/proc/meminfo", encoding="utf-8") as handle:
+            for text in handle:
+                if text.startswith("MemAvailable:"):
+                    return int(text.split()[1]) / 1024 / 1024
+    except OSError:
+        return None
+    return None
+
+
+def tree_memory(root):
+    """Resident memory in GB of every process below root."""
+    parent = {}
+    resident = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat", encoding="utf-8", errors="replace") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        parent[int(entry)] = int(fields[1])
+        resident[int(entry)] = int(fields[21]) * os.sysconf("SC_PAGE_SIZE")
+    total = 0
+    for pid, size in resident.items():
+        ancestor = parent.get(pid)
+        while ancestor and ancestor != root:
+            ancestor = parent.get(ancestor)
+        if ancestor == root:
+            total += size
+    return total / 1024 ** 3
+
+
+class Sampler(threading.Thread):
+    """Peak of the summed resident memory of the target's processes."""
+
+    def __init__(self):
+        super().__init__(daemon=True)
+        self.peak = 0.0
+        self.running = True
+
+    def run(self):
+        while self.running:
+            self.peak = max(self.peak, tree_memory(os.getpid()))
+            time.sleep(2)
+
+
+def usage(path):
+    """Wall time, CPU time and peak resident memory of a timed command."""
+    result = {}
+    if not os.path.exists(path):
+        return result
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            key, _, value = text.strip().partition(": ")
+            if key == "Maximum resident set size (kbytes)":
+                result["peak"] = int(value) / 1024 / 1024
+            elif key in ("User time (seconds)", "System time (seconds)"):
+                result["cpu"] = result.get("cpu", 0.0) + float(value)
+    return result
+
+
+def timed(command, log, limit=None, mode="w"):
     begin = time.time()
-    with open(log, "w", encoding="utf-8") as handle:
+    with open(log, mode, encoding="utf-8") as handle:
         try:
             result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
                                     timeout=limit, check=False)
@@ -230,7 +296,11 @@ def main():
     build_limit = int(os.environ.get("COV_BUILD_JOBS", "3"))
     run_limit = int(os.environ.get("COV_RUN_JOBS", str(total_jobs)))
     build_count = int(os.environ.get("COV_BUILDS", "4"))
+    output_groups = os.environ.get("VL_GROUPS", "")
     limit = int(os.environ.get("COV_TIMEOUT", "1800"))
+    memory_floor = float(os.environ.get("COV_BUILD_MEM", "0"))
+    memory_wait = int(os.environ.get("COV_MEM_WAIT", "1800"))
+    lock_path = os.environ.get("COV_LOCK", "")
     only_tests = os.environ.get("COV_TESTS", "").split()
     selection = read_selection(os.environ.get("COV_RUNS", ""))
     only_units = os.environ.get("COV_UNITS", "").split()
@@ -308,17 +378,19 @@ def main():
     # Builds first, larger ones first, then the runs of each finished build,
     # longest cycle budgets first, so that the slots stay full.
     slots = Slots(total_jobs, build_limit, run_limit)
+    sampler = Sampler()
+    sampler.start()
     built = {}
     build_times = {}
     done = {}
     lock = threading.Lock()
     begin = time.time()
 
-    def build(name, command, executable):
+    def build(name, command, make, executable):
         # A kept build is reused only if it was made by the same command, so
         # that a build whose groups have changed is made again.
         stamp = f"{out}/build/{name}.command"
-        text = " ".join(command) + "\n"
+        text = " ".join(command) + "\n" + " ".join(make) + "\n"
         if keep and os.path.exists(executable) and os.path.exists(stamp):
             with open(stamp, encoding="utf-8") as handle:
                 if handle.read() == text:
@@ -329,10 +401,37 @@ def main():
         if os.path.exists(stamp):
             os.remove(stamp)
         # A build compiles with VL_JOBS processes, so it holds that many cores.
+        # It starts only once the host has COV_BUILD_MEM GB free, because a
+        # compiler killed for lack of memory fails the whole target.
         slots.take("build", build_jobs)
+        # COV_LOCK names a lock file held through each top-level build, so
+        # that it never overlaps another memory-heavy job of the host.
+        holder = None
+        if lock_path and name.startswith("top"):
+            holder = open(lock_path, "a", encoding="utf-8")
+            fcntl.flock(holder, fcntl.LOCK_EX)
         try:
-            code, seconds = timed(command, f"{out}/build/{name}.log")
+            waited = 0
+            while memory_floor and (available_memory() or 0) < memory_floor:
+                if waited >= memory_wait:
+                    with open(f"{out}/build/{name}.log", "w", encoding="utf-8") as handle:
+                        handle.write(f"%Error: less than {memory_floor:g} GB free after "
+                                     f"{memory_wait} s, so the build was not started\n")
+                    code, seconds = 1, 0.0
+                    break
+                time.sleep(10)
+                waited += 10
+            else:
+                code, seconds = timed(["/usr/bin/time", "-v", "-o", f"{out}/build/{name}.time"]
+                                      + command, f"{out}/build/{name}.log")
+                if code == 0:
+                    code, more = timed(["/usr/bin/time", "-v", "-o",
+                                        f"{out}/build/{name}.make.time"] + make,
+                                       f"{out}/build/{name}.log", mode="a")
+                    seconds += more
         finally:
+            if holder:
+                holder.close()
             slots.give("build", build_jobs)
         if code == 0:
             with open(stamp, "w", encoding="utf-8") as handle:
@@ -352,7 +451,8 @@ def main():
                 command = [f"{out}/build/{run['build']}/Vtb_{run['name']}",
                            f"+verilator+seed+{run['seed']}"]
             command.append(f"+verilator+coverage+file+{data}")
-            code, seconds = timed(command, f"{out}/runs/{run['id']}.log", limit)
+            code, seconds = timed(["/usr/bin/time", "-v", "-o", f"{out}/runs/{run['id']}.time"]
+                                  + command, f"{out}/runs/{run['id']}.log", limit)
         finally:
             slots.give("run")
         with open(f"{out}/runs/{run['id']}.log", encoding="utf-8", errors="replace") as handle:
@@ -364,7 +464,24 @@ def main():
         with lock:
             done[run["id"]] = (ok and os.path.exists(data), code, seconds)
 
-    common = simulator + ["--coverage-line", "--coverage-user", COVER_CONFIG]
+    # The front end and the compiler run as two steps, so that the front
+    # end's memory (1.3 GB for a top-level share) is freed before the
+    # compiler's peak. The simulator's -MAKEFLAGS go to the second step.
+    front = []
+    make_flags = []
+    words = iter(simulator)
+    for word in words:
+        if word == "-MAKEFLAGS":
+            make_flags.append(next(words, ""))
+        elif word == "--binary":
+            front += ["--cc", "--exe", "--main", "--timing"]
+        else:
+            front.append(word)
+    common = front + ["--coverage-line", "--coverage-user", COVER_CONFIG]
+
+    def make_step(directory, top):
+        return ["make", "-C", directory, "-f", f"V{top}.mk", "-j", str(build_jobs)] + make_flags
+
     threads = []
     jobs = []
     for name, members in sorted(builds, key=lambda item: -sum(map(group_weight, item[1]))):
@@ -372,14 +489,18 @@ def main():
         command = common + ["-f", "dv/tb/dnb_tb.f"] + defines + [
             "dv/model/dnb_model.c", "dv/model/dnb_place.c", "--top-module", "tb_top", "-CFLAGS", f"-I{root}/dv/model",
             "-Mdir", f"{out}/build/{name}", "-j", str(build_jobs)]
-        jobs.append((name, command, f"{out}/build/{name}/Vtb_top"))
+        if output_groups:
+            command += ["--output-groups", output_groups]
+        jobs.append((name, command, make_step(f"{out}/build/{name}", "tb_top"),
+                     f"{out}/build/{name}/Vtb_top"))
     for name in units:
         command = common + ["-f", f"dv/unit/{name}/tb_{name}.f", "+incdir+rtl/include",
                             "--top-module", f"tb_{name}", "-Mdir", f"{out}/build/unit_{name}",
                             "-j", str(build_jobs)]
-        jobs.append((f"unit_{name}", command, f"{out}/build/unit_{name}/Vtb_{name}"))
-    for name, command, executable in jobs:
-        thread = threading.Thread(target=build, args=(name, command, executable))
+        jobs.append((f"unit_{name}", command, make_step(f"{out}/build/unit_{name}", f"tb_{name}"),
+                     f"{out}/build/unit_{name}/Vtb_{name}"))
+    for name, command, make, executable in jobs:
+        thread = threading.Thread(target=build, args=(name, command, make, executable))
         thread.start()
         threads.append(thread)
 
@@ -420,9 +541,19 @@ def main():
         thread.join()
 
     # Results
-    for name, _, _ in jobs:
+    def build_usage(name):
+        front_end = usage(f"{out}/build/{name}.time")
+        compiler = usage(f"{out}/build/{name}.make.time")
+        return {"cpu": front_end.get("cpu", 0) + compiler.get("cpu", 0),
+                "peak": max(front_end.get("peak", 0), compiler.get("peak", 0))}
+
+    for name, _, _, _ in jobs:
         state = "built" if built[name] else "build FAILED"
-        print(f"build {name}: {state} in {build_times[name]:.0f} s")
+        used = build_usage(name)
+        extra = ""
+        if used:
+            extra = f", {used.get('cpu', 0):.0f} s of CPU, peak {used.get('peak', 0):.2f} GB"
+        print(f"build {name}: {state} in {build_times[name]:.0f} s{extra}")
         if not built[name]:
             status = 1
             with open(f"{out}/build/{name}.log", encoding="utf-8", errors="replace") as handle:
@@ -430,6 +561,7 @@ def main():
             for text in errors[:5]:
                 print(f"  {text}")
     known_runs = read_known_runs()
+    run_cpu = 0.0
     passed = 0
     failed = 0
     known_failed = 0
@@ -438,11 +570,13 @@ def main():
     for run in all_runs:
         ok, code, seconds = done[run["id"]]
         label = f"{run['kind']} {run['name']} seed {run['seed']}"
+        used = usage(f"{out}/runs/{run['id']}.time")
+        run_cpu += used.get("cpu", 0)
         if ok:
             passed += 1
             data.append(f"{out}/runs/{run['id']}.dat")
             named.append(f"{run['name']} {out}/runs/{run['id']}.dat")
-            print(f"{label}: passed in {seconds:.0f} s")
+            print(f"{label}: passed in {seconds:.0f} s, {used.get('cpu', 0):.0f} s of CPU")
         elif run["kind"] == "top" and run["name"] in known_runs:
             known_failed += 1
             print(f"{label}: FAILED in {seconds:.0f} s, exit {code}, {known_runs[run['name']]} "
@@ -460,7 +594,10 @@ def main():
                     print(f"  {text}")
     if skipped:
         print(f"skipped: {skipped} runs that need a random start state")
-    print(f"wall time {time.time() - begin:.0f} s")
+    build_cpu = sum(build_usage(name).get("cpu", 0) for name, _, _, _ in jobs)
+    sampler.running = False
+    print(f"wall time {time.time() - begin:.0f} s, CPU {build_cpu:.0f} s in builds "
+          f"and {run_cpu:.0f} s in runs, peak memory of all jobs {sampler.peak:.1f} GB")
     if known_failed:
         print(f"known issues: {known_failed} runs failed, their data is not merged")
     print(f"{passed} passed, {failed} failed")
