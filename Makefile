@@ -151,14 +151,14 @@ test-one:
 # -----------------------------------------------------------------------------
 # Line, branch and cover point coverage
 # -----------------------------------------------------------------------------
-# The top-level testbench is built in COV_BUILDS shares of the test groups
-# side by side, with the unit benches, and each selected run of tests.list
-# runs on the build of its group. Fails below the specification's 90% of
-# lines or of branches, on a missed cover point of the test plan, or on any
-# failed build or run, unless the miss is listed in
-# dv/coverage/known_misses.txt with its figure and reason. Failed runs of the
-# known issues of dv/tests/known_issues.txt are reported and not merged.
-# test-vl runs the same builds without the figures (TEST=NAME for one test).
+# The top-level testbench is built once with every test group (COV_BUILDS=N
+# packs the groups into N builds), beside the unit benches, and each selected
+# run of tests.list runs on it. Fails below the specification's 90% of lines
+# or of branches, on a missed cover point of the test plan, or on any failed
+# build or run, unless the miss is listed in dv/coverage/known_misses.txt
+# with its figure and reason. Failed runs of the known issues of
+# dv/tests/known_issues.txt are reported and not merged. test-vl runs the
+# same build without the figures (TEST=NAME for one test).
 #
 # The runs are those of COV_RUNS, a file of test names and seeds. A run takes
 # up to 330 s of processor time in the open simulator, too long for the whole
@@ -166,13 +166,21 @@ test-one:
 # test that the figures and the cover points need (doc/verification.rst,
 # section 5.4). COV_RUNS= (empty) runs every run of tests.list but those that
 # need a random start state.
+#
+# A build holds one core for its front end and VL_JOBS for its compiler, of
+# COV_JOBS in all. Its C++ is compiled as VL_GROUPS files, because as one file
+# the compiler of the top-level testbench grew to 4.9 GB. Each step of a build
+# waits for COV_BUILD_MEM GB of free memory, and COV_LOCK names a lock file
+# held through each top-level build.
 COV_BUILD      := $(BUILD)/coverage
-COV_BUILDS     ?= 4
-COV_BUILD_JOBS ?= $(COV_BUILDS)
+COV_BUILDS     ?= 1
+COV_BUILD_JOBS ?= 3
 COV_JOBS       ?= $(shell nproc)
 COV_TIMEOUT    ?= 1800
 COV_RUNS       ?= dv/coverage/runs.txt
 VL_JOBS        ?= 2
+VL_GROUPS      ?= 4
+COV_BUILD_MEM  ?= 0
 
 # Unit benches of the coverage target. unit/sc times its full-size array
 # pass, which had not ended after 25 minutes of processor time in the open
@@ -185,7 +193,8 @@ COV_UNITS      ?= errq hc rebacking ring rs rtab srscrub uesvc
 # the compiler had not finished a share after 17 minutes of CPU time, where a
 # whole share took 9 minutes at -O0.
 VL_OPT         := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM) $(VL_OPT)" VL_JOBS=$(VL_JOBS) COV_BUILDS=$(COV_BUILDS) \
+COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM) $(VL_OPT)" VL_JOBS=$(VL_JOBS) VL_GROUPS=$(VL_GROUPS) \
+                  COV_BUILDS=$(COV_BUILDS) COV_BUILD_MEM=$(COV_BUILD_MEM) \
                   COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_JOBS=$(COV_JOBS) COV_TIMEOUT=$(COV_TIMEOUT)
 
 coverage:

@@ -400,39 +400,44 @@ def main():
                     return
         if os.path.exists(stamp):
             os.remove(stamp)
-        # A build compiles with VL_JOBS processes, so it holds that many cores.
-        # It starts only once the host has COV_BUILD_MEM GB free, because a
-        # compiler killed for lack of memory fails the whole target.
-        slots.take("build", build_jobs)
         # COV_LOCK names a lock file held through each top-level build, so
         # that it never overlaps another memory-heavy job of the host.
         holder = None
         if lock_path and name.startswith("top"):
             holder = open(lock_path, "a", encoding="utf-8")
             fcntl.flock(holder, fcntl.LOCK_EX)
+        log = f"{out}/build/{name}.log"
+        open(log, "w", encoding="utf-8").close()
+        code, seconds = 0, 0.0
         try:
-            waited = 0
-            while memory_floor and (available_memory() or 0) < memory_floor:
-                if waited >= memory_wait:
-                    with open(f"{out}/build/{name}.log", "w", encoding="utf-8") as handle:
-                        handle.write(f"%Error: less than {memory_floor:g} GB free after "
-                                     f"{memory_wait} s, so the build was not started\n")
-                    code, seconds = 1, 0.0
+            # The front end holds one core and the compiler VL_JOBS. Each
+            # starts only once the host has COV_BUILD_MEM GB free, because a
+            # compiler killed for lack of memory fails the whole target.
+            compile_cores = build_jobs if name.startswith("top") else 1
+            for step, cores, suffix in ((command, 1, ""), (make, compile_cores, ".make")):
+                slots.take("build", cores)
+                try:
+                    waited = 0
+                    while memory_floor and (available_memory() or 0) < memory_floor:
+                        if waited >= memory_wait:
+                            with open(log, "a", encoding="utf-8") as handle:
+                                handle.write(f"%Error: less than {memory_floor:g} GB free after "
+                                             f"{memory_wait} s, so the build was stopped\n")
+                            code = 1
+                            break
+                        time.sleep(10)
+                        waited += 10
+                    if code == 0:
+                        code, more = timed(["/usr/bin/time", "-v", "-o",
+                                            f"{out}/build/{name}{suffix}.time"] + step, log, mode="a")
+                        seconds += more
+                finally:
+                    slots.give("build", cores)
+                if code != 0:
                     break
-                time.sleep(10)
-                waited += 10
-            else:
-                code, seconds = timed(["/usr/bin/time", "-v", "-o", f"{out}/build/{name}.time"]
-                                      + command, f"{out}/build/{name}.log")
-                if code == 0:
-                    code, more = timed(["/usr/bin/time", "-v", "-o",
-                                        f"{out}/build/{name}.make.time"] + make,
-                                       f"{out}/build/{name}.log", mode="a")
-                    seconds += more
         finally:
             if holder:
                 holder.close()
-            slots.give("build", build_jobs)
         if code == 0:
             with open(stamp, "w", encoding="utf-8") as handle:
                 handle.write(text)
@@ -479,8 +484,8 @@ def main():
             front.append(word)
     common = front + ["--coverage-line", "--coverage-user", COVER_CONFIG]
 
-    def make_step(directory, top):
-        return ["make", "-C", directory, "-f", f"V{top}.mk", "-j", str(build_jobs)] + make_flags
+    def make_step(directory, top, cores):
+        return ["make", "-C", directory, "-f", f"V{top}.mk", "-j", str(cores)] + make_flags
 
     threads = []
     jobs = []
@@ -488,16 +493,18 @@ def main():
         defines = ["+define+DNB_TEST_BUILD"] + [f"+define+DNB_TESTS_{group}" for group in members]
         command = common + ["-f", "dv/tb/dnb_tb.f"] + defines + [
             "dv/model/dnb_model.c", "dv/model/dnb_place.c", "--top-module", "tb_top", "-CFLAGS", f"-I{root}/dv/model",
-            "-Mdir", f"{out}/build/{name}", "-j", str(build_jobs)]
+            "-Mdir", f"{out}/build/{name}", "-j", "1"]
         if output_groups:
             command += ["--output-groups", output_groups]
-        jobs.append((name, command, make_step(f"{out}/build/{name}", "tb_top"),
+        jobs.append((name, command, make_step(f"{out}/build/{name}", "tb_top", build_jobs),
                      f"{out}/build/{name}/Vtb_top"))
     for name in units:
         command = common + ["-f", f"dv/unit/{name}/tb_{name}.f", "+incdir+rtl/include",
                             "--top-module", f"tb_{name}", "-Mdir", f"{out}/build/unit_{name}",
-                            "-j", str(build_jobs)]
-        jobs.append((f"unit_{name}", command, make_step(f"{out}/build/unit_{name}", f"tb_{name}"),
+                            "-j", "1"]
+        if output_groups:
+            command += ["--output-groups", output_groups]
+        jobs.append((f"unit_{name}", command, make_step(f"{out}/build/unit_{name}", f"tb_{name}", 1),
                      f"{out}/build/unit_{name}/Vtb_{name}"))
     for name, command, make, executable in jobs:
         thread = threading.Thread(target=build, args=(name, command, make, executable))
