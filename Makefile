@@ -151,14 +151,16 @@ test-one:
 # -----------------------------------------------------------------------------
 # Line, branch and cover point coverage
 # -----------------------------------------------------------------------------
-# The top-level testbench is built once with every test group (COV_BUILDS=N
-# packs the groups into N builds), beside the unit benches, and each selected
-# run of tests.list runs on it. Fails below the specification's 90% of lines
-# or of branches, on a missed cover point of the test plan, or on any failed
-# build or run, unless the miss is listed in dv/coverage/known_misses.txt
-# with its figure and reason. Failed runs of the known issues of
+# The top-level testbench is built in COV_BUILDS shares of the test groups,
+# beside the unit benches, and each selected run of tests.list runs on the
+# build of its group. A build of every group is not used, because its front
+# end had not finished after 11 minutes of CPU time, where that of a share
+# takes about 3.5. Fails below the specification's 90% of lines or of
+# branches, on a missed cover point of the test plan, or on any failed build
+# or run, unless the miss is listed in dv/coverage/known_misses.txt with its
+# figure and reason. Failed runs of the known issues of
 # dv/tests/known_issues.txt are reported and not merged. test-vl runs the
-# same build without the figures (TEST=NAME for one test).
+# same builds without the figures (TEST=NAME for one test).
 #
 # The runs are those of COV_RUNS, a file of test names and seeds. A run takes
 # up to 330 s of processor time in the open simulator, too long for the whole
@@ -171,10 +173,10 @@ test-one:
 # COV_JOBS in all. Its C++ is compiled as VL_GROUPS files, because as one file
 # the compiler of the top-level testbench grew to 4.9 GB. Each step of a build
 # waits for COV_BUILD_MEM GB of free memory, and COV_LOCK names a lock file
-# held through each top-level build.
+# held while any top-level build runs.
 COV_BUILD      := $(BUILD)/coverage
-COV_BUILDS     ?= 1
-COV_BUILD_JOBS ?= 3
+COV_BUILDS     ?= 4
+COV_BUILD_JOBS ?= 2
 COV_JOBS       ?= $(shell nproc)
 COV_TIMEOUT    ?= 1800
 COV_RUNS       ?= dv/coverage/runs.txt

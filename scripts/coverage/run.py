@@ -384,6 +384,7 @@ def main():
     build_times = {}
     done = {}
     lock = threading.Lock()
+    host_lock = {"guard": threading.Lock(), "users": 0, "file": None}
     begin = time.time()
 
     def build(name, command, make, executable):
@@ -400,12 +401,15 @@ def main():
                     return
         if os.path.exists(stamp):
             os.remove(stamp)
-        # COV_LOCK names a lock file held through each top-level build, so
-        # that it never overlaps another memory-heavy job of the host.
-        holder = None
-        if lock_path and name.startswith("top"):
-            holder = open(lock_path, "a", encoding="utf-8")
-            fcntl.flock(holder, fcntl.LOCK_EX)
+        # COV_LOCK names a lock file held while any top-level build runs, so
+        # that they never overlap another memory-heavy job of the host.
+        heavy = bool(lock_path) and name.startswith("top")
+        if heavy:
+            with host_lock["guard"]:
+                if host_lock["users"] == 0:
+                    host_lock["file"] = open(lock_path, "a", encoding="utf-8")
+                    fcntl.flock(host_lock["file"], fcntl.LOCK_EX)
+                host_lock["users"] += 1
         log = f"{out}/build/{name}.log"
         open(log, "w", encoding="utf-8").close()
         code, seconds = 0, 0.0
@@ -436,8 +440,11 @@ def main():
                 if code != 0:
                     break
         finally:
-            if holder:
-                holder.close()
+            if heavy:
+                with host_lock["guard"]:
+                    host_lock["users"] -= 1
+                    if host_lock["users"] == 0:
+                        host_lock["file"].close()
         if code == 0:
             with open(stamp, "w", encoding="utf-8") as handle:
                 handle.write(text)
