@@ -602,8 +602,8 @@ section 6.
 main simulator, which builds every top-level test into one testbench. The
 same testbench also runs in the open simulator, which measures line and
 branch coverage. That simulator turns the test tasks into one coroutine, and
-a build of every test did not finish within 50 minutes, so its builds each
-take a share of the tests.
+the front end of a build of every test had not finished after 11 minutes of
+processor time, so its builds each take a share of the tests.
 
 The tests of each file under ``dv/tests`` form a group, dispatched in
 ``dnb_tests.svh`` under the define ``DNB_TESTS_<FILE>``. A coverage build
@@ -617,13 +617,29 @@ block, and the coverage script finds it there.
 5.2 Coverage builds and runs
 ----------------------------
 
-``make coverage`` packs the groups into four builds of about equal size by
-the lines of their test files and builds them side by side with the unit
-testbenches. A build compiles with ``VL_JOBS`` processes and holds that many
-of the ``COV_JOBS`` cores, and a run holds one. The runs of each build start
-as soon as it is ready, longest cycle budget first, or with
-``COV_ORDER=breadth`` the first seed of every test first, shortest budget
-first. ``COV_KEEP=1`` reuses a build that was made by the same command.
+``make coverage`` packs the groups into ``COV_BUILDS`` builds (four by
+default) of about equal size by the lines of their test files, and builds
+them beside the unit testbenches, at most ``COV_BUILD_JOBS`` at once. A
+build runs in two steps. The front end holds one of the ``COV_JOBS`` cores,
+and the C++ compiler then holds ``VL_JOBS`` cores for a top-level build and
+one for a unit bench, and a run holds one. The front end of a top-level
+share holds about 1.2 GB, and it ends before the compiler starts.
+
+The C++ of every build is split into ``VL_GROUPS`` files (four by default).
+As one file, the compiler grew to 4.2 to 4.7 GB for a top-level share and
+to 5.3 GB for unit/rs, and one such compiler was killed for lack of memory
+when four shares were built beside other work. Each step of a build starts
+only when ``COV_BUILD_MEM`` GB are free, and a build that has not found them
+within 30 minutes fails. ``COV_LOCK`` names a lock file that is held while
+any top-level build runs, so that it does not overlap another job of the
+host that needs several gigabytes. The target prints the processor time and
+peak memory of each build and run and the peak memory of all its jobs
+together.
+
+The runs of each build start as soon as it is ready, longest cycle budget
+first, or with ``COV_ORDER=breadth`` the first seed of every test first,
+shortest budget first. ``COV_KEEP=1`` reuses a build that was made by the
+same command.
 
 The top-level runs are those named in the file ``COV_RUNS``, by default
 ``dv/coverage/runs.txt`` (section 5.4). ``COV_RUNS=`` takes every run of
@@ -773,20 +789,37 @@ the main simulator.
 
    ring_errors seed 1, "Fails at 65 us: the command posted while the ring is halted ends in NO_SLOT, which the comparison with the placement model accepts, and the test itself requires OK. The open simulator draws other random rules than the main simulator on the same seed, and the test does not allow a designed NO_SLOT refusal there. Seed 2 passes and is the run that the coverage target takes"
 
-After the merge of the rank placement, ``make coverage`` (``BUILD=build/post
-COV_JOBS=3 VL_JOBS=1 COV_BUILD_JOBS=3 COV_ORDER=breadth``) was started on
-the selection of ``dv/coverage/runs.txt`` as it stood then, without
-reencode_list_changed, and with every unit bench but unit/sc and unit/ue.
-The four top-level shares built in 7 to 11 minutes each. The build of
-unit/ta was stopped to free its core for the runs. When this was written 8
-of the 25 top-level runs had passed (bank_order, cover_reset_wait, direct,
-flip_traffic, regs, reset_mid, sweep_access and upsets), none had failed,
-and no unit bench had run. Their merged data reaches 2,320 of 3,838 lines
-(60.4%) and 824 of 1,324 branches (62.2%) of the merged ``rtl/``, which is
-not the figure of the target. cover_reset_wait hit c_reset_while_waiting
-there. c_list_changed, added to the test plan by the merge, has not been
-measured.
+After the merge of the rank placement, the merged design was measured
+again on the builds of ``make coverage``, on a host where the other work
+held the load near 25 on its 8 cores. The eight unit benches of
+``COV_UNITS`` were built and run by the target. Of the four top-level
+shares, one was built by the target before its run was stopped, and the
+runs of its groups were started by hand on that executable with the
+plusargs of ``tests.list``. The other three shares waited for the host's
+lock on builds that need several gigabytes and were not built in the time
+at hand. The data of the passing runs was merged and reported by the
+target's own scripts. The runs and figures are given below.
 
+.. csv-table::
+   :header: Runs, Lines, Branches
+
+   "8 top-level runs of one share (bank_order, flip_traffic, formats, rand_ipv4, range_coded, ring_errors seed 2, ring_wrap, upsets_more seed 2)", "2,934 of 3,838 (76.4%)", "1,049 of 1,324 (79.2%)"
+   "The same 8 runs and the 8 unit benches", "3,668 of 3,838 (95.6%)", "1,253 of 1,324 (94.6%)"
+
+These figures are not those of the target, which needs every run of
+``dv/coverage/runs.txt``. They show that the specification's 90% of lines
+and of branches is reached before the rule, scrubber and directed tests of
+the other three shares are counted. The files below 90% of lines there are
+the scrubber (``dnb_sc_scrub.v`` 76.2%, ``dnb_sc_scrub_faults.v`` 81.5%,
+``dnb_sc_scrub_decide.v`` 71.4%, ``dnb_sc_mirror.v`` 87.5%), the top-level
+arbiter (``dnb_top_arb.v`` 5.3%), ``dnb_ue_check.v`` (44.4%) and
+``dnb_rs_list.v`` (81.0%), whose tests are in the shares that were not
+built. The runs hit 22 of the 43 required cover points, three of the five
+corner cases among them (c_move_across_banks by ring_wrap,
+c_flip_pipeline_full by flip_traffic and c_all_dont_care_wins_flagged by
+upsets_more). The other required points, c_table_full_900 and
+c_retire_under_correction among them, belong to tests of those shares and
+have not been measured on the merged design.
 
 5.5 Continuous integration
 --------------------------
@@ -800,17 +833,62 @@ of its processes. The run closes with the wall time, the core count, the CPU
 time of all steps, an estimate for two cores of half that CPU time and the
 closing line of the top-level suite. It exits non-zero if any step failed.
 
-``make coverage`` is not run in CI. It was run once in ``.ci/run`` beside
-the tests, with half of the cores, and the compiler of one of its four
-top-level builds was killed for lack of memory, so the step failed with no
-figures. Its parts were timed with three cores on a machine shared with
-other work. A top-level share built in 7 to 11 minutes (about 10 minutes of
-processor time, of which the front end takes about 2.5), a unit bench in 1
-to 3 minutes, and the 25 top-level runs of ``dv/coverage/runs.txt`` and the
-eight unit benches of ``COV_UNITS`` took about 2,900 s of processor time
-before the merge of the rank placement. The step therefore needs about
-6,100 s of processor time, and on 2 cores CI would exceed its 120 minutes
-with it.
+``make coverage`` starts beside the tests with half of the cores, at most
+two builds at once, the compiler of a top-level share on two cores, the C++
+of each build compiled as four files, and a floor of 4 GB of free memory
+before each step of a build. A failed or killed build fails the step. The run closes with the last line of the
+coverage report after the summary of the steps.
+
+The limits were set from the memory measured by ``make coverage`` on a host
+shared with other work. The table below gives the peak resident memory of
+the largest process of each kind.
+
+.. csv-table::
+   :header: Process, Peak, Processor time
+
+   "Front end, top-level share", "1.2 GB", "about 3.5 min"
+   "Front end, every test in one build", "1.2 GB", "not finished after 11 min"
+   "Compiler, top-level share as one file", "4.2 to 4.7 GB", "597 s for the whole build"
+   "Compiler, unit/rs as one file", "5.3 GB", "505 s for the whole build"
+   "Compiler, unit/uesvc as one file", "3.0 GB", "702 s for the whole build"
+   "Compiler, unit/ring as four files", "0.3 GB (0.7 GB as one file)", "80 s (63 s as one file)"
+   "Simulation of a top-level run", "0.1 GB", "42 to 354 s"
+   "Main simulator, one top-level run", "up to 2.0 GB seen", ""
+
+The compiler's peak for a top-level share split into four files has not
+been measured. Taken as a third of the one-file peak, as the smaller files
+suggest, four runs of the main simulator, lint, the proofs and two builds
+hold about 16 GB at most, within the 24 GB of the CI machine. Four shares
+compiled as one file beside the tests, each front end held in memory while
+its compiler ran, as in the run that took coverage out of CI, reach about
+30 GB.
+
+``.ci/run`` has not been run with the coverage step. The table below gives
+the step times of the last CI run on 8 cores, which ran without it, and the
+estimate for the coverage step.
+
+.. csv-table::
+   :header: Step, Wall time on 8 cores, Processor time
+
+   make lint, 281 s, ""
+   make elab, 5 s, ""
+   make test, "1,605 s", ""
+   make formal, 499 s, ""
+   make mutants, 748 s, ""
+   "Five steps above", "2,353 s", "11,901 s"
+   make coverage, "about 2,100 s beside the others (estimate)", "about 8,300 s (estimate)"
+
+The processor time of the coverage step is the sum of four top-level builds
+(597 s measured for one share as one file, about 650 s taken for four
+files), the eight unit builds (1,461 s measured as one file each, about
+1,600 s taken for four files), the unit runs (75 s measured) and the 26
+top-level runs of ``dv/coverage/runs.txt`` (1,237 s measured for 8 of them,
+about 4,000 s taken for all). On 8 cores the tests and mutants take about
+2,350 s and coverage about 2,100 s on its four cores, so CI is estimated at
+about 45 minutes with the slowing of shared cores, over its aim of half an
+hour. On 2 cores the processor time of all steps, about 20,200 s, gives at
+least 168 minutes, past the 120 minutes that CI is allowed. Both figures
+are listed in the known issues.
 
 6 Formal Proofs
 ===============
