@@ -160,7 +160,9 @@ test-one:
 # or run, unless the miss is listed in dv/coverage/known_misses.txt with its
 # figure and reason. Failed runs of the known issues of
 # dv/tests/known_issues.txt are reported and not merged. test-vl runs the
-# same builds without the figures (TEST=NAME for one test).
+# tests on the same builds without the figures (TEST=NAME for one test),
+# reusing those of the last coverage run that were made by the same command,
+# and replaces that run's data.
 #
 # The runs are those of COV_RUNS, a file of test names and seeds. A run takes
 # up to 330 s of processor time in the open simulator, too long for the whole
@@ -203,7 +205,7 @@ coverage:
 	@$(COV_ENV) COV_RUNS="$(COV_RUNS)" COV_UNITS="$(COV_UNITS)" scripts/coverage/run.py $(COV_BUILD)
 
 test-vl:
-	@$(COV_ENV) COV_RUNS= COV_CHECK=0 COV_UNITS=none COV_TESTS="$(TEST)" scripts/coverage/run.py $(BUILD)/vl
+	@$(COV_ENV) COV_RUNS= COV_CHECK=0 COV_UNITS=none COV_KEEP=1 COV_TESTS="$(TEST)" scripts/coverage/run.py $(COV_BUILD)
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -665,8 +665,11 @@ lines or of the branches of ``rtl/``, and on a missed required cover point. A
 figure below 90% or a missed cover point passes only while it is listed in
 ``dv/coverage/known_misses.txt`` with its reason, and a figure only while it
 stays at or above the listed one. The last line of the report gives both
-figures and names every listed miss. ``make test-vl`` runs the same builds
-without the figures, and ``make test-vl TEST=name`` runs one test.
+figures and names every listed miss. ``make test-vl`` runs every run of
+``tests.list`` on the builds of ``make coverage`` without the figures, and
+``make test-vl TEST=name`` runs one test. It reuses the builds of the last
+coverage run that were made by the same command, and replaces that run's
+data.
 
 The figures count the RTL files of ``rtl/dnb_acl.f`` only. Points are merged
 over instances, parameter sets and benches by file, line and kind, and a
