@@ -15,6 +15,7 @@ import fcntl
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -248,7 +249,7 @@ class Sampler(threading.Thread):
 
 
 def usage(path):
-    """Wall time, CPU time and peak resident memory of a timed command."""
+    """CPU time and peak resident memory in GB of a timed command."""
     result = {}
     if not os.path.exists(path):
         return result
@@ -263,13 +264,17 @@ def usage(path):
 
 
 def timed(command, log, limit=None, mode="w"):
+    # The command runs in its own process group, so that a time-out also
+    # ends the simulator below the time command.
     begin = time.time()
     with open(log, mode, encoding="utf-8") as handle:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=limit, check=False)
-            code = result.returncode
+            code = process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             handle.write(f"\nwall-clock limit of {limit} s reached\n")
             code = 124
     return code, time.time() - begin
@@ -486,7 +491,7 @@ def main():
         if word == "-MAKEFLAGS":
             make_flags.append(next(words, ""))
         elif word == "--binary":
-            front += ["--cc", "--exe", "--main", "--timing"]
+            front += ["--cc", "--exe", "--main"] + ([] if "--timing" in simulator else ["--timing"])
         else:
             front.append(word)
     common = front + ["--coverage-line", "--coverage-user", COVER_CONFIG]
