@@ -690,6 +690,7 @@ a code that names no state.
 
    dnb_secded_dec.v, 20 to 36, "Constant function of the position map, evaluated at elaboration only"
    dnb_secded_enc.v, 17 to 31, "Constant function of the check masks, evaluated at elaboration only"
+   dnb_rs_list.v, 300 to 318, "Constant function of the CRC taps, evaluated at elaboration only"
    dnb_ue_control.v, 660 to 661, "Default arm of the case on the placement status, whose four 2-bit values are all named arms"
    dnb_ue_control.v, 778 to 779, "Default arm of the state machine (nine unused 5-bit codes)"
    dnb_ue_place.v, 767 to 768, "Default arm of the state machine (seven unused 4-bit codes)"
@@ -808,8 +809,8 @@ target's own scripts. The runs and figures are given below.
 .. csv-table::
    :header: Runs, Lines, Branches
 
-   "8 top-level runs of one share (bank_order, flip_traffic, formats, rand_ipv4, range_coded, ring_errors seed 2, ring_wrap, upsets_more seed 2)", "2,934 of 3,838 (76.4%)", "1,049 of 1,324 (79.2%)"
-   "The same 8 runs and the 8 unit benches", "3,668 of 3,838 (95.6%)", "1,253 of 1,324 (94.6%)"
+   "8 top-level runs of one share (bank_order, flip_traffic, formats, rand_ipv4, range_coded, ring_errors seed 2, ring_wrap, upsets_more seed 2)", "2,934 of 3,824 (76.7%)", "1,049 of 1,324 (79.2%)"
+   "The same 8 runs and the 8 unit benches", "3,668 of 3,824 (95.9%)", "1,253 of 1,324 (94.6%)"
 
 These figures are not those of the target, which needs every run of
 ``dv/coverage/runs.txt``. They show that the specification's 90% of lines
@@ -817,9 +818,10 @@ and of branches is reached before the rule, scrubber and directed tests of
 the other three shares are counted. The files below 90% of lines there are
 the scrubber (``dnb_sc_scrub.v`` 76.2%, ``dnb_sc_scrub_faults.v`` 81.5%,
 ``dnb_sc_scrub_decide.v`` 71.4%, ``dnb_sc_mirror.v`` 87.5%), the top-level
-arbiter (``dnb_top_arb.v`` 5.3%), ``dnb_ue_check.v`` (44.4%) and
-``dnb_rs_list.v`` (81.0%), whose tests are in the shares that were not
-built. The runs hit 22 of the 43 required cover points, three of the five
+arbiter (``dnb_top_arb.v`` 5.3%) and the command checks
+(``dnb_ue_check.v`` 44.4%), whose tests are in the shares that were not
+built. The figures apply the exclusion of the CRC tap function of
+``dnb_rs_list.v`` (section 5.3), found in these runs. The runs hit 22 of the 43 required cover points, three of the five
 corner cases among them (c_move_across_banks by ring_wrap,
 c_flip_pipeline_full by flip_traffic and c_all_dont_care_wins_flagged by
 upsets_more). The other required points, c_table_full_900 and
