@@ -804,7 +804,10 @@ runs of its groups were started by hand on that executable with the
 plusargs of ``tests.list``. The other three shares waited for the host's
 lock on builds that need several gigabytes and were not built in the time
 at hand. The data of the passing runs was merged and reported by the
-target's own scripts. The runs and figures are given below.
+target's own scripts. The tree measured is the merged design before the
+later merge of the release tests and of the shared CRC tree of
+``dnb_rs_list.v``, which moved no excluded line. The runs and figures are
+given below.
 
 .. csv-table::
    :header: Runs, Lines, Branches
@@ -818,11 +821,11 @@ and of branches is reached before the rule, scrubber and directed tests of
 the other three shares are counted. The files below 90% of lines there are
 the scrubber (``dnb_sc_scrub.v`` 76.2%, ``dnb_sc_scrub_faults.v`` 81.5%,
 ``dnb_sc_scrub_decide.v`` 71.4%, ``dnb_sc_mirror.v`` 87.5%), the top-level
-arbiter (``dnb_top_arb.v`` 5.3%) and the command checks
-(``dnb_ue_check.v`` 44.4%), whose tests are in the shares that were not
-built. The figures apply the exclusion of the CRC tap function of
-``dnb_rs_list.v`` (section 5.3), found in these runs. The runs hit 22 of the 43 required cover points, three of the five
-corner cases among them (c_move_across_banks by ring_wrap,
+arbiter (``dnb_top_arb.v`` 5.3%) and the command checks (``dnb_ue_check.v``
+44.4%), whose tests are in the shares that were not built. The figures apply
+the exclusion of the CRC tap function of ``dnb_rs_list.v`` (section 5.3),
+found in these runs. The runs hit 22 of the 43 required cover points, three
+of the five corner cases among them (c_move_across_banks by ring_wrap,
 c_flip_pipeline_full by flip_traffic and c_all_dont_care_wins_flagged by
 upsets_more). The other required points, c_table_full_900 and
 c_retire_under_correction among them, belong to tests of those shares and
