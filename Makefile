@@ -173,7 +173,7 @@ test-one:
 #
 # A build holds one core for its front end and VL_JOBS for its compiler, of
 # COV_JOBS in all. Its C++ is compiled as VL_GROUPS files, because as one file
-# the compiler of the top-level testbench grew to 4.9 GB. Each step of a build
+# the compiler of a top-level share grew to 4.7 GB. Each step of a build
 # waits for COV_BUILD_MEM GB of free memory, and COV_LOCK names a lock file
 # held while any top-level build runs.
 COV_BUILD      := $(BUILD)/coverage
