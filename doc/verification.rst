@@ -844,9 +844,9 @@ time of all steps, an estimate for two cores of half that CPU time and the
 closing line of the top-level suite. It exits non-zero if any step failed.
 
 ``make coverage`` starts beside the tests with half of the cores, at most
-two builds at once, the compiler of a top-level share on two cores, the C++
-of each build compiled as four files, and a floor of 4 GB of free memory
-before each step of a build. A failed or killed build fails the step. The run closes with the last line of the
+two builds at once, one compiler process in each, the C++ of each build
+compiled as four files, and a floor of 4 GB of free memory before each step
+of a build. A failed or killed build fails the step. The run closes with the last line of the
 coverage report after the summary of the steps.
 
 The limits were set from the memory measured by ``make coverage`` on a host
@@ -861,14 +861,16 @@ the largest process of each kind.
    "Compiler, top-level share as one file", "4.2 to 4.7 GB", "597 s for the whole build"
    "Compiler, unit/rs as one file", "5.3 GB", "505 s for the whole build"
    "Compiler, unit/uesvc as one file", "3.0 GB", "702 s for the whole build"
+   "Compiler, unit/uesvc as four files", "2.2 GB", "624 s for the whole build"
    "Compiler, unit/ring as four files", "0.3 GB (0.7 GB as one file)", "80 s (63 s as one file)"
    "Simulation of a top-level run", "0.1 GB", "42 to 354 s"
    "Main simulator, one top-level run", "up to 2.0 GB seen", ""
 
 The compiler's peak for a top-level share split into four files has not
-been measured. Taken as a third of the one-file peak, as the smaller files
-suggest, four runs of the main simulator, lint, the proofs and two builds
-hold about 16 GB at most, within the 24 GB of the CI machine. Four shares
+been measured. Taken at the ratio of unit/uesvc (2.2 GB against 3.0 GB as
+one file), it is about 3.5 GB, and four runs of the main simulator, lint,
+the proofs and two builds hold about 17 GB at most, within the 24 GB of the
+CI machine. Four shares
 compiled as one file beside the tests, each front end held in memory while
 its compiler ran, as in the run that took coverage out of CI, reach about
 30 GB.
@@ -886,17 +888,18 @@ estimate for the coverage step.
    make formal, 499 s, ""
    make mutants, 748 s, ""
    "Five steps above", "2,353 s", "11,901 s"
-   make coverage, "about 2,100 s beside the others (estimate)", "about 8,300 s (estimate)"
+   make coverage, "about 2,400 s beside the others (estimate)", "about 8,300 s (estimate)"
 
 The processor time of the coverage step is the sum of four top-level builds
 (597 s measured for one share as one file, about 650 s taken for four
 files), the eight unit builds (1,461 s measured as one file each, about
-1,600 s taken for four files), the unit runs (75 s measured) and the 26
+1,500 s taken for four files, as unit/uesvc took 624 s as four files against
+702 s as one), the unit runs (75 s measured) and the 26
 top-level runs of ``dv/coverage/runs.txt`` (1,237 s measured for 8 of them,
 about 4,000 s taken for all). On 8 cores the tests and mutants take about
-2,350 s and coverage about 2,100 s on its four cores, so CI is estimated at
-about 45 minutes with the slowing of shared cores, over its aim of half an
-hour. On 2 cores the processor time of all steps, about 20,200 s, gives at
+2,350 s, and coverage about 2,400 s on its four cores with its builds two
+at a time, so CI is estimated at about 45 minutes with the slowing of shared
+cores, over its aim of half an hour. On 2 cores the processor time of all steps, about 20,200 s, gives at
 least 168 minutes, past the 120 minutes that CI is allowed. Both figures
 are listed in the known issues.
 
