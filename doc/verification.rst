@@ -888,20 +888,20 @@ estimate for the coverage step.
    make formal, 499 s, ""
    make mutants, 748 s, ""
    "Five steps above", "2,353 s", "11,901 s"
-   make coverage, "about 2,400 s beside the others (estimate)", "about 8,300 s (estimate)"
+   make coverage, "about 2,400 s beside the others (estimate)", "about 8,200 s (estimate)"
 
 The processor time of the coverage step is the sum of four top-level builds
 (597 s measured for one share as one file, about 650 s taken for four
 files), the eight unit builds (1,461 s measured as one file each, about
 1,500 s taken for four files, as unit/uesvc took 624 s as four files against
-702 s as one), the unit runs (75 s measured) and the 26
-top-level runs of ``dv/coverage/runs.txt`` (1,237 s measured for 8 of them,
-about 4,000 s taken for all). On 8 cores the tests and mutants take about
-2,350 s, and coverage about 2,400 s on its four cores with its builds two
-at a time, so CI is estimated at about 45 minutes with the slowing of shared
-cores, over its aim of half an hour. On 2 cores the processor time of all steps, about 20,200 s, gives at
-least 168 minutes, past the 120 minutes that CI is allowed. Both figures
-are listed in the known issues.
+702 s as one), the unit runs (75 s measured) and the 26 top-level runs of
+``dv/coverage/runs.txt`` (1,237 s measured for 8 of them, about 4,000 s
+taken for all). On 8 cores the tests and mutants take about 2,350 s, and
+coverage about 2,400 s on its four cores with its builds two at a time, so
+CI is estimated at about 45 minutes with the slowing of shared cores, over
+its aim of half an hour. On 2 cores the processor time of all steps, about
+20,100 s, gives at least 168 minutes, past the 120 minutes that CI is
+allowed. Both figures are listed in the known issues.
 
 6 Formal Proofs
 ===============
