@@ -804,10 +804,11 @@ runs of its groups were started by hand on that executable with the
 plusargs of ``tests.list``. The other three shares waited for the host's
 lock on builds that need several gigabytes and were not built in the time
 at hand. The data of the passing runs was merged and reported by the
-target's own scripts. The tree measured is the merged design before the
-later merge of the release tests and of the shared CRC tree of
-``dnb_rs_list.v``, which moved no excluded line. The runs and figures are
-given below.
+target's own scripts. The tree measured is the merged design before two
+later merges, one of the release tests and the shared CRC tree of
+``dnb_rs_list.v``, the other of the one-cycle rank product, the registered
+overlap key and the registered flip check. Neither moved an excluded line.
+The runs and figures are given below.
 
 .. csv-table::
    :header: Runs, Lines, Branches
