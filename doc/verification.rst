@@ -847,8 +847,8 @@ closing line of the top-level suite. It exits non-zero if any step failed.
 ``make coverage`` starts beside the tests with half of the cores, at most
 two builds at once, one compiler process in each, the C++ of each build
 compiled as four files, and a floor of 4 GB of free memory before each step
-of a build. A failed or killed build fails the step. The run closes with the last line of the
-coverage report after the summary of the steps.
+of a build. A failed or killed build fails the step. The run closes with the
+last line of the coverage report after the summary of the steps.
 
 The limits were set from the memory measured by ``make coverage`` on a host
 shared with other work. The table below gives the peak resident memory of
@@ -857,24 +857,23 @@ the largest process of each kind.
 .. csv-table::
    :header: Process, Peak, Processor time
 
-   "Front end, top-level share", "1.2 GB", "about 3.5 min"
+   "Front end, top-level share", "1.2 GB", "3 to 4.5 min"
    "Front end, every test in one build", "1.2 GB", "not finished after 11 min"
    "Compiler, top-level share as one file", "4.2 to 4.7 GB", "597 s for the whole build"
    "Compiler, unit/rs as one file", "5.3 GB", "505 s for the whole build"
    "Compiler, unit/uesvc as one file", "3.0 GB", "702 s for the whole build"
-   "Compiler, unit/uesvc as four files", "2.2 GB", "624 s for the whole build"
+   "Compiler, unit/uesvc as four files, on its later shared includes", "2.2 GB", "624 s for the whole build"
    "Compiler, unit/ring as four files", "0.3 GB (0.7 GB as one file)", "80 s (63 s as one file)"
    "Simulation of a top-level run", "0.1 GB", "42 to 354 s"
    "Main simulator, one top-level run", "up to 2.0 GB seen", ""
 
-The compiler's peak for a top-level share split into four files has not
-been measured. Taken at the ratio of unit/uesvc (2.2 GB against 3.0 GB as
-one file), it is about 3.5 GB, and four runs of the main simulator, lint,
-the proofs and two builds hold about 17 GB at most, within the 24 GB of the
-CI machine. Four shares
-compiled as one file beside the tests, each front end held in memory while
-its compiler ran, as in the run that took coverage out of CI, reach about
-30 GB.
+The compiler's peak for a top-level share split into four files has not been
+measured. Taken at the ratio of unit/uesvc (2.2 GB against 3.0 GB as one
+file), it is about 3.5 GB, and four runs of the main simulator, lint, the
+proofs and two builds hold about 17 GB at most, within the 24 GB of the CI
+machine. Four shares compiled as one file beside the tests, each front end
+held in memory while its compiler ran, as in the run that took coverage out
+of CI, reach about 30 GB.
 
 ``.ci/run`` has not been run with the coverage step. The table below gives
 the step times of the last CI run on 8 cores, which ran without it, and the
