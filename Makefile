@@ -155,7 +155,7 @@ test-one:
 # beside the unit benches, and each selected run of tests.list runs on the
 # build of its group. A build of every group is not used, because its front
 # end had not finished after 11 minutes of CPU time, where that of a share
-# takes about 3.5. Fails below the specification's 90% of lines or of
+# takes 3 to 4.5. Fails below the specification's 90% of lines or of
 # branches, on a missed cover point of the test plan, or on any failed build
 # or run, unless the miss is listed in dv/coverage/known_misses.txt with its
 # figure and reason. Failed runs of the known issues of
