@@ -151,14 +151,18 @@ test-one:
 # -----------------------------------------------------------------------------
 # Line, branch and cover point coverage
 # -----------------------------------------------------------------------------
-# The top-level testbench is built in COV_BUILDS shares of the test groups
-# side by side, with the unit benches, and each selected run of tests.list
-# runs on the build of its group. Fails below the specification's 90% of
-# lines or of branches, on a missed cover point of the test plan, or on any
-# failed build or run, unless the miss is listed in
-# dv/coverage/known_misses.txt with its figure and reason. Failed runs of the
-# known issues of dv/tests/known_issues.txt are reported and not merged.
-# test-vl runs the same builds without the figures (TEST=NAME for one test).
+# The top-level testbench is built in COV_BUILDS shares of the test groups,
+# beside the unit benches, and each selected run of tests.list runs on the
+# build of its group. A build of every group is not used, because its front
+# end had not finished after 11 minutes of CPU time, where that of a share
+# takes 3 to 4.5. Fails below the specification's 90% of lines or of
+# branches, on a missed cover point of the test plan, or on any failed build
+# or run, unless the miss is listed in dv/coverage/known_misses.txt with its
+# figure and reason. Failed runs of the known issues of
+# dv/tests/known_issues.txt are reported and not merged. test-vl runs the
+# tests on the same builds without the figures (TEST=NAME for one test),
+# reusing those of the last coverage run that were made by the same command,
+# and replaces that run's data.
 #
 # The runs are those of COV_RUNS, a file of test names and seeds. A run takes
 # up to 330 s of processor time in the open simulator, too long for the whole
@@ -166,13 +170,21 @@ test-one:
 # test that the figures and the cover points need (doc/verification.rst,
 # section 5.4). COV_RUNS= (empty) runs every run of tests.list but those that
 # need a random start state.
+#
+# A build holds one core for its front end and VL_JOBS for its compiler, of
+# COV_JOBS in all. Its C++ is compiled as VL_GROUPS files, because as one file
+# the compiler of a top-level share grew to 4.7 GB. Each step of a build
+# waits for COV_BUILD_MEM GB of free memory, and COV_LOCK names a lock file
+# held while any top-level build runs.
 COV_BUILD      := $(BUILD)/coverage
 COV_BUILDS     ?= 4
-COV_BUILD_JOBS ?= $(COV_BUILDS)
+COV_BUILD_JOBS ?= 2
 COV_JOBS       ?= $(shell nproc)
 COV_TIMEOUT    ?= 1800
 COV_RUNS       ?= dv/coverage/runs.txt
 VL_JOBS        ?= 2
+VL_GROUPS      ?= 4
+COV_BUILD_MEM  ?= 0
 
 # Unit benches of the coverage target. unit/sc times its full-size array
 # pass, which had not ended after 25 minutes of processor time in the open
@@ -185,14 +197,15 @@ COV_UNITS      ?= errq hc rebacking ring rs rtab srscrub uesvc
 # the compiler had not finished a share after 17 minutes of CPU time, where a
 # whole share took 9 minutes at -O0.
 VL_OPT         := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM) $(VL_OPT)" VL_JOBS=$(VL_JOBS) COV_BUILDS=$(COV_BUILDS) \
+COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM) $(VL_OPT)" VL_JOBS=$(VL_JOBS) VL_GROUPS=$(VL_GROUPS) \
+                  COV_BUILDS=$(COV_BUILDS) COV_BUILD_MEM=$(COV_BUILD_MEM) \
                   COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_JOBS=$(COV_JOBS) COV_TIMEOUT=$(COV_TIMEOUT)
 
 coverage:
 	@$(COV_ENV) COV_RUNS="$(COV_RUNS)" COV_UNITS="$(COV_UNITS)" scripts/coverage/run.py $(COV_BUILD)
 
 test-vl:
-	@$(COV_ENV) COV_RUNS= COV_CHECK=0 COV_UNITS=none COV_TESTS="$(TEST)" scripts/coverage/run.py $(BUILD)/vl
+	@$(COV_ENV) COV_RUNS= COV_CHECK=0 COV_UNITS=none COV_KEEP=1 COV_TESTS="$(TEST)" scripts/coverage/run.py $(COV_BUILD)
 
 # -----------------------------------------------------------------------------
 # Elaboration check
