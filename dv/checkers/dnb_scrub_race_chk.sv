@@ -33,6 +33,9 @@ module dnb_scrub_race_chk #(
     input logic                          ss_ue_ack,
     input logic                          ue_ss_we,
     input logic [$clog2(BANKS*ROWS)-1:0] ue_ss_addr,
+    input logic                          ss_hu_ack,
+    input logic                          hu_ss_we,
+    input logic [$clog2(BANKS*ROWS)-1:0] hu_ss_addr,
     input logic                          hc_valid_p2,
     input logic [                   1:0] hc_op_p2,
     input logic [                   2:0] hc_match_p2,
@@ -128,6 +131,7 @@ module dnb_scrub_race_chk #(
 
   wire shadow_read = ss_sc_ack && !sc_ss_we;
   wire engine_write_hit = ss_ue_ack && ue_ss_we && shadow_armed && ue_ss_addr == shadow_addr;
+  wire host_write_hit = ss_hu_ack && hu_ss_we && shadow_armed && hu_ss_addr == shadow_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,7 +142,7 @@ module dnb_scrub_race_chk #(
       shadow_armed <= 1'b1;
       shadow_addr  <= sc_ss_addr;
       shadow_stale <= 1'b0;
-    end else if (engine_write_hit) begin
+    end else if (engine_write_hit || host_write_hit) begin
       shadow_stale <= 1'b1;
     end
   end
@@ -146,7 +150,7 @@ module dnb_scrub_race_chk #(
   a_no_stale_write_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       ss_sc_ack && sc_ss_we && shadow_armed && shadow_stale |-> sc_ss_addr != shadow_addr)
-  else $error("scrubber wrote shadow word %0d back after the engine had written it", sc_ss_addr);
+  else $error("scrubber wrote shadow word %0d back after another port had written it", sc_ss_addr);
 
   // Engine write of a word whose read found a single-bit error, after that
   // read and before the scrubber's write-back of the word. The read result
@@ -155,27 +159,38 @@ module dnb_scrub_race_chk #(
   logic due_corrected;
   logic due_written;
   logic due_counted;
+  logic due_host_written;
+  logic due_host_counted;
 
   wire due_write = due_open && ss_ue_ack && ue_ss_we && ue_ss_addr == shadow_addr;
+  wire due_host_write = due_open && ss_hu_ack && hu_ss_we && hu_ss_addr == shadow_addr;
   wire due_flag = ss_sc_rvalid && ss_sc_corrected && !ss_sc_uncorrectable;
   wire due_race = due_open && !due_counted && (due_written || due_write) && (due_corrected || due_flag);
+  wire due_host_race = due_open && !due_host_counted && (due_host_written || due_host_write) &&
+                       (due_corrected || due_flag);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      due_open      <= 1'b0;
-      due_corrected <= 1'b0;
-      due_written   <= 1'b0;
-      due_counted   <= 1'b0;
+      due_open         <= 1'b0;
+      due_corrected    <= 1'b0;
+      due_written      <= 1'b0;
+      due_counted      <= 1'b0;
+      due_host_written <= 1'b0;
+      due_host_counted <= 1'b0;
     end else if (shadow_read) begin
-      due_open      <= 1'b1;
-      due_corrected <= 1'b0;
-      due_written   <= 1'b0;
-      due_counted   <= 1'b0;
+      due_open         <= 1'b1;
+      due_corrected    <= 1'b0;
+      due_written      <= 1'b0;
+      due_counted      <= 1'b0;
+      due_host_written <= 1'b0;
+      due_host_counted <= 1'b0;
     end else begin
       if (ss_sc_ack && sc_ss_we && sc_ss_addr == shadow_addr) due_open <= 1'b0;
       if (ss_sc_rvalid) due_corrected <= due_flag;
       if (due_write) due_written <= 1'b1;
       if (due_race) due_counted <= 1'b1;
+      if (due_host_write) due_host_written <= 1'b1;
+      if (due_host_race) due_host_counted <= 1'b1;
     end
   end
 
@@ -183,6 +198,11 @@ module dnb_scrub_race_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       due_counted && ss_sc_ack && sc_ss_we |-> sc_ss_addr != shadow_addr)
   else $error("scrubber wrote corrected shadow word %0d back over the engine's write", sc_ss_addr);
+
+  a_no_write_back_after_host_race :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      due_host_counted && ss_sc_ack && sc_ss_we |-> sc_ss_addr != shadow_addr)
+  else $error("scrubber wrote corrected shadow word %0d back over a direct write", sc_ss_addr);
 
   // ===========================================================================
   // Counts for the tests
@@ -195,6 +215,8 @@ module dnb_scrub_race_chk #(
   int unsigned races_shadow;
   int unsigned races_shadow_corrected;
   int race_shadow_addr;
+  int unsigned races_shadow_host;
+  int race_shadow_host_addr;
   int unsigned counter_meets;
   int counter_scrub_addr;
   int unsigned broadcasts;
@@ -216,6 +238,8 @@ module dnb_scrub_race_chk #(
       races_shadow            <= 0;
       races_shadow_corrected  <= 0;
       race_shadow_addr        <= -1;
+      races_shadow_host       <= 0;
+      race_shadow_host_addr   <= -1;
       counter_meets           <= 0;
       counter_scrub_addr      <= -1;
       broadcasts              <= 0;
@@ -232,6 +256,10 @@ module dnb_scrub_race_chk #(
       if (due_race) begin
         races_shadow_corrected <= races_shadow_corrected + 1;
         race_shadow_addr       <= int'(shadow_addr);
+      end
+      if (due_host_race) begin
+        races_shadow_host     <= races_shadow_host + 1;
+        race_shadow_host_addr <= int'(shadow_addr);
       end
       if (counter_scrub_meets) counter_meets <= counter_meets + 1;
       if (counter_scrub) counter_scrub_addr <= int'(hc_addr_p2);
@@ -255,6 +283,8 @@ module dnb_scrub_race_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) shadow_race);
   c_engine_write_before_write_back :
   cover property (@(posedge clk) disable iff (!rst_n) due_race);
+  c_host_write_before_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) due_host_race);
   c_counter_scrub_meets_count :
   cover property (@(posedge clk) disable iff (!rst_n) counter_scrub_meets);
   c_error_in_broadcast_slot :
@@ -293,6 +323,9 @@ bind dnb_acl_top dnb_scrub_race_chk #(
     .ss_ue_ack          (ss_ue_ack),
     .ue_ss_we           (ue_ss_we),
     .ue_ss_addr         (ue_ss_addr),
+    .ss_hu_ack          (ss_hu_ack),
+    .hu_ss_we           (hu_ss_we),
+    .hu_ss_addr         (hu_ss_addr),
     .hc_valid_p2        (u_hc.valid_p2),
     .hc_op_p2           (u_hc.op_p2),
     .hc_match_p2        (u_hc.match_p2),

@@ -52,10 +52,18 @@ int     rc_ue_shadow_addr;
 longint rc_ue_action_edge;
 int     rc_ue_action_addr;
 longint rc_hu_shadow_edge;
+longint rc_post_edge;
+longint rc_ue_grants[$];
+longint rc_ue_shadow_writes[$];
+int     rc_ue_shadow_rows[$];
+
+// Last slot granted to the scrubber while another requester waited
+longint rc_turn_edge;
 
 always @(posedge clk) begin
   if (!rst_n) begin
     rc_edge = 0;
+    rc_turn_edge = -1;
   end else begin
     rc_edge++;
     if (dut.ms_slot_vec[2]) rc_grant_edge = rc_edge;
@@ -148,6 +156,14 @@ always @(posedge clk) begin
       rc_ue_action_addr = int'(dut.ue_as_addr);
     end
     if (dut.ss_hu_ack && rc_hu_shadow_edge < 0) rc_hu_shadow_edge = rc_edge;
+
+    // Every engine slot and shadow write after the arm, and scrubber turns
+    if (dut.ms_ue_gnt) rc_ue_grants.push_back(rc_edge);
+    if (dut.ss_ue_ack && dut.ue_ss_we) begin
+      rc_ue_shadow_writes.push_back(rc_edge);
+      rc_ue_shadow_rows.push_back(int'(dut.ue_ss_addr));
+    end
+    if (dut.ms_sc_gnt && (dut.ue_ms_req || dut.hu_ms_req)) rc_turn_edge = rc_edge;
   end
 end
 
@@ -160,6 +176,9 @@ function automatic void rc_arm();
   rc_ue_action_edge  = -1;
   rc_ue_action_addr  = -1;
   rc_hu_shadow_edge  = -1;
+  rc_ue_grants.delete();
+  rc_ue_shadow_writes.delete();
+  rc_ue_shadow_rows.delete();
 endfunction
 
 function automatic void rc_aim(int store, int word);
@@ -266,10 +285,28 @@ task automatic rc_check_position(int position, dnb_entry_t e, bit [1:0] state, s
         $sformatf("%s: row %0d holds other contents than the entry written", what, position));
 endtask
 
+// Entry of a list that a row holds, by direct access while the engine is
+// paused, or -1
+task automatic rc_entry_index(int position, dnb_entry_t entries[$], output int index);
+  bit [159:0] value;
+  bit [159:0] mask;
+  bit [31:0] meta;
+  entry_command(position, DNB_ECMD_READ_ROW, 1'b0, "READ_ROW");
+  read_staging(value, mask, meta);
+  writer.staged_known = 1'b0;
+  index = -1;
+  foreach (entries[i])
+    if (value == entries[i].value[159:0] && mask == entries[i].mask[159:0] &&
+        meta[DNB_META_PRIORITY+:16] == entries[i].prio && meta[DNB_META_RULE_ID+:10] == entries[i].rule_id &&
+        meta[DNB_META_VERSION] == entries[i].version)
+      index = i;
+endtask
+
 // INSERT posted in a cycle of the given phase, its completion awaited
 task automatic rc_post_at(dnb_rule_t r, longint at, output int cmd);
   rc_wait_until(at);
   rc_arm();
+  rc_post_edge = rc_edge;
   rules_known[int'(r.rule_id)] = r;
   ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
 endtask
@@ -328,101 +365,244 @@ endtask
 // scrub_shadow_race
 // =============================================================================
 // The array scrubber reads the shadow word of the next row of its pass in
-// the cycle before the slot that it requests for the row. An engine overlap
-// search granted that slot leaves the scrubber waiting with the word read,
-// and the row write that follows the search writes the word first. A
+// the cycle before the slot that it requests for the row, and a correction
+// is written back a few cycles after that slot. While the engine holds every
+// slot, the scrubber waits with the word read. The first placement of an
+// INSERT waits for its scale with the slots left idle, so only a later entry
+// of a rule is written inside such a wait. The rule therefore has two
+// entries, and the scrubber is steered to read the word of the second one
+// just before the run of engine slots that ends with its row write. A
 // single-bit upset planted in the word gives the scrubber a write-back to
 // make, which must be dropped.
+
+// Scrubber read pitch, the least of a few gaps between its reads
+task automatic rc_scrubber_pitch(output int pitch);
+  longint last;
+  pitch = 0;
+  last = -1;
+  for (int n = 0; n < 9; n++) begin
+    do rc_step(); while (rc_sc_read_edge != rc_edge);
+    if (last >= 0 && (pitch == 0 || rc_edge - last < pitch)) pitch = int'(rc_edge - last);
+    last = rc_edge;
+  end
+endtask
+
+// A scrubber turn is a slot granted to the scrubber while another requester
+// waits. A long INSERT holds the slots long enough to show one.
+task automatic rc_find_turn(dnb_stimulus stim, int rule_id);
+  dnb_rule_t r;
+  int cmd;
+  r = rc_rule(stim, rule_id, 8'd18);
+  r.dst_lo = 16'd1;
+  r.dst_hi = 16'hfffe;
+  rc_turn_edge = -1;
+  rules_command(DNB_CMD_INSERT, r, cmd);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "INSERT of the 30-entry rule");
+  rc_delete(r, "DELETE of the 30-entry rule");
+  check(rc_turn_edge > 0, "a scrubber turn seen while the engine held the slots");
+endtask
+
+function automatic bit rc_is_turn(longint slot);
+  return rc_turn_edge > 0 && (slot - rc_turn_edge) % (DNB_SCRUB_PERIOD * DNB_FRAME) == 0;
+endfunction
+
+// Plan of a race from the engine slots and shadow writes of one INSERT: the
+// row of its last shadow write, the edge after the post at which the
+// scrubber must read that word, the engine slots that come earlier and
+// shift the scrubber by one read each, and the engine slots up to the write
+int     rc_plan_row;
+longint rc_plan_read_lead;
+int     rc_plan_steals;
+longint rc_plan_grants[$];
+
+function automatic bit rc_plan(output string why);
+  longint write_slot;
+  longint run_start;
+  bit found;
+  int last;
+  last = rc_ue_shadow_writes.size() - 1;
+  if (last < 1) begin
+    why = $sformatf("%0d engine shadow writes, two are needed", last + 1);
+    return 1'b0;
+  end
+  write_slot = -1;
+  foreach (rc_ue_grants[i])
+    if (write_slot < 0 && rc_ue_grants[i] > rc_ue_shadow_writes[last]) write_slot = rc_ue_grants[i];
+  if (write_slot < 0) begin
+    why = "no engine slot after the last shadow write";
+    return 1'b0;
+  end
+
+  // Engine slots in unbroken frames up to the row write
+  run_start = write_slot;
+  do begin
+    found = 1'b0;
+    foreach (rc_ue_grants[i]) if (rc_ue_grants[i] == run_start - DNB_FRAME) found = 1'b1;
+    if (found) run_start -= DNB_FRAME;
+  end while (found);
+  if (run_start == write_slot) begin
+    why = "no engine slot in the frame before the last row write";
+    return 1'b0;
+  end
+
+  rc_plan_row = rc_ue_shadow_rows[last];
+  rc_plan_read_lead = run_start - 1 - rc_post_edge;
+  rc_plan_steals = 0;
+  rc_plan_grants.delete();
+  foreach (rc_ue_grants[i]) begin
+    if (rc_ue_grants[i] < run_start) rc_plan_steals++;
+    if (rc_ue_grants[i] <= write_slot) rc_plan_grants.push_back(rc_ue_grants[i] - rc_post_edge);
+  end
+  why = "";
+  return 1'b1;
+endfunction
+
+function automatic string rc_list(longint items[$]);
+  string text;
+  text = "";
+  foreach (items[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", items[i])};
+  return text;
+endfunction
+
+function automatic string rc_rows(int items[$]);
+  string text;
+  text = "";
+  foreach (items[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", items[i])};
+  return text;
+endfunction
+
+// Whole frames nearest to a number of cycles
+function automatic longint rc_round_frames(longint cycles);
+  longint frames;
+  frames = (cycles + DNB_FRAME / 2 + 64 * DNB_FRAME) / DNB_FRAME - 64;
+  return frames * DNB_FRAME;
+endfunction
+
 task automatic test_scrub_shadow_race();
   dnb_stimulus stim;
   dnb_rule_t r;
+  dnb_entry_t entries[$];
   int attempts;
   int cmd;
-  int row;
+  int pitch;
+  int post_phase;
   longint post_edge;
-  longint lead;
+  longint read_edge;
+  longint read_shift;
   int races_before;
+  bit planned;
   bit seen;
+  string why;
   string what;
 
   stim = new();
   shuffle_rule_ids();
   attempts = plusarg_int("ATTEMPTS", 12);
   r = rc_rule(stim, take_rule_id(), 8'd17);
+  r.dst_lo = 16'd2;
+  r.dst_hi = 16'd5;
   rc_start(stim, int'(r.rule_id));
 
-  // Calibration: the row that the INSERT takes and the lead from the post
-  // to the grant of its overlap search
+  // Scrubber pitch and turn
+  rc_scrubber_pitch(pitch);
+  rc_find_turn(stim, take_rule_id());
+  $display("scrub_shadow_race: scrubber reads %0d cycles apart, turn at %0d", pitch, rc_turn_edge);
+  check(pitch > 0, "scrubber read pitch measured");
+
+  // Calibration INSERT
   post_edge = rc_next_phase(rc_edge + 16, 0);
+  post_phase = rc_phase(post_edge);
   rc_post_at(r, post_edge, cmd);
   rc_complete(cmd, "calibration INSERT");
-  check(rc_ue_overlap_edge > 0 && rc_ue_write_row >= 0, "calibration INSERT searched and wrote a row");
-  row = rc_ue_write_row;
-  lead = rc_ue_overlap_edge - post_edge;
-  $display("scrub_shadow_race: calibration INSERT of rule %0d wrote row %0d, overlap search %0d cycles after the post",
-           r.rule_id, row, lead);
+  planned = rc_plan(why);
+  check(planned, {"calibration INSERT: ", why});
+  $display("scrub_shadow_race: calibration INSERT of rule %0d posted at %0d, engine slots at %s, shadow writes at %s to rows %s, scrubber read of word %0d aimed %0d cycles after the post, %0d engine slots before it",
+           r.rule_id, rc_post_edge, rc_list(rc_ue_grants), rc_list(rc_ue_shadow_writes),
+           rc_rows(rc_ue_shadow_rows), rc_plan_row,
+           rc_plan_read_lead, rc_plan_steals);
   rc_delete(r, "calibration DELETE");
 
   seen = 1'b0;
-  for (int attempt = 0; attempt < attempts && !seen; attempt++) begin
-    longint slot_edge;
+  read_shift = 0;
+  for (int attempt = 0; attempt < attempts && planned && !seen; attempt++) begin
+    int waited;
     int frames;
     int store_frames;
-    int waited;
+    bit clear;
     races_before = dut.u_scrub_race_chk.races_shadow_corrected;
 
-    // The slot in which the scrubber would read the row, far enough ahead
-    // for the post. The shadow store scrub must not read the word in the
-    // frames around it, or it would correct the upset first.
+    // A pass of the scrubber over the row with room for the post, no
+    // scrubber turn on an engine slot and the shadow store scrub clear
     waited = 0;
     forever begin
       rc_step();
       if (rc_sc_read_edge != rc_edge) continue;
-      frames = rc_frames_to(rc_sc_read_row, row, DNB_ENTRIES);
-      store_frames = rc_frames_to(rc_read_addr[RC_SHADOW], row, DNB_ENTRIES);
-      if (frames * DNB_FRAME >= lead + 4 * DNB_FRAME &&
-          (store_frames < frames - 4 || store_frames > frames + 2))
-        break;
+      frames = rc_frames_to(rc_sc_read_row, rc_plan_row, DNB_ENTRIES);
+      store_frames = rc_frames_to(rc_read_addr[RC_SHADOW], rc_plan_row, DNB_ENTRIES);
+      read_edge = rc_sc_read_edge + longint'(frames + rc_plan_steals) * pitch + read_shift;
+      post_edge = rc_next_phase(read_edge - rc_plan_read_lead - DNB_FRAME / 2, post_phase);
+      clear = post_edge > rc_edge + 4 * DNB_FRAME &&
+              (store_frames < frames - 4 || store_frames > frames + rc_plan_steals + 4);
+      foreach (rc_plan_grants[i]) if (rc_is_turn(post_edge + rc_plan_grants[i])) clear = 1'b0;
+      if (clear) break;
       if (++waited > 4 * DNB_ENTRIES) break;
     end
-    check(waited <= 4 * DNB_ENTRIES, "a scrubber pass over the row clear of the shadow store scrub");
-    slot_edge = rc_sc_read_edge + 1 + longint'(frames) * DNB_FRAME;
+    check(waited <= 4 * DNB_ENTRIES, "a scrubber pass over the row clear of turns and of the shadow store scrub");
+    if (waited > 4 * DNB_ENTRIES) break;
 
-    // Upset three frames ahead of the read, then the post
-    rc_wait_until(slot_edge - lead - 3 * DNB_FRAME);
-    rc_aim_scrubber(row);
-    rc_upset(stim, RC_SHADOW, row, what);
-    rc_post_at(r, slot_edge - lead, cmd);
+    // Upset a frame ahead of the post
+    rc_wait_until(post_edge - DNB_FRAME);
+    rc_aim_scrubber(rc_plan_row);
+    rc_upset(stim, RC_SHADOW, rc_plan_row, what);
+    rc_post_at(r, post_edge, cmd);
     rc_complete(cmd, $sformatf("INSERT of attempt %0d", attempt));
     repeat (4 * DNB_FRAME) rc_step();
 
     seen = dut.u_scrub_race_chk.races_shadow_corrected > races_before;
-    $display("scrub_shadow_race: attempt %0d, %s, scrubber read at %0d (corrected %0b), overlap search at %0d for slot %0d, engine wrote row %0d and its word at %0d, scrubber write-back at %0d, race %0s",
-             attempt, what, rc_sc_target_read, rc_sc_target_corrected, rc_ue_overlap_edge, slot_edge,
-             rc_ue_write_row, rc_sc_engine_write, rc_sc_target_write_back, seen ? "seen" : "missed");
+    $display("scrub_shadow_race: attempt %0d, %s, scrubber read at %0d for %0d (corrected %0b), post at %0d, engine slots at %s, shadow writes at %s to rows %s, word written at %0d, scrubber write-back at %0d, race %0s",
+             attempt, what, rc_sc_target_read, read_edge, rc_sc_target_corrected, post_edge,
+             rc_list(rc_ue_grants), rc_list(rc_ue_shadow_writes), rc_rows(rc_ue_shadow_rows),
+             rc_sc_engine_write, rc_sc_target_write_back,
+             seen ? "seen" : "missed");
     if (seen) break;
 
-    // Missed: the shortest lead seen is kept, since a slot owed to the
-    // scrubber delays the search by a frame in some attempts only
-    if (rc_ue_overlap_edge > 0 && rc_ue_overlap_edge - (slot_edge - lead) < lead)
-      lead = rc_ue_overlap_edge - (slot_edge - lead);
-    if (rc_ue_write_row >= 0) row = rc_ue_write_row;
+    // Missed: the scrubber aim moves by the whole frames of its error, and
+    // the plan is taken again from this INSERT
+    if (rc_sc_target_read > 0 && (rc_sc_target_read - read_edge > 1 || read_edge - rc_sc_target_read > 1))
+      read_shift += rc_round_frames(rc_sc_target_read - read_edge);
+    if (!rc_plan(why)) $display("scrub_shadow_race: attempt %0d kept the plan before it, %s", attempt, why);
     if (attempt < attempts - 1) rc_delete(r, "DELETE after a missed attempt");
   end
   check(seen, $sformatf("no engine shadow write landed between the scrubber's read of word %0d and its write-back in %0d attempts",
-                        row, attempts));
+                        rc_plan_row, attempts));
   if (seen) begin
-    dnb_entry_t e;
-    check(dut.u_scrub_race_chk.race_shadow_addr == row,
-          $sformatf("race counted on word %0d, expected %0d", dut.u_scrub_race_chk.race_shadow_addr, row));
+    int version;
+    int profile;
+    int count;
+    int held[$];
+    check(dut.u_scrub_race_chk.race_shadow_addr == rc_plan_row,
+          $sformatf("race counted on word %0d, expected %0d", dut.u_scrub_race_chk.race_shadow_addr, rc_plan_row));
     check(rc_sc_target_corrected, "the scrubber's read of the word found the upset");
     check(rc_sc_engine_write > rc_sc_target_read, "engine write after the scrubber's read");
     check(rc_sc_target_write_back < 0, "no scrubber write-back of the word after the read");
 
-    // The entry as the testbench builds it, in the row and its shadow word
-    e = rc_model_entry(r);
+    // Both entries of the rule, as the testbench builds them under the
+    // model's version, in the rows and shadow words that the engine wrote
+    void'(dnb_model_rule_state(int'(r.rule_id), profile, version, count));
+    r.version = version[0];
+    rule_entries(r, entries);
+    check(count == entries.size() && rc_ue_shadow_rows.size() == entries.size(),
+          $sformatf("rule %0d holds %0d entries in the model and %0d were written, expected %0d",
+                    r.rule_id, count, rc_ue_shadow_rows.size(), entries.size()));
     ring.pause();
-    rc_check_position(row, e, DNB_SW_VALID, "after the race");
+    foreach (rc_ue_shadow_rows[i]) begin
+      int index;
+      rc_entry_index(rc_ue_shadow_rows[i], entries, index);
+      check(index >= 0, $sformatf("row %0d holds no entry of rule %0d", rc_ue_shadow_rows[i], r.rule_id));
+      foreach (held[j]) check(held[j] != index, $sformatf("entry %0d of rule %0d held twice", index, r.rule_id));
+      held.push_back(index);
+      if (index >= 0) rc_check_position(rc_ue_shadow_rows[i], entries[index], DNB_SW_VALID, "after the race");
+    end
     writer.staged_known = 1'b0;
     ring.resume();
   end
