@@ -20,6 +20,7 @@
 `include "dnb_tests_scrub2.svh"
 `include "dnb_tests_netlist.svh"
 `include "dnb_tests_races.svh"
+`include "dnb_tests_races2.svh"
 `include "dnb_tests_cover.svh"
 
 // Test groups
@@ -148,6 +149,8 @@ task automatic run_test(string name, output bit found);
     "scrub_shadow_race":      test_scrub_shadow_race();
     "shadow_store_race":      test_shadow_store_race();
     "action_store_race":      test_action_store_race();
+    "modify_action_race":     test_modify_action_race();
+    "row_write_scrub_race":   test_row_write_scrub_race();
 `endif
 `ifdef DNB_TESTS_COVER
     "cover_reset_wait":       test_cover_reset_wait();
