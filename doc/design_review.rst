@@ -121,7 +121,7 @@ listed below.
    R4, High, "REENCODE commits the new entries of a rule under its other version, where no action was written. The first hit reads the word left by an earlier modify or by a deleted rule.", "The action word is copied to the other version before the commit, and the new version is recorded in the rule table.", "review_r4 leaves a stale word at the rule's other action version by an earlier MODIFY and requires every hit after the REENCODE to return the rule's own action. unit/uesvc reads the copied word back after PLACE."
    R5, High, "One upset in a bound of the active code bank flags every IPv4 lookup with the fail-safe verdict. The only repair, a REENCODE, fails for lack of free rows. Traffic is then denied indefinitely and the error queue fills with one record per lookup.", "Both code banks get a SECDED backing copy in SRAM, which the scrubber compares with the flip-flop tables to rewrite bad entries. A location already waiting for repair is logged once. The idle bank is checked again before a flip.", "upsets and upsets_more check that a code table parity error flags exactly the lookups that use its layer, and upsets_more that a flip to a bank with a parity error is refused. errq upsets an entry of the active bank under full IPv4 traffic and checks that it is recorded once however many lookups it flags, and that the scrubber rewrites it from the backing copy within 2 ms, after which no lookup is flagged."
    R6, Medium, "An IPv6 rule coded in layer 1 passes the code table check, but the IPv6 key carries no layer-1 bits. The rule matches any port or cares about another field.", "A coded field that names a layer which the profile's key does not carry is MALFORMED, in INSERT, MODIFY and REENCODE.", "review_r6 for INSERT and MODIFY, and cmd_checks for the order of the LAYER check. review_r6_reencode and reencode_malformed for REENCODE."
-   R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "counters_clear hits one counter word in every accepted cycle for longer than a counter scrub pass while it is read with and without CLEAR, and finds every increment in exactly one read. unit/hc scrubs words inside bursts of counts to the same word at 12 lead times. unit/srscrub writes a word through the engine or direct port in each cycle between the store scrub's read and its write-back, and unit/sc does the same to the array scrubber's shadow write-back. scrub_races hits the counter word that the counter scrub reaches next until the scrub has passed it, requires the scrub to meet an increment of the word in the pipeline and finds every increment in one read. dnb_scrub_race_chk asserts in every top-level test that the array scrubber writes no shadow word back after an engine write of it. scrub_shadow_race plants a single-bit upset in the shadow word of the row that an INSERT takes and lands the INSERT's shadow write between the array scrubber's read of the word and its write-back, requires dnb_scrub_race_chk to count it, and reads the row and its shadow word back as the entry that the testbench builds for the rule. It fails since the merge of rank placement, whose scale wait moves the engine's write past the scrubber's write-back, and is listed as a known issue. shadow_store_race and action_store_race land a direct write (WRITE of a FREE row, ACTION_CMD write) and an INSERT's shadow or action write between the shadow or action store scrub's read of an upset word and its write-back, require the store's dnb_sram_scrub_chk to count each, and read the word back as written. A MODIFY's action write and a direct WRITE against the array scrubber are not run."
+   R7, Medium, "The scrubber reads and corrects shadow word X, the engine then writes a new entry into X, and the scrub write-back restores the old word. The same race loses a modified action word or counter increments.", "An SRAM scrub write-back is dropped when its address was written after the scrub read. Counter words are scrubbed through the read-modify-write pipeline as a zero increment.", "counters_clear hits one counter word in every accepted cycle for longer than a counter scrub pass while it is read with and without CLEAR, and finds every increment in exactly one read. unit/hc scrubs words inside bursts of counts to the same word at 12 lead times. unit/srscrub writes a word through the engine or direct port in each cycle between the store scrub's read and its write-back, and unit/sc does the same to the array scrubber's shadow write-back. scrub_races hits the counter word that the counter scrub reaches next until the scrub has passed it, requires the scrub to meet an increment of the word in the pipeline and finds every increment in one read. dnb_scrub_race_chk asserts in every top-level test that the array scrubber writes no shadow word back after an engine or direct write of it. scrub_shadow_race plants a single-bit upset in the shadow word of the second row that a two-entry INSERT takes, lands the INSERT's shadow write of that row between the array scrubber's read of the word and its write-back, requires dnb_scrub_race_chk to count it, and reads both rows and their shadow words back as the entries that the testbench builds for the rule under the model's version. row_write_scrub_race lands the shadow write of a direct WRITE of a FREE row in the same interval, requires dnb_scrub_race_chk to count it, and reads the row and its shadow word back as staged. shadow_store_race and action_store_race land a direct write (WRITE of a FREE row, ACTION_CMD write) and an INSERT's shadow or action write between the shadow or action store scrub's read of an upset word and its write-back, and modify_action_race lands a MODIFY's action write at the rule's other version there. Each race must be counted by the store's dnb_sram_scrub_chk, and the word must read back as written or as the action that the model gives for the rule. At the top level every write against the array scrubber lands before its decision, so the path that turns a write-back already requested into a read is run by unit/sc only."
    R8, High, "The slot budget gave the engine 160 slots per insert, leaving out the scrubber's share and the deletes that hold 90% occupancy. Rows left by RETIRE were never freed, and repeated modifies ended in TABLE_FULL with nothing added.", "RETIRE, SWAP and MOVE free rows at once, because S4 has already taken the payload of every lookup in flight. The scrubber is guaranteed one slot in twelve, which leaves the engine about 146 slots per insert with its delete. The throughput test reports moves per insert and NO_SLOT rejections.", "tb_ta checks that RETIRE, SWAP and MOVE leave their rows FREE. review_r8 modifies a 60-entry rule twelve times in 128 rows and requires every MODIFY to be OK. traffic_target measures the insert rate at 90% occupancy and reports moves per insert and NO_SLOT completions."
    R9, Medium, "A re-encode that duplicates all coded rules needs more free rows than 90% occupancy leaves (four 30-entry coded rules need 120 rows where 102 are free), even when only one range changes.", "Entries leave the phase bit don't-care in steady state. Only rules whose codes change are pinned, duplicated and retired. Free space is checked before anything is written, and a shortfall is TABLE_FULL.", "review_r9 lists only the rule whose range changes at 90% occupancy and requires TABLE_FULL with nothing changed, then OK once enough rows are free. flip_traffic checks that entries with the phase bit don't-care match in both phases and pinned entries in their own phase only, across flips under traffic."
 

@@ -95,7 +95,7 @@ The checkers of this release are listed below.
    dnb_as_chk, "Result latency and origin, known results, rule ID zero on a miss, the fail-safe action with its cause on every flagged result, sweep writes and length, host SRAM access only in the free cycle with its handshake"
    dnb_ms_chk, "Slot vector one-hot and advancing one stage per cycle with period 8, at most one grant and only in the slot, none before the sweep ends, grants only on request, responses one cycle after grants, host progress, the scrubber's share, every row swept before INIT_DONE"
    dnb_fifo_chk, "No push when full, no pop when empty, count bounds and flags"
-   dnb_scrub_race_chk, "No COMMIT, RETIRE or SWAP granted while ta_err_any is high, no shadow write-back of the array scrubber after the engine wrote the word since the scrubber read it, and the counts that the tests of sections 2.4 and 2.5 read: broadcasts landing between a scrubber read and its correction, engine shadow writes landing between a scrubber read that found a single-bit error and its write-back, broadcasts followed by ta_err_any, counter scrubs meeting an increment and slots by requester"
+   dnb_scrub_race_chk, "No COMMIT, RETIRE or SWAP granted while ta_err_any is high, no shadow write-back of the array scrubber after the engine or direct access wrote the word since the scrubber read it, and the counts that the tests of sections 2.4 and 2.5 read: broadcasts landing between a scrubber read and its correction, engine shadow writes and direct shadow writes, each counted apart, landing between a scrubber read that found a single-bit error and its write-back, broadcasts followed by ta_err_any, counter scrubs meeting an increment and slots by requester"
    dnb_sram_scrub_chk, "Bound to each SRAM scrub. Requests held until granted, no grant without a request or in a cycle that another port writes, the wait bounded by the claim, a write-back only of a corrected word and never after another port wrote the word since the read, and the count that the tests of section 2.5 read: writes of another port landing between a scrub read that found a single-bit error and its write-back"
 
 1.4 AXI4 memory model
@@ -460,22 +460,43 @@ rule 8, and Danube-ACL Interface Specification, sections 4.6 and 4.7). Each
 test plants the upset by hierarchical reference a few frames before the
 scrub reaches the word, and times the write from the scrub's position, read
 from the scrub ports that the bound checkers watch. Rules are written by
-INSERT and DELETE through the rings on two IPv4 banks with four other
-rules, each on a protocol of its own, while a key is offered in every cycle
-and every result is compared with the model's table through the update
-scoreboard (section 1.5). Direct access runs with the engine paused.
+INSERT, MODIFY and DELETE through the rings on two IPv4 banks with four
+other rules, each on a protocol of its own, while a key is offered in every
+cycle and every result is compared with the model's table through the
+update scoreboard (section 1.5). Direct access runs with the engine paused.
 
-The write is timed as follows. An INSERT of a single-entry rule is posted
-once to find the row and action word that it takes and the lead from the
-CMD_PROD write to its overlap search, shadow write or action write, and the
-rule is deleted again. Each attempt then plants the upset, posts the INSERT
-of the same rule at the lead before the scrub is due at the word, and
-requires the race to be counted by the checker. A missed attempt deletes
-the rule, keeps the shortest lead seen, and is repeated up to 12 times
-(plusarg ATTEMPTS), after which the test fails. Every race must be counted
-on the target word, after a scrub read of it that found the upset, with the
-write made by the expected port after that read and no write-back of the
-word after it.
+The write is timed from what the test measures itself. A calibration
+command is run once to find the row or word that it writes and the cycles
+from its CMD_PROD write (or from the start of the direct access) to its
+slots and writes. Each attempt then plants the upset, starts the command so
+that its write comes at the planned point after the scrub read, and
+requires the race to be counted by the checker. A missed attempt corrects
+the timing from what it measured (the shortest lead seen, or the error of
+the scrub read or the write against the plan, in whole frames where the
+scrub is tied to the slot) and is repeated up to 12 times (plusarg
+ATTEMPTS), after which the test fails. Every race must be counted on the
+target word, after a scrub read of it that found the upset, with the write
+made by the expected port after that read and no write-back of the word
+after it.
+
+The array scrubber reads the shadow word of the next row of its pass in the
+cycle before the slot that it requests for the row, and writes a correction
+back about six cycles after that slot. It keeps the word read while the
+engine holds the slots, except for its turn of one slot in twelve. The
+first placement of an INSERT waits for its scale with the slots idle, so
+the scrubber is granted the slots of that wait and writes back before the
+rule's first row write. A row write that takes the very slot that the
+scrubber requested makes its shadow write in the cycle of the scrubber's
+read, and the shadow store serves the engine first, so the scrubber reads
+the new word. scrub_shadow_race therefore takes the second row write of a
+two-entry rule, which follows the first row write and the second overlap
+search in consecutive slots. The test measures the scrubber's read pitch,
+finds a turn of the scrubber (a slot granted to it while the engine
+requests) during the INSERT and DELETE of a 30-entry rule, and takes the
+engine's slots and shadow writes from a calibration INSERT. The scrubber's
+read of the second entry's word is aimed at the cycle before the first row
+write's slot, one read later for each engine slot before it, and no attempt
+is started whose engine slots would meet a scrubber turn.
 
 The tests are listed below.
 
@@ -483,9 +504,11 @@ The tests are listed below.
    :header: Test, Checks
    :widths: 16, 84
 
-   scrub_shadow_race, "(R7) The array scrubber reads the shadow word of its next row in the cycle before the slot that it requests for the row. The INSERT is posted so that its overlap search takes that slot, and its shadow write of the row, made before the grant of its row write, lands before the scrubber's write-back. ``races_shadow_corrected`` of dnb_scrub_race_chk must count it. With the engine paused, READ_SHADOW and READ_ROW of the row must then give the entry that the testbench builds for the rule under the model's version, clean and VALID."
-   shadow_store_race, "(R7) A direct WRITE of a FREE row of an unbound bank is started so that its shadow write comes one cycle after the shadow store scrub's read of the word. READ_SHADOW and READ_ROW must give the staged row. Host READ_SHADOW commands, each of which takes the cycle of the scrub's next read, then move the scrub to phase 5 of the frame, counted from the grant cycle, so that the engine's shadow write of an INSERT, made in phase 7, comes two cycles after the read. The shadow word and row must then hold the rule's entry as in scrub_shadow_race. ``races`` of the shadow store's dnb_sram_scrub_chk must count both."
+   scrub_shadow_race, "(R7) A rule whose destination port range [2, 5] expands to two entries is inserted so that the array scrubber reads the shadow word of the second entry's row just before the run of engine slots that ends with that row's write. ``races_shadow_corrected`` of dnb_scrub_race_chk must count the race on that word. With the engine paused, READ_SHADOW and READ_ROW of both rows must then give the two entries that the testbench builds for the rule under the model's version, one in each row, clean and VALID."
+   row_write_scrub_race, "(R7) With the engine paused, a direct WRITE of a FREE row of an unbound bank, drawn at random, is started so that its shadow write, which does not wait for the slot, comes three cycles after the array scrubber's read of the word. ``races_shadow_host`` of dnb_scrub_race_chk must count the race on that word. READ_SHADOW and READ_ROW must give the staged row, clean and FREE."
+   shadow_store_race, "(R7) A direct WRITE of a FREE row of an unbound bank is started so that its shadow write comes one cycle after the shadow store scrub's read of the word. READ_SHADOW and READ_ROW must give the staged row. Host READ_SHADOW commands, each of which takes the cycle of the scrub's next read, then move the scrub to phase 5 of the frame, counted from the grant cycle, so that the engine's shadow write of an INSERT, made in phase 7, comes two cycles after the read. The shadow word and row must then hold the rule's entry that the testbench builds under the model's version. ``races`` of the shadow store's dnb_sram_scrub_chk must count both."
    action_store_race, "(R7) The action store grants its port once a frame in the maintenance bubble. An ACTION_CMD write of an unused word is started as soon as the scrub read of the word is seen, so that it takes the next bubble, which the write-back would have taken. The INSERT's action write at the rule's new version is posted to take the bubble after the scrub read of that word. ``races`` of the action store's dnb_sram_scrub_chk must count both, and ACTION_CMD reads must give the written word and the rule's action, clean."
+   modify_action_race, "(R7) A single-entry rule is inserted, and each attempt posts a MODIFY with a new action so that its action write at the rule's other version takes the bubble after the action store scrub's read of that word. ``races`` of the action store's dnb_sram_scrub_chk must count a write of the engine port on that word, which must be the word of the version that the model gives after the MODIFY. An ACTION_CMD read of it must give the action that the model returns for a key built from the rule, clean."
 
 The races seen by ``make test-one TEST=NAME`` for each test are listed below,
 with the attempt in which each race was counted.
@@ -495,18 +518,23 @@ with the attempt in which each race was counted.
 
    scrub_shadow_race, 1, "INSERT against the array scrubber", 1, 1
    scrub_shadow_race, 2, "INSERT against the array scrubber", 1, 1
-   shadow_store_race, 1, "Direct WRITE, then INSERT, against the shadow store scrub", "1, 2", 2
-   shadow_store_race, 2, "Direct WRITE, then INSERT, against the shadow store scrub", "1, 2", 2
+   row_write_scrub_race, 1, "Direct WRITE against the array scrubber", 1, 1
+   row_write_scrub_race, 2, "Direct WRITE against the array scrubber", 1, 1
+   shadow_store_race, 1, "Direct WRITE, then INSERT, against the shadow store scrub", "1, 1", 2
+   shadow_store_race, 2, "Direct WRITE, then INSERT, against the shadow store scrub", "1, 1", 2
    action_store_race, 1, "ACTION_CMD write, then INSERT, against the action store scrub", "1, 1", 2
-   action_store_race, 2, "ACTION_CMD write, then INSERT, against the action store scrub", "1, 2", 2
+   action_store_race, 2, "ACTION_CMD write, then INSERT, against the action store scrub", "1, 1", 2
+   modify_action_race, 1, "MODIFY against the action store scrub", 1, 1
+   modify_action_race, 2, "MODIFY against the action store scrub", 1, 1
 
-Both seeds draw the same row (4) and the same leads, because the rule set is
-placed the same way, so the second seed adds other upset bits and rule IDs
-but no other timing. In every race of scrub_shadow_race the engine's write
-came before the scrubber had decided, so ``races_shadow``, which counts an
-engine write made while the write-back is already requested, stayed at zero.
-The race of a direct WRITE with the array scrubber's write-back, and of a
-MODIFY's action write with the action store scrub, is not run.
+The rows and words that the engine writes, and the rows of
+row_write_scrub_race, differ between the seeds, because rule IDs,
+priorities and rows are drawn from the seed. The direct writes of
+shadow_store_race and action_store_race take the same word on both seeds.
+In every race against the array scrubber the write came before the
+scrubber had decided, so ``races_shadow``, which counts an engine write
+made while the write-back is already requested, stayed at zero, and that
+path is run by unit/sc only.
 
 2.5 Placement guarantees
 ------------------------
