@@ -46,6 +46,7 @@
 `define DNB_TESTS_SCRUB2
 `define DNB_TESTS_NETLIST
 `define DNB_TESTS_RACES
+`define DNB_TESTS_RACES2
 `define DNB_TESTS_COVER
 `endif
 
@@ -149,6 +150,8 @@ task automatic run_test(string name, output bit found);
     "scrub_shadow_race":      test_scrub_shadow_race();
     "shadow_store_race":      test_shadow_store_race();
     "action_store_race":      test_action_store_race();
+`endif
+`ifdef DNB_TESTS_RACES2
     "modify_action_race":     test_modify_action_race();
     "row_write_scrub_race":   test_row_write_scrub_race();
 `endif

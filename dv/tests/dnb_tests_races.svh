@@ -54,6 +54,8 @@ int     rc_ue_action_addr;
 longint rc_hu_shadow_edge;
 longint rc_post_edge;
 longint rc_ue_grants[$];
+longint rc_sc_reads[$];
+int     rc_sc_read_rows[$];
 longint rc_ue_shadow_writes[$];
 int     rc_ue_shadow_rows[$];
 
@@ -123,6 +125,8 @@ always @(posedge clk) begin
 
     // Array scrubber
     if (dut.ss_sc_ack && !dut.sc_ss_we) begin
+      rc_sc_reads.push_back(rc_edge);
+      rc_sc_read_rows.push_back(int'(dut.sc_ss_addr));
       rc_sc_read_edge = rc_edge;
       rc_sc_read_row = int'(dut.sc_ss_addr);
       rc_sc_target_pending = rc_sc_read_row == rc_sc_target && rc_sc_target_read < 0;
@@ -177,6 +181,8 @@ function automatic void rc_arm();
   rc_ue_action_addr  = -1;
   rc_hu_shadow_edge  = -1;
   rc_ue_grants.delete();
+  rc_sc_reads.delete();
+  rc_sc_read_rows.delete();
   rc_ue_shadow_writes.delete();
   rc_ue_shadow_rows.delete();
 endfunction
@@ -460,22 +466,21 @@ endfunction
 function automatic string rc_list(longint items[$]);
   string text;
   text = "";
-  foreach (items[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", items[i])};
+  foreach (items[i]) begin
+    if (i > 0) text = {text, " "};
+    text = {text, $sformatf("%0d", items[i])};
+  end
   return text;
 endfunction
 
 function automatic string rc_rows(int items[$]);
   string text;
   text = "";
-  foreach (items[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", items[i])};
+  foreach (items[i]) begin
+    if (i > 0) text = {text, " "};
+    text = {text, $sformatf("%0d", items[i])};
+  end
   return text;
-endfunction
-
-// Whole frames nearest to a number of cycles
-function automatic longint rc_round_frames(longint cycles);
-  longint frames;
-  frames = (cycles + DNB_FRAME / 2 + 64 * DNB_FRAME) / DNB_FRAME - 64;
-  return frames * DNB_FRAME;
 endfunction
 
 task automatic test_scrub_shadow_race();
@@ -566,10 +571,20 @@ task automatic test_scrub_shadow_race();
              seen ? "seen" : "missed");
     if (seen) break;
 
-    // Missed: the scrubber aim moves by the whole frames of its error, and
-    // the plan is taken again from this INSERT
-    if (rc_sc_target_read > 0 && (rc_sc_target_read - read_edge > 1 || read_edge - rc_sc_target_read > 1))
-      read_shift += rc_round_frames(rc_sc_target_read - read_edge);
+    // Missed: the aim moves by one pitch for each row that the scrubber
+    // was short of the target row at the planned read, and the plan is
+    // taken again from this INSERT. The target row's own read is no
+    // measure, because a scrubber that waits through the engine's run
+    // reaches it later by the length of the run.
+    begin
+      int behind;
+      behind = 0;
+      foreach (rc_sc_reads[i])
+        if (rc_sc_reads[i] <= read_edge + 1)
+          behind = (rc_plan_row - rc_sc_read_rows[i] + DNB_ENTRIES + DNB_ENTRIES / 2) % DNB_ENTRIES -
+                   DNB_ENTRIES / 2;
+      read_shift += longint'(behind) * pitch;
+    end
     if (!rc_plan(why)) $display("scrub_shadow_race: attempt %0d kept the plan before it, %s", attempt, why);
     if (attempt < attempts - 1) rc_delete(r, "DELETE after a missed attempt");
   end
