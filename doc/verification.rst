@@ -471,10 +471,12 @@ from its CMD_PROD write (or from the start of the direct access) to its
 slots and writes. Each attempt then plants the upset, starts the command so
 that its write comes at the planned point after the scrub read, and
 requires the race to be counted by the checker. A missed attempt corrects
-the timing from what it measured (the shortest lead seen, or the error of
-the scrub read or the write against the plan, in whole frames where the
-scrub is tied to the slot) and is repeated up to 12 times (plusarg
-ATTEMPTS), after which the test fails. Every race must be counted on the
+the timing from what it measured and is repeated up to 12 times (plusarg
+ATTEMPTS), after which the test fails. The correction is the shortest lead
+seen in shadow_store_race, action_store_race and modify_action_race, one
+read pitch for each row that the array scrubber was short of the target
+row at the planned read in scrub_shadow_race, and the error of the shadow
+write against the scrubber's read in row_write_scrub_race. Every race must be counted on the
 target word, after a scrub read of it that found the upset, with the write
 made by the expected port after that read and no write-back of the word
 after it.
@@ -496,7 +498,10 @@ requests) during the INSERT and DELETE of a 30-entry rule, and takes the
 engine's slots and shadow writes from a calibration INSERT. The scrubber's
 read of the second entry's word is aimed at the cycle before the first row
 write's slot, one read later for each engine slot before it, and no attempt
-is started whose engine slots would meet a scrubber turn.
+is started whose engine slots would meet a scrubber turn. On copies of the
+design whose scale wait was made two and nine cycles longer, seed 1 raced
+in its first attempt, and with the aim put one pitch early or late on
+purpose, seed 2 raced in its second.
 
 The tests are listed below.
 
