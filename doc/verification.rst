@@ -541,6 +541,18 @@ scrubber had decided, so ``races_shadow``, which counts an engine write
 made while the write-back is already requested, stayed at zero, and that
 path is run by unit/sc only.
 
+Four one-line faults were applied to copies of the RTL and run on seed 1.
+An array scrubber that never marks its item as touched was caught by
+scrub_shadow_race and row_write_scrub_race, and an action store scrub that
+never marks its word stale by modify_action_race, each by the checker
+assertions, the read-back and the update scoreboard. An array scrubber that
+ignores only shadow writes when it marks its item was caught by
+row_write_scrub_race alone, because the engine's row write in
+scrub_shadow_race reaches the array before the scrubber decides and marks
+the item as well. An array scrubber that no longer turns a write-back
+already requested into a read passed scrub_shadow_race, for the reason
+given above.
+
 2.5 Placement guarantees
 ------------------------
 
