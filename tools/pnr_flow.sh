@@ -3,7 +3,7 @@
 # pnr_flow.sh : layout of a netlist under the stock flow
 # =============================================================================
 #
-# Usage: pnr_flow.sh CONFIG WORKDIR NETLIST CORES [resume]
+# Usage: pnr_flow.sh CONFIG WORKDIR NETLIST TOP SDC CORES [resume]
 # Runs OpenROAD-flow-scripts from floorplan to the merged GDS with laypnr in
 # place of openroad, in one make call so that no stage runs twice. With
 # resume, a run that stopped carries on from its last finished stage.
@@ -12,8 +12,10 @@ set -euo pipefail
 config=$(realpath "$1")
 work=$2
 netlist=$(realpath "$3")
-cores=$4
-resume=${5:-}
+top=$4
+sdc=$(realpath "$5")
+cores=$6
+resume=${7:-}
 
 fail() {
   echo "pnr flow: $*" >&2
@@ -37,7 +39,7 @@ export TMPDIR=/tmp
 # and its constraints as they are.
 keep=()
 if [[ $resume == resume ]]; then
-  results=$work/results/ihp-sg13g2/dnb_acl/base
+  results=$work/results/ihp-sg13g2/$top/base
   [[ -s $results/1_2_yosys.v && -s $results/1_2_yosys.sdc ]] || fail "no earlier run to resume in $work"
   keep=(-o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")
 fi
@@ -48,4 +50,6 @@ make -f "$FLOW_HOME/Makefile" "${keep[@]}" \
   OPENROAD_EXE="$router" \
   NUM_CORES="$cores" \
   DNB_PNR_NETLIST="$netlist" \
+  DNB_PNR_TOP="$top" \
+  DNB_PNR_SDC="$sdc" \
   finish

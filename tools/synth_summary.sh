@@ -69,7 +69,8 @@ internal=$(awk '
   /^Path from [^ ]+\/[^ ]+ to [^ ]+\$_[A-Z0-9_]+\/D: / {
     sub(/^Path from /, ""); sub(/: starts at .*, slack /, ", slack "); print; exit
   }' "$outdir/estimate.rpt")
-[[ -n $internal ]] || fail "no register-to-register path in estimate.rpt"
+# A unit whose latest paths all touch a port lists none.
+[[ -n $internal ]] || internal="none among the paths in estimate.rpt"
 
 # -----------------------------------------------------------------------------
 # Worst path
@@ -135,4 +136,8 @@ fi
 } > "$outdir/summary.txt"
 cat "$outdir/summary.txt"
 
-[[ $met == met ]] || fail "the clock of $period ns is not met"
+# A missed estimate exits 3, apart from the faults above.
+if [[ $met != met ]]; then
+  echo "synth summary: the clock of $period ns is not met" >&2
+  exit 3
+fi
