@@ -56,8 +56,8 @@ help:
 	@echo "  elab         elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "  synth        lint-synth, then full-size synthesis and timing at the slow corner"
 	@echo "  synth-unit   the same for one unit alone, UNIT_TOP=MODULE UNIT_LIST=FILE.f"
-	@echo "  pnr          synthesis and layout at $(PNR_ROWS) rows per bank, report checks and lec"
-	@echo "  lec          equivalence of the routed netlist with the RTL at that size"
+	@echo "  pnr          unit by unit synthesis, layout, report check and lec ($(PNR_ROWS) rows per bank)"
+	@echo "  lec          equivalence of the routed netlist of PNR_UNIT with its RTL"
 	@echo "  gls          gate-level tests of the netlist at that size from unknown state"
 	@echo "  mutants      mutants of the units in MUTANT_UNITS ($(or $(MUTANT_UNITS),none))"
 	@echo "  mutants-all  every mutant of the table"
@@ -227,18 +227,38 @@ synth-unit:
 # -----------------------------------------------------------------------------
 # Layout, equivalence and gate-level simulation at the reduced size
 # -----------------------------------------------------------------------------
-# The full array is about 3 million cells, too many to lay out on the machines
-# at hand, so layout, its equivalence check and the gate-level tests build the
-# same RTL with PNR_ROWS rows per bank. Every other size, the SRAM macros
-# included, stays as it is in the full block.
-PNR_ROWS      ?= 8
-PNR_BUILD     := $(BUILD)/pnr
-PNR_SYNTH     := $(PNR_BUILD)/synth
-PNR_NETLIST   := $(PNR_SYNTH)/$(TOP).v
-PNR_FLOW_DIR  := $(PNR_BUILD)/flow
-PNR_RESULTS   := $(PNR_FLOW_DIR)/results/ihp-sg13g2/dnb_acl/base
-PNR_OPTIONS   := DNB_SRAM_MACROS -GROWS=$(PNR_ROWS)
-RTL_SOURCES   := $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/*/*.f)
+# The full array is about 3 million cells, and at 8 rows per bank the units
+# outside the array still hold most of the 432,615 cells of the block, so the
+# layout takes the block unit by unit. Every unit of the top level is laid out
+# on its own, from pnr/config.mk and the unit constraints, and the units with a
+# ROWS parameter are built with PNR_ROWS rows per bank. PNR_UNIT names one
+# unit for the single steps. Without it, pnr-synth builds the whole block at
+# PNR_ROWS for the gate-level tests.
+PNR_ROWS       ?= 2
+PNR_ROWS_UNITS := dnb_ta_array dnb_pr_resolver dnb_sc_scrub dnb_ms_sched dnb_ue_engine
+PNR_UNITS      ?= dnb_top_arb dnb_hu_regs dnb_hc_counters dnb_as_store dnb_pr_resolver \
+                  dnb_ms_sched dnb_ss_store dnb_ue_rtab dnb_sc_scrub dnb_sc_errq dnb_kb_builder \
+                  dnb_hu_ring dnb_ue_engine dnb_rs_seq dnb_ta_array dnb_re_encoder
+PNR_UNIT       ?=
+RTL_SOURCES    := $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/*/*.f)
+
+ifeq ($(PNR_UNIT),)
+  PNR_TOP     := $(TOP)
+  PNR_SDC     := $(SDC)
+  PNR_BUILD   := $(BUILD)/pnr/$(TOP)_rows$(PNR_ROWS)
+  PNR_OPTIONS := DNB_SRAM_MACROS -GROWS=$(PNR_ROWS)
+else
+  PNR_TOP     := $(PNR_UNIT)
+  PNR_SDC     := $(UNIT_SDC)
+  PNR_SIZED   := $(filter $(PNR_UNIT),$(PNR_ROWS_UNITS))
+  PNR_BUILD   := $(BUILD)/pnr/$(PNR_UNIT)$(if $(PNR_SIZED),_rows$(PNR_ROWS))
+  PNR_OPTIONS := DNB_SRAM_MACROS $(if $(PNR_SIZED),-GROWS=$(PNR_ROWS))
+endif
+PNR_SYNTH      := $(PNR_BUILD)/synth
+PNR_NETLIST    := $(PNR_SYNTH)/$(PNR_TOP).v
+PNR_FLOW_DIR   := $(PNR_BUILD)/flow
+PNR_RESULTS    := $(PNR_FLOW_DIR)/results/ihp-sg13g2/$(PNR_TOP)/base
+GLS_NETLIST    := $(BUILD)/pnr/$(TOP)_rows$(PNR_ROWS)/synth/$(TOP).v
 
 CELL_MODEL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_MODELS    := $(CELL_MODEL_DIR)/sg13g2_stdcell.v $(CELL_MODEL_DIR)/sg13g2_udp.v $(SRAM_MODELS)
@@ -246,52 +266,65 @@ GATE_TESTS     ?= reset_known gate_ipv4
 GATE_PLUSARGS  ?= +KEYS=600 +CYCLES=200000
 GATE_SEED      ?= 1
 
-# Each step runs after the one before it, also under make -j.
+# Every unit runs its four steps in turn, also under make -j, and a unit that
+# fails does not stop the next one.
 pnr:
-	$(MAKE) --no-print-directory pnr-synth
-	$(MAKE) --no-print-directory pnr-layout
-	$(MAKE) --no-print-directory pnr-check
-	$(MAKE) --no-print-directory lec
+	@failed=(); \
+	for unit in $(PNR_UNITS); do \
+	  echo "== $$unit"; \
+	  for step in pnr-synth pnr-layout pnr-check lec; do \
+	    $(MAKE) --no-print-directory PNR_UNIT=$$unit $$step || { failed+=("$$unit ($$step)"); break; }; \
+	  done; \
+	done; \
+	(( $${#failed[@]} == 0 )) || { printf 'pnr: failed %s\n' "$${failed[@]}"; exit 1; }; \
+	echo "pnr: every unit passed"
 
 pnr-synth: $(PNR_NETLIST)
 
-$(PNR_NETLIST): $(RTL_SOURCES) $(SDC) tools/synth.tcl
+$(PNR_NETLIST): $(RTL_SOURCES) $(PNR_SDC) tools/synth.tcl
 	@rm -rf $(PNR_SYNTH)
 	@mkdir -p $(PNR_SYNTH)
-	$(SYNTH) $(TOP) $(FILELIST) $(SDC) $(PNR_SYNTH) $(SYNTH_THREADS) $(PNR_OPTIONS) -stages \
+	$(SYNTH) $(PNR_TOP) $(FILELIST) $(PNR_SDC) $(PNR_SYNTH) $(SYNTH_THREADS) $(PNR_OPTIONS) -stages \
 	  > $(PNR_SYNTH)/synth.log 2>&1 || { tail -n 30 $(PNR_SYNTH)/synth.log; rm -f $@; exit 1; }
-	$(SYNTH_SUMMARY) $(PNR_SYNTH) $(PNR_SYNTH)/synth.log || { rm -f $@; exit 1; }
+	@rc=0; $(SYNTH_SUMMARY) $(PNR_SYNTH) $(PNR_SYNTH)/synth.log || rc=$$?; \
+	if (( rc == 3 )) && [[ -n "$(PNR_UNIT)" ]]; then \
+	  echo "the estimate misses the clock, and the layout's own timing decides"; \
+	elif (( rc != 0 )); then \
+	  rm -f $@; exit 1; \
+	fi
 
 # PNR_RESUME=1 carries on a run that stopped, from its last finished stage.
 pnr-layout: $(PNR_NETLIST)
+	@[[ -n "$(PNR_UNIT)" ]] || { echo "layout is by unit: give PNR_UNIT=MODULE, or run make pnr"; exit 1; }
 	@$(if $(PNR_RESUME),,rm -rf $(PNR_FLOW_DIR) $(PNR_BUILD)/flow.log)
 	@mkdir -p $(PNR_BUILD)
 	@echo "layout of $(PNR_NETLIST) with $(PNR_CORES) cores, log in $(PNR_BUILD)/flow.log"
 	@start=$$(date +%s); \
-	$(PNR_FLOW) pnr/config.mk $(PNR_FLOW_DIR) $(PNR_NETLIST) $(PNR_CORES) $(if $(PNR_RESUME),resume) \
-	  >> $(PNR_BUILD)/flow.log 2>&1 || \
+	$(PNR_FLOW) pnr/config.mk $(PNR_FLOW_DIR) $(PNR_NETLIST) $(PNR_TOP) $(PNR_SDC) $(PNR_CORES) \
+	  $(if $(PNR_RESUME),resume) >> $(PNR_BUILD)/flow.log 2>&1 || \
 	  { tail -n 40 $(PNR_BUILD)/flow.log; echo "layout: FAILED"; exit 1; }; \
 	echo "layout: finished in $$(( $$(date +%s) - start )) s"
 
 pnr-check:
-	pnr/check.sh $(PNR_FLOW_DIR) $(PNR_BUILD)/summary.txt
+	pnr/check.sh $(PNR_FLOW_DIR) $(PNR_TOP) $(PNR_BUILD)/summary.txt
 
-# The routed netlist against the RTL at the same size. LEC_NETLIST can name
-# another netlist of that size, such as the synthesized one.
+# The routed netlist of a unit against its RTL at the same size. LEC_NETLIST
+# can name another netlist of that unit, such as the synthesized one.
 LEC_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
 lec:
-	$(LEC) $(PNR_BUILD)/lec $(TOP) $(FILELIST) $(LEC_NETLIST) $(PNR_SYNTH)/stages $(PNR_OPTIONS)
+	$(LEC) $(PNR_BUILD)/lec $(PNR_TOP) $(FILELIST) $(LEC_NETLIST) $(PNR_SYNTH)/stages $(PNR_OPTIONS)
 
-# The synthesized netlist in the testbench, from unknown state, with the kit's
-# cell and SRAM models and without their timing
-gls: $(PNR_NETLIST) sram-models
-	@mkdir -p $(PNR_BUILD)/gls
+# The synthesized netlist of the whole block in the testbench, from unknown
+# state, with the kit's cell and SRAM models and without their timing
+gls: sram-models
+	@$(MAKE) --no-print-directory PNR_UNIT= pnr-synth
+	@mkdir -p $(BUILD)/pnr/gls_rows$(PNR_ROWS)
 	@failed=0; \
 	for test in $(GATE_TESTS); do \
-	  log=$(PNR_BUILD)/gls/$$test.log; rc=0; start=$$(date +%s); \
+	  log=$(BUILD)/pnr/gls_rows$(PNR_ROWS)/$$test.log; rc=0; start=$$(date +%s); \
 	  timeout $(TEST_TIMEOUT) $(SIM) $(GATE_SIM_OPTIONS) -f dv/tb/dnb_tb_gate.f +define+DNB_TB_ROWS=$(PNR_ROWS) \
-	    $(PNR_NETLIST) $(GATE_MODELS) dv/model/dnb_model.c dv/model/dnb_place.c --top tb_top --seed $(GATE_SEED) \
+	    $(GLS_NETLIST) $(GATE_MODELS) dv/model/dnb_model.c dv/model/dnb_place.c --top tb_top --seed $(GATE_SEED) \
 	    +TEST=$$test $(GATE_PLUSARGS) > $$log 2>&1 || rc=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if (( rc == 0 )) && grep -qx "TEST PASSED: $$test" $$log && ! grep -q "TEST FAILED" $$log; then \

@@ -3,14 +3,15 @@
 # check.sh : judge the layout reports against the sign-off targets
 # =============================================================================
 #
-# Usage: check.sh FLOWDIR SUMMARY
+# Usage: check.sh FLOWDIR TOP SUMMARY
 # Fails on a missing report, a line it does not understand, an unrouted net,
 # a router DRC violation, or negative setup or hold slack at any corner.
 set -euo pipefail
 
 flow=$1
-summary=$2
-base=ihp-sg13g2/dnb_acl/base
+top=$2
+summary=$3
+base=ihp-sg13g2/$top/base
 reports=$flow/reports/$base
 results=$flow/results/$base
 corners=(slow fast)

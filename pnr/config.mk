@@ -1,27 +1,30 @@
 # =============================================================================
-# config.mk : layout settings of the reduced-size block
+# config.mk : layout settings of the units at reduced size
 # =============================================================================
 
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
-PNR_DIR              := $(abspath $(dir $(DESIGN_CONFIG)))
+PNR_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 
-export DESIGN_NAME      = dnb_acl_top
-export DESIGN_NICKNAME  = dnb_acl
-export PLATFORM         = ihp-sg13g2
-
-# The netlist comes from synthesis at the reduced size and is given by the
-# caller, so that the flow never synthesizes the design itself.
+# The caller names the unit, its netlist from synthesis at the reduced size
+# and its constraints, so that the flow never synthesizes the design itself.
 ifeq ($(strip $(DNB_PNR_NETLIST)),)
   $(error DNB_PNR_NETLIST must name the synthesized netlist)
 endif
+ifeq ($(strip $(DNB_PNR_TOP)),)
+  $(error DNB_PNR_TOP must name the module to lay out)
+endif
+export DESIGN_NAME         = $(DNB_PNR_TOP)
+export DESIGN_NICKNAME     = $(DNB_PNR_TOP)
+export PLATFORM            = ihp-sg13g2
 export SYNTH_NETLIST_FILES = $(DNB_PNR_NETLIST)
-export SDC_FILE            = $(PNR_DIR)/../syn/dnb_acl.sdc
+export SDC_FILE            = $(if $(DNB_PNR_SDC),$(DNB_PNR_SDC),$(PNR_DIR)/../syn/dnb_unit.sdc)
 
-# Reset recovery and removal are timed throughout the layout. The floorplan
-# therefore removes the synthesis buffers instead of repairing timing,
-# because the reset net has no buffer tree until placement builds one.
+# Under the block constraints reset recovery and removal are timed throughout
+# the layout. The floorplan therefore removes the synthesis buffers instead
+# of repairing timing, because the reset net has no buffer tree until
+# placement builds one.
 export DNB_RESET_TREE_BUILT = 1
 export REMOVE_ABC_BUFFERS   = 1
 
@@ -49,8 +52,11 @@ export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gd
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-export DIE_AREA         = 0 0 4200 4200
-export CORE_AREA        = 40 40 4160 4160
+# The die follows the unit. The kit's power ring needs a core of 100 um or
+# more, which the smallest unit reaches at this utilization.
+export CORE_UTILIZATION = 35
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN      = 20
 export MACRO_PLACE_HALO = 30 30
 export PDN_TCL          = $(PNR_DIR)/pdn.tcl
 export PLACE_DENSITY    = 0.60
@@ -65,11 +71,7 @@ export TNS_END_PERCENT    = 100
 # -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------
-# Global routing leaves a few hot spots next to the macro pins and the port
-# rows over capacity. It is allowed to end so, and the detailed router, whose
-# violations the report check counts, has to clear them.
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 \
-                           -allow_congestion -verbose
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose
 
 # -----------------------------------------------------------------------------
 # Finishing

@@ -26,6 +26,10 @@ set_output_delay -clock clk -min $port_min [all_outputs]
 # Reset
 # -----------------------------------------------------------------------------
 # rst_n comes from the block's reset synchronizer and reaches only clear pins,
-# which are not timed before the layout flow builds the reset tree.
+# which are not timed before the layout flow builds the reset tree. The arbiter
+# has no register, and a cut to no pin would be dropped with a warning.
 set_false_path -from [get_ports rst_n]
-set_false_path -to [all_registers -async_pins]
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] > 0} {
+  set_false_path -to $async_pins
+}
