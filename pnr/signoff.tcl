@@ -4,8 +4,9 @@
 # Runs at the end of the final report, with the extracted parasitics loaded,
 # and writes the figures that check.sh judges.
 
-set signoff_report $::env(REPORTS_DIR)/6_signoff.rpt
-set channel [open $signoff_report w]
+# The flow sources this file inside a procedure, so the report name is global.
+set ::signoff_report $::env(REPORTS_DIR)/6_signoff.rpt
+set channel [open $::signoff_report w]
 puts $channel "design $::env(DESIGN_NAME)"
 close $channel
 
@@ -21,9 +22,9 @@ proc signoff_line { text } {
 # One slack per path group, the asynchronous reset checks among them
 foreach corner $::env(CORNERS) {
   signoff_line "corner $corner setup"
-  report_checks -path_delay max -corner $corner -format slack_only -digits 4 >> $signoff_report
+  report_checks -path_delay max -corner $corner -format slack_only -digits 4 >> $::signoff_report
   signoff_line "corner $corner hold"
-  report_checks -path_delay min -corner $corner -format slack_only -digits 4 >> $signoff_report
+  report_checks -path_delay min -corner $corner -format slack_only -digits 4 >> $::signoff_report
 }
 
 # -----------------------------------------------------------------------------

@@ -6,7 +6,14 @@
 # Clock
 # -----------------------------------------------------------------------------
 set clock_period 15.625
-create_clock -name clk -period $clock_period [get_ports clk]
+# The arbiter has no register and no clock port, so its ports are timed
+# against a virtual clock of the same period.
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port] > 0} {
+  create_clock -name clk -period $clock_period $clock_port
+} else {
+  create_clock -name clk -period $clock_period
+}
 
 # -----------------------------------------------------------------------------
 # Port budgets
@@ -22,13 +29,37 @@ set_input_delay  -clock clk -min $port_min [all_inputs -no_clocks]
 set_output_delay -clock clk -max $port_max [all_outputs]
 set_output_delay -clock clk -min $port_min [all_outputs]
 
+# Engine read of the code tables
+# The engine reads the active code bank through a combinational port and
+# registers the entry in the same cycle, so the read crosses two units. The
+# table side gets 60% of the period and the engine 20% at each end, instead
+# of 40% at each port, which would leave the table read 20%.
+set engine_side [expr {0.20 * $clock_period}]
+set table_side  [expr {0.80 * $clock_period}]
+set table_inputs  [get_ports -quiet -filter "direction == input" {ue_re_field ue_re_layer ue_re_slot*}]
+set table_outputs [get_ports -quiet -filter "direction == output" {re_ue_lo* re_ue_hi* re_ue_valid re_ue_parity_err}]
+set engine_outputs [get_ports -quiet -filter "direction == output" {ue_re_field ue_re_layer ue_re_slot*}]
+set engine_inputs  [get_ports -quiet -filter "direction == input" {re_ue_lo* re_ue_hi* re_ue_valid re_ue_parity_err}]
+if {[llength $table_inputs] > 0} {
+  set_input_delay  -clock clk -max $engine_side $table_inputs
+  set_output_delay -clock clk -max $engine_side $table_outputs
+}
+if {[llength $engine_outputs] > 0} {
+  set_output_delay -clock clk -max $table_side $engine_outputs
+  set_input_delay  -clock clk -max $table_side $engine_inputs
+}
+
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
 # rst_n comes from the block's reset synchronizer and reaches only clear pins,
-# which are not timed before the layout flow builds the reset tree. The arbiter
-# has no register, and a cut to no pin would be dropped with a warning.
-set_false_path -from [get_ports rst_n]
+# which are not timed before the layout flow builds the reset tree. A cut that
+# names nothing would be dropped with a warning, so each is made only where
+# the unit has the pins.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}
 set async_pins [all_registers -async_pins]
 if {[llength $async_pins] > 0} {
   set_false_path -to $async_pins
