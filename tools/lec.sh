@@ -88,9 +88,8 @@ fi
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$top'"
-  printf "liberty_files: ["
-  printf "'%s', " "${libs[@]:0:${#libs[@]}-1}"
-  printf "'%s']\n" "${libs[-1]}"
+  quoted=$(printf "'%s', " "${libs[@]}")
+  echo "liberty_files: [${quoted%, }]"
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
