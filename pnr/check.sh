@@ -34,6 +34,7 @@ done
 # -----------------------------------------------------------------------------
 declare -A slack
 routed=""
+constrained=""
 section=""
 ended=0
 while IFS= read -r line; do
@@ -49,6 +50,8 @@ while IFS= read -r line; do
     if [[ -z ${slack[$section]:-} ]] || awk -v a="$value" -v b="${slack[$section]}" 'BEGIN { exit !(a < b) }'; then
       slack[$section]=$value
     fi
+  elif [[ $line =~ ^constrained\ ([01])$ ]]; then
+    constrained=${BASH_REMATCH[1]}
   elif [[ $line =~ ^routed\ ([01])$ ]]; then
     routed=${BASH_REMATCH[1]}
   elif [[ $line == end ]]; then
@@ -59,6 +62,7 @@ while IFS= read -r line; do
 done < "$signoff"
 (( ended )) || fail "$signoff ends early"
 [[ -n $routed ]] || fail "no routing state in $signoff"
+[[ -n $constrained ]] || fail "no constraint check in $signoff"
 
 # -----------------------------------------------------------------------------
 # Router DRC
@@ -73,10 +77,12 @@ fi
 # -----------------------------------------------------------------------------
 misses=()
 (( routed == 1 )) || misses+=("unrouted nets")
+(( constrained == 1 )) || misses+=("inputs without delay or endpoints not timed (6_report.log)")
 (( violations == 0 )) || misses+=("$violations router DRC violations")
 {
   printf '%-24s %s\n' "routed" "$([[ $routed == 1 ]] && echo "every net" || echo "NO")"
   printf '%-24s %s\n' "router DRC violations" "$violations"
+  printf '%-24s %s\n' "constrained" "$([[ $constrained == 1 ]] && echo "every port and endpoint" || echo "NO")"
   for corner in "${corners[@]}"; do
     for check in setup hold; do
       value=${slack[$corner $check]:-}

@@ -28,6 +28,12 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Constraints
+# -----------------------------------------------------------------------------
+# 1 when every input has a delay and every endpoint, outputs included, is timed
+signoff_line "constrained [check_setup -no_input_delay -unconstrained_endpoints -verbose]"
+
+# -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------
 signoff_line "routed [design_is_routed]"

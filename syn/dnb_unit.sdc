@@ -52,15 +52,18 @@ if {[llength $engine_outputs] > 0} {
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
-# rst_n comes from the block's reset synchronizer and reaches only clear pins,
-# which are not timed before the layout flow builds the reset tree. A cut that
-# names nothing would be dropped with a warning, so each is made only where
-# the unit has the pins.
-set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port
-}
-set async_pins [all_registers -async_pins]
-if {[llength $async_pins] > 0} {
-  set_false_path -to $async_pins
+# rst_n comes from the block's reset synchronizer, which releases it on clk,
+# so the layout times it with the port budgets like any input, recovery and
+# removal included. Before placement its net has no buffer tree, so synthesis
+# cuts it. A cut that names nothing would be dropped with a warning, so each
+# is made only where the unit has the pins.
+if {![info exists ::env(DNB_RESET_TREE_BUILT)]} {
+  set reset_port [get_ports -quiet rst_n]
+  if {[llength $reset_port] > 0} {
+    set_false_path -from $reset_port
+  }
+  set async_pins [all_registers -async_pins]
+  if {[llength $async_pins] > 0} {
+    set_false_path -to $async_pins
+  }
 }
