@@ -61,6 +61,9 @@ export MACRO_PLACE_HALO = 30 30
 export PDN_TCL          = $(PNR_DIR)/pdn.tcl
 export PLACE_DENSITY    = 0.60
 
+# The arbiter has 575 ports on a die of 132 um, so pins take every track.
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
