@@ -157,7 +157,6 @@ report_checks -path_count 20            > $outdir/paths.rpt
 report_checks -path_count 200 -format end > $outdir/endpoints.rpt
 report_design_area                      > $outdir/area.rpt
 report_cell_usage -flat                 > $outdir/cells.rpt
-report_cell_usage                       > $outdir/cells_by_module.rpt
 report_check_types -max_slew -max_capacitance > $outdir/design_rules.rpt
 report_memories                         > $outdir/memories.rpt
 report_estimate                         > $outdir/estimate.rpt
