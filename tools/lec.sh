@@ -93,7 +93,9 @@ fi
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
-  echo "clock: ['clk']"
+  if grep -qE '^[[:space:]]*input[[:space:]]+clk;' "$work/in/net.v"; then
+    echo "clock: ['clk']"
+  fi
   echo "hints: ['in/stages']"
   echo "threads: $threads"
   echo "budget_wall_s: $budget"
