@@ -1132,57 +1132,129 @@ The limits of the proofs are listed below.
 7 Gate-Level Runs and Layout
 ============================
 
-7.1 Reduced size
-----------------
+7.1 Reduced size and units
+--------------------------
 
-The block is laid out at 8 rows per bank (64 entries, 32 IPv6 pairs) in place
-of 128, through the ``ROWS`` parameter of ``dnb_acl_top``. Every other size is
-that of the full block: the rule IDs, the code tables, the 14 SRAM macros and
-their power grid, the rings and the counters. The full array is about 3 million
-cells, and the reduced netlist has 423,344 cells and 66,115 registers
-(``make pnr-synth``). On three cores of a loaded machine the flow took it
-through placement, clock tree synthesis and global routing in about an hour
-(section 7.4). The synthesis, the layout, the equivalence check and the gate-level tests all use
-this netlist.
+The full array is about 3 million cells, so the block is laid out at a
+reduced size and unit by unit. At 8 rows per bank the whole block has
+431,684 cells and 66,948 registers, of which the array holds 23,074 and the
+code tables of the re-encoder 17,975. At 2 rows per bank (16 entries) it has
+304,059 cells and 48,887 registers (``make pnr-synth PNR_ROWS=8`` and
+``PNR_ROWS=2``). The array alone is 41,934 cells at 2 rows, so the units
+outside the array hold about 262,000 cells at any row count, and the
+re-encoder (129,741 cells) is the largest of them. A smaller row count
+therefore cannot bring the whole block near 40,000 cells. On an
+earlier release the whole block at 8 rows reached global routing only with
+overflow allowed, at -5.36 ns setup (slow corner) and -1.67 ns hold (fast
+corner), and detailed routing still had 13,606 violations when it was
+stopped.
+
+Every unit that the top level instantiates is laid out on its own
+from the same ``pnr/config.mk`` and the unit constraints ``syn/dnb_unit.sdc``.
+The five units with a ``ROWS`` parameter (``dnb_ta_array``,
+``dnb_pr_resolver``, ``dnb_sc_scrub``, ``dnb_ms_sched`` and
+``dnb_ue_engine``) are built with 2 rows per bank (``PNR_ROWS``), the smallest
+size that was tried. Every other unit is at full size, so the 14 SRAM macros
+are all laid out, in the five units that hold them, with the macro power grid
+of ``pnr/pdn.tcl``. Three units stay above 40,000 cells and are laid out
+whole: the array at 2 rows, the re-encode sequencer ``dnb_rs_seq`` (47,738
+cells) and the re-encoder ``dnb_re_encoder``, whose code tables have no size
+parameter. The top level holds no logic of its own apart from the two-flop
+reset synchronizer ``dnb_rst_sync``, which is not laid out.
+
+The die of each unit follows from a core utilization of 35%, with a 20 um
+margin for the power ring. The unit constraints give every port the block's
+budget (40% of the period outside the unit, minimum delay zero). Two groups
+of ports differ, as the table below gives.
+
+.. csv-table::
+   :header: Ports, Constraint, Reason
+   :widths: 30, 35, 35
+
+   "Engine read of the code tables (``ue_re_*``, ``re_ue_*``)", "20% of the period at the engine's end of each port, 60% for the table read", "The read is combinational across ``dnb_ue_engine`` and ``dnb_re_encoder``, and 40% at each port would leave the table read 20%"
+   "``rst_n``", "Timed as an input in the layout, recovery and removal included, and cut in synthesis", "The block's synchronizer releases it on clk, and its net has no buffer tree before placement"
+
+``dnb_top_arb`` has no register and no clock port, so its ports are timed
+against a virtual clock of 15.625 ns.
 
 7.2 Gate-level tests
 --------------------
 
 ``make gls`` runs reset_known and gate_ipv4 of section 2 on the synthesized
-netlist at the reduced size, with the kit's cell and SRAM models and without
-their timing. The testbench is built with ``dv/tb/dnb_tb_gate.f``, which
-leaves out the bound checkers and every test that reads or forces an internal
-net, and sets the rows per bank of the testbench to those of the netlist.
-Every flip-flop of the netlist starts unknown.
+netlist of the whole block at the layout's rows per bank (``PNR_ROWS``), with
+the kit's cell and SRAM models and without their timing. The testbench is
+built with ``dv/tb/dnb_tb_gate.f``, which leaves out the bound checkers and
+every test that reads or forces an internal net, and sets the rows per bank
+of the testbench to those of the netlist. Every flip-flop of the netlist
+starts unknown.
 
 7.3 Sign-off checks
 -------------------
 
-``make pnr`` runs the steps below, and fails at the first that fails.
+``make pnr`` runs the steps below for every unit in turn (``PNR_UNIT`` names
+one unit for a single step), goes on with the next unit after a failure, and
+fails if any unit failed.
 
 .. csv-table::
    :header: Target, Step, Pass condition
    :widths: 16, 44, 40
 
-   pnr-synth, "Synthesis at the reduced size, with the stage files for the equivalence check", "The synthesizer's layout estimate meets 15.625 ns"
+   pnr-synth, "Synthesis of the unit, with the stage files for the equivalence check", "The synthesis reports are complete. A missed layout estimate is reported, and the layout's own timing decides"
    pnr-layout, "Floorplan, macro placement, power grid, placement, clock tree, routing and fill under the stock flow, at the slow and fast corners", "The flow ends without error"
-   pnr-check, "``pnr/check.sh`` on the per-corner report of ``pnr/signoff.tcl`` and the router's DRC report", "Every net routed, no router DRC violation, no negative setup or hold slack at either corner"
-   lec, "The routed netlist against the RTL at the same size", "A proof (exit 0) within the budget"
+   pnr-check, "``pnr/check.sh`` on the per-corner report of ``pnr/signoff.tcl`` and the router's DRC report", "Every net routed, no router DRC violation, every input with a delay and every endpoint timed, no negative setup or hold slack at either corner, recovery and removal included"
+   lec, "The routed netlist of the unit against its RTL at the same size", "A proof (exit 0) within the budget"
 
 7.4 Results
 -----------
 
-The results of this release are listed below, each with the target that
-measured it.
+Every unit of section 7.1 passed all four steps of section 7.3 on this
+release. The table below gives, for each unit, the rows per bank, the cells
+after synthesis, the SRAM macros, the die edge, the flow's closing core
+utilization, the worst slack at the slow and fast corners (reset recovery and
+removal included), the router's DRC count, the routed nets, and the wall
+time of the layout and of the equivalence proof. The layouts ran on two
+cores each of a shared machine, two at a time, so the times are not
+repeatable. Setup, hold, DRC and net figures are from ``make pnr-check``,
+cells from ``make pnr-synth``, and the proof times from ``make lec``, all with
+``PNR_UNIT`` set to the unit.
+
+.. csv-table::
+   :header: Unit, Rows, Cells, Macros, Die (um), Utilization, "Setup slack, slow / fast (ns)", "Hold slack, slow / fast (ns)", DRC, Routed nets, Layout (s), Proof (s)
+   :widths: 14, 5, 8, 6, 9, 7, 11, 11, 5, 8, 7, 7
+
+   ``dnb_top_arb``, full, "373", 0, "132 x 132", 91%, "+1.716 / +2.535", "+0.476 / +0.203", 0, "1,057", "156", "0"
+   ``dnb_pr_resolver``, 2, "812", 0, "301 x 301", 51%, "+7.512 / +8.581", "+0.448 / +0.187", 0, "2,025", "150", "2"
+   ``dnb_as_store``, full, "1,435", 1, "1257 x 1257", 36%, "+4.433 / +7.307", "+0.369 / +0.185", 0, "2,943", "294", "2"
+   ``dnb_hc_counters``, full, "2,897", 3, "1594 x 1594", 36%, "+0.857 / +2.166", "+0.151 / +0.054", 0, "4,845", "393", "5"
+   ``dnb_ms_sched``, 2, "3,230", 0, "444 x 444", 57%, "+2.289 / +2.772", "+0.471 / +0.199", 0, "9,294", "359", "2"
+   ``dnb_kb_builder``, full, "3,693", 0, "616 x 616", 47%, "+2.561 / +2.885", "+0.466 / +0.194", 0, "7,841", "172", "4"
+   ``dnb_hu_regs``, full, "4,421", 0, "470 x 470", 48%, "+1.121 / +2.284", "+0.449 / +0.187", 0, "7,854", "199", "7"
+   ``dnb_sc_scrub``, 2, "6,642", 0, "565 x 565", 49%, "+6.223 / +8.077", "+0.475 / +0.191", 0, "11,507", "214", "5"
+   ``dnb_ss_store``, full, "7,747", 7, "2404 x 2404", 36%, "+1.532 / +2.443", "+0.471 / +0.198", 0, "15,737", "359", "10"
+   ``dnb_ue_rtab``, full, "7,784", 2, "1412 x 1412", 36%, "+2.504 / +2.865", "+0.270 / +0.116", 0, "11,232", "211", "7"
+   ``dnb_hu_ring``, full, "9,752", 0, "771 x 771", 41%, "+1.015 / +2.245", "+0.462 / +0.194", 0, "13,774", "180", "5"
+   ``dnb_sc_errq``, full, "10,272", 0, "778 x 778", 37%, "+1.498 / +2.442", "+0.449 / +0.189", 0, "12,051", "129", "6"
+   ``dnb_ue_engine``, 2, "26,300", 0, "1142 x 1142", 42%, "+0.569 / +2.030", "+0.465 / +0.195", 0, "37,000", "185", "25"
+   ``dnb_ta_array``, 2, "41,934", 0, "1404 x 1404", 39%, "+1.970 / +6.366", "+0.470 / +0.198", 0, "51,855", "261", "36"
+   ``dnb_rs_seq``, full, "47,738", 0, "1518 x 1518", 40%, "+0.472 / +2.002", "+0.459 / +0.192", 0, "62,976", "264", "49"
+   ``dnb_re_encoder``, full, "129,741", 1, "2489 x 2489", 37%, "+1.986 / +6.341", "+0.218 / +0.066", 0, "148,339", "648", "809"
+
+The arbiter's closing utilization of 91% comes from the 460 buffers that
+timing repair placed at its 575 ports, which fill most of its 92 um core.
+The table below gives the remaining results of this release, each with the
+target that measured it.
 
 .. csv-table::
    :header: Target, Result
    :widths: 16, 84
 
-   make gls, "reset_known passed in 21 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 60 s (17 rules, 48 entries in 64 rows, 600 keys, 489 hits and 111 misses, no mismatch) on the synthesized netlist."
-   make pnr-synth, "423,344 cells and 66,115 registers. Worst slack -0.149 ns before repair (the counter forward loop into data_p3[39]) and +0.03 ns after repair by the synthesizer's layout estimate."
-   make pnr-layout, "Not passed. With the flow's default global routing arguments, global routing failed with 4,785 gcell edges over capacity (GRT-0116), on 3.4% of the die and up to 288% of capacity next to the code table backing macro and along the port rows. After clock tree synthesis, with placement parasitics, the worst slacks were +0.313 ns setup and +0.370 ns hold at the slow corner and +1.971 ns setup and +0.200 ns hold at the fast corner, with 7,973 hold buffers. Resumed with congestion allowed, global routing finished, but its closing timing shows -5.36 ns setup at the slow corner (u_rs.record[1] to u_re.re_phase), -1.67 ns hold at the fast corner (u_re.u_backing.bk_fix_data[17] to u_re.re_code_table[152][17]) and -1.04 ns reset removal at the fast corner. Detailed routing still had 13,606 violations in its fifth iteration after 16 minutes, and was stopped."
-   make lec, "The synthesized netlist of the reduced size (``LEC_NETLIST=build/pnr/synth/dnb_acl_top.v``) was proved equal to the RTL in 1,356 s of wall time and 867 s of CPU time, with a peak of 3.0 GB, after the job's first start had left its stage ladder out for lack of time or memory. The proof compared 291 outputs and 4,094 macro pins, with 66,115 netlist registers against 67,394 register bits of the RTL, in mode replace with golden_x dont_care, which the reads past the end of the code table check require. The routed netlist has not been checked."
+   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``): 304,059 cells and 48,887 registers, worst slack +0.556 ns before repair and +0.02 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``): 431,684 cells and 66,948 registers, +0.189 ns before repair and +0.01 ns by the estimate"
+   make pnr, "With ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, the aggregate target ran the four steps of the three units and passed in 556 s. The other units were run through the same four targets one unit at a time"
+   make gls, "On the whole block at 2 rows per bank, reset_known passed in 6 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 8 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch)"
+
+Only the router's own DRC is checked. KLayout's DRC and LVS of the merged GDS
+are not run, and the units are not assembled into one layout, so the paths
+between units are timed only against the port budgets of section 7.1.
 
 
 8 Mutants
