@@ -228,7 +228,7 @@ synth-unit:
 # Layout, equivalence and gate-level simulation at the reduced size
 # -----------------------------------------------------------------------------
 # The full array is about 3 million cells, and at 8 rows per bank the units
-# outside the array still hold most of the 431,684 cells of the block, so the
+# outside the array still hold most of the 435,430 cells of the block, so the
 # layout takes the block unit by unit. Every unit of the top level is laid out
 # on its own, from pnr/config.mk and the unit constraints, and the units with a
 # ROWS parameter are built with PNR_ROWS rows per bank. PNR_UNIT names one

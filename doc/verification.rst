@@ -1137,12 +1137,12 @@ The limits of the proofs are listed below.
 
 The full array is about 3 million cells, so the block is laid out at a
 reduced size and unit by unit. At 8 rows per bank the whole block has
-431,684 cells and 66,948 registers, of which the array holds 23,074 and the
-code tables of the re-encoder 17,975. At 2 rows per bank (16 entries) it has
-304,059 cells and 48,887 registers (``make pnr-synth PNR_ROWS=8`` and
-``PNR_ROWS=2``). The array alone is 41,934 cells at 2 rows, so the units
-outside the array hold about 262,000 cells at any row count, and the
-re-encoder (129,741 cells) is the largest of them. A smaller row count
+435,430 cells and 67,761 registers, of which the array holds 23,074 and the
+code tables of the re-encoder 18,115. At 2 rows per bank (16 entries) it has
+307,268 cells and 49,699 registers (``make pnr-synth PNR_ROWS=8`` and
+``PNR_ROWS=2``). The array alone is 41,453 cells at 2 rows, so the units
+outside the array hold about 266,000 cells at any row count, and the
+re-encoder (129,386 cells) is the largest of them. A smaller row count
 therefore cannot bring the whole block near 40,000 cells. On an
 earlier release the whole block at 8 rows reached global routing only with
 overflow allowed, at -5.36 ns setup (slow corner) and -1.67 ns hold (fast
@@ -1226,18 +1226,18 @@ cells from ``make pnr-synth``, and the proof times from ``make lec``, all with
    ``dnb_pr_resolver``, 2, "812", 0, "301 x 301", 51%, "+7.512 / +8.581", "+0.448 / +0.187", 0, "2,025", "150", "2"
    ``dnb_as_store``, full, "1,435", 1, "1257 x 1257", 36%, "+4.433 / +7.307", "+0.369 / +0.185", 0, "2,943", "294", "2"
    ``dnb_hc_counters``, full, "2,897", 3, "1594 x 1594", 36%, "+0.857 / +2.166", "+0.151 / +0.054", 0, "4,845", "393", "5"
-   ``dnb_ms_sched``, 2, "3,230", 0, "444 x 444", 57%, "+2.289 / +2.772", "+0.471 / +0.199", 0, "9,294", "359", "2"
    ``dnb_kb_builder``, full, "3,693", 0, "616 x 616", 47%, "+2.561 / +2.885", "+0.466 / +0.194", 0, "7,841", "172", "4"
    ``dnb_hu_regs``, full, "4,421", 0, "470 x 470", 48%, "+1.121 / +2.284", "+0.449 / +0.187", 0, "7,854", "199", "7"
+   ``dnb_ms_sched``, 2, "6,077", 0, "597 x 597", 51%, "+2.248 / +2.751", "+0.391 / +0.147", 0, "13,783", "91", "4"
    ``dnb_sc_scrub``, 2, "6,642", 0, "565 x 565", 49%, "+6.223 / +8.077", "+0.475 / +0.191", 0, "11,507", "214", "5"
    ``dnb_ss_store``, full, "7,747", 7, "2404 x 2404", 36%, "+1.532 / +2.443", "+0.471 / +0.198", 0, "15,737", "359", "10"
    ``dnb_ue_rtab``, full, "7,784", 2, "1412 x 1412", 36%, "+2.504 / +2.865", "+0.270 / +0.116", 0, "11,232", "211", "7"
    ``dnb_hu_ring``, full, "9,752", 0, "771 x 771", 41%, "+1.015 / +2.245", "+0.462 / +0.194", 0, "13,774", "180", "5"
    ``dnb_sc_errq``, full, "10,272", 0, "778 x 778", 37%, "+1.498 / +2.442", "+0.449 / +0.189", 0, "12,051", "129", "6"
-   ``dnb_ue_engine``, 2, "26,300", 0, "1142 x 1142", 42%, "+0.569 / +2.030", "+0.465 / +0.195", 0, "37,000", "185", "25"
-   ``dnb_ta_array``, 2, "41,934", 0, "1404 x 1404", 39%, "+1.970 / +6.366", "+0.470 / +0.198", 0, "51,855", "261", "36"
+   ``dnb_ue_engine``, 2, "26,311", 0, "1144 x 1144", 43%, "+0.734 / +2.082", "+0.472 / +0.197", 0, "37,738", "92", "8"
+   ``dnb_ta_array``, 2, "41,453", 0, "1405 x 1405", 39%, "+2.994 / +6.846", "+0.475 / +0.200", 0, "52,801", "177", "14"
    ``dnb_rs_seq``, full, "47,738", 0, "1518 x 1518", 40%, "+0.472 / +2.002", "+0.459 / +0.192", 0, "62,976", "264", "49"
-   ``dnb_re_encoder``, full, "129,741", 1, "2489 x 2489", 37%, "+1.986 / +6.341", "+0.218 / +0.066", 0, "148,339", "648", "809"
+   ``dnb_re_encoder``, full, "129,386", 1, "2492 x 2492", 37%, "+1.107 / +6.037", "+0.188 / +0.103", 0, "143,446", "352", "694"
 
 The arbiter's closing utilization of 91% comes from the 460 buffers that
 timing repair placed at its 575 ports, which fill most of its 92 um core.
@@ -1248,9 +1248,9 @@ target that measured it.
    :header: Target, Result
    :widths: 16, 84
 
-   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``): 304,059 cells and 48,887 registers, worst slack +0.556 ns before repair and +0.02 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``): 431,684 cells and 66,948 registers, +0.189 ns before repair and +0.01 ns by the estimate"
-   make pnr, "With ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, the aggregate target ran the four steps of the three units and passed in 556 s. The other units were run through the same four targets one unit at a time"
-   make gls, "On the whole block at 2 rows per bank, reset_known passed in 6 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 8 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch)"
+   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``): 307,268 cells and 49,699 registers, worst slack +0.398 ns before repair and +0.13 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``): 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
+   make pnr, "With ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, the aggregate target ran the four steps of the three units and passed in 556 s. That run came before the merge of the one-cycle rank product, after which ``dnb_ue_engine`` was run again one target at a time, as were the other units"
+   make gls, "On the whole block at 2 rows per bank, reset_known passed in 9 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 11 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch)"
 
 Only the router's own DRC is checked. KLayout's DRC and LVS of the merged GDS
 are not run, and the units are not assembled into one layout, so the paths
