@@ -89,13 +89,14 @@ fi
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$top'"
-  printf "liberty_files: ["
-  printf "'%s', " "${libs[@]:0:${#libs[@]}-1}"
-  printf "'%s']\n" "${libs[-1]}"
+  quoted=$(printf "'%s', " "${libs[@]}")
+  echo "liberty_files: [${quoted%, }]"
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
-  echo "clock: ['clk']"
+  if grep -qE '^[[:space:]]*input[[:space:]]+clk;' "$work/in/net.v"; then
+    echo "clock: ['clk']"
+  fi
   echo "hints: ['in/stages']"
   echo "threads: $threads"
   echo "budget_wall_s: $budget"
