@@ -9,6 +9,7 @@ rtl/ta/dnb_ta_array.v
 rtl/ms/dnb_ms_sched.v
 rtl/sc/dnb_sc_sram_scrub.v
 rtl/ss/dnb_ss_store.v
+formal/dnb_fv_check.sv
 formal/dnb_fv_env.sv
 formal/dnb_fv_table.sv
 formal/dnb_fv_free.sv

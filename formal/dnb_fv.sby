@@ -86,6 +86,7 @@ dnb_fv_src.f
 ../rtl/ms/dnb_ms_sched.v
 ../rtl/sc/dnb_sc_sram_scrub.v
 ../rtl/ss/dnb_ss_store.v
+dnb_fv_check.sv
 dnb_fv_env.sv
 dnb_fv_table.sv
 dnb_fv_free.sv

@@ -626,153 +626,33 @@ module dnb_fv_env #(
   end
 
   // ===========================================================================
-  // Row views for the properties
+  // Table checks
   // ===========================================================================
-  logic [    KEY_W-1:0] row_value   [ENTRIES];
-  logic [    KEY_W-1:0] row_mask    [ENTRIES];
-  logic [DNB_PRI_W-1:0] row_priority[ENTRIES];
-  logic                 row_poison  [ENTRIES];
-  logic                 row_parity  [ENTRIES];
+  localparam int ROW_VIEW_W = 2 * KEY_W + DNB_PRI_W + DNB_RID_W + 3 + DNB_STATE_W;
+  localparam int FREE_W = $clog2(ENTRIES + 1);
+
+  logic [    ENTRIES*KEY_W-1:0] row_values;
+  logic [    ENTRIES*KEY_W-1:0] row_masks;
+  logic [ENTRIES*DNB_PRI_W-1:0] row_priorities;
+  logic [          ENTRIES-1:0] row_poison;
+  logic [          ENTRIES-1:0] row_parity;
+  logic [ENTRIES*CONTENT_W-1:0] shadow_words;
+  logic [      CONTENT_W-1:0]   shadow_word   [ENTRIES];
+  logic [            RULES-1:0] rule_live;
+  logic [            RULES-1:0] rule_version;
+  logic [          2*RULES-1:0] rule_profiles;
+  logic [         RULES*10-1:0] rule_counts;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_view
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign row_value[bank*ROWS+row]    = u_ta.g_bank[bank].u_bank.ta_value_q[row];
-      assign row_mask[bank*ROWS+row]     = u_ta.g_bank[bank].u_bank.ta_mask_q[row];
-      assign row_priority[bank*ROWS+row] = u_ta.g_bank[bank].u_bank.ta_priority_q[row];
-      assign row_poison[bank*ROWS+row]   = u_ta.g_bank[bank].u_bank.ta_poison_q[row];
-      assign row_parity[bank*ROWS+row]   = u_ta.g_bank[bank].u_bank.ta_parity_q[row];
+      localparam int E = bank * ROWS + row;
+      assign row_values[E*KEY_W+:KEY_W]             = u_ta.g_bank[bank].u_bank.ta_value_q[row];
+      assign row_masks[E*KEY_W+:KEY_W]              = u_ta.g_bank[bank].u_bank.ta_mask_q[row];
+      assign row_priorities[E*DNB_PRI_W+:DNB_PRI_W] = u_ta.g_bank[bank].u_bank.ta_priority_q[row];
+      assign row_poison[E]                          = u_ta.g_bank[bank].u_bank.ta_poison_q[row];
+      assign row_parity[E]                          = u_ta.g_bank[bank].u_bank.ta_parity_q[row];
     end
   end
-
-  // ===========================================================================
-  // Entry helpers
-  // ===========================================================================
-  function automatic logic [1:0] bind_of(input int entry);
-    return bind_q[2*(entry/ROWS)+:2];
-  endfunction
-
-  function automatic logic [DNB_STATE_W-1:0] state_of(input int entry);
-    return ta_row_state[entry*DNB_STATE_W+:DNB_STATE_W];
-  endfunction
-
-  function automatic logic [DNB_RID_W-1:0] rule_of(input int entry);
-    return ta_row_rule_id[entry*DNB_RID_W+:DNB_RID_W];
-  endfunction
-
-  // An entry is a row of a bound bank, or the even row of an IPv6 pair
-  function automatic logic is_entry(input int entry);
-    if (bind_of(entry) == DNB_BIND_NONE) return 1'b0;
-    if (bind_of(entry) == DNB_BIND_IPV6) return (entry / ROWS) % 2 == 0;
-    return 1'b1;
-  endfunction
-
-  function automatic logic halves_overlap(input int first, input int second);
-    return ((row_value[first] ^ row_value[second]) & ~row_mask[first] & ~row_mask[second]) == '0;
-  endfunction
-
-  function automatic logic overlaps(input int first, input int second);
-    if (bind_of(first) == DNB_BIND_IPV6) begin
-      return halves_overlap(first, second) && halves_overlap(first + ROWS, second + ROWS);
-    end
-    return halves_overlap(first, second);
-  endfunction
-
-  // ===========================================================================
-  // Invariant 1, overlapping VALID entries in precedence order
-  // ===========================================================================
-  // Position order is the row index within a profile, and the entry nearer
-  // the top must have the lower {priority, rule ID}. Each pair of rows has
-  // its own result, upper row first.
-  logic [ENTRIES-1:0] pair_ok[ENTRIES];
-  logic               order_ok;
-
-  always_comb begin
-    order_ok = 1'b1;
-    for (int upper = 0; upper < ENTRIES; upper++) begin
-      pair_ok[upper] = '1;
-      for (int lower = upper + 1; lower < ENTRIES; lower++) begin
-        if (is_entry(upper) && is_entry(lower) && bind_of(upper) == bind_of(lower)
-            && state_of(upper) == DNB_ST_VALID && state_of(lower) == DNB_ST_VALID
-            && rule_of(upper) != rule_of(lower) && overlaps(upper, lower)
-            && {row_priority[upper], rule_of(upper)} >= {row_priority[lower], rule_of(lower)}) begin
-          pair_ok[upper][lower] = 1'b0;
-          order_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Everything that a row check reads of one row
-  localparam int ROW_VIEW_W = 2 * KEY_W + DNB_PRI_W + DNB_RID_W + 3 + DNB_STATE_W;
-
-  logic [ROW_VIEW_W-1:0] row_view[ENTRIES];
-
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_row_view
-    assign row_view[entry] = {row_value[entry], row_mask[entry], row_priority[entry],
-                              rule_of(entry), ta_row_version[entry], row_poison[entry],
-                              row_parity[entry], state_of(entry)};
-  end
-
-  // ===========================================================================
-  // Invariant 2, entry counts and slot ownership
-  // ===========================================================================
-  // With the engine idle, a rule in use holds exactly its expansion count of
-  // VALID entries in its live version and nothing else, a rule not in use
-  // holds no row, and every row of a bound bank is either FREE or owned by a
-  // rule of the bank's profile. The profile codes are the binding codes less
-  // one.
-  logic [RULES-1:0]   count_ok;
-  logic [ENTRIES-1:0] owned;
-  logic [ENTRIES-1:0] partition_ok;
-
-  always_comb begin
-    for (int rule = 0; rule < RULES; rule++) begin
-      logic [DNB_RT_DATA_W-1:0] word;
-      logic [9:0] live;
-      logic       stray;
-      word  = rt_word_q[rule];
-      live  = 10'd0;
-      stray = 1'b0;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (is_entry(entry) && rule_of(entry) == DNB_RID_W'(rule) && state_of(entry) != DNB_ST_FREE) begin
-          if (word[DNB_RT_IN_USE] && state_of(entry) == DNB_ST_VALID
-              && ta_row_version[entry] == word[DNB_RT_VERSION]) begin
-            live = live + 10'd1;
-          end else begin
-            stray = 1'b1;
-          end
-        end
-      end
-      count_ok[rule] = !stray && (!word[DNB_RT_IN_USE] || live == word[DNB_RT_ENTRIES+:10]);
-    end
-
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      logic [DNB_RT_DATA_W-1:0] word;
-      word = rt_word_q[rule_of(entry)%RULES];
-      owned[entry] = state_of(entry) == DNB_ST_VALID && rule_of(entry) < RULES
-                  && word[DNB_RT_IN_USE] && ta_row_version[entry] == word[DNB_RT_VERSION]
-                  && word[DNB_RT_PROFILE+:2] == bind_of(entry) - 2'd1;
-      if (bind_of(entry) == DNB_BIND_NONE) begin
-        partition_ok[entry] = ta_row_free[entry];
-      end else if (!is_entry(entry)) begin
-        // Odd half of an IPv6 pair follows its even half
-        partition_ok[entry] = state_of(entry) == state_of(entry - ROWS)
-                           && (ta_row_free[entry] || rule_of(entry) == rule_of(entry - ROWS)
-                               && ta_row_version[entry] == ta_row_version[entry - ROWS]
-                               && row_priority[entry] == row_priority[entry - ROWS]);
-      end else begin
-        partition_ok[entry] = ta_row_free[entry] != owned[entry];
-      end
-    end
-  end
-
-  // Bookkeeping that the engine relies on between commands. Every row that
-  // is not FREE has its own shadow word, and no row has a parity error, an
-  // illegal state or poison, since no error is injected here.
-  logic [ENTRIES-1:0]   shadow_row_ok;
-  logic                 shadow_ok;
-  logic                 health_ok;
-  logic [CONTENT_W-1:0] shadow_word[ENTRIES];
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_shadow_view
     if (SHADOW_MODEL) begin : g_model
@@ -780,46 +660,88 @@ module dnb_fv_env #(
     end else begin : g_none
       assign shadow_word[entry] = '0;
     end
+    assign shadow_words[entry*CONTENT_W+:CONTENT_W] = shadow_word[entry];
   end
 
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      shadow_row_ok[entry] = SHADOW_MODEL && (ta_row_free[entry]
-                          || shadow_word[entry] == {ta_row_version[entry], rule_of(entry),
-                                                    row_priority[entry], row_mask[entry],
-                                                    row_value[entry]});
-    end
+  for (genvar rule = 0; rule < RULES; rule++) begin : g_rule_view
+    assign rule_live[rule]             = rt_word_q[rule][DNB_RT_IN_USE];
+    assign rule_version[rule]          = rt_word_q[rule][DNB_RT_VERSION];
+    assign rule_profiles[2*rule+:2]    = rt_word_q[rule][DNB_RT_PROFILE+:2];
+    assign rule_counts[rule*10+:10]    = rt_word_q[rule][DNB_RT_ENTRIES+:10];
   end
 
-  assign shadow_ok = &shadow_row_ok;
+  logic [ENTRIES*ENTRIES-1:0]    pair_oks;
+  logic [        ENTRIES-1:0]    pair_ok       [ENTRIES];
+  logic                          order_ok;
+  logic [          RULES-1:0]    count_ok;
+  logic [        ENTRIES-1:0]    partition_ok;
+  logic [        ENTRIES-1:0]    shadow_row_ok;
+  logic                          shadow_ok;
+  logic                          health_ok;
+  logic                          slot_ok;
+  logic [     4*FREE_W-1:0]      free_count;
+  logic [ENTRIES*ROW_VIEW_W-1:0] row_views;
+  logic [     ROW_VIEW_W-1:0]    row_view      [ENTRIES];
 
-  assign health_ok = ta_row_error == '0;
+  // verilator lint_off PINCONNECTEMPTY
+  dnb_fv_check #(
+      .BANKS        (BANKS),
+      .ROWS         (ROWS),
+      .KEY_W        (KEY_W),
+      .RULES        (RULES),
+      .COUNT_W      (10),
+      .SHADOW       (SHADOW_MODEL),
+      .RULE_PRIORITY(1'b0),
+      .PRI_W        (DNB_PRI_W),
+      .RID_W        (DNB_RID_W),
+      .STATE_W      (DNB_STATE_W),
+      .OP_W         (DNB_OP_W)
+  ) u_check (
+      .clk             (clk),
+      .bind_codes      (bind_q),
+      .row_value       (row_values),
+      .row_mask        (row_masks),
+      .row_priority    (row_priorities),
+      .row_poison      (row_poison),
+      .row_parity      (row_parity),
+      .row_state       (ta_row_state),
+      .row_rule_id     (ta_row_rule_id),
+      .row_version     (ta_row_version),
+      .row_free        (ta_row_free),
+      .row_error       (ta_row_error),
+      .shadow_words    (shadow_words),
+      .rule_live       (rule_live),
+      .rule_version    (rule_version),
+      .rule_profile    (rule_profiles),
+      .rule_priority   ({RULES * DNB_PRI_W{1'b0}}),
+      .rule_count      (rule_counts),
+      .op_check        (1'b1),
+      .op              (ms_ta_op),
+      .op_row          (ms_ta_row[AW-1:0]),
+      .op_src_row      (ms_ta_src_row[AW-1:0]),
+      .op_pair         (ms_ta_pair),
+      .pair_ok         (pair_oks),
+      .order_ok        (order_ok),
+      .order_changed_ok(),
+      .count_ok        (count_ok),
+      .partition_ok    (partition_ok),
+      .shadow_row_ok   (shadow_row_ok),
+      .shadow_ok       (shadow_ok),
+      .health_ok       (health_ok),
+      .slot_ok         (slot_ok),
+      .free_count      (free_count),
+      .row_views       (row_views)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_check_view
+    assign pair_ok[entry]  = pair_oks[entry*ENTRIES+:ENTRIES];
+    assign row_view[entry] = row_views[entry*ROW_VIEW_W+:ROW_VIEW_W];
+  end
 
   // The whole table invariant, which a free start assumes and every idle
   // cycle must show again
   wire table_ok = order_ok && &count_ok && &partition_ok && shadow_ok && health_ok;
-
-  // An engine row write or move lands only on FREE rows, and a move takes a
-  // VALID source, so no slot is handed out twice.
-  logic slot_ok;
-
-  always_comb begin
-    int dst;
-    int src;
-    logic pair;
-    dst  = int'(ms_ta_row[AW-1:0]);
-    src  = int'(ms_ta_src_row[AW-1:0]);
-    pair = ms_ta_pair;
-    slot_ok = 1'b1;
-    if (ms_ta_op == DNB_OP_WRITE || ms_ta_op == DNB_OP_MOVE) begin
-      if (!ta_row_free[dst] || pair && (dst / ROWS % 2 != 0 || !ta_row_free[dst+ROWS])) slot_ok = 1'b0;
-    end
-    if (ms_ta_op == DNB_OP_MOVE) begin
-      if (state_of(src) != DNB_ST_VALID || pair && state_of((src + ROWS) % ENTRIES) != DNB_ST_VALID) begin
-        slot_ok = 1'b0;
-      end
-    end
-  end
 
   // The engine's free counts equal the FREE rows of two cycles before
   logic [10:0] free_ipv4_now;
@@ -831,18 +753,9 @@ module dnb_fv_env #(
   logic [ 1:0] free_warm_q;
   logic        free_count_ok;
 
-  always_comb begin
-    free_ipv4_now   = 11'd0;
-    free_ipv6_now   = 11'd0;
-    free_egress_now = 11'd0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (bind_of(entry) == DNB_BIND_IPV4) free_ipv4_now = free_ipv4_now + 11'(ta_row_free[entry]);
-      if (bind_of(entry) == DNB_BIND_EGRESS) free_egress_now = free_egress_now + 11'(ta_row_free[entry]);
-      if (bind_of(entry) == DNB_BIND_IPV6 && is_entry(entry)) begin
-        free_ipv6_now = free_ipv6_now + 11'(ta_row_free[entry] & ta_row_free[(entry+ROWS)%ENTRIES]);
-      end
-    end
-  end
+  assign free_ipv4_now   = 11'(free_count[DNB_BIND_IPV4*FREE_W+:FREE_W]);
+  assign free_ipv6_now   = 11'(free_count[DNB_BIND_IPV6*FREE_W+:FREE_W]);
+  assign free_egress_now = 11'(free_count[DNB_BIND_EGRESS*FREE_W+:FREE_W]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -91,10 +91,6 @@ module dnb_fv_place_env #(
 
   wire bind_ok = (bind_q[1:0] == DNB_BIND_IPV6) == (bind_q[3:2] == DNB_BIND_IPV6);
 
-  function automatic logic [1:0] bind_of(input int entry);
-    return bind_q[2*(entry/ROWS)+:2];
-  endfunction
-
   function automatic logic [BANKS-1:0] banks_of(input logic [1:0] profile);
     logic [BANKS-1:0] banks;
     for (int bank = 0; bank < BANKS; bank++) banks[bank] = bind_q[2*bank+:2] == profile + 2'd1;
@@ -201,19 +197,14 @@ module dnb_fv_place_env #(
   logic [ COUNT_W-1:0] count_q         [RULES];
 
   // Free positions of a profile, a pair counting once
+  localparam int FREE_W = $clog2(ENTRIES + 1);
+
+  logic [4*FREE_W-1:0] free_count;
+
   function automatic logic [COUNT_W-1:0] free_of(input logic [1:0] profile);
-    logic [COUNT_W-1:0] free;
-    free = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (bind_of(entry) == profile + 2'd1) begin
-        if (profile + 2'd1 != DNB_BIND_IPV6) begin
-          free = free + COUNT_W'(ta_row_free[entry]);
-        end else if ((entry / ROWS) % 2 == 0) begin
-          free = free + COUNT_W'(ta_row_free[entry] & ta_row_free[entry+ROWS]);
-        end
-      end
-    end
-    return free;
+    logic [1:0] code;
+    code = profile + 2'd1;
+    return COUNT_W'(free_count[code*FREE_W+:FREE_W]);
   endfunction
 
   // Command decode, with the engine's refusals of a rule that is unknown or
@@ -565,186 +556,109 @@ module dnb_fv_place_env #(
   end
 
   // ===========================================================================
-  // Row views
+  // Table checks
   // ===========================================================================
-  logic [    KEY_W-1:0] row_value   [ENTRIES];
-  logic [    KEY_W-1:0] row_mask    [ENTRIES];
-  logic [DNB_PRI_W-1:0] row_priority[ENTRIES];
+  localparam int ROW_VIEW_W = 2 * KEY_W + DNB_PRI_W + DNB_RID_W + 3 + DNB_STATE_W;
+
+  logic [    ENTRIES*KEY_W-1:0] row_values;
+  logic [    ENTRIES*KEY_W-1:0] row_masks;
+  logic [ENTRIES*DNB_PRI_W-1:0] row_priorities;
+  logic [          ENTRIES-1:0] row_poison;
+  logic [          ENTRIES-1:0] row_parity;
+  logic [ENTRIES*CONTENT_W-1:0] shadow_words;
+  logic [          2*RULES-1:0] rule_profiles;
+  logic [  RULES*DNB_PRI_W-1:0] rule_priorities;
+  logic [    RULES*COUNT_W-1:0] rule_counts;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_view
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign row_value[bank*ROWS+row]    = u_ta.g_bank[bank].u_bank.ta_value_q[row];
-      assign row_mask[bank*ROWS+row]     = u_ta.g_bank[bank].u_bank.ta_mask_q[row];
-      assign row_priority[bank*ROWS+row] = u_ta.g_bank[bank].u_bank.ta_priority_q[row];
+      localparam int E = bank * ROWS + row;
+      assign row_values[E*KEY_W+:KEY_W]             = u_ta.g_bank[bank].u_bank.ta_value_q[row];
+      assign row_masks[E*KEY_W+:KEY_W]              = u_ta.g_bank[bank].u_bank.ta_mask_q[row];
+      assign row_priorities[E*DNB_PRI_W+:DNB_PRI_W] = u_ta.g_bank[bank].u_bank.ta_priority_q[row];
+      assign row_poison[E]                          = u_ta.g_bank[bank].u_bank.ta_poison_q[row];
+      assign row_parity[E]                          = u_ta.g_bank[bank].u_bank.ta_parity_q[row];
+      assign shadow_words[E*CONTENT_W+:CONTENT_W]   = shadow_q[E];
     end
   end
 
-  function automatic logic [DNB_STATE_W-1:0] state_of(input int entry);
-    return ta_row_state[entry*DNB_STATE_W+:DNB_STATE_W];
-  endfunction
+  for (genvar rule = 0; rule < RULES; rule++) begin : g_rule_view
+    assign rule_profiles[2*rule+:2]                   = profile_q[rule];
+    assign rule_priorities[rule*DNB_PRI_W+:DNB_PRI_W] = DNB_PRI_W'(priority_q[rule]);
+    assign rule_counts[rule*COUNT_W+:COUNT_W]         = count_q[rule];
+  end
 
-  function automatic logic [DNB_RID_W-1:0] rule_of(input int entry);
-    return ta_row_rule_id[entry*DNB_RID_W+:DNB_RID_W];
-  endfunction
+  logic [   ENTRIES*ENTRIES-1:0] pair_ok;
+  logic                          order_ok;
+  logic                          order_changed_ok;
+  logic [             RULES-1:0] count_ok;
+  logic [           ENTRIES-1:0] partition_ok;
+  logic [           ENTRIES-1:0] shadow_row_ok;
+  logic                          shadow_ok;
+  logic                          health_ok;
+  logic                          slot_ok;
+  logic [ENTRIES*ROW_VIEW_W-1:0] row_views;
 
-  // An entry is a row of a bound bank, or the even row of an IPv6 pair
-  function automatic logic is_entry(input int entry);
-    if (bind_of(entry) == DNB_BIND_NONE) return 1'b0;
-    if (bind_of(entry) == DNB_BIND_IPV6) return (entry / ROWS) % 2 == 0;
-    return 1'b1;
-  endfunction
+  dnb_fv_check #(
+      .BANKS        (BANKS),
+      .ROWS         (ROWS),
+      .KEY_W        (KEY_W),
+      .RULES        (RULES),
+      .COUNT_W      (COUNT_W),
+      .SHADOW       (1'b1),
+      .RULE_PRIORITY(1'b1),
+      .PRI_W        (DNB_PRI_W),
+      .RID_W        (DNB_RID_W),
+      .STATE_W      (DNB_STATE_W),
+      .OP_W         (DNB_OP_W)
+  ) u_check (
+      .clk             (clk),
+      .bind_codes      (bind_q),
+      .row_value       (row_values),
+      .row_mask        (row_masks),
+      .row_priority    (row_priorities),
+      .row_poison      (row_poison),
+      .row_parity      (row_parity),
+      .row_state       (ta_row_state),
+      .row_rule_id     (ta_row_rule_id),
+      .row_version     (ta_row_version),
+      .row_free        (ta_row_free),
+      .row_error       (ta_row_error),
+      .shadow_words    (shadow_words),
+      .rule_live       (live_q),
+      .rule_version    (version_q),
+      .rule_profile    (rule_profiles),
+      .rule_priority   (rule_priorities),
+      .rule_count      (rule_counts),
+      .op_check        (ready),
+      .op              (ms_ta_op),
+      .op_row          (ms_ta_row),
+      .op_src_row      (ms_ta_src_row),
+      .op_pair         (ms_ta_pair),
+      .pair_ok         (pair_ok),
+      .order_ok        (order_ok),
+      .order_changed_ok(order_changed_ok),
+      .count_ok        (count_ok),
+      .partition_ok    (partition_ok),
+      .shadow_row_ok   (shadow_row_ok),
+      .shadow_ok       (shadow_ok),
+      .health_ok       (health_ok),
+      .slot_ok         (slot_ok),
+      .free_count      (free_count),
+      .row_views       (row_views)
+  );
 
-  function automatic logic halves_overlap(input int first, input int second);
-    return ((row_value[first] ^ row_value[second]) & ~row_mask[first] & ~row_mask[second]) == '0;
-  endfunction
-
-  function automatic logic overlaps(input int first, input int second);
-    if (bind_of(first) == DNB_BIND_IPV6) begin
-      return halves_overlap(first, second) && halves_overlap(first + ROWS, second + ROWS);
-    end
-    return halves_overlap(first, second);
-  endfunction
-
-  // ===========================================================================
-  // Invariant 1, overlapping VALID entries in precedence order
-  // ===========================================================================
-  // Rows of a profile are numbered in position order, so of two overlapping
-  // VALID entries of different rules the upper row must hold the lower
-  // {priority, rule ID}. Each pair has its own result, upper row first.
-  logic [ENTRIES-1:0] pair_ok  [ENTRIES];
-  logic               order_ok;
+  // A rule in use has entries and a rule not in use has none in the ledger
+  logic ledger_ok;
 
   always_comb begin
-    order_ok = 1'b1;
-    for (int upper = 0; upper < ENTRIES; upper++) begin
-      pair_ok[upper] = '1;
-      for (int lower = upper + 1; lower < ENTRIES; lower++) begin
-        if (is_entry(
-                upper
-            ) && is_entry(
-                lower
-            ) && bind_of(
-                upper
-            ) == bind_of(
-                lower
-            ) && state_of(
-                upper
-            ) == DNB_ST_VALID && state_of(
-                lower
-            ) == DNB_ST_VALID && rule_of(
-                upper
-            ) != rule_of(
-                lower
-            ) && overlaps(
-                upper, lower
-            ) && {row_priority[upper], rule_of(
-                upper
-            )} >= {row_priority[lower], rule_of(
-                lower
-            )}) begin
-          pair_ok[upper][lower] = 1'b0;
-          order_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  // A pair's result depends on its two entries alone, both rows of each for
-  // IPv6, and on the binding, which is fixed. The order therefore holds in
-  // every cycle when it holds at the start and, in every later cycle, for
-  // each pair with a row that changed since the cycle before. The proof
-  // checks this form, which spares the solver from proving that a pair whose
-  // rows did not change kept its result.
-  localparam int ROW_VIEW_W = 2 * KEY_W + DNB_PRI_W + DNB_RID_W + 1 + DNB_STATE_W;
-
-  logic [ROW_VIEW_W-1:0] row_view         [ENTRIES];
-  logic [ROW_VIEW_W-1:0] row_last_q       [ENTRIES];
-  logic [   ENTRIES-1:0] row_changed;
-  logic [   ENTRIES-1:0] entry_changed;
-  logic                  order_changed_ok;
-
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_row_view
-    assign row_view[entry] = {
-      row_value[entry],
-      row_mask[entry],
-      row_priority[entry],
-      rule_of(entry),
-      ta_row_version[entry],
-      state_of(entry)
-    };
-    assign row_changed[entry] = row_view[entry] != row_last_q[entry];
-    assign entry_changed[entry] = row_changed[entry] || row_changed[(entry+ROWS)%ENTRIES];
-  end
-
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < ENTRIES; entry++) row_last_q[entry] <= row_view[entry];
-  end
-
-  always_comb begin
-    order_changed_ok = 1'b1;
-    for (int upper = 0; upper < ENTRIES; upper++) begin
-      for (int lower = upper + 1; lower < ENTRIES; lower++) begin
-        if ((entry_changed[upper] || entry_changed[lower]) && !pair_ok[upper][lower])
-          order_changed_ok = 1'b0;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Invariant 2, entry counts and slot ownership
-  // ===========================================================================
-  // Between commands every rule holds exactly the entries that the ledger
-  // gives it, all VALID in its live version, in its profile's banks and with
-  // its priority, so every other position of the profile is FREE. The odd
-  // row of an IPv6 pair repeats its even row, and unbound banks are FREE.
-  logic [  RULES-1:0] count_ok;
-  logic [ENTRIES-1:0] owner_ok;
-
-  always_comb begin
+    ledger_ok = 1'b1;
     for (int rule = 0; rule < RULES; rule++) begin
-      logic [COUNT_W-1:0] held;
-      held = '0;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (is_entry(entry) && !ta_row_free[entry] && rule_of(entry) == DNB_RID_W'(rule)) begin
-          held = held + 1'b1;
-        end
-      end
-      count_ok[rule] = held == count_q[rule] && (live_q[rule] || count_q[rule] == '0)
-                    && (!live_q[rule] || count_q[rule] != '0);
-    end
-
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      logic [RULE_AW-1:0] rule;
-      rule = rule_of(entry) [RULE_AW-1:0];
-      if (bind_of(entry) == DNB_BIND_NONE) begin
-        owner_ok[entry] = ta_row_free[entry];
-      end else if (!is_entry(entry)) begin
-        owner_ok[entry] = state_of(entry) == state_of(entry - ROWS) &&
-            (ta_row_free[entry] || rule_of(entry) == rule_of(entry - ROWS) && ta_row_version[entry]
-             == ta_row_version[entry-ROWS] && row_priority[entry] == row_priority[entry-ROWS]);
-      end else begin
-        owner_ok[entry] = ta_row_free[entry] || state_of(entry) == DNB_ST_VALID && rule_of(entry) <
-            RULES && live_q[rule] && ta_row_version[entry] == version_q[rule] && row_priority[
-            entry] == DNB_PRI_W'(priority_q[rule]) && bind_of(entry) == profile_q[rule] + 2'd1;
-      end
+      if (live_q[rule] == (count_q[rule] == '0)) ledger_ok = 1'b0;
     end
   end
 
-  // Every row that is not FREE has its own shadow word, and no row has a
-  // parity error, an illegal state or poison, since no error is injected.
-  logic [ENTRIES-1:0] shadow_row_ok;
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      shadow_row_ok[entry] = ta_row_free[entry]
-                          || shadow_q[entry] == {ta_row_version[entry], rule_of(entry),
-          row_priority[entry], row_mask[entry], row_value[entry]};
-    end
-  end
-
-  wire  shadow_ok = &shadow_row_ok;
-  wire  health_ok = ta_row_error == '0;
-  wire  count_all_ok = &count_ok && &owner_ok;
+  wire  count_all_ok = &count_ok && &partition_ok && ledger_ok;
 
   // The whole table invariant, which a free start assumes and every cycle
   // between commands must show again
@@ -763,33 +677,7 @@ module dnb_fv_place_env #(
     end
   end
 
-  wire  settled = between && ended_q;
-
-  // A row write or MOVE lands only on FREE rows and a MOVE takes a VALID
-  // source, so no slot is handed out twice and none is lost.
-  logic slot_ok;
-
-  always_comb begin
-    int dst;
-    int src;
-    dst     = int'(ms_ta_row);
-    src     = int'(ms_ta_src_row);
-    slot_ok = 1'b1;
-    if (ready && (ms_ta_op == DNB_OP_WRITE || ms_ta_op == DNB_OP_MOVE)) begin
-      if (!ta_row_free[dst] || ms_ta_pair && (dst / ROWS % 2 != 0 || !ta_row_free[(dst+ROWS)%ENTRIES])) begin
-        slot_ok = 1'b0;
-      end
-    end
-    if (ready && ms_ta_op == DNB_OP_MOVE) begin
-      if (state_of(
-              src
-          ) != DNB_ST_VALID || ms_ta_pair && state_of(
-              (src + ROWS) % ENTRIES
-          ) != DNB_ST_VALID) begin
-        slot_ok = 1'b0;
-      end
-    end
-  end
+  wire settled = between && ended_q;
 
   // No placement or broadcast fails for a reason other than NO_SLOT, since
   // no error is injected

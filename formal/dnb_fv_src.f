@@ -26,6 +26,7 @@ dnb_ta_array.v
 dnb_ms_sched.v
 dnb_sc_sram_scrub.v
 dnb_ss_store.v
+dnb_fv_check.sv
 dnb_fv_env.sv
 dnb_fv_table.sv
 dnb_fv_free.sv
