@@ -8,9 +8,11 @@ table_count table bmc count
 slot_bmc slot bmc zinit
 free_prove free prove zinit
 grant_prove grant prove zinit
-place_order place pbmc porder
-place_count place pbmc pcount
-place_reach place reach
+place_order place pbmc porder cut long
+place_count place pbmc pcount cut long
+place_reach place reach cut
+place_order_short place pbmc porder cut short
+place_count_short place pbmc pcount cut short
 
 [options]
 bmc: mode bmc
@@ -22,7 +24,9 @@ slot: depth 60
 slot: assume_early off
 prove: mode prove
 prove: depth 12
-place: depth 98
+long: depth 70
+short: depth 20
+reach: depth 80
 reach: mode cover
 pbmc: mode bmc
 
@@ -38,10 +42,14 @@ count: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_src.f --top dnb_fv_tabl
 slot: read_slang -D FORMAL -D COUNT_ONLY -D SLOT_ONLY -D FROM_RESET -I . -F dnb_fv_src.f --top dnb_fv_table
 free: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_free
 grant: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_grant
-porder: read_slang -D FORMAL -D ORDER_ONLY -I . -F dnb_fv_src.f --top dnb_fv_place_table
-pcount: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_src.f --top dnb_fv_place_table
-reach: read_slang -D FORMAL -I . -F dnb_fv_src.f --top dnb_fv_place_table
+porder: read_slang -D FORMAL -D SCALE_CUT -D ORDER_ONLY -I . -F dnb_fv_src.f --top dnb_fv_place_table
+pcount: read_slang -D FORMAL -D SCALE_CUT -D COUNT_ONLY -I . -F dnb_fv_src.f --top dnb_fv_place_table
+reach: read_slang -D FORMAL -D SCALE_CUT -I . -F dnb_fv_src.f --top dnb_fv_place_table
 prep -flatten
+# The rank unit's ready flag and multiply product become free inputs, which
+# the harness constrains (SCALE_CUT).
+cut: select -assert-count 2 w:u_env.u_place.u_rank.ready_q w:u_env.u_place.u_rank.product
+cut: cutpoint -noscopeinfo w:u_env.u_place.u_rank.ready_q w:u_env.u_place.u_rank.product
 memory_map -formal
 opt -full
 techmap

@@ -697,16 +697,26 @@ module dnb_fv_place_env #(
   // ===========================================================================
   // Commands completed
   // ===========================================================================
-  // Commands that completed OK after at least one move, for the cover of the
-  // proof depth and for the simulation's report
+  // Commands that completed OK, in all and after at least one move, for the
+  // covers of the proof depth and for the simulation's report
+  logic [1:0] ok_done_q;
+  logic [1:0] insert_done_q;
   logic [1:0] moved_done_q;
+
+  wire        cmd_ok = cmd_end && !cmd_failed_q;
+  wire        cmd_placed = cmd_ok && cmd_op_q != OP_DELETE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      moved_done_q <= 2'd0;
-    end else if (cmd_end && !cmd_failed_q && cmd_op_q != OP_DELETE && pl_moves != 16'd0
-                 && moved_done_q != 2'd3) begin
-      moved_done_q <= moved_done_q + 2'd1;
+      ok_done_q     <= 2'd0;
+      insert_done_q <= 2'd0;
+      moved_done_q  <= 2'd0;
+    end else begin
+      if (cmd_ok && ok_done_q != 2'd3) ok_done_q <= ok_done_q + 2'd1;
+      if (cmd_placed && insert_done_q != 2'd3) insert_done_q <= insert_done_q + 2'd1;
+      if (cmd_placed && pl_moves != 16'd0 && moved_done_q != 2'd3) begin
+        moved_done_q <= moved_done_q + 2'd1;
+      end
     end
   end
 

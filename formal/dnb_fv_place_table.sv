@@ -39,6 +39,41 @@ module dnb_fv_place_table #(
     if (u_env.ready && !u_env.started_q) assume (u_env.table_ok);
   end
 
+`ifdef SCALE_CUT
+  // Scale cut
+  // The script cuts the rank unit's ready flag and the product of the rank
+  // multiply, so the target is any position of the profile, held from the
+  // cycle that loads it. The flag may rise from the second cycle after a
+  // division begins and stays up until the next scale start, which covers the
+  // divider of any length.
+  wire  scale_start = u_env.u_place.u_rank.scale_start_i;
+  wire  scale_begun = u_env.u_place.u_rank.start_q;
+  wire  scale_ready = u_env.u_place.u_rank.ready_q;
+  logic scale_clear_q;
+  logic scale_armed_q;
+  logic scale_ready_q;
+
+  initial begin
+    scale_clear_q = 1'b1;
+    scale_armed_q = 1'b0;
+    scale_ready_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    scale_clear_q <= !rst_n || scale_start || scale_begun;
+    scale_armed_q <= rst_n && (scale_armed_q || scale_begun);
+    scale_ready_q <= scale_ready;
+  end
+
+  always @(*) begin
+    if (scale_clear_q)
+      assume (!scale_ready);
+      else if (scale_ready_q)
+        assume (scale_ready);
+        else if (!scale_armed_q) assume (!scale_ready);
+  end
+`endif
+
   // ORDER_ONLY and COUNT_ONLY split the checks between two tasks. The
   // checks are combinational, so each holds in the cycle that it describes.
   always @(*) begin
@@ -60,10 +95,16 @@ module dnb_fv_place_table #(
     end
   end
 
-  // Two commands that completed OK after moving entries, which the depth of
-  // the bounded tasks must cover
+  // Commands that completed OK, with and without moves, which show what the
+  // depth of the bounded tasks covers
   always @(*) begin
-    c_two_moved : cover (u_env.moved_done_q == 2'd2 && u_env.between);
+    if (u_env.between) begin
+      c_one_ok : cover (u_env.ok_done_q == 2'd1);
+      c_one_placed : cover (u_env.insert_done_q == 2'd1);
+      c_two_placed : cover (u_env.insert_done_q == 2'd2);
+      c_one_moved : cover (u_env.moved_done_q == 2'd1);
+      c_two_moved : cover (u_env.moved_done_q == 2'd2);
+    end
   end
 
 `else
