@@ -333,25 +333,36 @@ FORMAL_TASKS   ?= slot_bmc free_prove grant_prove
 FORMAL_SEEDS   ?= 1 2 3 4 5
 FORMAL_CYCLES  ?= 50000
 FORMAL_TIMEOUT ?= 1800
+FORMAL_JOBS    ?= 3
 FORMAL_DIR     := $(abspath $(BUILD))/formal
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@failed=0; \
-	for task in $(FORMAL_TASKS); do \
-	  log=$(FORMAL_DIR)/$$task.log; \
-	  start=$$(date +%s); rc=0; \
+	run_task() { \
+	  local task=$$1 log=$(FORMAL_DIR)/$$1.log start seconds cpu rc=0; \
+	  start=$$(date +%s); \
 	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$task dnb_fv.sby $$task) \
 	    > $$log 2>&1 || rc=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if (( rc == 0 )) && grep -q 'DONE (PASS, rc=0)' $$log; then \
 	    cpu=$$(sed -n 's/.*summary: Elapsed process time.*(\([0-9]*\)).*/\1/p' $$log | tail -n 1); \
-	    echo "$$task: passed in $$seconds s, $${cpu:-?} s of processor time"; \
+	    echo "$$task: passed in $$seconds s, $${cpu:-?} s of processor time" > $$log.result; \
 	  else \
-	    failed=$$((failed + 1)); \
-	    echo "$$task: FAILED in $$seconds s, exit $$rc ($$log)"; \
-	    grep -E 'summary:|DONE' $$log | tail -n 6 | sed 's/^/  /' || true; \
+	    { echo "$$task: FAILED in $$seconds s, exit $$rc ($$log)"; \
+	      grep -E 'summary:|DONE' $$log | tail -n 6 | sed 's/^/  /' || true; } > $$log.result; \
 	  fi; \
+	}; \
+	for task in $(FORMAL_TASKS); do \
+	  rm -f $(FORMAL_DIR)/$$task.log.result; \
+	  while (( $$(jobs -rp | wc -l) >= $(FORMAL_JOBS) )); do wait -n || true; done; \
+	  run_task $$task & \
+	done; \
+	wait; \
+	for task in $(FORMAL_TASKS); do \
+	  result=$(FORMAL_DIR)/$$task.log.result; \
+	  if [[ -f $$result ]]; then cat $$result; else echo "$$task: FAILED, no result"; fi; \
+	  grep -q '^[^ ]*: passed' $$result 2>/dev/null || failed=$$((failed + 1)); \
 	done; \
 	for seed in $(FORMAL_SEEDS); do \
 	  log=$(FORMAL_DIR)/sim_$$seed.log; rc=0; \
