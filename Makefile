@@ -324,12 +324,12 @@ mutants-all:
 # The tasks of formal/dnb_fv.sby at 8 entries and 8-bit fields, then the same
 # properties as concurrent assertions in the simulator under random commands.
 # A task counts only when it ends in PASS, so a time-out, an undecided
-# induction or a bound not reached fails the target. The table tasks, which
-# start from any table that meets the invariants (table_order, table_count,
-# place_order, place_count and the cover place_reach), did not reach their
-# depth within the CI budget, so they run only by name
+# induction or a bound not reached fails the target. The placement tasks at
+# 20 cycles run here. The table tasks at the depth of two commands with moves
+# (table_order, table_count, place_order, place_count) and the cover
+# place_reach do not finish within the CI budget, so they run only by name
 # (FORMAL_TASKS=place_order).
-FORMAL_TASKS   ?= slot_bmc free_prove grant_prove
+FORMAL_TASKS   ?= place_count_short place_order_short slot_bmc free_prove grant_prove
 FORMAL_SEEDS   ?= 1 2 3 4 5
 FORMAL_CYCLES  ?= 50000
 FORMAL_TIMEOUT ?= 1800

@@ -20,6 +20,9 @@ module dnb_fv_place_table #(
       .stim (stim)
   );
 
+  `include "dnb_params.vh"
+  `include "dnb_entry_defs.vh"
+
 `ifdef FORMAL
 
   // Reset in the first cycle only
@@ -105,6 +108,11 @@ module dnb_fv_place_table #(
       c_one_moved : cover (u_env.moved_done_q == 2'd1);
       c_two_moved : cover (u_env.moved_done_q == 2'd2);
     end
+  end
+
+  // The first MOVE that reaches the array
+  always @(*) begin
+    c_move : cover (u_env.ready && u_env.ms_ta_op == DNB_OP_MOVE);
   end
 
 `else
