@@ -23,6 +23,45 @@ module dnb_fv_place_table #(
   `include "dnb_params.vh"
   `include "dnb_entry_defs.vh"
 
+  // ===========================================================================
+  // Scale ready rule
+  // ===========================================================================
+  // The proof tasks cut the rank unit's ready flag and the product of the
+  // rank multiply, so the target is any position of the profile, held from
+  // the cycle that loads it. The flag is low after reset and for two cycles
+  // after a scale start, may rise once a division has begun, and stays up
+  // until the next scale start, which covers a divider of any length. The
+  // proof assumes the rule and the simulation checks it on the RTL.
+  wire  scale_start = u_env.u_place.u_rank.scale_start_i;
+  wire  scale_begun = u_env.u_place.u_rank.start_q;
+  wire  scale_ready = u_env.u_place.u_rank.ready_q;
+  logic scale_clear_q;
+  logic scale_armed_q;
+  logic scale_ready_q;
+  logic scale_rule_ok;
+
+  initial begin
+    scale_clear_q = 1'b1;
+    scale_armed_q = 1'b0;
+    scale_ready_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    scale_clear_q <= !rst_n || scale_start || scale_begun;
+    scale_armed_q <= rst_n && (scale_armed_q || scale_begun);
+    scale_ready_q <= scale_ready;
+  end
+
+  always @(*) begin
+    if (scale_clear_q) begin
+      scale_rule_ok = !scale_ready;
+    end else if (scale_ready_q) begin
+      scale_rule_ok = scale_ready;
+    end else begin
+      scale_rule_ok = scale_armed_q || !scale_ready;
+    end
+  end
+
 `ifdef FORMAL
 
   // Reset in the first cycle only
@@ -44,37 +83,7 @@ module dnb_fv_place_table #(
 
 `ifdef SCALE_CUT
   // Scale cut
-  // The script cuts the rank unit's ready flag and the product of the rank
-  // multiply, so the target is any position of the profile, held from the
-  // cycle that loads it. The flag may rise from the second cycle after a
-  // division begins and stays up until the next scale start, which covers the
-  // divider of any length.
-  wire  scale_start = u_env.u_place.u_rank.scale_start_i;
-  wire  scale_begun = u_env.u_place.u_rank.start_q;
-  wire  scale_ready = u_env.u_place.u_rank.ready_q;
-  logic scale_clear_q;
-  logic scale_armed_q;
-  logic scale_ready_q;
-
-  initial begin
-    scale_clear_q = 1'b1;
-    scale_armed_q = 1'b0;
-    scale_ready_q = 1'b0;
-  end
-
-  always @(posedge clk) begin
-    scale_clear_q <= !rst_n || scale_start || scale_begun;
-    scale_armed_q <= rst_n && (scale_armed_q || scale_begun);
-    scale_ready_q <= scale_ready;
-  end
-
-  always @(*) begin
-    if (scale_clear_q)
-      assume (!scale_ready);
-      else if (scale_ready_q)
-        assume (scale_ready);
-        else if (!scale_armed_q) assume (!scale_ready);
-  end
+  always @(*) assume (scale_rule_ok);
 `endif
 
   // ORDER_ONLY and COUNT_ONLY split the checks between two tasks. The
@@ -137,6 +146,9 @@ module dnb_fv_place_table #(
 
   a_health :
   assert property (@(posedge clk) disable iff (!rst_n) u_env.ready |-> u_env.health_ok);
+
+  a_scale_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) scale_rule_ok);
 
 `endif
 
