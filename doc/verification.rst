@@ -826,10 +826,14 @@ tasks. ``dnb_fv_env`` holds the whole update engine with its scheduler and
 stores, with the engine's small key layout of 48 bits per bank and 8-bit
 port fields. ``dnb_fv_place_env`` holds the placement unit and the array
 alone, with 8-bit keys in each half of a row pair, under a driver that
-stands for the engine. Every harness states its properties twice, as
-immediate assertions for the prover and as concurrent assertions for the
-simulator. ``make formal`` runs the tasks of ``formal/dnb_fv.sby`` named in
-``FORMAL_TASKS`` and then the simulation of section 6.6, and fails on any
+stands for the engine. Both environments compute the table invariants in
+one checker module, ``dnb_fv_check``, from the array's rows, the shadow
+words, the binding and each rule's state (the rule table words in
+``dnb_fv_env``, the driver's ledger in ``dnb_fv_place_env``). Every harness
+states its properties twice, as immediate assertions for the prover and as
+concurrent assertions for the simulator. ``make formal`` runs the tasks of
+``formal/dnb_fv.sby`` named in ``FORMAL_TASKS``, three at a time
+(``FORMAL_JOBS``), and then the simulation of section 6.6. It fails on any
 task that does not end in PASS, so a time-out, an undecided induction or a
 bound not reached fails it.
 
@@ -871,8 +875,8 @@ next cycle with ``pl_scale_start`` (the profile's banks, the rule's entry
 count and the profile's free positions), places the rule's entries one at a
 time with ``pl_place`` from the cycle after that, and ends with one
 broadcast: COMMIT for an INSERT, SWAP for a MODIFY, and RETIRE of the new
-version when a placement ends in NO_SLOT. A DELETE is one RETIRE of the live version. Each INSERT and MODIFY
-takes the version opposite to the rule's last one. The commands that the
+version when a placement ends in NO_SLOT. A DELETE is one RETIRE of the
+live version. Each INSERT and MODIFY takes the version opposite to the rule's last one. The commands that the
 driver takes are listed below.
 
 .. csv-table::
@@ -899,10 +903,27 @@ only in the grant slot of each frame and may give a slot to the scrubber or
 the host first, so every sequence of grants that it makes is one that the
 model can make, and a property that holds with the model holds with the
 scheduler. The model lets a command run at the pace of the placement alone,
-so the shortest command that moves an entry ends 47 cycles after its
-hand-off, against 64 cycles with the scheduler in the engine harness
-(section 6.6). The first placement of a command waits in the placement
-unit until the scale's divider is done.
+so in simulation the shortest command that moves an entry ends 47 cycles
+after its hand-off, against 64 cycles with the scheduler in the engine
+harness (section 6.6).
+
+In the proof tasks the rank unit's scale is cut (``SCALE_CUT``). The
+script makes the divider's ready flag (``u_rank.ready_q``) and the product
+of the rank multiply (``u_rank.product``) free inputs, and stops with an
+error if either name is missing. The product is still registered in the
+cycle that loads a target, so the target of each new entry is any position
+of the profile, clamped to the last one by the RTL, and it is held until
+the next load, as in the RTL. The flag is low after reset and in the two
+cycles after a scale start. It may rise in any later cycle once a division
+has begun, and it then stays high until the next scale start. Every trace
+of the RTL, with its divider or with a longer pipeline, is therefore a
+trace of the cut model, so a safety property that holds in the cut model
+holds in the RTL. A
+failure in the cut model could be one that the RTL cannot show, and it
+would have to be replayed on the RTL before it counts. The cut takes the
+divider's 20 cycles (at 8 entries) and the multiply out of every command.
+The simulation runs the RTL uncut and checks the flag's rule on it
+(``a_scale_rule``).
 
 The harness rests on the assumptions below.
 
@@ -914,6 +935,7 @@ The harness rests on the assumptions below.
    "The shadow store returns read data two cycles after it acknowledges an engine request", "The store's engine port has this latency. The ack may come in any cycle, because the store gives a cycle to its background scrub now and then", "The engine reads the RTL store through the same port in the engine harness's induction tasks and in the top-level tests"
    "No row has an upset, and no hard fault is reported", "Errors and their repair are outside these tasks", "Top-level error tests"
    "The driver issues commands as listed above", "It stands for the engine's command sequence", "The engine harness of section 6.6 and the top-level tests with ``dnb_rules_chk``"
+   "The scale's ready flag follows the rule above, and the target is any position of the profile (proof tasks only)", "Over-approximation of the rank unit, which takes the divider and the multiply out of the proof", "By ``a_scale_rule`` on the uncut rank unit in the simulation of section 6.6. A copy of ``dnb_ue_rank`` that raises the flag in the cycle after a division begins fails it (seed 1)"
 
 6.3 Start from any legal table
 ------------------------------
@@ -936,8 +958,8 @@ between commands.
    :widths: 70, 30
 
    "Overlapping VALID entries of different rules in one profile sit in precedence order", order_ok
-   "A rule in use holds exactly its entry count of VALID rows in its live version and no other row, and a rule not in use holds no row", "count_ok (count_all_ok in the placement harness)"
-   "Every row of a bound bank is FREE or owned by a rule of the bank's profile with the rule's priority, every row of an unbound bank is FREE, and the odd row of an IPv6 pair has the state, rule ID, version and priority of its even row", "partition_ok (count_all_ok in the placement harness)"
+   "A rule in use holds exactly its entry count of VALID rows in its live version and no other row, and a rule not in use holds no row", count_ok
+   "Every row of a bound bank is FREE or owned by a rule of the bank's profile, every row of an unbound bank is FREE, and the odd row of an IPv6 pair has the state, rule ID, version and priority of its even row. In the placement harness an owned row also has its rule's priority, and the ledger gives a rule in use at least one entry and a rule not in use none", "partition_ok (with ledger_ok, count_all_ok in the placement harness)"
    "Every row that is not FREE has a shadow word equal to its contents, rule ID, priority and version", shadow_ok
    "No row has a parity error, an illegal state or poison", health_ok
 
@@ -966,55 +988,73 @@ was run alone with the command that ``make formal`` uses, and the target was
 not run as a whole. A k-induction proof holds for every reachable state. A
 bounded proof holds for every stimulus up to its depth in cycles from its
 start and says nothing beyond it. Times are the processor times that
-SymbiYosys reports, on one core of a machine shared with other work.
+SymbiYosys reports (ABC's own count for the engine's table tasks). The runs
+shared a machine whose load average was about 50 on 8 cores, so their wall
+times were about three times longer.
 
 .. csv-table::
    :header: Property, Task, Mode, Result
-   :widths: 44, 14, 16, 26
+   :widths: 44, 16, 16, 24
 
-   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order, "Bounded, depth 98, from any legal table", "Not proved. Cycles 0 to 32 passed, and cycle 33 was not decided when the run was stopped after 10 minutes. Not in make formal"
-   "Rule counts, ownership, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count, "Bounded, depth 98, from any legal table", "Not proved. Cycles 0 to 22 passed, and cycle 23 was not decided when the run was stopped after 10 minutes. Not in make formal"
-   "Two commands that complete OK after moves end within the depth (c_two_moved)", place_reach, "Cover, depth 98, from any legal table", "Not reached in cycles 0 to 90 when the run was stopped after 40 minutes, which agrees with the depth of section 6.5. Before rank placement, reached in cycle 64 in 669 s with yices, and bitwuzla had reached cycle 52 in 520 s. Not in make formal"
-   "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 383 s, and the run was stopped in cycle 15. Not in make formal"
-   "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 14 passed in 370 s, and the run was stopped in cycle 15. Not in make formal"
-   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 96 s"
-   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 60 s"
-   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 54 s"
+   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, depth 20, from any legal table, scale cut", "Passed, 470 s. In make formal"
+   "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, depth 20, from any legal table, scale cut", "Passed, 650 s. In make formal"
+   "As place_order_short", place_order, "Bounded, depth 70, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_order_short, which checks the same model. Not run to its depth. Not in make formal"
+   "As place_count_short", place_count, "Bounded, depth 70, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_count_short, which checks the same model. Not run to its depth. Not in make formal"
+   "Completed commands from any legal table (c_one_ok, c_one_placed, c_two_placed, c_one_moved, c_two_moved) and the first MOVE at the array (c_move)", place_reach, "Cover, depth 80, from any legal table, scale cut", "All reached, 1,044 s: c_one_ok in cycle 8, c_one_placed in 19, c_one_moved in 34, c_two_placed in 36 and c_two_moved in 66. c_move was added later and was reached in cycle 21 in a run at depth 24. Not in make formal"
+   "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 13 passed in 400 s, and the run was stopped by a time-out of 700 s of wall time in cycle 14. Not in make formal"
+   "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 15 passed in 493 s, and the run was stopped by a time-out of 700 s of wall time in cycle 16. Not in make formal"
+   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 126 s. In make formal"
+   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 68 s. In make formal"
+   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 60 s. In make formal"
    "A command completes within 448 cycles of its hand-off", none, "Simulation only", "Not proved"
 
-The placement tasks run only when named (``make formal
-FORMAL_TASKS=place_order``). Each cycle in which the placement searches,
-writes or moves costs the solver more than the one before, so neither task
-would reach its depth of 98 within the 10 minutes that CI can give a task.
-Before rank placement, with a depth of 64, both tasks passed cycles 0 to 20
-in 10 minutes, and cycle 20 alone took about 3.5 minutes. The order task
-ran slower there with the other solvers tried, which were yices (cycle 16
-not decided after 8 minutes), boolector, and ABC's bmc3 and pdr (pdr did not
-get past its second frame). The bounded tasks therefore use bitwuzla and
-the cover task yices, the faster of the two there.
+``make formal`` runs the two 20-cycle placement tasks first and three tasks
+at a time, so on 3 free cores its proofs take about as long as
+place_count_short. The tasks at the depth of two commands with moves run
+only when named (``make formal FORMAL_TASKS=place_order``). Each cycle in
+which the placement searches, chains or moves costs the solver more than
+the one before. With the scale cut, the last of the 20 cycles of the order
+task took about a quarter of its 470 s, so neither task would reach its
+depth of 70 within the time that CI can give it. Before rank
+placement the order task ran slower with yices, boolector, and ABC's bmc3
+and pdr than with bitwuzla. With the scale cut, yices and ABC's bmc3 were
+tried again on the order task in runs of a few minutes beside bitwuzla and
+reached fewer cycles, so the bounded tasks keep bitwuzla and the cover task
+yices.
 
 6.5 Depth
 ---------
 
-The depth of the placement tasks is the shortest run in which two commands
-complete OK after moving entries. In the simulation of section 6.6 with
-``+PLACE_FAST``, in which every request is granted at once and the driver
-never waits, the shortest command with a move ended 47 cycles after its
-hand-off on each of seeds 1 to 5. With the first command taken in cycle 2,
-two such commands end in cycles 49 and 97, and the table is settled in
-cycle 98, which is the depth of the tasks. Before rank placement the cover
-task place_reach found the same run from any legal table at 64 cycles,
-which matched the simulation's 30 cycles a command. On rank placement the
-cover found no such run in cycles 0 to 90 before it was stopped after 40
-minutes, which agrees with the depth of 98 but does not confirm it.
+Two depths are used in the placement tasks. The cover task place_reach
+gives the length of each kind of command with the scale cut, from any legal
+table, as the cycle in which the driver is idle after it. A DELETE
+completes in cycle 8 (c_one_ok) and an INSERT or MODIFY of one entry
+without moves in cycle 19 (c_one_placed). The first MOVE reaches the array
+in cycle 21 (c_move, from a separate run of the cover task at depth 24),
+and a command with a move completes in cycle 34 (c_one_moved). In that
+trace the command is taken in cycle 2, its MOVE reaches the array in cycle
+21, the write of its entry in cycle 28 and its COMMIT in cycle 31. Two
+commands without moves complete in cycle 36 (c_two_placed). Two
+commands with moves complete in cycle 66 (c_two_moved). In that trace an
+INSERT is taken in cycle 2 and a MODIFY in cycle 34, and each moves one
+entry. The depth of 70 of place_order and place_count therefore covers two
+complete commands with moves, against 98 without the scale cut.
+
+The 20-cycle tasks therefore cover every DELETE and every INSERT or MODIFY
+of one entry without moves from any legal table, and the first 20 cycles
+of every longer command, which include the overlap search, the rank
+target, the chain decision and the chain search. They cover no MOVE and no
+command after the first. The 70-cycle tasks would cover two complete
+commands with moves.
 
 In the engine harness the sweep ends about 10 cycles after reset, and in
 simulation the shortest command that moved an entry took 64 cycles from its
 hand-off to its completion (50 before rank placement). Two such commands in
 a row therefore need about 140 cycles, more than the 120 of the table
-tasks, which were set before rank placement and have not been run since. slot_bmc starts from reset,
-so its 60 cycles cover the first command after the sweep only, and no MOVE,
-since a MOVE needs an entry placed by an earlier command.
+tasks, which were set before rank placement. The engine harness has no
+scale cut. slot_bmc starts from reset, so its 60 cycles cover the first
+command after the sweep only, and no MOVE, since a MOVE needs an entry
+placed by an earlier command.
 
 The grant proof holds its own helpers as assertions: bank bindings are legal,
 the engine and the placement unit stay idle until the sweep ends, a waiting
@@ -1041,7 +1081,9 @@ egress. Both table harnesses start from reset here, behind a sweep that
 writes every row FREE, with the shadow store model. Their concurrent
 assertions check the order in every cycle (the placement harness checks both
 the whole order and the changed pairs), the slot rule in every cycle and the
-other conditions of section 6.3 between commands. A run fails if no rule was
+other conditions of section 6.3 between commands. The placement harness
+also checks the rule that the scale cut assumes (``a_scale_rule``) on the
+uncut rank unit in every cycle. A run fails if no rule was
 inserted and deleted in the engine harness, if any completion is
 UNCORRECTABLE, or if no placement command completed OK after a move. The
 runs of ``make formal`` are listed below, each of 50,000 cycles, run one by
@@ -1082,28 +1124,33 @@ copy of the placement environment that hands the placement the overlapping
 rows that follow in place of those that precede fails ``a_order`` and
 ``a_order_changed`` (seed 1). A copy of the array's bank whose MOVE leaves
 its source row VALID fails ``a_count`` and ``a_order`` in both table
-harnesses, and ``a_slot`` in the placement harness (seed 1).
+harnesses, and ``a_slot`` in the placement harness (seed 1). Since both
+harnesses use ``dnb_fv_check``, a copy of ``dnb_ta_array`` that never frees
+a MOVE's source row failed ``a_count`` and ``a_order`` in both table
+harnesses and ``a_order_changed`` and ``a_slot`` in the placement harness
+(seed 1).
 
 6.7 Not proved
 --------------
 
 The limits of the proofs are listed below.
 
-* Neither invariant of the table is proved. The placement tasks passed
-  cycles 0 to 32 (order) and 0 to 22 (count) of the 98 that two commands
-  with moves need, and the engine's table tasks cycles 0 to 14 of 120. The
-  precedence order, the rule counts and the free rows are checked by the
-  simulation of section 6.6 and by the bound checker ``dnb_rules_chk`` in
-  the top-level tests. slot_bmc proves the slot rule for the first command
-  after the sweep only.
-* In the simulation with ``+PLACE_FAST`` the earliest MOVE reached the
-  array 35 cycles after its command's hand-off, which is cycle 37 of a proof
-  run. The cycles that passed therefore cover row writes and broadcasts of
-  commands without moves, and stop short of every MOVE seen there and of
-  every complete command with a move.
+* Neither invariant of the table is proved to the depth of two commands
+  with moves. The 20-cycle placement tasks prove both for every DELETE and
+  every INSERT or MODIFY of one entry without moves from any legal table,
+  and for the first 20 cycles of every other command, which end before the
+  earliest MOVE reaches the array in cycle 21. The 70-cycle tasks, which cover two commands with moves, were not run to their depth. The engine's
+  table tasks passed cycles 0 to 13 (order) and 0 to 15 (count) of 120. The precedence order, the rule
+  counts and the free rows under moves are checked by the simulation of
+  section 6.6 and by the bound checker ``dnb_rules_chk`` in the top-level
+  tests. slot_bmc proves the slot rule for the first command after the
+  sweep only.
 * Had the placement tasks reached their depth, they would hold for every
-  command sequence that fits in 98 cycles after any legal table, and a
-  longer command only as far as it gets within them.
+  command sequence that fits in their depth after any legal table, and a
+  longer command only as far as it gets within it.
+* The placement tasks prove the invariants of the cut model, which holds
+  every trace of the RTL (section 6.2). A counterexample found in them would
+  have to be replayed on the uncut RTL before it is counted.
 * No k-induction proof of either invariant was attempted. It needs
   strengthening invariants that tie the placement's overlap, moved,
   precedence and chain registers to the array.
