@@ -1040,12 +1040,12 @@ INSERT is taken in cycle 2 and a MODIFY in cycle 34, and each moves one
 entry. The depth of 70 of place_order and place_count therefore covers two
 complete commands with moves, against 98 without the scale cut.
 
-The 20-cycle tasks therefore cover every DELETE and every INSERT or MODIFY
-of one entry without moves from any legal table, and the first 20 cycles
-of every longer command, which include the overlap search, the rank
-target, the chain decision and the chain search. They cover no MOVE and no
-command after the first. The 70-cycle tasks would cover two complete
-commands with moves.
+The 20-cycle tasks cover, from any legal table, every DELETE and every
+INSERT or MODIFY of one entry without moves that completes within 20
+cycles, as the shortest of each kind does, and the first 20 cycles of
+every other command. In the shortest case these include the overlap
+search, the rank target, the chain decision and the chain search. They
+cover no MOVE, and a second command only after a DELETE.
 
 In the engine harness the sweep ends about 10 cycles after reset, and in
 simulation the shortest command that moved an entry took 64 cycles from its
@@ -1136,10 +1136,11 @@ harnesses and ``a_order_changed`` and ``a_slot`` in the placement harness
 The limits of the proofs are listed below.
 
 * Neither invariant of the table is proved to the depth of two commands
-  with moves. The 20-cycle placement tasks prove both for every DELETE and
-  every INSERT or MODIFY of one entry without moves from any legal table,
-  and for the first 20 cycles of every other command, which end before the
-  earliest MOVE reaches the array in cycle 21. The 70-cycle tasks, which cover two commands with moves, were not run to their depth. The engine's
+  with moves. The 20-cycle placement tasks prove both, from any legal table, for
+  every DELETE and every INSERT or MODIFY of one entry without moves that
+  completes within 20 cycles, and for the first 20 cycles of every other
+  command, which end before the earliest MOVE reaches the array in cycle
+  21. The 70-cycle tasks, which cover two commands with moves, were not run to their depth. The engine's
   table tasks passed cycles 0 to 13 (order) and 0 to 15 (count) of 120. The precedence order, the rule
   counts and the free rows under moves are checked by the simulation of
   section 6.6 and by the bound checker ``dnb_rules_chk`` in the top-level
