@@ -996,8 +996,8 @@ times were about three times longer.
    :header: Property, Task, Mode, Result
    :widths: 44, 16, 16, 24
 
-   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, depth 20, from any legal table, scale cut", "Passed, 470 s. In make formal"
-   "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, depth 20, from any legal table, scale cut", "Passed, 650 s. In make formal"
+   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, depth 20, from any legal table, scale cut", "Passed, 473 s. In make formal"
+   "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, depth 20, from any legal table, scale cut", "Passed, 501 s. In make formal"
    "As place_order_short", place_order, "Bounded, depth 70, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_order_short, which checks the same model. Not run to its depth. Not in make formal"
    "As place_count_short", place_count, "Bounded, depth 70, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_count_short, which checks the same model. Not run to its depth. Not in make formal"
    "Completed commands from any legal table (c_one_ok, c_one_placed, c_two_placed, c_one_moved, c_two_moved) and the first MOVE at the array (c_move)", place_reach, "Cover, depth 80, from any legal table, scale cut", "All reached, 1,044 s: c_one_ok in cycle 8, c_one_placed in 19, c_one_moved in 34, c_two_placed in 36 and c_two_moved in 66. c_move was added later and was reached in cycle 21 in a run at depth 24. Not in make formal"
@@ -1014,7 +1014,7 @@ place_count_short. The tasks at the depth of two commands with moves run
 only when named (``make formal FORMAL_TASKS=place_order``). Each cycle in
 which the placement searches, chains or moves costs the solver more than
 the one before. With the scale cut, the last of the 20 cycles of the order
-task took about a quarter of its 470 s, so neither task would reach its
+task took almost a third of its 473 s, so neither task would reach its
 depth of 70 within the time that CI can give it. Before rank
 placement the order task ran slower with yices, boolector, and ABC's bmc3
 and pdr than with bitwuzla. With the scale cut, yices and ABC's bmc3 were
