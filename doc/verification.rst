@@ -1010,7 +1010,11 @@ times were about three times longer.
 
 ``make formal`` runs the two 20-cycle placement tasks first and three tasks
 at a time, so on 3 free cores its proofs take about as long as
-place_count_short. The tasks at the depth of two commands with moves run
+place_count_short. The whole target passed once on the shared machine in
+663 s of wall time, with 1,185 s of processor time in its five proof tasks
+(place_count_short 496 s, place_order_short 427 s, slot_bmc 143 s,
+free_prove 65 s, grant_prove 54 s), and its five simulation seeds gave the
+figures of section 6.6. The tasks at the depth of two commands with moves run
 only when named (``make formal FORMAL_TASKS=place_order``). Each cycle in
 which the placement searches, chains or moves costs the solver more than
 the one before. With the scale cut, the last of the 20 cycles of the order
