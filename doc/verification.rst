@@ -1000,9 +1000,9 @@ times were about three times longer.
    "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, depth 20, from any legal table, scale cut", "Passed, 613 s. In make formal"
    "As place_order_short", place_order, "Bounded, depth 70, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_order_short, which checks the same model. Not run to its depth. Not in make formal"
    "As place_count_short", place_count, "Bounded, depth 70, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_count_short, which checks the same model. Not run to its depth. Not in make formal"
-   "Completed commands from any legal table (c_one_ok, c_one_placed, c_two_placed, c_one_moved, c_two_moved) and the first MOVE at the array (c_move)", place_reach, "Cover, depth 80, from any legal table, scale cut", "All reached, 1,073 s: c_one_ok in cycle 8, c_one_placed in 19, c_move in 21, c_one_moved in 34, c_two_placed in 36 and c_two_moved in 66. Not in make formal"
-   "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 13 passed in 400 s, and the run was stopped by a time-out of 700 s of wall time in cycle 14. Not in make formal"
-   "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 15 passed in 493 s, and the run was stopped by a time-out of 700 s of wall time in cycle 16. Not in make formal"
+   "Completed commands from any legal table (c_one_ok, c_one_placed, c_two_placed, c_one_moved, c_two_moved) and the first MOVE at the array (c_move)", place_reach, "Cover, depth 80, from any legal table, scale cut", "All reached, 1,102 s: c_one_ok in cycle 8, c_one_placed in 19, c_move in 21, c_one_moved in 34, c_two_placed in 36 and c_two_moved in 66. Not in make formal"
+   "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 13 passed in 400 s, and the run was stopped by a time-out of 700 s of wall time in cycle 14. Run before the merge of the registered overlap key and the carry-save rank product. Not in make formal"
+   "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 15 passed in 493 s, and the run was stopped by a time-out of 700 s of wall time in cycle 16. Run before the merge of the registered overlap key and the carry-save rank product. Not in make formal"
    "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 115 s. In make formal"
    "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 57 s. In make formal"
    "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 55 s. In make formal"
