@@ -20,6 +20,48 @@ module dnb_fv_place_table #(
       .stim (stim)
   );
 
+  `include "dnb_params.vh"
+  `include "dnb_entry_defs.vh"
+
+  // ===========================================================================
+  // Scale ready rule
+  // ===========================================================================
+  // The proof tasks cut the rank unit's ready flag and the product of the
+  // rank multiply, so the target is any position of the profile, held from
+  // the cycle that loads it. The flag is low after reset and for two cycles
+  // after a scale start, may rise once a division has begun, and stays up
+  // until the next scale start, which covers a divider of any length. The
+  // proof assumes the rule and the simulation checks it on the RTL.
+  wire  scale_start = u_env.u_place.u_rank.scale_start_i;
+  wire  scale_begun = u_env.u_place.u_rank.start_q;
+  wire  scale_ready = u_env.u_place.u_rank.ready_q;
+  logic scale_clear_q;
+  logic scale_armed_q;
+  logic scale_ready_q;
+  logic scale_rule_ok;
+
+  initial begin
+    scale_clear_q = 1'b1;
+    scale_armed_q = 1'b0;
+    scale_ready_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    scale_clear_q <= !rst_n || scale_start || scale_begun;
+    scale_armed_q <= rst_n && (scale_armed_q || scale_begun);
+    scale_ready_q <= scale_ready;
+  end
+
+  always @(*) begin
+    if (scale_clear_q) begin
+      scale_rule_ok = !scale_ready;
+    end else if (scale_ready_q) begin
+      scale_rule_ok = scale_ready;
+    end else begin
+      scale_rule_ok = scale_armed_q || !scale_ready;
+    end
+  end
+
 `ifdef FORMAL
 
   // Clock and inputs
@@ -57,6 +99,11 @@ module dnb_fv_place_table #(
     if (u_env.ready && !u_env.started_q) assume (u_env.table_ok);
   end
 
+`ifdef SCALE_CUT
+  // Scale cut
+  always @(*) assume (scale_rule_ok);
+`endif
+
   // ORDER_ONLY and COUNT_ONLY split the checks between two tasks. The
   // checks are combinational, so each holds in the cycle that it describes.
   always @(*) begin
@@ -78,10 +125,21 @@ module dnb_fv_place_table #(
     end
   end
 
-  // Two commands that completed OK after moving entries, which the depth of
-  // the bounded tasks must cover
+  // Commands that completed OK, with and without moves, which show what the
+  // depth of the bounded tasks covers
   always @(*) begin
-    c_two_moved : cover (u_env.moved_done_q == 2'd2 && u_env.between);
+    if (u_env.between) begin
+      c_one_ok : cover (u_env.ok_done_q == 2'd1);
+      c_one_placed : cover (u_env.insert_done_q == 2'd1);
+      c_two_placed : cover (u_env.insert_done_q == 2'd2);
+      c_one_moved : cover (u_env.moved_done_q == 2'd1);
+      c_two_moved : cover (u_env.moved_done_q == 2'd2);
+    end
+  end
+
+  // The first MOVE that reaches the array
+  always @(*) begin
+    c_move : cover (u_env.ready && u_env.ms_ta_op == DNB_OP_MOVE);
   end
 
 `else
@@ -106,6 +164,9 @@ module dnb_fv_place_table #(
 
   a_health :
   assert property (@(posedge clk) disable iff (!rst_n) u_env.ready |-> u_env.health_ok);
+
+  a_scale_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) scale_rule_ok);
 
 `endif
 
