@@ -220,7 +220,7 @@ gives, and a row that is not FREE its rule ID and version as well. The
 status carried at the sampled handoff must equal the completion's, which
 keeps the samples in step with the commands. The comparison runs in
 rules_random, move_limit, move_chain_bank, traffic_target, reencode_random,
-reencode_flip_full and the tests of section 2.5. It cannot run on the
+reencode_flip_full and the tests of section 2.6. It cannot run on the
 gate-level netlist.
 
 2 Tests of This Release
@@ -555,7 +555,7 @@ the item as well. An array scrubber that no longer turns a write-back
 already requested into a read passed scrub_shadow_race, for the reason
 given above.
 
-2.5 Placement guarantees
+2.6 Placement guarantees
 ------------------------
 
 These tests build the cases of the guarantees of the Danube-ACL Rule
