@@ -304,6 +304,8 @@ module dnb_ue_place #(
       .room_o            (room),
       .pick_row_o        (win_pick),
       .free_i            (free_scope),
+      .first_vec_i       (first_vec),
+      .last_vec_i        (last_vec),
       .lo_row_i          (first_index),
       .hi_row_i          (last_index),
       .down_first_o      (down_first),
