@@ -27,7 +27,19 @@ module dnb_ue_rank_chk #(
     input logic [        BANKS*ROWS-1:0] window_i,
     input logic                          window_load_i,
     input logic                          room_o,
-    input logic [$clog2(BANKS*ROWS)-1:0] pick_row_o
+    input logic [$clog2(BANKS*ROWS)-1:0] pick_row_o,
+    input logic [        BANKS*ROWS-1:0] free_i,
+    input logic [        BANKS*ROWS-1:0] first_vec_i,
+    input logic [        BANKS*ROWS-1:0] last_vec_i,
+    input logic                          side_after_found,
+    input logic [$clog2(BANKS*ROWS)-1:0] side_after_row,
+    input logic                          side_before_found,
+    input logic [$clog2(BANKS*ROWS)-1:0] side_before_row,
+    input logic                          far_after_found_o,
+    input logic [$clog2(BANKS*ROWS)-1:0] far_after_row_o,
+    input logic                          far_before_found_o,
+    input logic [$clog2(BANKS*ROWS)-1:0] far_before_row_o,
+    input logic                          down_first_o
 );
 
   localparam int ENTRIES = BANKS * ROWS;
@@ -155,32 +167,156 @@ module dnb_ue_rank_chk #(
               pick_row_o, expected, held_entry, held_down, held_ab_found, held_ab, held_af_found,
               held_af);
 
+  // ===========================================================================
+  // Chain sides around lo and hi
+  // ===========================================================================
+  // The free positions and the boundary vectors of one cycle give the side
+  // results of the next. lo is the first one of first_vec_i and hi the last
+  // one of last_vec_i, and the results count only where both exist.
+  logic [ENTRIES-1:0] free_prev;
+  logic [ENTRIES-1:0] first_prev;
+  logic [ENTRIES-1:0] last_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_prev  <= '0;
+      first_prev <= '0;
+      last_prev  <= '0;
+    end else begin
+      free_prev  <= free_i;
+      first_prev <= first_vec_i;
+      last_prev  <= last_vec_i;
+    end
+  end
+
+  // Position of a row, counting only the profile's position banks
+  function automatic int position(int row, logic [BANKS-1:0] bank_en, logic pair);
+    int below = 0;
+    for (int b = 0; b < row / ROWS; b++) begin
+      if (pair) begin
+        if (b % 2 == 0 && b + 1 < BANKS && bank_en[b] && bank_en[b+1]) below++;
+      end else if (bank_en[b]) begin
+        below++;
+      end
+    end
+    return below * ROWS + row % ROWS;
+  endfunction
+
+  int   side_lo;
+  int   side_hi;
+  int   lo_after;
+  int   lo_before;
+  int   hi_after;
+  int   hi_before;
+  int   lo_distance;
+  int   hi_distance;
+  logic side_valid;
+  logic down_expected;
+
+  always_comb begin
+    side_lo   = -1;
+    side_hi   = -1;
+    lo_after  = -1;
+    lo_before = -1;
+    hi_after  = -1;
+    hi_before = -1;
+    if (|first_prev && |last_prev) begin
+      for (int r = 0; r < ENTRIES; r++) begin
+        if (first_prev[r] && side_lo < 0) side_lo = r;
+        if (last_prev[r]) side_hi = r;
+      end
+      for (int r = 0; r < ENTRIES; r++) begin
+        if (free_prev[r]) begin
+          if (r >= side_lo && lo_after < 0) lo_after = r;
+          if (r <= side_lo) lo_before = r;
+          if (r >= side_hi && hi_after < 0) hi_after = r;
+          if (r <= side_hi) hi_before = r;
+        end
+      end
+    end
+    side_valid = (side_lo >= 0) && (side_hi >= 0);
+    lo_distance = position(lo_after, bank_en_i, pair_i) - position(side_lo, bank_en_i, pair_i);
+    hi_distance = position(side_hi, bank_en_i, pair_i) - position(hi_before, bank_en_i, pair_i);
+    down_expected = (hi_before < 0) || (lo_after >= 0 && lo_distance <= hi_distance);
+  end
+
+  a_side_lo_after :
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid |->
+      side_after_found == (lo_after >= 0) && (lo_after < 0 || int'(side_after_row) == lo_after))
+  else $error("first free position at or after lo %0d is %0b:%0d where the vectors give %0d",
+              $sampled(side_lo), $sampled(side_after_found),
+              $sampled(side_after_row), $sampled(lo_after));
+
+  a_side_hi_before :
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid |->
+      side_before_found == (hi_before >= 0)
+      && (hi_before < 0 || int'(side_before_row) == hi_before))
+  else $error("last free position at or before hi %0d is %0b:%0d where the vectors give %0d",
+              $sampled(side_hi), $sampled(side_before_found),
+              $sampled(side_before_row), $sampled(hi_before));
+
+  a_side_hi_after :
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid |->
+      far_after_found_o == (hi_after >= 0) && (hi_after < 0 || int'(far_after_row_o) == hi_after))
+  else $error("first free position at or after hi %0d is %0b:%0d where the vectors give %0d",
+              $sampled(side_hi), $sampled(far_after_found_o),
+              $sampled(far_after_row_o), $sampled(hi_after));
+
+  a_side_lo_before :
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid |->
+      far_before_found_o == (lo_before >= 0)
+      && (lo_before < 0 || int'(far_before_row_o) == lo_before))
+  else $error("last free position at or before lo %0d is %0b:%0d where the vectors give %0d",
+              $sampled(side_lo), $sampled(far_before_found_o),
+              $sampled(far_before_row_o), $sampled(lo_before));
+
+  // The profile's position banks are registered at the scale start, so the
+  // side choice is compared only once a scale is ready.
+  a_side_down_first :
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid && ready_q |->
+      down_first_o == down_expected)
+  else $error("down side first %0b where the distances from lo %0d and hi %0d give %0b",
+              $sampled(down_first_o), $sampled(side_lo),
+              $sampled(side_hi), $sampled(down_expected));
+
 endmodule
 
 bind dnb_ue_rank dnb_ue_rank_chk #(
     .BANKS(BANKS),
     .ROWS (ROWS)
 ) u_rank_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .bank_en_i    (bank_en_i),
-    .pair_i       (pair_i),
-    .scale_start_i(scale_start_i),
-    .busy_q       (busy_q),
-    .ready_q      (ready_q),
-    .target_load_i(target_load_i),
-    .rank_q       (rank_q),
-    .quotient_q   (quotient_q),
-    .target_pos   (target_pos),
-    .product_q    (product_q),
-    .entry_mode_i (entry_mode_i),
-    .down_i       (down_i),
-    .ab_found_i   (ab_found_i),
-    .ab_row_i     (ab_row_i),
-    .af_found_i   (af_found_i),
-    .af_row_i     (af_row_i),
-    .window_i     (window_i),
-    .window_load_i(window_load_i),
-    .room_o       (room_o),
-    .pick_row_o   (pick_row_o)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .bank_en_i         (bank_en_i),
+    .pair_i            (pair_i),
+    .scale_start_i     (scale_start_i),
+    .busy_q            (busy_q),
+    .ready_q           (ready_q),
+    .target_load_i     (target_load_i),
+    .rank_q            (rank_q),
+    .quotient_q        (quotient_q),
+    .target_pos        (target_pos),
+    .product_q         (product_q),
+    .entry_mode_i      (entry_mode_i),
+    .down_i            (down_i),
+    .ab_found_i        (ab_found_i),
+    .ab_row_i          (ab_row_i),
+    .af_found_i        (af_found_i),
+    .af_row_i          (af_row_i),
+    .window_i          (window_i),
+    .window_load_i     (window_load_i),
+    .room_o            (room_o),
+    .pick_row_o        (pick_row_o),
+    .free_i            (free_i),
+    .first_vec_i       (first_vec_i),
+    .last_vec_i        (last_vec_i),
+    .side_after_found  (side_after_found),
+    .side_after_row    (side_after_row),
+    .side_before_found (side_before_found),
+    .side_before_row   (side_before_row),
+    .far_after_found_o (far_after_found_o),
+    .far_after_row_o   (far_after_row_o),
+    .far_before_found_o(far_before_found_o),
+    .far_before_row_o  (far_before_row_o),
+    .down_first_o      (down_first_o)
 );
