@@ -64,7 +64,6 @@ dnb_fv_src.f
 ../rtl/ue/dnb_ue_tree.v
 ../rtl/ue/dnb_ue_find.v
 ../rtl/ue/dnb_ue_near.v
-../rtl/ue/dnb_ue_side.v
 ../rtl/ue/dnb_ue_expand.v
 ../rtl/ue/dnb_ue_free.v
 ../rtl/ue/dnb_ue_fields.v

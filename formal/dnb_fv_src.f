@@ -4,7 +4,6 @@
 dnb_ue_tree.v
 dnb_ue_find.v
 dnb_ue_near.v
-dnb_ue_side.v
 dnb_ue_expand.v
 dnb_ue_free.v
 dnb_ue_fields.v

@@ -26,6 +26,9 @@ module dnb_ue_chain #(
     // Candidate reads
     input  wire                read_start_i,
     input  wire [ENTRY_AW-1:0] read_row_i,
+    input  wire [ENTRY_AW-1:0] read_alt_row_i,
+    input  wire                read_late_i,
+    input  wire                pick_alt_i,
     input  wire                pair_i,
     output wire                read_idle_o,
     output wire                read_complete_o,
@@ -118,6 +121,8 @@ module dnb_ue_chain #(
   // because the write takes the store first.
   reg                  rd_req_q;
   reg  [ ENTRY_AW-1:0] rd_addr_q;
+  reg  [ ENTRY_AW-1:0] rd_alt_q;
+  reg                  rd_late_q;
   reg                  rd_second_q;
   reg  [          1:0] rd_expect_q;
   reg                  rd_got_first_q;
@@ -128,27 +133,39 @@ module dnb_ue_chain #(
   reg                  wr_req_q;
   wire                 rd_ack = rd_req_q && ss_ack_i && !wr_req_q;
 
+  // A read started with a late choice takes the other row when pick_alt_i
+  // is high in the next cycle, the first in which the store is addressed.
+  wire [ ENTRY_AW-1:0] rd_row = (rd_late_q && pick_alt_i) ? rd_alt_q : rd_addr_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_req_q       <= 1'b0;
       rd_addr_q      <= {ENTRY_AW{1'b0}};
+      rd_alt_q       <= {ENTRY_AW{1'b0}};
+      rd_late_q      <= 1'b0;
       rd_second_q    <= 1'b0;
       rd_expect_q    <= 2'd0;
       rd_got_first_q <= 1'b0;
       rd_bad_q       <= 1'b0;
     end else begin
+      rd_late_q <= 1'b0;
       if (read_start_i) begin
         rd_req_q       <= 1'b1;
         rd_addr_q      <= read_row_i;
+        rd_alt_q       <= read_alt_row_i;
+        rd_late_q      <= read_late_i;
         rd_second_q    <= 1'b0;
         rd_expect_q    <= pair_i ? 2'd2 : 2'd1;
         rd_got_first_q <= 1'b0;
         rd_bad_q       <= 1'b0;
       end else begin
+        if (rd_late_q) begin
+          rd_addr_q <= rd_row;
+        end
         if (rd_ack) begin
           if (pair_i && !rd_second_q) begin
             rd_second_q <= 1'b1;
-            rd_addr_q   <= rd_addr_q + PAIR_STEP;
+            rd_addr_q   <= rd_row + PAIR_STEP;
           end else begin
             rd_req_q <= 1'b0;
           end
@@ -222,7 +239,7 @@ module dnb_ue_chain #(
   assign write_busy_o = wr_req_q;
   assign ss_req_o = rd_req_q | wr_req_q;
   assign ss_we_o = wr_req_q;
-  assign ss_addr_o = wr_req_q ? wr_addr_q : rd_addr_q;
+  assign ss_addr_o = wr_req_q ? wr_addr_q : rd_row;
   assign ss_wdata_o = {
     write_version_i, write_rule_id_i, write_priority_i, wr_mask_half, wr_value_half
   };

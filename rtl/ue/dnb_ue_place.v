@@ -111,6 +111,7 @@ module dnb_ue_place #(
   reg [ENTRY_AW-1:0] wide_q;
   reg [ENTRY_AW-1:0] narrow_q;
   reg down_first_q;
+  reg side_late_q;
   reg [ENTRY_AW-1:0] ab_q;
   reg ab_found_q;
   reg [ENTRY_AW-1:0] af_q;
@@ -304,8 +305,6 @@ module dnb_ue_place #(
       .room_o            (room),
       .pick_row_o        (win_pick),
       .free_i            (free_scope),
-      .first_vec_i       (first_vec),
-      .last_vec_i        (last_vec),
       .lo_row_i          (first_index),
       .hi_row_i          (last_index),
       .down_first_o      (down_first),
@@ -367,13 +366,17 @@ module dnb_ue_place #(
 
   // The next candidate is read while the window is searched. The entry
   // reads the start of its nearer side, and a chain without a successor
-  // reads the start of the other side.
-  wire read_hi_d = up_ready;
-  wire read_lo_d = down_ready && (down_first || !up_ready);
-  wire search_read = step1 && ((mode == MODE_ENTRY) ? (read_lo_d || read_hi_d)
+  // reads the start of the other side. The entry's read starts at hi, and
+  // lo takes its place in the next cycle, before the store is addressed,
+  // when the down side is chosen. The side encoders and the distance
+  // compare did not fit the cycle of the boundary encoders in front of the
+  // read address.
+  wire read_late = (mode == MODE_ENTRY);
+  wire pick_lo = down_ready_q && (down_first || !up_ready_q);
+  wire search_read = step1 && ((mode == MODE_ENTRY) ? (down_ready || up_ready)
                              : (mode == MODE_DOWN) ? (chain_down_d || !tried_up_q && can_up)
                              : (chain_up_d || !tried_down_q && can_down));
-  wire [ENTRY_AW-1:0] search_row = (mode == MODE_ENTRY) ? (read_lo_d ? first_index : last_index)
+  wire [ENTRY_AW-1:0] search_row = (mode == MODE_ENTRY) ? last_index
                                  : (mode == MODE_DOWN) ? (chain_down_d ? first_index : hi_q)
                                  : (chain_up_d ? last_index : lo_q);
 
@@ -419,6 +422,9 @@ module dnb_ue_place #(
       .top_row_o         (chain_top),
       .read_start_i      (read_start),
       .read_row_i        (read_row),
+      .read_alt_row_i    (first_index),
+      .read_late_i       (search_read && read_late),
+      .pick_alt_i        (pick_lo),
       .pair_i            (pl_pair),
       .read_idle_o       (read_idle),
       .read_complete_o   (read_complete),
@@ -491,6 +497,7 @@ module dnb_ue_place #(
       wide_q          <= {ENTRY_AW{1'b0}};
       narrow_q        <= {ENTRY_AW{1'b0}};
       down_first_q    <= 1'b0;
+      side_late_q     <= 1'b0;
       ab_q            <= {ENTRY_AW{1'b0}};
       ab_found_q      <= 1'b0;
       af_q            <= {ENTRY_AW{1'b0}};
@@ -506,6 +513,11 @@ module dnb_ue_place #(
       unwind_read_q   <= 1'b0;
     end else begin
       pl_done <= 1'b0;
+      side_late_q <= step1 && (mode == MODE_ENTRY);
+
+      if (side_late_q) begin
+        down_first_q <= down_first;
+      end
 
       if (unwind_read) begin
         unwind_read_q <= 1'b1;
@@ -634,7 +646,6 @@ module dnb_ue_place #(
               up_ready_q   <= up_ready;
               wide_q       <= crossed ? far_after_row : first_index;
               narrow_q     <= crossed ? far_before_row : last_index;
-              down_first_q <= down_first;
               if (fresh_q) begin
                 ab_q       <= ab_index;
                 ab_found_q <= ab_found;

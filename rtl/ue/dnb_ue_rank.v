@@ -43,11 +43,9 @@ module dnb_ue_rank #(
     output wire                          room_o,
     output wire [$clog2(BANKS*ROWS)-1:0] pick_row_o,
 
-    // Nearer chain side, from the free positions past lo and before hi. lo
-    // is the first one of first_vec_i and hi the last one of last_vec_i.
+    // Nearer chain side, from the free positions past lo and before hi, a
+    // cycle after lo and hi
     input  wire [        BANKS*ROWS-1:0] free_i,
-    input  wire [        BANKS*ROWS-1:0] first_vec_i,
-    input  wire [        BANKS*ROWS-1:0] last_vec_i,
     input  wire [$clog2(BANKS*ROWS)-1:0] lo_row_i,
     input  wire [$clog2(BANKS*ROWS)-1:0] hi_row_i,
     output wire                          down_first_o,
@@ -377,6 +375,12 @@ module dnb_ue_rank #(
   wire [ENTRY_AW-1:0] side_after_row;
   wire side_before_found;
   wire [ENTRY_AW-1:0] side_before_row;
+  wire side_first_unused;
+  wire [ENTRY_AW-1:0] side_first_row_unused;
+  wire [ENTRY_AW-1:0] side_last_row_unused;
+  wire far_first_unused;
+  wire [ENTRY_AW-1:0] far_first_row_unused;
+  wire [ENTRY_AW-1:0] far_last_row_unused;
 
   dnb_ue_near #(
       .N(ENTRIES)
@@ -395,24 +399,40 @@ module dnb_ue_rank #(
       .last_index_o  (last_row)
   );
 
-  // The free positions and the boundary vectors are registered at the
-  // response, so lo and hi are never encoded ahead of this search.
-  dnb_ue_side #(
+  // Free positions are registered at the response, and lo and hi come from
+  // the boundary encoders a cycle later.
+  dnb_ue_near #(
       .N(ENTRIES)
-  ) u_side (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .first_vec_i      (first_vec_i),
-      .last_vec_i       (last_vec_i),
-      .free_i           (free_i),
-      .lo_after_found_o (side_after_found),
-      .lo_after_index_o (side_after_row),
-      .lo_before_found_o(far_before_found_o),
-      .lo_before_index_o(far_before_row_o),
-      .hi_after_found_o (far_after_found_o),
-      .hi_after_index_o (far_after_row_o),
-      .hi_before_found_o(side_before_found),
-      .hi_before_index_o(side_before_row)
+  ) u_near_side (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vec_i         (free_i),
+      .after_pivot_i (lo_row_i),
+      .before_pivot_i(hi_row_i),
+      .after_found_o (side_after_found),
+      .after_index_o (side_after_row),
+      .before_found_o(side_before_found),
+      .before_index_o(side_before_row),
+      .first_found_o (side_first_unused),
+      .first_index_o (side_first_row_unused),
+      .last_index_o  (side_last_row_unused)
+  );
+
+  dnb_ue_near #(
+      .N(ENTRIES)
+  ) u_near_far (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vec_i         (free_i),
+      .after_pivot_i (hi_row_i),
+      .before_pivot_i(lo_row_i),
+      .after_found_o (far_after_found_o),
+      .after_index_o (far_after_row_o),
+      .before_found_o(far_before_found_o),
+      .before_index_o(far_before_row_o),
+      .first_found_o (far_first_unused),
+      .first_index_o (far_first_row_unused),
+      .last_index_o  (far_last_row_unused)
   );
 
   reg [2:0] pick_q;
@@ -474,17 +494,44 @@ module dnb_ue_rank #(
   assign room_o     = first_found_q;
   assign pick_row_o = pick_row;
 
-  // The nearer chain side, down on a tie or when neither side has room.
-  // Where the choice is used both distances lie in 0 to ENTRIES - 1, so
-  // after - lo <= hi - before is tested as the sign of lo + hi - after -
-  // before, whose boundary sum is ready ahead of the two late operands.
-  wire [ENTRY_AW-1:0] lo_pos = position_of(lo_row_i, bank_pos_q);
-  wire [ENTRY_AW-1:0] hi_pos = position_of(hi_row_i, bank_pos_q);
-  wire [ENTRY_AW-1:0] lo_after_pos = position_of(side_after_row, bank_pos_q);
-  wire [ENTRY_AW-1:0] hi_before_pos = position_of(side_before_row, bank_pos_q);
+  // The nearer chain side, down on a tie or when neither side has room. The
+  // side results and the boundaries are registered, and the choice is made
+  // in the next cycle, because the encoders and the distance compare did not
+  // fit one cycle. Where the choice is used both distances lie in 0 to
+  // ENTRIES - 1, so after - lo <= hi - before is tested as the sign of
+  // lo + hi - after - before.
+  reg [ENTRY_AW-1:0] lo_row_q;
+  reg [ENTRY_AW-1:0] hi_row_q;
+  reg side_after_found_q;
+  reg [ENTRY_AW-1:0] side_after_row_q;
+  reg side_before_found_q;
+  reg [ENTRY_AW-1:0] side_before_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lo_row_q            <= {ENTRY_AW{1'b0}};
+      hi_row_q            <= {ENTRY_AW{1'b0}};
+      side_after_found_q  <= 1'b0;
+      side_after_row_q    <= {ENTRY_AW{1'b0}};
+      side_before_found_q <= 1'b0;
+      side_before_row_q   <= {ENTRY_AW{1'b0}};
+    end else begin
+      lo_row_q            <= lo_row_i;
+      hi_row_q            <= hi_row_i;
+      side_after_found_q  <= side_after_found;
+      side_after_row_q    <= side_after_row;
+      side_before_found_q <= side_before_found;
+      side_before_row_q   <= side_before_row;
+    end
+  end
+
+  wire [ENTRY_AW-1:0] lo_pos = position_of(lo_row_q, bank_pos_q);
+  wire [ENTRY_AW-1:0] hi_pos = position_of(hi_row_q, bank_pos_q);
+  wire [ENTRY_AW-1:0] lo_after_pos = position_of(side_after_row_q, bank_pos_q);
+  wire [ENTRY_AW-1:0] hi_before_pos = position_of(side_before_row_q, bank_pos_q);
   wire [  ENTRY_AW:0] bound_sum = {1'b0, lo_pos} + {1'b0, hi_pos};
   wire [  ENTRY_AW:0] side_margin = bound_sum - {1'b0, lo_after_pos} - {1'b0, hi_before_pos};
 
-  assign down_first_o = !side_before_found || (side_after_found && !side_margin[ENTRY_AW]);
+  assign down_first_o = !side_before_found_q || (side_after_found_q && !side_margin[ENTRY_AW]);
 
 endmodule
