@@ -18,6 +18,9 @@ module dnb_ue_place_chk #(
     input logic                          decision,
     input logic                          read_start,
     input logic [$clog2(BANKS*ROWS)-1:0] read_row,
+    input logic                          read_late,
+    input logic [$clog2(BANKS*ROWS)-1:0] read_alt_row,
+    input logic                          pick_alt,
     input logic                          loading,
     input logic [$clog2(BANKS*ROWS)-1:0] candidate,
     input logic                          ue_ms_req,
@@ -65,14 +68,25 @@ module dnb_ue_place_chk #(
   // ===========================================================================
   // Candidate reads
   // ===========================================================================
-  // A candidate's search is loaded from the words read ahead for it
+  // A candidate's search is loaded from the words read ahead for it. A read
+  // started with a late choice takes the other row when it is picked in the
+  // next cycle.
   logic [$clog2(BANKS*ROWS)-1:0] last_read;
+  logic [$clog2(BANKS*ROWS)-1:0] alt_read;
+  logic                          late_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_read <= '0;
+      alt_read  <= '0;
+      late_read <= 1'b0;
     end else if (read_start) begin
       last_read <= read_row;
+      alt_read  <= read_alt_row;
+      late_read <= read_late;
+    end else begin
+      late_read <= 1'b0;
+      if (late_read && pick_alt) last_read <= alt_read;
     end
   end
 
@@ -124,6 +138,9 @@ bind dnb_ue_place dnb_ue_place_chk #(
     .decision      (step4),
     .read_start    (read_start),
     .read_row      (read_row),
+    .read_late     (search_read && read_late),
+    .read_alt_row  (first_index),
+    .pick_alt      (pick_lo),
     .loading       (state == ST_LOAD),
     .candidate     (cand_q),
     .ue_ms_req     (ue_ms_req),

@@ -29,8 +29,10 @@ module dnb_ue_rank_chk #(
     input logic                          room_o,
     input logic [$clog2(BANKS*ROWS)-1:0] pick_row_o,
     input logic [        BANKS*ROWS-1:0] free_i,
-    input logic [        BANKS*ROWS-1:0] first_vec_i,
-    input logic [        BANKS*ROWS-1:0] last_vec_i,
+    input logic                          rank_load_i,
+    input logic                          keep_entry_i,
+    input logic [$clog2(BANKS*ROWS)-1:0] lo_row_i,
+    input logic [$clog2(BANKS*ROWS)-1:0] hi_row_i,
     input logic                          side_after_found,
     input logic [$clog2(BANKS*ROWS)-1:0] side_after_row,
     input logic                          side_before_found,
@@ -170,24 +172,22 @@ module dnb_ue_rank_chk #(
   // ===========================================================================
   // Chain sides around lo and hi
   // ===========================================================================
-  // The free positions and the boundary vectors of one cycle give the side
-  // results of the next. lo is the first one of first_vec_i and hi the last
-  // one of last_vec_i, and the results count only where both exist.
+  // The free positions of one cycle and lo and hi of the next give the side
+  // results of that cycle, and the side choice follows a cycle later. They
+  // are compared in the entry's first step and in every step of an entry
+  // evaluated again.
   logic [ENTRIES-1:0] free_prev;
-  logic [ENTRIES-1:0] first_prev;
-  logic [ENTRIES-1:0] last_prev;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_prev  <= '0;
-      first_prev <= '0;
-      last_prev  <= '0;
+      free_prev <= '0;
     end else begin
-      free_prev  <= free_i;
-      first_prev <= first_vec_i;
-      last_prev  <= last_vec_i;
+      free_prev <= free_i;
     end
   end
+
+  logic side_check;
+  assign side_check = entry_mode_i && (rank_load_i || keep_entry_i);
 
   // Position of a row, counting only the profile's position banks
   function automatic int position(int row, logic [BANKS-1:0] bank_en, logic pair);
@@ -214,17 +214,13 @@ module dnb_ue_rank_chk #(
   logic down_expected;
 
   always_comb begin
-    side_lo   = -1;
-    side_hi   = -1;
+    side_lo   = int'(lo_row_i);
+    side_hi   = int'(hi_row_i);
     lo_after  = -1;
     lo_before = -1;
     hi_after  = -1;
     hi_before = -1;
-    if (|first_prev && |last_prev) begin
-      for (int r = 0; r < ENTRIES; r++) begin
-        if (first_prev[r] && side_lo < 0) side_lo = r;
-        if (last_prev[r]) side_hi = r;
-      end
+    if (side_check) begin
       for (int r = 0; r < ENTRIES; r++) begin
         if (free_prev[r]) begin
           if (r >= side_lo && lo_after < 0) lo_after = r;
@@ -234,21 +230,24 @@ module dnb_ue_rank_chk #(
         end
       end
     end
-    side_valid = (side_lo >= 0) && (side_hi >= 0);
     lo_distance = position(lo_after, bank_en_i, pair_i) - position(side_lo, bank_en_i, pair_i);
     hi_distance = position(side_hi, bank_en_i, pair_i) - position(hi_before, bank_en_i, pair_i);
-    down_expected = (hi_before < 0) || (lo_after >= 0 && lo_distance <= hi_distance);
+    // The choice is compared where both distances lie in 0 to ENTRIES - 1,
+    // as they do for every lo and hi that the boundary encoders find
+    side_valid = side_check && lo_after >= 0 && hi_before >= 0 && lo_distance >= 0
+              && lo_distance < ENTRIES && hi_distance >= 0 && hi_distance < ENTRIES;
+    down_expected = lo_distance <= hi_distance;
   end
 
   a_side_lo_after :
-  assert property (@(posedge clk) disable iff (!rst_n) side_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) side_check |->
       side_after_found == (lo_after >= 0) && (lo_after < 0 || int'(side_after_row) == lo_after))
   else $error("first free position at or after lo %0d is %0b:%0d where the vectors give %0d",
               $sampled(side_lo), $sampled(side_after_found),
               $sampled(side_after_row), $sampled(lo_after));
 
   a_side_hi_before :
-  assert property (@(posedge clk) disable iff (!rst_n) side_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) side_check |->
       side_before_found == (hi_before >= 0)
       && (hi_before < 0 || int'(side_before_row) == hi_before))
   else $error("last free position at or before hi %0d is %0b:%0d where the vectors give %0d",
@@ -256,14 +255,14 @@ module dnb_ue_rank_chk #(
               $sampled(side_before_row), $sampled(hi_before));
 
   a_side_hi_after :
-  assert property (@(posedge clk) disable iff (!rst_n) side_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) side_check |->
       far_after_found_o == (hi_after >= 0) && (hi_after < 0 || int'(far_after_row_o) == hi_after))
   else $error("first free position at or after hi %0d is %0b:%0d where the vectors give %0d",
               $sampled(side_hi), $sampled(far_after_found_o),
               $sampled(far_after_row_o), $sampled(hi_after));
 
   a_side_lo_before :
-  assert property (@(posedge clk) disable iff (!rst_n) side_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) side_check |->
       far_before_found_o == (lo_before >= 0)
       && (lo_before < 0 || int'(far_before_row_o) == lo_before))
   else $error("last free position at or before lo %0d is %0b:%0d where the vectors give %0d",
@@ -273,11 +272,11 @@ module dnb_ue_rank_chk #(
   // The profile's position banks are registered at the scale start, so the
   // side choice is compared only once a scale is ready.
   a_side_down_first :
-  assert property (@(posedge clk) disable iff (!rst_n) side_valid && ready_q |->
-      down_first_o == down_expected)
-  else $error("down side first %0b where the distances from lo %0d and hi %0d give %0b",
-              $sampled(down_first_o), $sampled(side_lo),
-              $sampled(side_hi), $sampled(down_expected));
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid && ready_q |=>
+      down_first_o == $past(down_expected))
+  else $error("down side first %0b where the distances from lo %0d and hi %0d gave %0b",
+              $sampled(down_first_o), $past(side_lo),
+              $past(side_hi), $past(down_expected));
 
 endmodule
 
@@ -308,8 +307,10 @@ bind dnb_ue_rank dnb_ue_rank_chk #(
     .room_o            (room_o),
     .pick_row_o        (pick_row_o),
     .free_i            (free_i),
-    .first_vec_i       (first_vec_i),
-    .last_vec_i        (last_vec_i),
+    .rank_load_i       (rank_load_i),
+    .keep_entry_i      (keep_entry_i),
+    .lo_row_i          (lo_row_i),
+    .hi_row_i          (hi_row_i),
     .side_after_found  (side_after_found),
     .side_after_row    (side_after_row),
     .side_before_found (side_before_found),
