@@ -683,8 +683,8 @@ listed below.
    :header: Cycle, Work
 
    R, "Overlap result less the rule's own rows, split into P and F, first boundary stage. Rows of other rules that precede the searched entry counted in groups of 32, and the first stage of ab (last of them) and af (first row of another rule that follows). Free positions of the profile registered"
-   R + 1, "Boundaries registered, and ab and af for a new entry. Rank of a new entry summed, plus the rule's entries written so far. First free position after lo and last before hi, which choose the nearer chain side, and first free position after hi and last before lo, the chain limits when hi lies after lo. The shadow read of the next candidate starts"
-   R + 2, "Free positions strictly between the bounds, first stage. The product (2r + 1) x SCALE of a new entry registered"
+   R + 1, "Boundaries registered, and ab and af for a new entry. Rank of a new entry summed, plus the rule's entries written so far. First free position after lo and last before hi, registered for the side choice, and first free position after hi and last before lo, the chain limits when hi lies after lo. The shadow read of the next candidate starts"
+   R + 2, "Free positions strictly between the bounds, first stage. The product (2r + 1) x SCALE of a new entry registered. Nearer chain side of a new entry chosen, which gives the row of its candidate read"
    R + 3, "Rank position t = min(product >> 17, PSIZE - 1) mapped to its row. Second stage of the window, registered: the first free position at or after a pivot and the last at or before another, and the first and last free positions"
    R + 4, "Target chosen by the table below. A row write or move is requested with its shadow words, or a chain starts"
    R + 5, "The candidate's overlap search is loaded from its shadow words and requested"
@@ -708,6 +708,21 @@ can have moved away in a chain. An ab in the last row of the array wraps the
 pivot to row 0, which returns the first free position, and likewise for af in
 row 0. Candidates have no rank, so their searches leave the rank count, the
 multiplier and the rank position unused.
+
+The nearer chain side of an entry is chosen at R + 2, because the boundary
+encoders, the side encoders behind them and the distance compare did not fit
+one cycle in front of the candidate's read address (``make synth``). The
+entry's read is started at R + 1 at hi, with lo held beside it. At R + 2,
+the first cycle in which the shadow store is addressed, lo takes the place
+of hi when the down side is ready and is either nearer or the only side
+ready. The read and the decision therefore keep their cycles. The side is
+down when after - lo is at most hi - before, in positions. Where the choice
+is used both distances lie between 0 and ENTRIES - 1, so the test is taken
+as the sign of lo + hi - after - before. In the full-size synthesis at the
+slow corner (``make synth``), neither the read address nor the registered
+side choice is among the 200 worst endpoints before repair, whose slack
+reaches 1.08 ns, where the read address had missed the clock by 1.72 ns with
+the choice at R + 1.
 
 An entry evaluated again after a move has no new search and keeps the rank
 position, ab and af of its own search. The candidate read at R + 1 is the
