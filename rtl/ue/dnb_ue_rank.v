@@ -43,7 +43,8 @@ module dnb_ue_rank #(
     output wire                          room_o,
     output wire [$clog2(BANKS*ROWS)-1:0] pick_row_o,
 
-    // Nearer chain side, from the free positions past lo and before hi
+    // Nearer chain side, from the free positions past lo and before hi, a
+    // cycle after lo and hi
     input  wire [        BANKS*ROWS-1:0] free_i,
     input  wire [$clog2(BANKS*ROWS)-1:0] lo_row_i,
     input  wire [$clog2(BANKS*ROWS)-1:0] hi_row_i,
@@ -493,18 +494,44 @@ module dnb_ue_rank #(
   assign room_o     = first_found_q;
   assign pick_row_o = pick_row;
 
-  // The nearer chain side, down on a tie or when neither side has room
-  wire [ENTRY_AW-1:0] down_dist = position_of(
-      side_after_row, bank_pos_q
-  ) - position_of(
-      lo_row_i, bank_pos_q
-  );
-  wire [ENTRY_AW-1:0] up_dist = position_of(
-      hi_row_i, bank_pos_q
-  ) - position_of(
-      side_before_row, bank_pos_q
-  );
+  // The nearer chain side, down on a tie or when neither side has room. The
+  // side results and the boundaries are registered, and the choice is made
+  // in the next cycle, because the encoders and the distance compare did not
+  // fit one cycle. Where the choice is used both distances lie in 0 to
+  // ENTRIES - 1, so after - lo <= hi - before is tested as the sign of
+  // lo + hi - after - before.
+  reg [ENTRY_AW-1:0] lo_row_q;
+  reg [ENTRY_AW-1:0] hi_row_q;
+  reg side_after_found_q;
+  reg [ENTRY_AW-1:0] side_after_row_q;
+  reg side_before_found_q;
+  reg [ENTRY_AW-1:0] side_before_row_q;
 
-  assign down_first_o = !side_before_found || (side_after_found && (down_dist <= up_dist));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lo_row_q            <= {ENTRY_AW{1'b0}};
+      hi_row_q            <= {ENTRY_AW{1'b0}};
+      side_after_found_q  <= 1'b0;
+      side_after_row_q    <= {ENTRY_AW{1'b0}};
+      side_before_found_q <= 1'b0;
+      side_before_row_q   <= {ENTRY_AW{1'b0}};
+    end else begin
+      lo_row_q            <= lo_row_i;
+      hi_row_q            <= hi_row_i;
+      side_after_found_q  <= side_after_found;
+      side_after_row_q    <= side_after_row;
+      side_before_found_q <= side_before_found;
+      side_before_row_q   <= side_before_row;
+    end
+  end
+
+  wire [ENTRY_AW-1:0] lo_pos = position_of(lo_row_q, bank_pos_q);
+  wire [ENTRY_AW-1:0] hi_pos = position_of(hi_row_q, bank_pos_q);
+  wire [ENTRY_AW-1:0] lo_after_pos = position_of(side_after_row_q, bank_pos_q);
+  wire [ENTRY_AW-1:0] hi_before_pos = position_of(side_before_row_q, bank_pos_q);
+  wire [  ENTRY_AW:0] bound_sum = {1'b0, lo_pos} + {1'b0, hi_pos};
+  wire [  ENTRY_AW:0] side_margin = bound_sum - {1'b0, lo_after_pos} - {1'b0, hi_before_pos};
+
+  assign down_first_o = !side_before_found_q || (side_after_found_q && !side_margin[ENTRY_AW]);
 
 endmodule
