@@ -1358,10 +1358,11 @@ The five units with a ``ROWS`` parameter (``dnb_ta_array``,
 ``dnb_ue_engine``) are built with 2 rows per bank (``PNR_ROWS``), the smallest
 size that was tried. Every other unit is at full size, so the 14 SRAM macros
 are all laid out, in the five units that hold them, with the macro power grid
-of ``pnr/pdn.tcl``. Three units stay above 40,000 cells and are laid out
-whole: the array at 2 rows, the re-encode sequencer ``dnb_rs_seq`` (47,738
-cells) and the re-encoder ``dnb_re_encoder``, whose code tables have no size
-parameter. The top level holds no logic of its own apart from the two-flop
+of ``pnr/pdn.tcl``. Two units stay above 40,000 cells and are laid out
+whole: the re-encode sequencer ``dnb_rs_seq`` (47,738 cells) and the
+re-encoder ``dnb_re_encoder``, whose code tables have no size parameter. The
+array at 2 rows fell from 41,453 to 31,404 cells with the row clock gates,
+which replace the hold multiplexers. The top level holds no logic of its own apart from the two-flop
 reset synchronizer ``dnb_rst_sync``, which is not laid out.
 
 The die of each unit follows from a core utilization of 35%, with a 20 um
@@ -1430,16 +1431,21 @@ cells from ``make pnr-synth``, and the proof times from ``make lec``, all with
    ``dnb_hc_counters``, full, "2,897", 3, "1594 x 1594", 36%, "+0.857 / +2.166", "+0.151 / +0.054", 0, "4,845", "393", "5"
    ``dnb_kb_builder``, full, "3,693", 0, "616 x 616", 47%, "+2.561 / +2.885", "+0.466 / +0.194", 0, "7,841", "172", "4"
    ``dnb_hu_regs``, full, "4,421", 0, "470 x 470", 48%, "+1.121 / +2.284", "+0.449 / +0.187", 0, "7,854", "199", "7"
+   ``dnb_hu_ring``, full, "4,766", 0, "683 x 683", 46%, "+0.286 / +1.947", "+0.467 / +0.195", 0, "9,172", "68", "2"
    ``dnb_ms_sched``, 2, "6,077", 0, "597 x 597", 51%, "+2.248 / +2.751", "+0.391 / +0.147", 0, "13,783", "91", "4"
    ``dnb_sc_scrub``, 2, "6,642", 0, "565 x 565", 49%, "+6.223 / +8.077", "+0.475 / +0.191", 0, "11,507", "214", "5"
    ``dnb_ss_store``, full, "7,747", 7, "2404 x 2404", 36%, "+1.532 / +2.443", "+0.471 / +0.198", 0, "15,737", "359", "10"
    ``dnb_ue_rtab``, full, "7,784", 2, "1412 x 1412", 36%, "+2.504 / +2.865", "+0.270 / +0.116", 0, "11,232", "211", "7"
-   ``dnb_hu_ring``, full, "9,752", 0, "771 x 771", 41%, "+1.015 / +2.245", "+0.462 / +0.194", 0, "13,774", "180", "5"
    ``dnb_sc_errq``, full, "10,272", 0, "778 x 778", 37%, "+1.498 / +2.442", "+0.449 / +0.189", 0, "12,051", "129", "6"
-   ``dnb_ue_engine``, 2, "26,311", 0, "1144 x 1144", 43%, "+0.734 / +2.082", "+0.472 / +0.197", 0, "37,738", "92", "8"
-   ``dnb_ta_array``, 2, "41,453", 0, "1405 x 1405", 39%, "+2.994 / +6.846", "+0.475 / +0.200", 0, "52,801", "177", "14"
+   ``dnb_ue_engine``, 2, "26,372", 0, "1145 x 1145", 43%, "+0.579 / +2.049", "+0.423 / +0.177", 0, "37,763", "94", "10"
+   ``dnb_ta_array``, 2, "31,404", 0, "1311 x 1311", 42%, "+2.378 / +6.554", "+0.468 / +0.198", 0, "43,514", "157", "9"
    ``dnb_rs_seq``, full, "47,738", 0, "1518 x 1518", 40%, "+0.472 / +2.002", "+0.459 / +0.192", 0, "62,976", "264", "49"
    ``dnb_re_encoder``, full, "129,386", 1, "2492 x 2492", 37%, "+1.107 / +6.037", "+0.188 / +0.103", 0, "143,446", "352", "694"
+
+``dnb_ta_array`` and ``dnb_hu_ring`` were laid out again after the row clock
+gates were added, and ``dnb_ue_engine`` after the change of the placement's
+candidate read, so their rows give those runs. The array at 2 rows holds 32
+clock gates and the ring unit 32.
 
 The arbiter's closing utilization of 91% comes from the 460 buffers that
 timing repair placed at its 575 ports, which fill most of its 92 um core.
