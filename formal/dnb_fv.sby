@@ -13,6 +13,8 @@ place_count place pbmc pcount cut long
 place_reach place reach cut
 place_order_short place pbmc porder cut short
 place_count_short place pbmc pcount cut short
+place_order_mid place pbmc porder cut mid
+place_count_mid place pbmc pcount cut mid
 
 [options]
 # The row clock gates need the prover's clock model. Every step is half a
@@ -28,7 +30,10 @@ slot: assume_early off
 prove: mode prove
 prove: depth 24
 long: depth 140
-short: depth 40
+# The short tasks run in CI. Under the clock model the 20-cycle tasks (mid)
+# took about half an hour each, over the time CI can give a task.
+short: depth 32
+mid: depth 40
 reach: depth 160
 reach: mode cover
 pbmc: mode bmc
