@@ -1140,36 +1140,41 @@ times were about three times longer.
    :header: Property, Task, Mode, Result
    :widths: 44, 16, 16, 24
 
-   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, depth 20, from any legal table, scale cut", "Passed, 522 s. In make formal"
-   "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, depth 20, from any legal table, scale cut", "Passed, 613 s. In make formal"
-   "As place_order_short", place_order, "Bounded, depth 70, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_order_short, which checks the same model. Not run to its depth. Not in make formal"
-   "As place_count_short", place_count, "Bounded, depth 70, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_count_short, which checks the same model. Not run to its depth. Not in make formal"
+   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, 16 cycles, from any legal table, scale cut", "In make formal, figure of section 5.5. Covered by place_order_mid, which passed"
+   "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, 16 cycles, from any legal table, scale cut", "In make formal, figure of section 5.5. Covered by place_count_mid, which passed"
+   "As place_order_short", place_order_mid, "Bounded, 20 cycles, from any legal table, scale cut", "Passed, 1,883 s (2,060 s of wall time). By name"
+   "As place_count_short", place_count_mid, "Bounded, 20 cycles, from any legal table, scale cut", "Passed, 1,684 s (1,844 s of wall time). By name"
+   "As place_order_short", place_order, "Bounded, 70 cycles, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_order_mid, which checks the same model. Not run to its depth. Not in make formal"
+   "As place_count_short", place_count, "Bounded, 70 cycles, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_count_mid, which checks the same model. Not run to its depth. Not in make formal"
    "Completed commands from any legal table (c_one_ok, c_one_placed, c_two_placed, c_one_moved, c_two_moved) and the first MOVE at the array (c_move)", place_reach, "Cover, depth 80, from any legal table, scale cut", "All reached, 1,102 s: c_one_ok in cycle 8, c_one_placed in 19, c_move in 21, c_one_moved in 34, c_two_placed in 36 and c_two_moved in 66. Not in make formal"
    "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 13 passed in 400 s, and the run was stopped by a time-out of 700 s of wall time in cycle 14. Run before the merge of the registered overlap key and the carry-save rank product. Not in make formal"
    "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 15 passed in 493 s, and the run was stopped by a time-out of 700 s of wall time in cycle 16. Run before the merge of the registered overlap key and the carry-save rank product. Not in make formal"
-   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, depth 60, from reset", "Passed, 115 s. In make formal"
-   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 57 s. In make formal"
-   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 55 s. In make formal"
+   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, 60 cycles, from reset", "Passed, 466 s. In make formal"
+   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 150 s. In make formal"
+   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 128 s. In make formal"
    "A command completes within 448 cycles of its hand-off", none, "Simulation only", "Not proved"
 
 The row clock gates of section 6.1 need the prover's clock model, in which
 every step is half a period, so the depths in the task file are twice the
-cycles given here. slot_bmc, free_prove and grant_prove were run again under
-that model (slot_bmc passed in 529 s, free_prove in 105 s and grant_prove in
-131 s of processor time). The figures of the other tasks are those of the
-single-clock model before the gates.
+cycles given here. Under that model the 20-cycle placement tasks
+(place_order_mid and place_count_mid), slot_bmc, free_prove and grant_prove
+were run together by ``make formal``, the 20-cycle tasks under the names
+that the 16-cycle tasks now hold and at their own depth, three at a time and a time-out of 2,400 s, on the tree before the late
+candidate choice of the placement, and all passed. Their processor times are
+given in the table, and the five simulation seeds gave the figures of
+section 6.6. The 20-cycle tasks took about half an hour each, longer than
+the 1,800 s that ``make formal`` gives a task in CI, so CI runs the same
+properties for 16 cycles (place_order_short and place_count_short). That
+depth covers every DELETE (complete in cycle 8) and the first 16 cycles of
+every other command. The cover task, place_reach, and the table tasks of the
+engine harness were not run under the clock model, so their figures are
+those of the single-clock model before the gates.
 
-``make formal`` runs the two 20-cycle placement tasks first and three tasks
-at a time, so on 3 free cores its proofs take about as long as
-place_count_short. The whole target passed on the shared machine, with two
-tasks at a time (``FORMAL_JOBS=2``) beside the cover task, in 1,023 s of
-wall time and 1,362 s of processor time in its five proof tasks, and its
-five simulation seeds gave the figures of section 6.6. The proof times in
-the table are from that run. The tasks at the depth of two commands with moves run
+The tasks at the depth of two commands with moves run
 only when named (``make formal FORMAL_TASKS=place_order``). Each cycle in
 which the placement searches, chains or moves costs the solver more than
-the one before. With the scale cut, the last of the 20 cycles of the order
-task took more than a third of its 522 s, so neither task would reach its
+the one before. With the scale cut and a single clock, the last of the 20
+cycles of the order task took more than a third of its 522 s, so neither task would reach its
 depth of 70 within the time that CI can give it. Before rank
 placement the order task ran slower with yices, boolector, and ABC's bmc3
 and pdr than with bitwuzla. With the scale cut, yices and ABC's bmc3 were
