@@ -1140,8 +1140,8 @@ times were about three times longer.
    :header: Property, Task, Mode, Result
    :widths: 44, 16, 16, 24
 
-   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, 16 cycles, from any legal table, scale cut", "In make formal, figure of section 5.5. Covered by place_order_mid, which passed"
-   "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, 16 cycles, from any legal table, scale cut", "In make formal, figure of section 5.5. Covered by place_count_mid, which passed"
+   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, 16 cycles, from any legal table, scale cut", "Passed in .ci/run, 788 s (2,139 s of wall time beside the tests). In make formal"
+   "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, 16 cycles, from any legal table, scale cut", "Passed in .ci/run, 781 s (2,139 s of wall time beside the tests). In make formal"
    "As place_order_short", place_order_mid, "Bounded, 20 cycles, from any legal table, scale cut", "Passed, 1,883 s (2,060 s of wall time). By name"
    "As place_count_short", place_count_mid, "Bounded, 20 cycles, from any legal table, scale cut", "Passed, 1,684 s (1,844 s of wall time). By name"
    "As place_order_short", place_order, "Bounded, 70 cycles, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_order_mid, which checks the same model. Not run to its depth. Not in make formal"
