@@ -920,9 +920,13 @@ machine. Four shares compiled as one file beside the tests, each front end
 held in memory while its compiler ran, as in the run that took coverage out
 of CI, reach about 30 GB.
 
-``.ci/run`` has not been run with the coverage step. The table below gives
-the step times of the last CI run on 8 cores, which ran without it, and the
-estimate for the coverage step.
+In ``.ci/run`` on this release, on 8 cores with coverage beside the tests,
+lint took 253 s, elab 24 s, test 2,834 s (10,686 s of processor time),
+formal 2,368 s (2,493 s) and coverage 3,577 s (11,862 s, of which 4,587 s
+in builds and 7,248 s in runs, with 4.5 GB at most held by its jobs
+together). The table below gives the step times of the CI run before this
+release, which ran without coverage, and the estimate that was made for the
+coverage step before it was measured.
 
 .. csv-table::
    :header: Step, Wall time on 8 cores, Processor time
