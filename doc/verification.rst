@@ -578,6 +578,41 @@ is certain to leave one free for each entry of the rule.
    place_no_overlap, "Bank 2 as the IPv4 profile is filled with random rules and then single-entry rules until exactly four positions are free, and a 4-entry rule that overlaps no rule of the profile must complete OK with MOVES 0, in the block and in the placement model, and fill the profile. Banks 0 and 1 as an IPv6 pair are filled in the same way to one free pair, which an IPv6 rule that overlaps nothing must take."
    place_fill, "Random IPv4 rules of up to 30 entries whose expansions add up to the profile's size, sorted by precedence, are inserted in precedence order and in reverse order into an empty profile of one bank and of eight banks, the block being reset between the four runs. Each sequence is first played into the placement model alone, which must place every rule. On the block every insert must complete OK, and one more rule must then be refused with TABLE_FULL. The first refusal must be that TABLE_FULL."
 
+2.7 Gated registers at their loading edge
+-----------------------------------------
+
+The array rows and the beat slices of the ring unit's fetch buffers are
+clocked through clock gates, whose gated edge comes a delta after the clock
+edge in simulation. The cells load the value that the data held before the
+edge. A simulator that ran a gated register after the edge's other updates
+would load the new value instead. The unit testbench tb_gated
+(``make unit-gated``) drives the array and the ring fetch from registers
+written at the rising edge, so that the next operation's fields or the next
+beat arrive on the edge that loads the current one, and expects the value
+from before the edge, computed by the bench.
+
+On the array it runs back-to-back writes of every entry, writes followed by
+a read, an idle slot and a second write of the same row, a pair write, a
+move, and COMMIT, SWAP and RETIRE with row writes on either side. After
+every slot it checks the state, rule ID, version and error of every row,
+and it reads every row back three times. On the ring unit it runs two
+command fetches and two buffer reads of 16 back-to-back beats. After each
+beat the slices taken must hold their own beats and the others their
+previous burst, and a buffer read must leave the fetched record alone. The
+bench also releases reset through the reset synchronizer, and a register on
+the clock and one behind a clock gate, both cleared by the synchronized
+reset, must stay clear at the release edge and count from the next one.
+
+The bench passes in the main simulator on seeds 1 to 3 and, built by hand
+with the options of the coverage builds, in the open simulator, with 826
+array and 1,298 ring checks. The bench is not among the unit benches of
+``make coverage``. A copy of the clock gate model whose gated clock is
+written with a nonblocking assignment, so that it rises after the edge's
+other updates, failed 651 array and 1,296 ring checks in the main
+simulator and 621 and 1,296 in the open simulator, together with the
+release-edge check. That copy was run by hand and is not part of the
+repository.
+
 3 Cover Points
 ==============
 
