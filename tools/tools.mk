@@ -11,6 +11,14 @@ SIM              := poppy sim
 SIM_RANDOM_START  = --two-state=random:$(1) --two-state-module $(2)
 SIM_CHECK        := poppy sim --lint-only
 
+# Runs side by side build on one thread each. Mutant runs also stop at the
+# first failure report, because one is enough for a kill. SIM_FAILURE matches
+# the reports of a failed check, assertion or $fatal during a run, and no
+# build message.
+SIM_SERIAL       := $(SIM) --build-threads 1
+SIM_MUTANT       := $(SIM_SERIAL) --stop-after-errors 1
+SIM_FAILURE      := ^(ERROR|FATAL):
+
 # Open simulator of the coverage builds, one executable per share of the tests
 VERILATOR_SIM    := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                     -Wno-TIMESCALEMOD
