@@ -357,12 +357,14 @@ gls: sram-models
 build-check:
 	$(SIM_CHECK) -f $(FILELIST) --top $(TOP)
 
+MUTANT_ENV = SIM="$(SIM_MUTANT)" SIM_FAILURE='$(SIM_FAILURE)'
+
 mutants:
 	@[[ -n "$(MUTANT_UNITS)" ]] || { echo "no unit is enabled for mutants"; exit 1; }
-	scripts/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
+	$(MUTANT_ENV) scripts/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
 
 mutants-all:
-	scripts/mutants/run.sh $(BUILD)/mutants all
+	$(MUTANT_ENV) scripts/mutants/run.sh $(BUILD)/mutants all
 
 # -----------------------------------------------------------------------------
 # Formal proofs

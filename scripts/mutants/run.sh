@@ -4,27 +4,29 @@
 # =============================================================================
 #
 # Usage: scripts/mutants/run.sh OUTDIR all|UNIT..
-# Each mutant is applied to its own copy of the tracked files under OUTDIR and
-# its test is run there through the Makefile. The product tree is only read.
+# Each mutant is applied to its own copy of the tracked files under OUTDIR
+# and run once, on the seed and plusargs of the run column of its row. A run
+# of "-" is the first seed of the test's first line in dv/tests/tests.list,
+# with that line's plusargs. The product tree is only read. SIM is the
+# simulator command and SIM_FAILURE the pattern of its run-time failure
+# reports, both set by the Makefile.
 set -euo pipefail
 
 outdir=${1:?usage: run.sh OUTDIR all|UNIT..}
 shift
 (( $# > 0 )) || { echo "usage: run.sh OUTDIR all|UNIT.." >&2; exit 1; }
+[[ -n ${SIM:-} && -n ${SIM_FAILURE:-} ]] || { echo "SIM and SIM_FAILURE must be set" >&2; exit 1; }
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/mutants.tsv}
 waivers=$here/waivers.tsv
 jobs=${MUTANT_JOBS:-$(nproc)}
-
-# The mutants run side by side, so each test runs on one core
-export TEST_JOBS=1
 max_waived=2
 
 mkdir -p "$outdir"
 outdir=$(cd "$outdir" && pwd)
-rm -rf "$outdir/base" "$outdir/work" "$outdir/results.tsv"
-mkdir -p "$outdir/work"
+rm -rf "$outdir/base" "$outdir/work" "$outdir/baseline" "$outdir/results.tsv"
+mkdir -p "$outdir/work" "$outdir/baseline"
 
 # -----------------------------------------------------------------------------
 # Rows
@@ -41,41 +43,92 @@ mapfile -t rows < <(awk -F'\t' -v units="$units" '
 mkdir -p "$outdir/base"
 (cd "$root" && git ls-files -z --cached --others --exclude-standard | tar --null -T - -cf -) | tar -xf - -C "$outdir/base"
 
-# Each top-level test keeps only the first seed of its first line in the
-# copy's list, with that line's plusargs, so a mutant runs once against its
-# own test. Every copy below is made from this one.
-list=$outdir/base/dv/tests/tests.list
-awk '/^#/ || NF == 0 { print; next }
-     !($1 in seen) { seen[$1] = 1; split($2, seeds, ","); $2 = seeds[1]; print }' \
-  "$list" > "$list.one" && mv "$list.one" "$list"
+# Seed and plusargs of a row's run
+run_of() {
+  local test=$1 run=$2
+  if [[ $run != - ]]; then
+    echo "$run"
+  elif [[ $test == unit/* ]]; then
+    echo 1
+  else
+    awk -v name="$test" '$1 == name { split($2, seeds, ","); $1 = ""; $2 = seeds[1]; sub(/^ +/, ""); print; exit }' \
+      "$outdir/base/dv/tests/tests.list"
+  fi
+}
+
+# One run of TEST in the tree DIR, logged to LOG, with its processor time in
+# LOG.cpu. Prints passed, failed (a check, assertion or watchdog of the run
+# reported the failure), timeout or no-verdict (an exit without a verdict,
+# such as a testbench that did not build).
+run_case() {
+  local dir=$1 test=$2 run=$3 limit=$4 log=$5
+  local seed rc=0 unit
+  local -a words plusargs
+  read -r -a words <<< "$run"
+  seed=${words[0]}
+  plusargs=("${words[@]:1}")
+  if [[ $test == unit/* ]]; then
+    unit=${test#unit/}
+    # shellcheck disable=SC2086
+    (cd "$dir" && /usr/bin/time -f '%U %S' -o "$log.cpu" timeout "$limit" \
+      $SIM -f "dv/unit/$unit/tb_$unit.f" +incdir+rtl/include --top "tb_$unit" --seed "$seed" \
+      "${plusargs[@]}") > "$log" 2>&1 || rc=$?
+  else
+    # shellcheck disable=SC2086
+    (cd "$dir" && /usr/bin/time -f '%U %S' -o "$log.cpu" timeout "$limit" \
+      $SIM -f dv/tb/dnb_tb.f dv/model/dnb_model.c dv/model/dnb_place.c --top tb_top --seed "$seed" \
+      +TEST="$test" "${plusargs[@]}") > "$log" 2>&1 || rc=$?
+  fi
+
+  if (( rc == 124 || rc == 137 )); then
+    echo timeout
+  elif (( rc == 0 )); then
+    if [[ $test == unit/* ]] ||
+       { grep -qx "TEST PASSED: $test" "$log" && ! grep -q "^TEST FAILED" "$log"; }; then
+      echo passed
+    else
+      echo no-verdict
+    fi
+  elif grep -qE "$SIM_FAILURE" "$log" || grep -q "^TEST FAILED: $test" "$log"; then
+    echo failed
+  else
+    echo no-verdict
+  fi
+}
+
+cpu_of() {
+  awk '/^[0-9.]+ [0-9.]+$/ { printf "%.1f", $1 + $2 }' "$1.cpu" 2>/dev/null || echo 0
+}
 
 # -----------------------------------------------------------------------------
 # Baselines
 # -----------------------------------------------------------------------------
-# Every test named by a selected row must pass on the unmodified copy, on the
-# same seed, and its time there, twenty times over and at least five minutes,
-# sets the wall-clock limit of its mutants, because they run side by side and
-# a mutant that fails every lookup runs slower than the baseline. Only the
-# testbench's own cycle watchdog ends a run as a kill.
+# Every run named by a selected row must pass on the unmodified copy, and its
+# time there, twenty times over and at least five minutes, sets the wall-clock
+# limit of its mutants, because a mutant that fails every lookup runs slower
+# than the baseline. A shared machine can slow a baseline far past the usual
+# run limits, so the baselines get an hour each.
 declare -A limit
+declare -A run_key
 baseline_failed=0
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id _ _ _ _ _ _ test run <<< "$row"
+  run_key[$id]="$test	$(run_of "$test" "${run:--}")"
+done
+mapfile -t cases < <(printf '%s\n' "${run_key[@]}" | sort -u)
 
-# A shared machine can slow a baseline far past the usual run limits of the
-# list and of the unit benches, so the baselines get an hour each.
 run_baseline() {
-  local test=$1
-  local log=$outdir/baseline.${test//\//_}.log
-  local start=$(date +%s)
-  if TEST_RUN_TIMEOUT=3600 TEST_TIMEOUT=3600 make -C "$outdir/base" --no-print-directory test-one TEST="$test" \
-      BUILD="$outdir/base/build/${test//\//_}" > "$log" 2>&1; then
-    echo $(( $(date +%s) - start )) > "$log.seconds"
-  fi
+  local index=$1 test run start verdict
+  IFS=$'\t' read -r test run <<< "${cases[$index]}"
+  start=$(date +%s)
+  verdict=$(run_case "$outdir/base" "$test" "$run" 3600 "$outdir/baseline/$index.log")
+  printf '%s\t%s\t%s\n' "$verdict" "$(( $(date +%s) - start ))" "$(cpu_of "$outdir/baseline/$index.log")" \
+    > "$outdir/baseline/$index.result"
 }
 
-# The baselines share nothing but the read-only copy, so they run side by side
 running=0
-for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
-  run_baseline "$test" &
+for index in "${!cases[@]}"; do
+  run_baseline "$index" &
   running=$(( running + 1 ))
   if (( running >= jobs )); then
     wait -n || true
@@ -84,14 +137,17 @@ for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
 done
 wait
 
-for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
-  log=$outdir/baseline.${test//\//_}.log
-  if [[ -f $log.seconds ]]; then
-    seconds=$(cat "$log.seconds")
-    limit[$test]=$(( seconds * 20 > 300 ? seconds * 20 : 300 ))
-    echo "baseline $test: passed in ${seconds}s"
+baseline_cpu=0
+for index in "${!cases[@]}"; do
+  IFS=$'\t' read -r test run <<< "${cases[$index]}"
+  verdict=failed seconds=0 cpu=0
+  [[ -f $outdir/baseline/$index.result ]] && IFS=$'\t' read -r verdict seconds cpu < "$outdir/baseline/$index.result"
+  baseline_cpu=$(awk -v a="$baseline_cpu" -v b="$cpu" 'BEGIN { print a + b }')
+  if [[ $verdict == passed ]]; then
+    limit[$test	$run]=$(( seconds * 20 > 300 ? seconds * 20 : 300 ))
+    echo "baseline $test ($run): passed in ${seconds} s, ${cpu} s of processor time"
   else
-    echo "baseline $test: FAILED, its mutants cannot run (see $log)"
+    echo "baseline $test ($run): $verdict, its mutants cannot run (see $outdir/baseline/$index.log)"
     baseline_failed=1
   fi
 done
@@ -101,14 +157,16 @@ done
 # -----------------------------------------------------------------------------
 run_one() {
   local row=$1
-  local id unit class file line old new test
-  IFS=$'\t' read -r id unit class file line old new test <<< "$row"
+  local id unit class file line old new test run
+  IFS=$'\t' read -r id unit class file line old new test run <<< "$row"
+  local key=${run_key[$id]}
+  run=${key#*$'\t'}
   local dir=$outdir/work/$id
   local log=$outdir/work/$id.log
-  local status start
+  local status cpu=0 start
 
   start=$(date +%s)
-  if [[ -z ${limit[$test]:-} ]]; then
+  if [[ -z ${limit[$key]:-} ]]; then
     status=untested
   else
     mkdir -p "$dir"
@@ -129,35 +187,38 @@ run_one() {
         { print }' "$dir/$file" > "$dir/$file.mutant"
       mv "$dir/$file.mutant" "$dir/$file"
 
-      if ! make -C "$dir" --no-print-directory build-check BUILD="$dir/build" > "$log" 2>&1; then
+      # The whole block must compile for a mutant to count
+      if ! make -C "$dir" --no-print-directory build-check BUILD="$dir/build" > "$log.build" 2>&1; then
         status=no-build
       else
-        local rc=0
-        TEST_RUN_TIMEOUT=${limit[$test]} TEST_TIMEOUT=${limit[$test]} timeout "${limit[$test]}" \
-          make -C "$dir" --no-print-directory test-one TEST="$test" \
-          BUILD="$dir/build" >> "$log" 2>&1 || rc=$?
-        # A wall-clock limit inside the test target shows only in its log
-        if (( rc == 0 )); then
-          status=survived
-        elif (( rc == 124 || rc == 137 )) ||
-             grep -qE 'TIMED OUT after|: FAILED in [0-9]+ s, exit (124|137)' "$log"; then
-          status=timeout
-        else
-          status=killed
-        fi
+        case $(run_case "$dir" "$test" "$run" "${limit[$key]}" "$log") in
+          passed) status=survived ;;
+          failed) status=killed ;;
+          timeout) status=timeout ;;
+          *) status=no-verdict ;;
+        esac
+        cpu=$(cpu_of "$log")
       fi
     fi
     rm -rf "$dir"
   fi
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$status" "$(( $(date +%s) - start ))" \
-    > "$outdir/work/$id.result"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$run" "$status" \
+    "$(( $(date +%s) - start ))" "$cpu" > "$outdir/work/$id.result"
 }
 
 # -----------------------------------------------------------------------------
 # All mutants
 # -----------------------------------------------------------------------------
+# Longest baselines first, so that the last runs side by side are short
+mapfile -t order < <(for row in "${rows[@]}"; do
+  id=${row%%$'\t'*}
+  index=$(printf '%s\n' "${cases[@]}" | grep -nxF "${run_key[$id]}" | cut -d: -f1)
+  seconds=$(cut -f2 "$outdir/baseline/$(( index - 1 )).result" 2>/dev/null || echo 0)
+  printf '%s\t%s\n' "${seconds:-0}" "$row"
+done | sort -t$'\t' -k1,1nr -s | cut -f2-)
+
 running=0
-for row in "${rows[@]}"; do
+for row in "${order[@]}"; do
   run_one "$row" &
   running=$(( running + 1 ))
   if (( running >= jobs )); then
@@ -167,26 +228,51 @@ for row in "${rows[@]}"; do
 done
 wait
 
-# Survivors claimed equivalent are proved again here
+# Survivors claimed equivalent are proved again here, side by side
 equivalents=$here/equivalent.tsv
-printf 'id\tunit\ttest\tstatus\tseconds\n' > "$outdir/results.tsv"
+prove_one() {
+  local id=$1 module files miter
+  local -a options=()
+  IFS=$'\t' read -r module files miter <<< "$2"
+  [[ $files == - ]] && files=""
+  [[ -n $miter ]] && options=(-m "$miter")
+  # shellcheck disable=SC2086
+  if PROOF_DIR=$outdir/proofs /usr/bin/time -f '%U %S' -o "$outdir/work/$id.proof.cpu" \
+      "$here/prove.sh" "${options[@]}" "$id" "$module" $files > "$outdir/work/$id.proof" 2>&1; then
+    touch "$outdir/work/$id.proved"
+  fi
+}
+
+proof_start=$(date +%s)
+running=0
+for row in "${rows[@]}"; do
+  id=${row%%$'\t'*}
+  claim=$(awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 "\t" $5 }' "$equivalents" 2>/dev/null || true)
+  if [[ -n $claim ]] && grep -q $'\tsurvived\t' "$outdir/work/$id.result" 2>/dev/null; then
+    prove_one "$id" "$claim" &
+    running=$(( running + 1 ))
+    if (( running >= jobs )); then
+      wait -n || true
+      running=$(( running - 1 ))
+    fi
+  fi
+done
+wait
+proof_seconds=$(( $(date +%s) - proof_start ))
+
+printf 'id\tunit\ttest\trun\tstatus\tseconds\tcpu\n' > "$outdir/results.tsv"
+proof_cpu=0
 for row in "${rows[@]}"; do
   id=${row%%$'\t'*}
   if [[ ! -f $outdir/work/$id.result ]]; then
-    printf '%s\t-\t-\tcrashed\t0\n' "$id" >> "$outdir/results.tsv"
+    printf '%s\t-\t-\t-\tcrashed\t0\t0\n' "$id" >> "$outdir/results.tsv"
     continue
   fi
   result=$(cat "$outdir/work/$id.result")
-  claim=$(awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 "\t" $5 }' "$equivalents" 2>/dev/null || true)
-  if [[ $result == *$'\t'survived$'\t'* && -n $claim ]]; then
-    IFS=$'\t' read -r module files miter <<< "$claim"
-    [[ $files == - ]] && files=""
-    options=()
-    [[ -n $miter ]] && options=(-m "$miter")
-    # shellcheck disable=SC2086
-    if PROOF_DIR=$outdir/proofs "$here/prove.sh" "${options[@]}" "$id" "$module" $files; then
-      result=${result/$'\t'survived$'\t'/$'\t'equivalent$'\t'}
-    fi
+  if [[ -f $outdir/work/$id.proof ]]; then
+    cat "$outdir/work/$id.proof"
+    proof_cpu=$(awk -v a="$proof_cpu" '/^[0-9.]+ [0-9.]+$/ { a += $1 + $2 } END { print a }' "$outdir/work/$id.proof.cpu")
+    [[ -f $outdir/work/$id.proved ]] && result=${result/$'\t'survived$'\t'/$'\t'equivalent$'\t'}
   fi
   printf '%s\n' "$result" >> "$outdir/results.tsv"
 done
@@ -194,23 +280,24 @@ done
 # -----------------------------------------------------------------------------
 # Verdict
 # -----------------------------------------------------------------------------
-# A build error, a line that is gone and a time-out are never kills. A
-# survivor passes only if it was proved equivalent above, or is waived with a
-# reason, and at most two are.
+# A build error, a run without a verdict, a line that is gone and a time-out
+# are never kills. A survivor passes only if it was proved equivalent above,
+# or is waived with a reason, and at most two are.
 waived=$(awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/ && $2 != "" { print $1 }' "$waivers" 2>/dev/null || true)
 (( $(grep -c . <<< "$waived" || true) <= max_waived )) || { echo "more than $max_waived waivers" >&2; exit 1; }
 
 column -t -s $'\t' "$outdir/results.tsv"
+echo "baselines: ${#cases[@]} runs, ${baseline_cpu} s of processor time; proofs: ${proof_seconds} s, ${proof_cpu} s of processor time"
 awk -F'\t' -v waived="$waived" '
   BEGIN { n = split(waived, w, "\n"); for (i = 1; i <= n; i++) ok[w[i]] = 1 }
   NR == 1 { next }
-  { count[$4]++ }
-  $4 == "survived" && ($1 in ok) { count["waived"]++; count["survived"]--; next }
-  $4 != "killed" && $4 != "equivalent" { bad++ }
+  { count[$5]++; cpu += $7 }
+  $5 == "survived" && ($1 in ok) { count["waived"]++; count["survived"]--; next }
+  $5 != "killed" && $5 != "equivalent" { bad++ }
   END {
-    printf "%d mutants: %d killed, %d equivalent, %d survived, %d waived, %d timeout, %d no-build, %d line-gone, %d untested\n",
+    printf "%d mutants: %d killed, %d equivalent, %d survived, %d waived, %d timeout, %d no-build, %d no-verdict, %d line-gone, %d untested; %.0f s of processor time in their runs\n",
       NR - 1, count["killed"], count["equivalent"], count["survived"], count["waived"], count["timeout"],
-      count["no-build"], count["line-gone"], count["untested"] + count["crashed"]
+      count["no-build"], count["no-verdict"], count["line-gone"], count["untested"] + count["crashed"], cpu
     exit (bad > 0)
   }' "$outdir/results.tsv" | tee "$outdir/summary.txt"
 status=${PIPESTATUS[0]}
