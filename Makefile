@@ -373,15 +373,19 @@ mutants-all:
 # properties as concurrent assertions in the simulator under random commands.
 # A task counts only when it ends in PASS, so a time-out, an undecided
 # induction or a bound not reached fails the target. The placement tasks at
-# 20 cycles run here. The table tasks at the depth of two commands with moves
+# 16 cycles run here. The table tasks at the depth of two commands with moves
 # (table_order, table_count, place_order, place_count) and the cover
 # place_reach do not finish within the CI budget, so they run only by name
 # (FORMAL_TASKS=place_order).
-FORMAL_TASKS   ?= place_count_short place_order_short slot_bmc free_prove grant_prove
+#
+# Every task and every simulation seed is one job, and FORMAL_JOBS of them run
+# at once, one a core. The tasks are listed longest first, so that the
+# shorter tasks and the seeds fill the other cores while the longest runs.
+FORMAL_TASKS   ?= place_order_short place_count_short slot_bmc free_prove grant_prove
 FORMAL_SEEDS   ?= 1 2 3 4 5
 FORMAL_CYCLES  ?= 50000
 FORMAL_TIMEOUT ?= 1800
-FORMAL_JOBS    ?= 3
+FORMAL_JOBS    ?= $(shell nproc)
 FORMAL_DIR     := $(abspath $(BUILD))/formal
 
 formal:
@@ -401,29 +405,30 @@ formal:
 	      grep -E 'summary:|DONE' $$log | tail -n 6 | sed 's/^/  /' || true; } > $$log.result; \
 	  fi; \
 	}; \
-	for task in $(FORMAL_TASKS); do \
-	  rm -f $(FORMAL_DIR)/$$task.log.result; \
-	  while (( $$(jobs -rp | wc -l) >= $(FORMAL_JOBS) )); do wait -n || true; done; \
-	  run_task $$task & \
-	done; \
-	wait; \
-	for task in $(FORMAL_TASKS); do \
-	  result=$(FORMAL_DIR)/$$task.log.result; \
-	  if [[ -f $$result ]]; then cat $$result; else echo "$$task: FAILED, no result"; fi; \
-	  grep -q '^[^ ]*: passed' $$result 2>/dev/null || failed=$$((failed + 1)); \
-	done; \
-	for seed in $(FORMAL_SEEDS); do \
-	  log=$(FORMAL_DIR)/sim_$$seed.log; rc=0; \
-	  timeout $(TEST_TIMEOUT) $(SIM) -f formal/dnb_fv.f formal/tb_fv.sv --top tb_fv --seed $$seed \
+	run_seed() { \
+	  local seed=$$1 log=$(FORMAL_DIR)/sim_$$1.log rc=0; \
+	  timeout $(TEST_TIMEOUT) $(SIM_SERIAL) -f formal/dnb_fv.f formal/tb_fv.sv --top tb_fv --seed $$seed \
 	    +CYCLES=$(FORMAL_CYCLES) > $$log 2>&1 || rc=$$?; \
 	  if (( rc == 0 )) && grep -q '^binding' $$log && grep -q '^placement' $$log; then \
-	    echo "simulation seed $$seed: passed"; \
-	    grep -A1 -E '^(binding|placement)' $$log | sed 's/^/  /'; \
+	    { echo "simulation seed $$seed: passed"; \
+	      grep -A1 -E '^(binding|placement)' $$log | sed 's/^/  /'; } > $$log.result; \
 	  else \
-	    failed=$$((failed + 1)); \
-	    echo "simulation seed $$seed: FAILED, exit $$rc ($$log)"; \
-	    grep -m 5 -E 'ERROR|Error|error' $$log | sed 's/^/  /' || true; \
+	    { echo "simulation seed $$seed: FAILED, exit $$rc ($$log)"; \
+	      grep -m 5 -E 'ERROR|Error|error' $$log | sed 's/^/  /' || true; } > $$log.result; \
 	  fi; \
+	}; \
+	results=(); \
+	for task in $(FORMAL_TASKS); do results+=($(FORMAL_DIR)/$$task.log.result); done; \
+	for seed in $(FORMAL_SEEDS); do results+=($(FORMAL_DIR)/sim_$$seed.log.result); done; \
+	rm -f "$${results[@]}"; \
+	for job in $(addprefix task:,$(FORMAL_TASKS)) $(addprefix seed:,$(FORMAL_SEEDS)); do \
+	  while (( $$(jobs -rp | wc -l) >= $(FORMAL_JOBS) )); do wait -n || true; done; \
+	  if [[ $$job == task:* ]]; then run_task $${job#task:} & else run_seed $${job#seed:} & fi; \
+	done; \
+	wait; \
+	for result in "$${results[@]}"; do \
+	  if [[ -f $$result ]]; then cat $$result; else echo "$$(basename $$result .log.result): FAILED, no result"; fi; \
+	  grep -q -E '^[^ ]*: passed|^simulation seed [0-9]+: passed' $$result 2>/dev/null || failed=$$((failed + 1)); \
 	done; \
 	(( failed == 0 ))
 
@@ -445,7 +450,7 @@ place-model:
 # Every command that CI uses must be on PATH.
 check-tools:
 	@for command in $(firstword $(LINT_VERILATOR)) $(firstword $(LINT_SLANG)) \
-	    $(firstword $(SIM)) $(firstword $(ELAB)) yosys sby yosys-abc yices-smt2; do \
+	    $(firstword $(SIM)) $(firstword $(ELAB)) yosys sby yosys-abc yices-smt2 bitwuzla; do \
 	  command -v $$command > /dev/null || { echo "$$command is not on PATH"; exit 1; }; \
 	done
 
