@@ -155,6 +155,24 @@ done
 # -----------------------------------------------------------------------------
 # One mutant
 # -----------------------------------------------------------------------------
+# Mutants claimed equivalent in equivalent.tsv are proved again on every
+# run, before any simulation, because a proof of equivalence settles them.
+# A mutant whose proof fails is run like any other, so that it counts as
+# killed only if its run fails, and as a survivor otherwise.
+equivalents=$here/equivalent.tsv
+prove_one() {
+  local id=$1 module files miter
+  local -a options=()
+  IFS=$'\t' read -r module files miter <<< "$2"
+  [[ $files == - ]] && files=""
+  [[ -n $miter ]] && options=(-m "$miter")
+  # shellcheck disable=SC2086
+  if PROOF_DIR=$outdir/proofs /usr/bin/time -f '%U %S' -o "$outdir/work/$id.proof.cpu" \
+      "$here/prove.sh" "${options[@]}" "$id" "$module" $files > "$outdir/work/$id.proof" 2>&1; then
+    touch "$outdir/work/$id.proved"
+  fi
+}
+
 run_one() {
   local row=$1
   local id unit class file line old new test run
@@ -166,7 +184,11 @@ run_one() {
   local status cpu=0 start
 
   start=$(date +%s)
-  if [[ -z ${limit[$key]:-} ]]; then
+  claim=$(awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 "\t" $5 }' "$equivalents" 2>/dev/null || true)
+  [[ -n $claim ]] && prove_one "$id" "$claim"
+  if [[ -f $outdir/work/$id.proved ]]; then
+    status=equivalent
+  elif [[ -z ${limit[$key]:-} ]]; then
     status=untested
   else
     mkdir -p "$dir"
@@ -228,37 +250,6 @@ for row in "${order[@]}"; do
 done
 wait
 
-# Survivors claimed equivalent are proved again here, side by side
-equivalents=$here/equivalent.tsv
-prove_one() {
-  local id=$1 module files miter
-  local -a options=()
-  IFS=$'\t' read -r module files miter <<< "$2"
-  [[ $files == - ]] && files=""
-  [[ -n $miter ]] && options=(-m "$miter")
-  # shellcheck disable=SC2086
-  if PROOF_DIR=$outdir/proofs /usr/bin/time -f '%U %S' -o "$outdir/work/$id.proof.cpu" \
-      "$here/prove.sh" "${options[@]}" "$id" "$module" $files > "$outdir/work/$id.proof" 2>&1; then
-    touch "$outdir/work/$id.proved"
-  fi
-}
-
-proof_start=$(date +%s)
-running=0
-for row in "${rows[@]}"; do
-  id=${row%%$'\t'*}
-  claim=$(awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 "\t" $5 }' "$equivalents" 2>/dev/null || true)
-  if [[ -n $claim ]] && grep -q $'\tsurvived\t' "$outdir/work/$id.result" 2>/dev/null; then
-    prove_one "$id" "$claim" &
-    running=$(( running + 1 ))
-    if (( running >= jobs )); then
-      wait -n || true
-      running=$(( running - 1 ))
-    fi
-  fi
-done
-wait
-proof_seconds=$(( $(date +%s) - proof_start ))
 
 printf 'id\tunit\ttest\trun\tstatus\tseconds\tcpu\n' > "$outdir/results.tsv"
 proof_cpu=0
@@ -272,7 +263,6 @@ for row in "${rows[@]}"; do
   if [[ -f $outdir/work/$id.proof ]]; then
     cat "$outdir/work/$id.proof"
     proof_cpu=$(awk -v a="$proof_cpu" '/^[0-9.]+ [0-9.]+$/ { a += $1 + $2 } END { print a }' "$outdir/work/$id.proof.cpu")
-    [[ -f $outdir/work/$id.proved ]] && result=${result/$'\t'survived$'\t'/$'\t'equivalent$'\t'}
   fi
   printf '%s\n' "$result" >> "$outdir/results.tsv"
 done
@@ -287,7 +277,7 @@ waived=$(awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/ && $2 != "" { print $1 }' "$waive
 (( $(grep -c . <<< "$waived" || true) <= max_waived )) || { echo "more than $max_waived waivers" >&2; exit 1; }
 
 column -t -s $'\t' "$outdir/results.tsv"
-echo "baselines: ${#cases[@]} runs, ${baseline_cpu} s of processor time; proofs: ${proof_seconds} s, ${proof_cpu} s of processor time"
+echo "baselines: ${#cases[@]} runs, ${baseline_cpu} s of processor time; proofs: ${proof_cpu} s of processor time"
 awk -F'\t' -v waived="$waived" '
   BEGIN { n = split(waived, w, "\n"); for (i = 1; i <= n; i++) ok[w[i]] = 1 }
   NR == 1 { next }
