@@ -16,7 +16,9 @@
 # run on each copy before it is flattened, for example to cut out a RAM. A
 # file with the same base name and .engine ending replaces abc pdr by its
 # first line (a SymbiYosys engine) and sets the prove depth from its second,
-# for a miter whose invariant is k-inductive but slow for pdr.
+# for a miter whose invariant is k-inductive but slow for pdr. PROOF_TIMEOUT
+# bounds a proof in seconds of wall time (1800 by default), which allows for
+# the other mutant runs beside it on a shared host.
 set -euo pipefail
 
 usage="usage: prove.sh [-m MITER] ID MODULE [FILE..]"
@@ -82,7 +84,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 24$prove_depth
-timeout 600
+timeout ${PROOF_TIMEOUT:-1800}
 
 [engines]
 prove: $engine
