@@ -7,7 +7,9 @@
 # Each mutant is applied to its own copy of the tracked files under OUTDIR
 # and run once, on the seed and plusargs of the run column of its row. A run
 # of "-" is the first seed of the test's first line in dv/tests/tests.list,
-# with that line's plusargs. The product tree is only read. SIM is the
+# with that line's plusargs, and a run that begins with a test or unit bench
+# name (unit/srscrub 1) runs that one in place of the row's test. The product
+# tree is only read. SIM is the
 # simulator command and SIM_FAILURE the pattern of its run-time failure
 # reports, both set by the Makefile.
 set -euo pipefail
@@ -113,7 +115,15 @@ declare -A run_key
 baseline_failed=0
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id _ _ _ _ _ _ test run <<< "$row"
-  run_key[$id]="$test	$(run_of "$test" "${run:--}")"
+  run=${run:--}
+  # A run that begins with a name runs that test or bench in place of the row's
+  read -r first _ <<< "$run"
+  if [[ $run != - && ! $first =~ ^[0-9]+$ ]]; then
+    test=$first
+    run=${run#"$first"}
+    run=${run# }
+  fi
+  run_key[$id]="$test	$(run_of "$test" "$run")"
 done
 mapfile -t cases < <(printf '%s\n' "${run_key[@]}" | sort -u)
 
@@ -178,6 +188,7 @@ run_one() {
   local id unit class file line old new test run
   IFS=$'\t' read -r id unit class file line old new test run <<< "$row"
   local key=${run_key[$id]}
+  test=${key%%$'\t'*}
   run=${key#*$'\t'}
   local dir=$outdir/work/$id
   local log=$outdir/work/$id.log
