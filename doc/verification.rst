@@ -970,10 +970,11 @@ words, the binding and each rule's state (the rule table words in
 ``dnb_fv_env``, the driver's ledger in ``dnb_fv_place_env``). Every harness
 states its properties twice, as immediate assertions for the prover and as
 concurrent assertions for the simulator. ``make formal`` runs the tasks of
-``formal/dnb_fv.sby`` named in ``FORMAL_TASKS``, three at a time
-(``FORMAL_JOBS``), and then the simulation of section 6.6. It fails on any
-task that does not end in PASS, so a time-out, an undecided induction or a
-bound not reached fails it.
+``formal/dnb_fv.sby`` named in ``FORMAL_TASKS`` and the simulation seeds of
+section 6.6, each on a core of its own, ``FORMAL_JOBS`` at once (the core
+count by default). The tasks start longest first, and the shorter tasks and
+the seeds fill the other cores. It fails on any task that does not end in
+PASS, so a time-out, an undecided induction or a bound not reached fails it.
 
 The array rows are clocked through clock gates, so the prover runs with
 its clock model (``multiclock on``). Each prover step is half a clock
@@ -1138,13 +1139,16 @@ bounded proof holds for every stimulus up to its depth in cycles from its
 start and says nothing beyond it. Times are the processor times that
 SymbiYosys reports (ABC's own count for the engine's table tasks). The runs
 shared a machine whose load average was about 50 on 8 cores, so their wall
-times were about three times longer.
+times were about three times longer. The figures marked alone were taken on
+this release, each task run alone with the same command on a host at a load
+average of 5 to 39, with the peak resident memory of its largest process
+where it was recorded.
 
 .. csv-table::
    :header: Property, Task, Mode, Result
    :widths: 44, 16, 16, 24
 
-   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, 16 cycles, from any legal table, scale cut", "Passed in .ci/run, 788 s (2,139 s of wall time beside the tests). In make formal"
+   "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, 16 cycles, from any legal table, scale cut", "Passed in .ci/run, 788 s (2,139 s of wall time beside the tests). Alone, 463 s (2,095 s of wall time at a load average of about 35). In make formal"
    "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, 16 cycles, from any legal table, scale cut", "Passed in .ci/run, 781 s (2,139 s of wall time beside the tests). In make formal"
    "As place_order_short", place_order_mid, "Bounded, 20 cycles, from any legal table, scale cut", "Passed, 1,883 s (2,060 s of wall time). By name"
    "As place_count_short", place_count_mid, "Bounded, 20 cycles, from any legal table, scale cut", "Passed, 1,684 s (1,844 s of wall time). By name"
@@ -1153,9 +1157,9 @@ times were about three times longer.
    "Completed commands from any legal table (c_one_ok, c_one_placed, c_two_placed, c_one_moved, c_two_moved) and the first MOVE at the array (c_move)", place_reach, "Cover, depth 80, from any legal table, scale cut", "All reached, 1,102 s: c_one_ok in cycle 8, c_one_placed in 19, c_move in 21, c_one_moved in 34, c_two_placed in 36 and c_two_moved in 66. Not in make formal"
    "Overlapping VALID entries in precedence order, in every cycle after the first command is taken (f_order)", table_order, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 13 passed in 400 s, and the run was stopped by a time-out of 700 s of wall time in cycle 14. Run before the merge of the registered overlap key and the carry-save rank product. Not in make formal"
    "Rule counts, partition, shadow words and row health in every idle cycle after the first command, and every engine WRITE or MOVE lands on FREE rows from a VALID source (f_count, f_partition, f_shadow, f_health, f_slot)", table_count, "Bounded, depth 120, from any legal table", "Not proved. Cycles 0 to 15 passed in 493 s, and the run was stopped by a time-out of 700 s of wall time in cycle 16. Run before the merge of the registered overlap key and the carry-save rank product. Not in make formal"
-   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, 60 cycles, from reset", "Passed, 466 s. In make formal"
-   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 150 s. In make formal"
-   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 128 s. In make formal"
+   "Every engine WRITE or MOVE lands on FREE rows from a VALID source (f_slot)", slot_bmc, "Bounded, 60 cycles, from reset", "Passed, 466 s. Alone, 391 s (2,423 s of wall time at a load average of about 35, 0.76 GB). In make formal"
+   "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 150 s. Alone, 88 s (100 s of wall time, 0.42 GB). In make formal"
+   "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 128 s. Alone, 89 s (100 s of wall time, 0.42 GB). In make formal"
    "A command completes within 448 cycles of its hand-off", none, "Simulation only", "Not proved"
 
 The row clock gates of section 6.1 need the prover's clock model, in which
@@ -1173,6 +1177,20 @@ depth covers every DELETE (complete in cycle 8) and the first 16 cycles of
 every other command. The cover task, place_reach, and the table tasks of the
 engine harness were not run under the clock model, so their figures are
 those of the single-clock model before the gates.
+
+The engines of the CI tasks were compared by running each candidate alone
+on place_order_short, on a host shared with other work at a load average of
+5 to 37 on 8 cores, so the times below are wall times of uneven load.
+smtbmc with bitwuzla, the engine of the task file, passed at full depth in
+463 s of processor time, and had reached step 6 after 19 s and step 19
+after 2 minutes. Every other candidate was stopped once it was far behind:
+abc bmc3 had reached frame 11 of 32 after 173 s, each frame taking about
+twice the one before, smtbmc with yices was at step 6 after 206 s and with
+boolector at step 6 after 148 s, and btormc took 64 to 162 s for each of
+bounds 17 to 19. smtbmc with ``--stbv`` ended in an engine error. For
+slot_bmc, smtbmc with bitwuzla was at step 7 of 120 after 280 s, where
+abc bmc3 had reached frame 118 of 120 after about 15 minutes. The engines
+are therefore unchanged.
 
 The tasks at the depth of two commands with moves run
 only when named (``make formal FORMAL_TASKS=place_order``). Each cycle in
@@ -1478,16 +1496,94 @@ between units are timed only against the port budgets of section 7.1.
 =========
 
 Each mutant of ``scripts/mutants/mutants.tsv`` is applied to its own copy of
-the tree and run against the test named in its row, on the first seed of
-that test's first line in ``dv/tests/tests.list`` and with that line's
-plusargs. The table has no column for seeds or plusargs, so a row cannot ask
-for a shorter run of its own. The unmodified copy runs every named test once
-on the same seed first, and a mutant is given 20 times its test's time there,
-or five minutes if that is longer. A mutant is killed only when its test
-fails, its cycle watchdog included. A build error, a line that is gone and a
-time-out are never kills. A survivor needs a proof of equivalence, which
-``scripts/mutants/prove.sh`` runs again on every run, or a waiver with its
+the tree and run once, on the seed and plusargs of its row's run column. A
+run of ``-`` is the first seed of the first line of the row's test in
+``dv/tests/tests.list``, with that line's plusargs. A run that begins with
+the name of another test or unit bench runs that one instead, and the
+row's test column keeps the test it was drawn for. The rows are deliberate
+test bugs, and no switch of the product selects them. ``make mutants`` runs
+them side by side, ``MUTANT_JOBS`` at once (the core count by default), and
+every run builds the testbench on one thread.
+
+Every run named by a row first runs on the unmodified copy and must pass
+there, and a mutant is given 20 times that run's time, or five minutes if
+that is longer. A mutant is killed only when its run reports a failure, a
+failed check, an assertion or the testbench's cycle watchdog. The runs stop
+at their first failure report, because the rest of the run cannot undo a
+kill. A build error, a run that ends without a verdict, a line that is gone
+and a time-out are never kills. The mutants of
+``scripts/mutants/equivalent.tsv`` are proved equal to the design by
+``scripts/mutants/prove.sh`` on every run, before any simulation, and a
+mutant whose proof fails is run like the others. A proof has 1,800 s of wall
+time. A survivor that is not proved equivalent needs a waiver with its
 reason, and at most two are waived.
+
+The run of a row is the shortest one measured to kill the mutant on its
+mutated copy, with the command of ``make mutants``. The rows below were
+given a run of their own.
+
+.. csv-table::
+   :header: Mutant, Run, "Processor time, this run", "Processor time, the test's first line"
+   :widths: 14, 30, 28, 28
+
+   M01, "unit/srscrub 1 (the bench's watchdog)", 2.4 s, 10.1 s
+   M02, "unit/srscrub 1", 0.1 s, 6.5 s
+   M03, "unit/srscrub 1", 0.1 s, 7.7 s
+   M18, "unit/srscrub 1", 0.2 s, 6.6 s
+   M31, "unit/srscrub 1 (the bench's watchdog)", 2.2 s, 8.3 s
+   M70, "unit/srscrub 1", 0.7 s, 7.9 s
+   M71, "unit/srscrub 1 (the bench's watchdog)", 2.0 s, 8.4 s
+   M42, "1 +ONLY=random", 12.2 s, 48.8 s
+   M92, "1 +ONLY=random", 3.5 s, 20.0 s
+   M93, "1 +ONLY=random", 5.9 s, 25.4 s
+   M97, "1 +ONLY=errors", 4.6 s, 67.4 s
+   M98, "1 +ONLY=errors (the bench's watchdog)", 19.5 s, 68.3 s
+
+The store mutants that unit/srscrub kills no longer need sweep_check, whose
+unmodified run took 74.6 s for M02 alone, and sweep_check with 60 keys in
+place of 600 took as long. unit/srscrub did not kill M04, M19 or M20, and
+the unit/ue random scenario did not kill M25 or M26. M96 survives the
+random, chains and errors scenarios of unit/ue alone and keeps the whole
+bench. The unit/sc bench has no shorter run. Stopped at their first
+failure, the other top-level runs kill within 41 s of processor time, so
+they keep the test's first line. A smaller key count does not shorten
+rand_ipv4 or range_coded much, because setting up their rules takes most of
+a run (28.6 s with 300 keys against 29.9 s with 5,000 for rand_ipv4).
+
+The processor time of each part of ``make mutants`` is listed below, from a
+run of every row with the test's first line and the runs above measured
+apart. Each figure is the user and system time of one run on a host shared
+with other work at a load average of 20 to 39 on 8 cores, where the same
+run varied by up to a third between repeats.
+
+.. csv-table::
+   :header: Test and run, Mutants, "Unmodified run", "Mutant runs, each"
+   :widths: 28, 34, 16, 22
+
+   "unit/srscrub, 1", "M01, M02, M03, M18, M31, M70, M71, M72", 1.6 s, 0.1 to 2.4 s
+   "direct, -", M47, 23.7 s, 24.1 s
+   "rand_ipv4, -", "M19, M21, M24, M25, M26", 29.9 s, 7.3 to 40.3 s
+   "range_coded, -", "M09, M10, M12", 31.0 s, 6.8 to 29.6 s
+   "regs, -", M08, 8.9 s, 11.3 s
+   "upsets, -", M20, 27.8 s, 11.7 s
+   "upsets_more, -", "M04, M16, M23", 39.3 s, 19.1 to 31.8 s
+   "unit/sc, -", "M36, M37, M39, M73, M75", 69.7 s, 1.6 to 35.5 s
+   "unit/ue, -", M96, 39.0 s, 37.0 s
+   "unit/ue, +ONLY=random", "M42, M92, M93", 16.0 s, 3.5 to 12.2 s
+   "unit/ue, +ONLY=errors", "M97, M98", 5.6 s, 4.6 to 19.5 s
+   "Eight other unit benches, -", "24 mutants", 10.6 s in all, 0.0 to 1.7 s
+   "Proofs, by prove.sh", "M05, M27, M35, M44, M81", "", "1.7, 3.1, 81.7, 32.3 and 103.3 s"
+
+These parts add up to about 1,020 s of processor time. In the run of
+every row with the test's first line, which took 1,445 s in all, the build
+checks, copies and scripts took 23 s more, and the five proofs took 267 s
+beside the runs against 222 s alone. Before
+this release every mutant ran its whole test, and its test's first line ran
+whole on the unmodified copy. A killed run then took about as long as the
+unmodified run of its test, or longer where the mutant slowed the test. Run
+whole, M36 took 75 s, and M37 and M39 had not ended after 172 and 135 s of
+processor time. The survivors also ran their whole tests before their
+proofs (24.5 s for M05, 39.1 s for M27 and 10.9 s for M44).
 
 The survivors are listed below.
 
@@ -1496,27 +1592,25 @@ The survivors are listed below.
    :widths: 12, 88
 
    M05, "Proved equal at the ports of dnb_hu_direct by its miter (abc pdr)"
-   M16, "Killed by upsets_more. With a code table upset a missed key returns all-ones winner fields, and dnb_as_chk finds the rule ID of a miss non-zero. Its earlier test, unit/pr, never met a flagged miss"
    M27, "Proved at the ports of dnb_ms_sched at 2 banks of 4 rows (abc pdr): every output and register equal, and the source row equal in every MOVE. The premises that the host unit drives a zero source row and issues only NOP, WRITE and READ, and that the array, the scrubber's mirror and its row check read the source row only in a MOVE, are read from the RTL and not proved. The top has no size parameters, and a miter of the whole block at full size is out of reach"
    M35, "Proved equal at the ports of dnb_hc_counters by its miter (abc pdr)"
    M44, "Proved equal at the ports of dnb_hu_regs by its miter (abc pdr)"
    M81, "Proved at the ports of dnb_rs_place by its miter (smtbmc k-induction at depth 2): every output and register equal, slot_index from the end of the first buffer read on. The compare of the two list CRCs is cut into an input that the miter drives alike in both copies. That they are alike, because both copies have the same CRC logic fed by registers that the invariant matches, is read from the RTL and not proved"
 
-No mutant is waived.
+M16 was killed by upsets_more, its test since it survived unit/pr. With a
+code table upset a missed key returns all-ones winner fields, and
+dnb_as_chk finds the rule ID of a miss non-zero. No mutant is waived.
 
-The runs of the 46 mutants on this release are listed below. The machine was
-shared with other work at a load average of 50 to 80 on 8 cores, so the
-times are far above those of an idle machine.
+The runs of ``make mutants`` on this release are listed below, two
+mutants at a time (``MUTANT_JOBS=2``) on the shared host.
 
 .. csv-table::
-   :header: Run, Result, Time
+   :header: Run, Result, "Wall time (processor time)"
 
-   "make mutants, MUTANT_JOBS=3", "38 killed, M05, M27, M35 and M44 proved equivalent, M37 and M39 ended by the unit bench's limit of 600 s, and M42 and M43 untested because the unit/ue baseline passed that limit too", "5,387 s"
-   "M42 and M43 again, with the bench limit lifted", "Both killed", "431 s"
-   "M37 and M39 again, with the bench limit lifted", "Both killed", "268 s"
+   "make mutants-all, every row on its test's first line, the survivors run before their proofs", "57 killed, M05, M27, M44 and M81 proved equivalent. M35's proof was stopped by the former limit of 600 s of wall time at a load average of 38, after 87 s of processor time, so the run failed", "2,998 s (1,445 s)"
 
-A time-out is not a kill, so the first run failed, and the runner now gives
-the unit benches the same limits as the top-level tests.
+A time-out is not a kill and not a proof, so the limit of a proof was
+raised to 1,800 s of wall time.
 
 9 Features and Their Tests
 ==========================
