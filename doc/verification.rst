@@ -1149,7 +1149,7 @@ where it was recorded.
    :widths: 44, 16, 16, 24
 
    "Overlapping VALID entries in precedence order, every pair with a changed row in every cycle after the first command is taken (f_order)", place_order_short, "Bounded, 16 cycles, from any legal table, scale cut", "Passed in .ci/run, 788 s (2,139 s of wall time beside the tests). Alone, 463 s (2,095 s of wall time at a load average of about 35). In make formal"
-   "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, 16 cycles, from any legal table, scale cut", "Passed in .ci/run, 781 s (2,139 s of wall time beside the tests). In make formal"
+   "Rule counts, ownership, ledger, shadow words and row health after every command, every WRITE or MOVE on FREE rows from a VALID source, and no completion other than OK and NO_SLOT (f_count, f_shadow, f_health, f_slot, f_status)", place_count_short, "Bounded, 16 cycles, from any legal table, scale cut", "Passed in .ci/run, 781 s (2,139 s of wall time beside the tests). Alone, 524 s (3,000 s of wall time at a load average of about 35). In make formal"
    "As place_order_short", place_order_mid, "Bounded, 20 cycles, from any legal table, scale cut", "Passed, 1,883 s (2,060 s of wall time). By name"
    "As place_count_short", place_count_mid, "Bounded, 20 cycles, from any legal table, scale cut", "Passed, 1,684 s (1,844 s of wall time). By name"
    "As place_order_short", place_order, "Bounded, 70 cycles, from any legal table, scale cut", "Not proved. Cycles 0 to 19 passed in place_order_mid, which checks the same model. Not run to its depth. Not in make formal"
@@ -1191,6 +1191,13 @@ bounds 17 to 19. smtbmc with ``--stbv`` ended in an engine error. For
 slot_bmc, smtbmc with bitwuzla was at step 7 of 120 after 280 s, where
 abc bmc3 had reached frame 118 of 120 after about 15 minutes. The engines
 are therefore unchanged.
+
+Alone, the five CI tasks took 1,555 s of processor time and the five
+simulation seeds about 7 s, so ``make formal`` needs about 1,560 s. On two
+cores of its own (``FORMAL_JOBS=2``) the longest lane is place_order_short
+then slot_bmc, about 850 s at the processor times above, and on one core
+the tasks run one after the other in about 1,560 s. The target was not run
+as a whole on this release.
 
 The tasks at the depth of two commands with moves run
 only when named (``make formal FORMAL_TASKS=place_order``). Each cycle in
