@@ -1581,7 +1581,9 @@ run varied by up to a third between repeats.
    "Eight other unit benches, -", "24 mutants", 10.6 s in all, 0.0 to 1.7 s
    "Proofs, by prove.sh", "M05, M27, M35, M44, M81", "", "1.7, 3.1, 81.7, 32.3 and 103.3 s"
 
-These parts add up to about 1,020 s of processor time. In the run of
+These parts add up to about 1,020 s of processor time, and the whole
+target measured 1,176 s (below), because the unmodified runs took 435 s
+there against 356 s in the run before. In the run of
 every row with the test's first line, which took 1,445 s in all, the build
 checks, copies and scripts took 23 s more, and the five proofs took 267 s
 beside the runs against 222 s alone. Before
@@ -1609,12 +1611,14 @@ code table upset a missed key returns all-ones winner fields, and
 dnb_as_chk finds the rule ID of a miss non-zero. No mutant is waived.
 
 The runs of ``make mutants`` on this release are listed below, two
-mutants at a time (``MUTANT_JOBS=2``) on the shared host.
+mutants at a time (``MUTANT_JOBS=2``) on the shared host at a load average
+of 25 to 39, not bound to two cores.
 
 .. csv-table::
    :header: Run, Result, "Wall time (processor time)"
 
    "make mutants-all, every row on its test's first line, the survivors run before their proofs", "57 killed, M05, M27, M44 and M81 proved equivalent. M35's proof was stopped by the former limit of 600 s of wall time at a load average of 38, after 87 s of processor time, so the run failed", "2,998 s (1,445 s)"
+   "make mutants with the table as it stands, the proofs first", "57 killed, M05, M27, M35, M44 and M81 proved equivalent. None survived, none waived", "922 s (1,176 s: 435 s in the 19 unmodified runs, 497 s in the mutant runs, 222 s in the proofs and 22 s in build checks, copies and scripts)"
 
 A time-out is not a kill and not a proof, so the limit of a proof was
 raised to 1,800 s of wall time.
