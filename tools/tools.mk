@@ -11,7 +11,7 @@ SIM              := poppy sim
 SIM_RANDOM_START  = --two-state=random:$(1) --two-state-module $(2)
 SIM_CHECK        := poppy sim --lint-only
 
-# Open simulator of the coverage builds, one executable per share of the tests
+# Open simulator of the coverage builds
 VERILATOR_SIM    := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                     -Wno-TIMESCALEMOD
 
