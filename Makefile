@@ -151,33 +151,30 @@ test-one:
 # -----------------------------------------------------------------------------
 # Line, branch and cover point coverage
 # -----------------------------------------------------------------------------
-# The top-level testbench is built in COV_BUILDS shares of the test groups,
-# beside the unit benches, and each selected run of tests.list runs on the
-# build of its group. A build of every group is not used, because its front
-# end had not finished after 11 minutes of CPU time, where that of a share
-# takes 3 to 4.5. Fails below the specification's 90% of lines or of
-# branches, on a missed cover point of the test plan, or on any failed build
-# or run, unless the miss is listed in dv/coverage/known_misses.txt with its
-# figure and reason. Failed runs of the known issues of
-# dv/tests/known_issues.txt are reported and not merged. test-vl runs the
-# tests on the same builds without the figures (TEST=NAME for one test),
-# reusing those of the last coverage run that were made by the same command,
-# and replaces that run's data.
+# The top-level testbench is built once with the test groups of the selected
+# runs (COV_BUILDS shares of them, one by default), beside the unit benches,
+# and each run runs on the build of its group. Fails below the
+# specification's 90% of lines or of branches, on a missed cover point of the
+# test plan, or on any failed build or run, unless the miss is listed in
+# dv/coverage/known_misses.txt with its figure and reason. Failed runs of the
+# known issues of dv/tests/known_issues.txt are reported and not merged.
+# test-vl runs the tests of tests.list on TEST_VL_BUILDS shares of every
+# group without the figures (TEST=NAME for one test), reusing the builds of
+# its last run that were made by the same command.
 #
-# The runs are those of COV_RUNS, a file of test names and seeds. A run takes
-# up to 330 s of processor time in the open simulator, too long for the whole
-# suite in CI, so the default, dv/coverage/runs.txt, holds one seed of each
-# test that the figures and the cover points need (doc/verification.rst,
-# section 5.4). COV_RUNS= (empty) runs every run of tests.list but those that
-# need a random start state.
+# The runs are those of COV_RUNS, a file of test names, seeds and plusargs
+# that replace those of tests.list (doc/verification.rst, section 5.2).
+# COV_RUNS= (empty) runs every run of tests.list but those that need a random
+# start state.
 #
 # A build holds one core for its front end and VL_JOBS for its compiler, of
-# COV_JOBS in all. Its C++ is compiled as VL_GROUPS files, because as one file
-# the compiler of a top-level share grew to 4.7 GB. Each step of a build
-# waits for COV_BUILD_MEM GB of free memory, and COV_LOCK names a lock file
-# held while any top-level build runs.
+# COV_JOBS in all. The C++ of a unit bench is compiled as VL_GROUPS files,
+# and that of a top-level build file by file. Each step of a build waits for
+# COV_BUILD_MEM GB of free memory, and COV_LOCK names a lock file held while
+# any top-level build runs.
 COV_BUILD      := $(BUILD)/coverage
-COV_BUILDS     ?= 4
+COV_BUILDS     ?= 1
+TEST_VL_BUILDS ?= 4
 COV_BUILD_JOBS ?= 2
 COV_JOBS       ?= $(shell nproc)
 COV_TIMEOUT    ?= 1800
@@ -191,13 +188,17 @@ COV_BUILD_MEM  ?= 0
 # simulator, and unit/ue is not built (dv/coverage/unit_builds.txt). The
 # benches expand, pr, rulechk, secded and ta reached no line, branch or cover
 # point that the other runs missed, so they are left out to save their builds.
-COV_UNITS      ?= errq hc rebacking ring rs rtab srscrub uesvc
+COV_UNITS      ?= errq hc rebacking ring rtab srscrub
 
-# The C++ of a build is compiled without optimization. At the default of -Os
-# the compiler had not finished a share after 17 minutes of CPU time, where a
-# whole share took 9 minutes at -O0.
+# The C++ of the unit benches is compiled without optimization. At the
+# default of -Os the compiler had not finished a top-level share after 17
+# minutes of CPU time. The fast C++ of a top-level build is compiled at
+# VL_TOP_OPT, except its files of test coroutines, because a run at -O0 took
+# 7.6 times the processor time of the same run at -O1.
 VL_OPT         := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+VL_TOP_OPT     ?= -O1
 COV_ENV         = VERILATOR_SIM="$(VERILATOR_SIM) $(VL_OPT)" VL_JOBS=$(VL_JOBS) VL_GROUPS=$(VL_GROUPS) \
+                  VL_TOP_OPT=$(VL_TOP_OPT) \
                   COV_BUILDS=$(COV_BUILDS) COV_BUILD_MEM=$(COV_BUILD_MEM) \
                   COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_JOBS=$(COV_JOBS) COV_TIMEOUT=$(COV_TIMEOUT)
 
@@ -205,7 +206,7 @@ coverage:
 	@$(COV_ENV) COV_RUNS="$(COV_RUNS)" COV_UNITS="$(COV_UNITS)" scripts/coverage/run.py $(COV_BUILD)
 
 test-vl:
-	@$(COV_ENV) COV_RUNS= COV_CHECK=0 COV_UNITS=none COV_KEEP=1 COV_TESTS="$(TEST)" scripts/coverage/run.py $(COV_BUILD)
+	@$(COV_ENV) COV_BUILDS=$(TEST_VL_BUILDS) COV_RUNS= COV_CHECK=0 COV_UNITS=none COV_KEEP=1 COV_TESTS="$(TEST)" scripts/coverage/run.py $(COV_BUILD)
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -88,19 +88,31 @@ def read_runs(path):
 
 
 def read_selection(path):
-    """Runs named as test and seed in a selection file, or None for all."""
+    """Runs named by test and seed in a selection file, or None for all.
+
+    Plusargs after the seed replace those of the same name in tests.list, so
+    that a coverage run can be shorter than the run of the test suite.
+    """
     if not path:
         return None
-    chosen = set()
+    chosen = {}
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             words = text.split("#")[0].split()
             if not words:
                 continue
-            if len(words) != 2 or not words[1].isdigit():
+            if len(words) < 2 or not words[1].isdigit():
                 sys.exit(f"{path}:{number}: needs a test name and a seed")
-            chosen.add((words[0], int(words[1])))
+            if any(not re.fullmatch(r"\+\w+=\S+", word) for word in words[2:]):
+                sys.exit(f"{path}:{number}: plusargs must read +NAME=VALUE")
+            chosen[(words[0], int(words[1]))] = words[2:]
     return chosen
+
+
+def merge_plusargs(listed, replacements):
+    """The plusargs of tests.list with those of the selection in place."""
+    names = {word.split("=", 1)[0] for word in replacements}
+    return [word for word in listed if word.split("=", 1)[0] not in names] + replacements
 
 
 def cycles_of(plusargs):
@@ -248,6 +260,23 @@ class Sampler(threading.Thread):
             time.sleep(2)
 
 
+def write_coroutine_rules(directory):
+    """Make rules that compile the fast files with coroutines as slow ones."""
+    rules = []
+    for name in sorted(os.listdir(directory)):
+        if not name.endswith(".cpp") or "__Slow" in name or not name.startswith("Vtb_top"):
+            continue
+        with open(os.path.join(directory, name), encoding="utf-8", errors="replace") as handle:
+            if not re.search(r"^VlCoroutine [^;]*\{$", handle.read(), re.MULTILINE):
+                continue
+        target = name[:-len(".cpp")] + ".o"
+        rules += [f"{target}: override OPT_FAST = $(OPT_SLOW)",
+                  f"{target}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
+                  f"{target}: $(VK_PCH_H).slow.gch"]
+    with open(os.path.join(directory, "coroutines.mk"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(rules) + "\n")
+
+
 def usage(path):
     """CPU time and peak resident memory in GB of a timed command."""
     result = {}
@@ -302,6 +331,7 @@ def main():
     run_limit = int(os.environ.get("COV_RUN_JOBS", str(total_jobs)))
     build_count = int(os.environ.get("COV_BUILDS", "4"))
     output_groups = os.environ.get("VL_GROUPS", "")
+    top_opt = os.environ.get("VL_TOP_OPT", "")
     limit = int(os.environ.get("COV_TIMEOUT", "1800"))
     memory_floor = float(os.environ.get("COV_BUILD_MEM", "0"))
     memory_wait = int(os.environ.get("COV_MEM_WAIT", "1800"))
@@ -323,8 +353,11 @@ def main():
     for run in runs:
         if only_tests and run["name"] not in only_tests:
             continue
-        if selection is not None and (run["name"], run["seed"]) not in selection:
-            continue
+        if selection is not None:
+            if (run["name"], run["seed"]) not in selection:
+                continue
+            run["plusargs"] = merge_plusargs(run["plusargs"],
+                                             selection[(run["name"], run["seed"])])
         if any(word.startswith("RANDOM_START=") for word in run["plusargs"]):
             print(f"{run['name']} seed {run['seed']}: skipped, a random start state is an "
                   "option of the main simulator only")
@@ -337,7 +370,7 @@ def main():
         top_runs.append(run)
     if selection is not None:
         all_pairs = {(run["name"], run["seed"]) for run in runs}
-        for name, seed in sorted(selection - all_pairs):
+        for name, seed in sorted(set(selection) - all_pairs):
             print(f"{name} seed {seed}: selected but not a run of {TESTS_LIST}")
             status = 1
         print(f"{len(top_runs)} of {len(runs)} top-level runs selected by "
@@ -346,11 +379,14 @@ def main():
         print(f"no run of {' '.join(only_tests)} in {TESTS_LIST}")
         return 1
 
-    # The packing takes every group with runs, so that a build keeps its
-    # groups when only some tests are run.
+    # A selection builds only the groups of its runs. Otherwise the packing
+    # takes every group with runs, so that a build keeps its groups when
+    # only some tests are run.
     listed = sorted({group_of[run["name"]] for run in runs if run["name"] in group_of},
                     key=order.index)
     needed = {group_of[run["name"]] for run in top_runs}
+    if selection is not None:
+        listed = [group for group in listed if group in needed]
     builds = [(name, members) for name, members in pack(listed, build_count)
               if needed.intersection(members)]
     build_of_group = {group: name for name, members in builds for group in members}
@@ -436,6 +472,8 @@ def main():
                             break
                         time.sleep(10)
                         waited += 10
+                    if code == 0 and suffix == ".make" and top_opt and name.startswith("top"):
+                        write_coroutine_rules(f"{out}/build/{name}")
                     if code == 0:
                         code, more = timed(["/usr/bin/time", "-v", "-o",
                                             f"{out}/build/{name}{suffix}.time"] + step, log, mode="a")
@@ -499,6 +537,17 @@ def main():
     def make_step(directory, top, cores):
         return ["make", "-C", directory, "-f", f"V{top}.mk", "-j", str(cores)] + make_flags
 
+    # A top-level build compiles its fast C++ at VL_TOP_OPT, because its runs
+    # took 7 times the processor time at -O0. The files that hold coroutines
+    # (the test tasks) stay at the level of the slow files, because they make
+    # up most of a build's C++ and take little of its run time.
+    def top_make_step(directory):
+        if not top_opt:
+            return make_step(directory, "tb_top", build_jobs)
+        return ["make", "-C", directory, "-f", "Vtb_top.mk", "-f", "coroutines.mk",
+                "-j", str(build_jobs)] + make_flags + [f"OPT_FAST={top_opt}",
+                                                      f"OPT_GLOBAL={top_opt}"]
+
     threads = []
     jobs = []
     for name, members in sorted(builds, key=lambda item: -sum(map(group_weight, item[1]))):
@@ -506,9 +555,11 @@ def main():
         command = common + ["-f", "dv/tb/dnb_tb.f"] + defines + [
             "dv/model/dnb_model.c", "dv/model/dnb_place.c", "--top-module", "tb_top", "-CFLAGS", f"-I{root}/dv/model",
             "-Mdir", f"{out}/build/{name}", "-j", "1"]
-        if output_groups:
+        if top_opt:
+            command += ["--output-groups", "0"]
+        elif output_groups:
             command += ["--output-groups", output_groups]
-        jobs.append((name, command, make_step(f"{out}/build/{name}", "tb_top", build_jobs),
+        jobs.append((name, command, top_make_step(f"{out}/build/{name}"),
                      f"{out}/build/{name}/Vtb_top"))
     for name in units:
         command = common + ["-f", f"dv/unit/{name}/tb_{name}.f", "+incdir+rtl/include",
