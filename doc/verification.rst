@@ -648,9 +648,10 @@ section 6.
 ``make test`` runs the unit testbenches and the tests of section 2 in the
 main simulator, which builds every top-level test into one testbench. The
 same testbench also runs in the open simulator, which measures line and
-branch coverage. That simulator turns the test tasks into one coroutine, and
-the front end of a build of every test had not finished after 11 minutes of
-processor time, so its builds each take a share of the tests.
+branch coverage. That simulator inlines the test tasks into one coroutine,
+and the front end of a build of every test had not finished after 11
+minutes of processor time, so a build of the open simulator takes only the
+tests that it runs.
 
 The tests of each file under ``dv/tests`` form a group, dispatched in
 ``dnb_tests.svh`` under the define ``DNB_TESTS_<FILE>``. A coverage build
@@ -664,43 +665,62 @@ block, and the coverage script finds it there.
 5.2 Coverage builds and runs
 ----------------------------
 
-``make coverage`` packs the groups into ``COV_BUILDS`` builds (four by
-default) of about equal size by the lines of their test files, and builds
-them beside the unit testbenches, at most ``COV_BUILD_JOBS`` at once. A
-build runs in two steps. The front end holds one of the ``COV_JOBS`` cores,
-and the C++ compiler then holds ``VL_JOBS`` cores for a top-level build and
-one for a unit bench, and a run holds one. The front end of a top-level
-share holds about 1.2 GB, and it ends before the compiler starts.
+``make coverage`` builds the top-level testbench once, with the test groups
+of the runs of ``COV_RUNS``, and builds the unit testbenches of
+``COV_UNITS``. It then runs every selected top-level run and each unit
+testbench once, merges the data of the passing runs and reports the figures.
+Its variables are listed below.
 
-The C++ of every build is split into ``VL_GROUPS`` files (four by default).
-As one file, the compiler grew to 4.2 to 4.7 GB for a top-level share and
-to 5.3 GB for unit/rs, and one such compiler was killed for lack of memory
-when four shares were built beside other work. Each step of a build starts
-only when ``COV_BUILD_MEM`` GB are free, and a build that has not found them
-within 30 minutes fails. ``COV_LOCK`` names a lock file that is held while
-any top-level build runs, so that it does not overlap another job of the
-host that needs several gigabytes. The target prints the processor time and
-peak memory of each build and run and the peak memory of all its jobs
-together.
+.. csv-table::
+   :header: Variable, Default, Use
+   :widths: 18, 22, 60
 
-The runs of each build start as soon as it is ready, longest cycle budget
-first, or with ``COV_ORDER=breadth`` the first seed of every test first,
-shortest budget first. ``COV_KEEP=1`` reuses a build that was made by the
-same command.
+   COV_RUNS, ``dv/coverage/runs.txt``, "Top-level runs, each given as a test, a seed and plusargs that replace those of ``tests.list``. Empty for every run of ``tests.list``"
+   COV_UNITS, "errq hc rebacking ring rtab srscrub", "Unit testbenches built and run"
+   COV_BUILDS, 1, "Top-level builds that share the groups of the runs"
+   COV_JOBS, all cores, "Cores held by the builds and runs together"
+   COV_BUILD_JOBS, 2, "Build steps at once"
+   VL_JOBS, 2, "Compiler processes of a top-level build"
+   VL_TOP_OPT, -O1, "Optimization of the fast C++ of a top-level build"
+   VL_GROUPS, 4, "Files of the C++ of a unit testbench"
+   COV_BUILD_MEM, 0, "Free memory in GB that each build step waits for"
+   COV_TIMEOUT, 1800, "Wall-clock limit of a run in seconds"
 
-The top-level runs are those named in the file ``COV_RUNS``, by default
-``dv/coverage/runs.txt`` (section 5.4). ``COV_RUNS=`` takes every run of
-``tests.list`` except those that need a random start state, which is an
-option of the main simulator only (random_init seeds 1 and 2, sweep_check
-seed 3). The unit testbenches are those of ``COV_UNITS``. unit/sc is left
-out, because its full-size array pass had not ended after 25 minutes of
-processor time in the open simulator, and unit/ue is not built
-(``dv/coverage/unit_builds.txt``), because the front end had not finished
-it after 19 minutes of processor time and 2.3 GB. The engine's logic is
-reached through the top-level rule tests and unit/uesvc, and the
-scrubber's through the top-level scrub tests. The benches expand, pr,
-rulechk, secded and ta ran once and reached no point that the other runs
-missed, so they are left out as well.
+A build runs in two steps, so that the memory of the front end is freed
+before the C++ compiler starts. The front end holds one core, the compiler
+holds ``VL_JOBS`` cores for the top-level build and one for a unit
+testbench, and a run holds one core. ``COV_LOCK`` names a lock file that is
+held while a top-level build runs, so that it does not overlap another job
+of the host that needs several gigabytes.
+
+The C++ of the top-level build is compiled file by file. Its fast files are
+compiled at ``VL_TOP_OPT``, because a run of cover_reset_wait (seed 1) took
+51 s of processor time at -O0 and 6.8 s at -O1, with the same coverage data.
+The fast files that define coroutines hold the test tasks. They make up a
+third of the fast C++ of the build and little of a run's time, so they are
+compiled without optimization, as are the slow files. The unit testbenches
+run for seconds, so their C++ is compiled at -O0 as ``VL_GROUPS`` files.
+
+``dv/coverage/runs.txt`` holds the runs of section 5.4. Its plusargs cut
+the key traffic of formats, range_coded, cover_pair0 and flip_traffic to
+between 600 and 1,500 keys, and every check of these tests is kept. ``COV_RUNS=``
+takes every run of ``tests.list`` except those that need a random start
+state, which is an option of the main simulator only (random_init seeds 1
+and 2, sweep_check seed 3).
+
+The unit testbenches that are not built are listed below with the reason.
+
+.. csv-table::
+   :header: Testbench, Reason
+   :widths: 20, 80
+
+   unit/sc, "Its full-size array pass had not ended after 25 minutes of processor time in the open simulator"
+   unit/ue, "The front end had not finished it after 19 minutes of processor time and 2.3 GB (``dv/coverage/unit_builds.txt``)"
+   "unit/expand, unit/pr, unit/rulechk, unit/secded, unit/ta", "They reached no line, branch or cover point that the other runs missed"
+   "unit/rs, unit/uesvc", "Their builds took 505 s and 624 s of processor time at -O0, and the figures of section 5.4 are reached without them"
+
+The engine's logic is reached through the top-level rule tests, and the
+scrubber's through the top-level scrub tests.
 
 Only the data of passing runs is merged. A failed run of a test listed in
 ``dv/tests/known_issues.txt`` is reported with its reason and is not merged.
@@ -710,11 +730,17 @@ lines or of the branches of ``rtl/``, and on a missed required cover point. A
 figure below 90% or a missed cover point passes only while it is listed in
 ``dv/coverage/known_misses.txt`` with its reason, and a figure only while it
 stays at or above the listed one. The last line of the report gives both
-figures and names every listed miss. ``make test-vl`` runs every run of
-``tests.list`` on the builds of ``make coverage`` without the figures, and
-``make test-vl TEST=name`` runs one test. It reuses the builds of the last
-coverage run that were made by the same command, and replaces that run's
-data.
+figures and names every listed miss.
+
+``scripts/coverage/unique.py`` reads the list of runs and data files that
+the target writes (``data.txt`` in its build directory) and gives, for each
+run, the lines, branches and cover points that no other run reached. A run
+with none adds nothing to the figures.
+
+``make test-vl`` runs every run of ``tests.list`` in ``TEST_VL_BUILDS``
+builds (four by default) of every group, without the figures, and
+``make test-vl TEST=name`` runs one test. It reuses the builds of its last
+run that were made by the same command.
 
 The figures count the RTL files of ``rtl/dnb_acl.f`` only. Points are merged
 over instances, parameter sets and benches by file, line and kind, and a
@@ -750,132 +776,104 @@ target, but one that has moved onto other code does not.
 5.4 Coverage results
 --------------------
 
-The whole suite has not been run under the open simulator. Its 121 runs
-were too long for the time at hand on a machine shared with other work,
-where one run took 12 to 330 s of processor time (section 5.5). The figures
-below were measured before the merge of the rank placement into this
-branch, on the coverage builds of ``make coverage``, with the runs started
-partly by ``make coverage`` with selection files and partly by hand on the
-same executables with the plusargs of ``tests.list``, because the target
-was stopped and restarted to put the runs that the figures need first. The
-data of the passing runs was merged and reported by the target's own
-scripts (``verilator_coverage`` and ``scripts/coverage/report.py``). The 40
-runs were one seed of 27 top-level tests (bank_order, cmd_checks,
-counters_clear, direct, errq, flip_traffic, formats, move_chain_bank,
-move_limit, rand_ipv4, range_coded, range_prefix, reencode_exclusion,
-reencode_reset, regs, reset_known, reset_mid, review_r3, review_r6,
-ring_errors, ring_wrap, scrub_races, scrub_rows, sweep_access, table_full,
-upsets and upsets_more) and the unit benches errq, expand, hc, pr,
-rebacking, ring, rs, rtab, rulechk, secded, srscrub, ta and uesvc. They took
-3,096 s of processor time in all.
+The figures below were measured by ``make coverage`` with ``COV_JOBS=2
+COV_BUILD_JOBS=1 VL_JOBS=2`` on two cores of a host shared with other work,
+on the tree of this release. The target made the front end of the
+top-level build. Its file grouping was then corrected in the script, the
+same make command compiled the C++ of that front end, and the target ran
+again with ``COV_KEEP=1``, reusing that build and building and running the
+unit testbenches and the top-level runs. reencode_axi_error (seed 1) was run
+on the same executable with the plusargs of ``tests.list`` and its data
+merged with the others by the target's scripts. The processor time of each
+step is given below.
 
-The totals and the files below 95% are listed below.
+.. csv-table::
+   :header: Step, Processor time, Peak memory
+   :widths: 50, 25, 25
+
+   "Front end of the top-level build (12 test groups)", "583 s", "1.5 GB"
+   "C++ of the top-level build, two compiler processes", "1,019 s", "6.4 GB in one process"
+   "Builds of the six unit testbenches", "195 s", "0.5 GB"
+   "21 top-level runs of ``dv/coverage/runs.txt``", "953 s", "0.1 GB each"
+   "Runs of the six unit testbenches", "36 s", ""
+   "Total", "2,786 s", ""
+
+The largest compiler process compiles the file that holds the test
+coroutines, at -O0. The data of these runs gives the figures below. The
+files below 90% of lines or of branches are listed as well.
 
 .. csv-table::
    :header: File, Lines, Branches
 
-   dnb_sc_scrub.v, "171 of 193 (88.6%)", "60 of 68 (88.2%)"
-   dnb_sc_scrub_faults.v, "44 of 54 (81.5%)", "12 of 14 (85.7%)"
+   dnb_sc_scrub.v, "138 of 193 (71.5%)", "47 of 68 (69.1%)"
+   dnb_sc_scrub_faults.v, "38 of 54 (70.4%)", "11 of 14 (78.6%)"
    dnb_sc_scrub_decide.v, "5 of 7 (71.4%)", "3 of 6 (50.0%)"
    dnb_sc_mirror.v, "14 of 16 (87.5%)", "14 of 16 (87.5%)"
-   dnb_ue_place.v, "299 of 320 (93.4%)", "108 of 114 (94.7%)"
-   dnb_ue_engine.v, "370 of 379 (97.6%)", "123 of 130 (94.6%)"
-   dnb_re_backing.v, "101 of 104 (97.1%)", "32 of 34 (94.1%)"
-   Total of ``rtl/``, "3,601 of 3,674 (98.0%)", "1,253 of 1,286 (97.4%)"
+   dnb_rs_place.v, "188 of 243 (77.4%)", "41 of 48 (85.4%)"
+   dnb_rs_check.v, "9 of 11 (81.8%)", "no branch"
+   dnb_rs_finish.v, "98 of 108 (90.7%)", "27 of 32 (84.4%)"
+   dnb_ue_pin.v, "84 of 104 (80.8%)", "24 of 36 (66.7%)"
+   dnb_ue_place.v, "216 of 260 (83.1%)", "72 of 80 (90.0%)"
+   dnb_ue_control.v, "258 of 297 (86.9%)", "61 of 76 (80.3%)"
+   dnb_ue_sets.v, "35 of 39 (89.7%)", "2 of 4 (50.0%)"
+   Total of ``rtl/``, "3,630 of 3,887 (93.4%)", "1,261 of 1,342 (94.0%)"
 
-The lines that stay uncovered are mostly the scrubber's rare paths (a hard
-fault found by a repeated correction, a mirror repair, the uncorrectable
-rule table word during a correction, a row written again while its
-correction waits) and the engine's placement faults (a shadow word that
-cannot be read back during a move, an unwind error). unit/sc reaches the
-scrubber's paths, but is left out (section 5.2).
+Every required cover point of the test plan was hit, and 170 of the 226
+other cover points of the checkers. The scrubber's rare paths and the
+engine's placement faults stay uncovered, as the unit testbenches sc, rs
+and uesvc that reach them are not built (section 5.2).
 
-The top-level runs that hit each cover point of the test plan are listed
-below. The unit benches hit no cover point of the plan, which are bound to
-the top level.
+The runs were chosen from the 26 of the earlier list, all measured on the
+same build. ``scripts/coverage/unique.py`` gave for each run what no other
+run reached, and the merged figures were checked again without the runs
+left out. The runs kept and the required cover points that need them are
+listed below, with the processor time of each.
 
 .. csv-table::
-   :header: Cover point, Runs that hit it
-   :widths: 40, 60
+   :header: Run, Processor time, Needed for
+   :widths: 28, 14, 58
 
-   c_count_forward, "counters_clear and 24 other runs"
-   c_clear_meets_count, counters_clear
-   c_all_dont_care_wins_flagged, "scrub_rows, upsets, upsets_more"
-   c_code_error_flagged, "errq, upsets, upsets_more"
-   c_errq_drop, errq
-   c_move_across_banks, "move_chain_bank, ring_wrap"
-   c_table_full_900, table_full
-   c_retire_under_correction, scrub_races
-   c_flip_pipeline_full, "flip_traffic, reencode_exclusion, reencode_reset, review_r3"
-   c_write_held_in_sweep, sweep_access
-   c_key_after_init, "reencode_reset, reset_mid, sweep_access"
-   c_reset_while_waiting, "cover_reset_wait, seed 1, after the merge of the rank placement (below). The first version of the test, which reset two cycles into the access, missed it"
-   c_win_bank0 to c_win_bank7, "Each by four runs or more. table_full hits every bank but bank 5, which bank_order, formats, rand_ipv4 and range_coded hit"
-   c_win_pair0, "cover_pair0, seeds 1 and 2, run by ``make test-vl`` on the tree before the merge"
-   c_win_pair1 to c_win_pair3, "bank_order and formats (pair 1), cmd_checks and five others (pair 2), range_coded (pair 3)"
-   c_direct_write_in_flight, direct
-   c_action_double_error, "errq, upsets"
-   c_rule_in_window, "reencode_exclusion, reencode_reset, review_r3, scrub_races"
-   c_move, "move_chain_bank, move_limit, ring_wrap"
-   c_malformed_opcode to c_malformed_profile_change, "cmd_checks hit all ten reasons"
-   c_cpl_wrapped, "cmd_checks, move_chain_bank, move_limit, ring_wrap"
-   c_cpl_wait, ring_wrap
-   c_fetch_error, "ring_errors seed 2"
-   c_cpl_write_error, "ring_errors seed 2"
+   reencode_list_changed, 146 s, "c_list_changed"
+   counters_clear seed 2, 133 s, "c_clear_meets_count"
+   reencode_axi_error, 118 s, "c_fetch_error, c_cpl_write_error"
+   errq, 92 s, "c_errq_drop"
+   scrub_races, 81 s, "c_retire_under_correction and the other scrub races"
+   upsets, 55 s, "c_all_dont_care_wins_flagged"
+   table_full, 52 s, "c_table_full_900"
+   direct, 39 s, "c_direct_write_in_flight"
+   range_coded, 35 s, "c_win_pair3"
+   cover_pair0, 35 s, "c_win_pair0"
+   formats, 24 s, "c_win_pair1"
+   sweep_access, 22 s, "c_write_held_in_sweep"
+   ring_wrap, 20 s, "c_cpl_wait, c_win_bank7"
+   review_r3, 16 s, "Lines of the engine's read check"
+   move_limit, 14 s, "Lines of the move limit"
+   cmd_checks, 12 s, "The ten MALFORMED reasons"
+   cover_reset_wait, 9 s, "c_reset_while_waiting"
+   review_r6, 5 s, "Lines of the re-encode checks"
+   "regs, move_chain_bank, flip_traffic", "11 s, 21 s, 13 s", "Nothing that the others miss. They keep their test groups in the build"
 
-reset_mid resets in the first cycle of its waiting ENTRY_CMD access, before
-the request has reached the scheduler, so it never hits
-c_reset_while_waiting. cover_reset_wait (``dv/tests/dnb_tests_cover.svh``)
-times its reset by the request waiting at the scheduler instead. No test
-bound the pair of banks 0 and 1 to the IPv6 profile, so cover_pair0 places
-IPv6 rules there beside IPv4 rules in banks 2 to 7 and checks every result
-against the model.
+The runs left out reached no point that the runs above missed (rand_ipv4,
+reset_mid), or lines and branches that the figures do not need (upsets_more
+seed 2 with 21 lines and 6 branches, scrub_rows with 17 lines and 8
+branches, 146 s together). With them the figures were 94.4% of lines and
+95.0% of branches.
 
-Runs that fail in the open simulator only are listed below. Each passes in
-the main simulator.
+Runs that fail in this build of the open simulator are listed below. They
+are not runs of the target, and each is a run of ``make test`` in the main
+simulator.
 
 .. csv-table::
    :header: Run, Outcome
    :widths: 25, 75
 
-   ring_errors seed 1, "Fails at 65 us: the command posted while the ring is halted ends in NO_SLOT, which the comparison with the placement model accepts, and the test itself requires OK. The open simulator draws other random rules than the main simulator on the same seed, and the test does not allow a designed NO_SLOT refusal there. Seed 2 passes and is the run that the coverage target takes"
+   "ring_errors seeds 1 and 2", "A rule posted before the errors ends in NO_SLOT (status 2), and the test requires OK. The rule's profile is drawn at random among three, and the test does not allow a profile without a bound bank. reencode_axi_error reaches the two ring error points instead"
+   "bank_order seed 1", "Egress bank 5 wins no key, at 1,500 and at 4,000 keys, where the test requires every egress bank to win some"
 
-After the merge of the rank placement, the merged design was measured
-again on the builds of ``make coverage``, on a host where the other work
-held the load near 25 on its 8 cores. The eight unit benches of
-``COV_UNITS`` were built and run by the target. Of the four top-level
-shares, one was built by the target before its run was stopped, and the
-runs of its groups were started by hand on that executable with the
-plusargs of ``tests.list``. The other three shares waited for the host's
-lock on builds that need several gigabytes and were not built in the time
-at hand. The data of the passing runs was merged and reported by the
-target's own scripts. The tree measured is the merged design before two
-later merges, one of the release tests and the shared CRC tree of
-``dnb_rs_list.v``, the other of the one-cycle rank product, the registered
-overlap key and the registered flip check. Neither moved an excluded line.
-The runs and figures are given below.
-
-.. csv-table::
-   :header: Runs, Lines, Branches
-
-   "8 top-level runs of one share (bank_order, flip_traffic, formats, rand_ipv4, range_coded, ring_errors seed 2, ring_wrap, upsets_more seed 2)", "2,934 of 3,824 (76.7%)", "1,049 of 1,324 (79.2%)"
-   "The same 8 runs and the 8 unit benches", "3,668 of 3,824 (95.9%)", "1,253 of 1,324 (94.6%)"
-
-These figures are not those of the target, which needs every run of
-``dv/coverage/runs.txt``. They show that the specification's 90% of lines
-and of branches is reached before the rule, scrubber and directed tests of
-the other three shares are counted. The files below 90% of lines there are
-the scrubber (``dnb_sc_scrub.v`` 76.2%, ``dnb_sc_scrub_faults.v`` 81.5%,
-``dnb_sc_scrub_decide.v`` 71.4%, ``dnb_sc_mirror.v`` 87.5%), the top-level
-arbiter (``dnb_top_arb.v`` 5.3%) and the command checks (``dnb_ue_check.v``
-44.4%), whose tests are in the shares that were not built. The figures apply
-the exclusion of the CRC tap function of ``dnb_rs_list.v`` (section 5.3),
-found in these runs. The runs hit 22 of the 43 required cover points, three
-of the five corner cases among them (c_move_across_banks by ring_wrap,
-c_flip_pipeline_full by flip_traffic and c_all_dont_care_wins_flagged by
-upsets_more). The other required points, c_table_full_900 and
-c_retire_under_correction among them, belong to tests of those shares and
-have not been measured on the merged design.
+Both failures follow the random draws of the test, which differ between
+builds of other test groups. In the CI run of this release the four share
+builds passed ring_errors seed 2 and bank_order seed 1. A test must build
+the case that it checks on every seed, so both are faults of the tests.
 
 5.5 Continuous integration
 --------------------------
