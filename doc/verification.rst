@@ -703,7 +703,8 @@ run for seconds, so their C++ is compiled at -O0 as ``VL_GROUPS`` files.
 
 ``dv/coverage/runs.txt`` holds the runs of section 5.4. Its plusargs cut
 the key traffic of formats, range_coded, cover_pair0 and flip_traffic to
-between 600 and 1,500 keys, and every check of these tests is kept. ``COV_RUNS=``
+between 600 and 1,500 keys and the counter reads of counters_clear to 150,
+and every check of these tests is kept. ``COV_RUNS=``
 takes every run of ``tests.list`` except those that need a random start
 state, which is an option of the main simulator only (random_init seeds 1
 and 2, sweep_check seed 3).
@@ -782,10 +783,11 @@ on the tree of this release. The target made the front end of the
 top-level build. Its file grouping was then corrected in the script, the
 same make command compiled the C++ of that front end, and the target ran
 again with ``COV_KEEP=1``, reusing that build and building and running the
-unit testbenches and the top-level runs. reencode_axi_error (seed 1) was run
-on the same executable with the plusargs of ``tests.list`` and its data
-merged with the others by the target's scripts. The processor time of each
-step is given below.
+unit testbenches and the top-level runs. reencode_axi_error (seed 1) and
+counters_clear (seed 2, 150 reads) were run on the same executable with the
+plusargs of ``dv/coverage/runs.txt``, and their data was merged with the
+others by the target's scripts. The processor time of each step is given
+below.
 
 .. csv-table::
    :header: Step, Processor time, Peak memory
@@ -794,9 +796,9 @@ step is given below.
    "Front end of the top-level build (12 test groups)", "583 s", "1.5 GB"
    "C++ of the top-level build, two compiler processes", "1,019 s", "6.4 GB in one process"
    "Builds of the six unit testbenches", "195 s", "0.5 GB"
-   "21 top-level runs of ``dv/coverage/runs.txt``", "953 s", "0.1 GB each"
+   "21 top-level runs of ``dv/coverage/runs.txt``", "936 s", "0.1 GB each"
    "Runs of the six unit testbenches", "36 s", ""
-   "Total", "2,786 s", ""
+   "Total", "2,769 s", ""
 
 The largest compiler process compiles the file that holds the test
 coroutines, at -O0. The data of these runs gives the figures below. The
@@ -834,7 +836,7 @@ listed below, with the processor time of each.
    :widths: 28, 14, 58
 
    reencode_list_changed, 146 s, "c_list_changed"
-   counters_clear seed 2, 133 s, "c_clear_meets_count"
+   counters_clear seed 2, 116 s, "c_clear_meets_count"
    reencode_axi_error, 118 s, "c_fetch_error, c_cpl_write_error"
    errq, 92 s, "c_errq_drop"
    scrub_races, 81 s, "c_retire_under_correction and the other scrub races"
