@@ -187,10 +187,10 @@ COV_BUILD_MEM  ?= 0
 # pass, which had not ended after 25 minutes of processor time in the open
 # simulator, and unit/ue is not built (dv/coverage/unit_builds.txt). The
 # benches expand, pr, rulechk, secded and ta reached no line, branch or cover
-# point that the other runs missed, and the builds of rs and uesvc took 505 s
-# and 624 s of processor time that the figures do not need, so they are left
-# out.
-COV_UNITS      ?= errq hc rebacking ring rtab srscrub
+# point that the other runs missed. The figures and the required cover
+# points are reached without errq, hc, rebacking, rs, srscrub and uesvc, so
+# their builds are saved (doc/verification.rst, section 5.4).
+COV_UNITS      ?= ring rtab
 
 # The C++ of the unit benches is compiled without optimization. At the
 # default of -Os the compiler had not finished a top-level share after 17

@@ -676,7 +676,7 @@ Its variables are listed below.
    :widths: 18, 22, 60
 
    COV_RUNS, ``dv/coverage/runs.txt``, "Top-level runs, each given as a test, a seed and plusargs that replace those of ``tests.list``. Empty for every run of ``tests.list``"
-   COV_UNITS, "errq hc rebacking ring rtab srscrub", "Unit testbenches built and run"
+   COV_UNITS, "ring rtab", "Unit testbenches built and run"
    COV_BUILDS, 1, "Top-level builds that share the groups of the runs"
    COV_JOBS, all cores, "Cores held by the builds and runs together"
    COV_BUILD_JOBS, 2, "Build steps at once"
@@ -718,7 +718,8 @@ The unit testbenches that are not built are listed below with the reason.
    unit/sc, "Its full-size array pass had not ended after 25 minutes of processor time in the open simulator"
    unit/ue, "The front end had not finished it after 19 minutes of processor time and 2.3 GB (``dv/coverage/unit_builds.txt``)"
    "unit/expand, unit/pr, unit/rulechk, unit/secded, unit/ta", "They reached no line, branch or cover point that the other runs missed"
-   "unit/rs, unit/uesvc", "Their builds took 505 s and 624 s of processor time at -O0, and the figures of section 5.4 are reached without them"
+   "unit/errq, unit/hc, unit/rebacking, unit/srscrub", "The figures and the required cover points of section 5.4 are reached without them. Their builds and runs took 139 s of processor time"
+   "unit/rs, unit/uesvc", "The same, and their builds took 505 s and 624 s of processor time"
 
 The engine's logic is reached through the top-level rule tests, and the
 scrubber's through the top-level scrub tests.
@@ -779,28 +780,29 @@ target, but one that has moved onto other code does not.
 
 The figures below were measured by ``make coverage`` with ``COV_JOBS=2
 COV_BUILD_JOBS=1 VL_JOBS=2`` on two cores of a host shared with other work,
-on the tree of this release. The target made the front end of the
-top-level build. Its file grouping was then corrected in the script, the
-same make command compiled the C++ of that front end, and the target ran
-again with ``COV_KEEP=1``, reusing that build and building and running the
-unit testbenches and the top-level runs. reencode_axi_error (seed 1) and
-counters_clear (seed 2, 150 reads) were run on the same executable with the
-plusargs of ``dv/coverage/runs.txt``, and their data was merged with the
-others by the target's scripts. The processor time of each step is given
+on the tree of this release. The target made the top-level build and was
+stopped once the build had ended. It was then run again with
+``COV_KEEP=1``, which reused that build, built the unit testbenches errq,
+hc, rebacking, ring, rtab and srscrub and ran them with the 21 top-level
+runs of ``dv/coverage/runs.txt``. Every run passed. The figures without
+errq, hc, rebacking and srscrub were taken from the same data, merged and
+reported by the target's scripts. The processor time of each step is given
 below.
 
 .. csv-table::
    :header: Step, Processor time, Peak memory
    :widths: 50, 25, 25
 
-   "Front end of the top-level build (12 test groups)", "583 s", "1.5 GB"
-   "C++ of the top-level build, two compiler processes", "1,019 s", "6.4 GB in one process"
-   "Builds of the six unit testbenches", "195 s", "0.5 GB"
-   "21 top-level runs of ``dv/coverage/runs.txt``", "936 s", "0.1 GB each"
-   "Runs of the six unit testbenches", "36 s", ""
-   "Total", "2,769 s", ""
+   "Front end of the top-level build (12 test groups)", "636 s", "1.5 GB"
+   "C++ of the top-level build, two compiler processes", "1,091 s", "6.4 GB"
+   "Builds of unit/ring and unit/rtab", "73 s", "0.3 GB"
+   "21 top-level runs", "785 s", "0.1 GB each"
+   "Runs of unit/ring and unit/rtab", "4 s", ""
+   "Total", "2,589 s", ""
 
-The largest compiler process compiles the file that holds the test
+The four other unit testbenches took 106 s in their builds and 29 s in
+their runs. The build took 24 minutes of wall time and the runs 9 minutes,
+on cores that other jobs shared. The largest compiler process compiles the file that holds the test
 coroutines, at -O0. The data of these runs gives the figures below. The
 files below 90% of lines or of branches are listed as well.
 
@@ -811,6 +813,7 @@ files below 90% of lines or of branches are listed as well.
    dnb_sc_scrub_faults.v, "38 of 54 (70.4%)", "11 of 14 (78.6%)"
    dnb_sc_scrub_decide.v, "5 of 7 (71.4%)", "3 of 6 (50.0%)"
    dnb_sc_mirror.v, "14 of 16 (87.5%)", "14 of 16 (87.5%)"
+   dnb_re_backing.v, "89 of 104 (85.6%)", "29 of 34 (85.3%)"
    dnb_rs_place.v, "188 of 243 (77.4%)", "41 of 48 (85.4%)"
    dnb_rs_check.v, "9 of 11 (81.8%)", "no branch"
    dnb_rs_finish.v, "98 of 108 (90.7%)", "27 of 32 (84.4%)"
@@ -818,15 +821,18 @@ files below 90% of lines or of branches are listed as well.
    dnb_ue_place.v, "216 of 260 (83.1%)", "72 of 80 (90.0%)"
    dnb_ue_control.v, "258 of 297 (86.9%)", "61 of 76 (80.3%)"
    dnb_ue_sets.v, "35 of 39 (89.7%)", "2 of 4 (50.0%)"
-   Total of ``rtl/``, "3,630 of 3,887 (93.4%)", "1,261 of 1,342 (94.0%)"
+   Total of ``rtl/``, "3,602 of 3,887 (92.7%)", "1,254 of 1,342 (93.4%)"
 
-Every required cover point of the test plan was hit, and 170 of the 226
+With the four other unit testbenches the totals were 3,630 lines (93.4%) and
+1,261 branches (94.0%).
+
+Every required cover point of the test plan was hit, and 125 of the 174
 other cover points of the checkers. The scrubber's rare paths and the
 engine's placement faults stay uncovered, as the unit testbenches sc, rs
 and uesvc that reach them are not built (section 5.2).
 
-The runs were chosen from the 26 of the earlier list, all measured on the
-same build. ``scripts/coverage/unique.py`` gave for each run what no other
+The runs were chosen from the 26 of the earlier list, all measured on a
+build of the same command. ``scripts/coverage/unique.py`` gave for each run what no other
 run reached, and the merged figures were checked again without the runs
 left out. The runs kept and the required cover points that need them are
 listed below, with the processor time of each.
@@ -836,30 +842,30 @@ listed below, with the processor time of each.
    :widths: 28, 14, 58
 
    reencode_list_changed, 146 s, "c_list_changed"
-   counters_clear seed 2, 116 s, "c_clear_meets_count"
-   reencode_axi_error, 118 s, "c_fetch_error, c_cpl_write_error"
-   errq, 92 s, "c_errq_drop"
-   scrub_races, 81 s, "c_retire_under_correction and the other scrub races"
-   upsets, 55 s, "c_all_dont_care_wins_flagged"
-   table_full, 52 s, "c_table_full_900"
-   direct, 39 s, "c_direct_write_in_flight"
-   range_coded, 35 s, "c_win_pair3"
-   cover_pair0, 35 s, "c_win_pair0"
-   formats, 24 s, "c_win_pair1"
-   sweep_access, 22 s, "c_write_held_in_sweep"
-   ring_wrap, 20 s, "c_cpl_wait, c_win_bank7"
-   review_r3, 16 s, "Lines of the engine's read check"
-   move_limit, 14 s, "Lines of the move limit"
-   cmd_checks, 12 s, "The ten MALFORMED reasons"
-   cover_reset_wait, 9 s, "c_reset_while_waiting"
-   review_r6, 5 s, "Lines of the re-encode checks"
-   "regs, move_chain_bank, flip_traffic", "11 s, 21 s, 13 s", "Nothing that the others miss. They keep their test groups in the build"
+   counters_clear seed 2, 99 s, "c_clear_meets_count"
+   reencode_axi_error, 86 s, "c_fetch_error, c_cpl_write_error"
+   errq, 74 s, "c_errq_drop"
+   scrub_races, 55 s, "c_retire_under_correction and the other scrub races"
+   upsets, 51 s, "c_all_dont_care_wins_flagged"
+   table_full, 24 s, "c_table_full_900"
+   direct, 38 s, "c_direct_write_in_flight"
+   range_coded, 27 s, "c_win_pair3"
+   cover_pair0, 28 s, "c_win_pair0"
+   formats, 19 s, "c_win_pair1"
+   sweep_access, 23 s, "c_write_held_in_sweep"
+   ring_wrap, 11 s, "c_cpl_wait, c_win_bank7"
+   review_r3, 13 s, "Lines of the engine's read check"
+   move_limit, 19 s, "Lines of the move limit"
+   cmd_checks, 5 s, "The ten MALFORMED reasons"
+   cover_reset_wait, 8 s, "c_reset_while_waiting"
+   review_r6, 4 s, "Lines of the re-encode checks"
+   "regs, move_chain_bank, flip_traffic", "10 s, 30 s, 14 s", "Nothing that the others miss. They keep their test groups in the build"
 
 The runs left out reached no point that the runs above missed (rand_ipv4,
 reset_mid), or lines and branches that the figures do not need (upsets_more
 seed 2 with 21 lines and 6 branches, scrub_rows with 17 lines and 8
-branches, 146 s together). With them the figures were 94.4% of lines and
-95.0% of branches.
+branches, 147 s together in the first measurement). With them and the six
+unit testbenches the figures were 94.4% of lines and 95.0% of branches.
 
 Runs that fail in this build of the open simulator are listed below. They
 are not runs of the target, and each is a run of ``make test`` in the main
@@ -869,7 +875,7 @@ simulator.
    :header: Run, Outcome
    :widths: 25, 75
 
-   "ring_errors seeds 1 and 2", "A rule posted before the errors ends in NO_SLOT (status 2), and the test requires OK. The rule's profile is drawn at random among three, and the test does not allow a profile without a bound bank. reencode_axi_error reaches the two ring error points instead"
+   "ring_errors seeds 1 and 2", "A rule posted before the errors ends in NO_SLOT (status 2), where the test requires OK. The rule and its profile are drawn at random, and the cause of the refusal has not been analysed. reencode_axi_error reaches the two ring error points instead"
    "bank_order seed 1", "Egress bank 5 wins no key, at 1,500 and at 4,000 keys, where the test requires every egress bank to win some"
 
 Both failures follow the random draws of the test, which differ between
