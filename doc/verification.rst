@@ -704,10 +704,10 @@ run for seconds, so their C++ is compiled at -O0 as ``VL_GROUPS`` files.
 ``dv/coverage/runs.txt`` holds the runs of section 5.4. Its plusargs cut
 the key traffic of formats, range_coded, cover_pair0 and flip_traffic to
 between 600 and 1,500 keys and the counter reads of counters_clear to 150,
-and every check of these tests is kept. ``COV_RUNS=``
-takes every run of ``tests.list`` except those that need a random start
-state, which is an option of the main simulator only (random_init seeds 1
-and 2, sweep_check seed 3).
+and every check of these tests is kept. ``COV_RUNS=`` takes every run of
+``tests.list`` except those that need a random start state, which is an
+option of the main simulator only (random_init seeds 1 and 2, sweep_check
+seed 3).
 
 The unit testbenches that are not built are listed below with the reason.
 
@@ -718,8 +718,8 @@ The unit testbenches that are not built are listed below with the reason.
    unit/sc, "Its full-size array pass had not ended after 25 minutes of processor time in the open simulator"
    unit/ue, "The front end had not finished it after 19 minutes of processor time and 2.3 GB (``dv/coverage/unit_builds.txt``)"
    "unit/expand, unit/pr, unit/rulechk, unit/secded, unit/ta", "They reached no line, branch or cover point that the other runs missed"
-   "unit/errq, unit/hc, unit/rebacking, unit/srscrub", "The figures and the required cover points of section 5.4 are reached without them. Their builds and runs took 139 s of processor time"
-   "unit/rs, unit/uesvc", "The same, and their builds took 505 s and 624 s of processor time"
+   "unit/errq, unit/hc, unit/rebacking, unit/srscrub", "The figures and the required cover points of section 5.4 are reached without them. Their builds and runs took 135 s of processor time"
+   "unit/rs, unit/uesvc", "The same, and their builds took 505 s and 624 s of processor time when last measured"
 
 The engine's logic is reached through the top-level rule tests, and the
 scrubber's through the top-level scrub tests.
@@ -781,13 +781,12 @@ target, but one that has moved onto other code does not.
 The figures below were measured by ``make coverage`` with ``COV_JOBS=2
 COV_BUILD_JOBS=1 VL_JOBS=2`` on two cores of a host shared with other work,
 on the tree of this release. The target made the top-level build and was
-stopped once the build had ended. It was then run again with
-``COV_KEEP=1``, which reused that build, built the unit testbenches errq,
-hc, rebacking, ring, rtab and srscrub and ran them with the 21 top-level
-runs of ``dv/coverage/runs.txt``. Every run passed. The figures without
-errq, hc, rebacking and srscrub were taken from the same data, merged and
-reported by the target's scripts. The processor time of each step is given
-below.
+stopped once the build had ended. It was then run with ``COV_KEEP=1``,
+which reused that build, built the unit testbenches errq, hc, rebacking,
+ring, rtab and srscrub and ran them with the 21 top-level runs of
+``dv/coverage/runs.txt``. It was run once more in the same way with the
+default ``COV_UNITS`` (ring and rtab), and printed the figures below. Every
+run passed in both. The processor time of each step is given below.
 
 .. csv-table::
    :header: Step, Processor time, Peak memory
@@ -796,12 +795,11 @@ below.
    "Front end of the top-level build (12 test groups)", "636 s", "1.5 GB"
    "C++ of the top-level build, two compiler processes", "1,091 s", "6.4 GB"
    "Builds of unit/ring and unit/rtab", "73 s", "0.3 GB"
-   "21 top-level runs", "785 s", "0.1 GB each"
-   "Runs of unit/ring and unit/rtab", "4 s", ""
-   "Total", "2,589 s", ""
+   "21 top-level runs and the runs of unit/ring and unit/rtab", "784 s", "0.1 GB each"
+   "Total", "2,585 s", ""
 
 The four other unit testbenches took 106 s in their builds and 29 s in
-their runs. The build took 24 minutes of wall time and the runs 9 minutes,
+their runs. The build took 24 minutes of wall time and the runs 7 minutes,
 on cores that other jobs shared. The largest compiler process compiles the file that holds the test
 coroutines, at -O0. The data of these runs gives the figures below. The
 files below 90% of lines or of branches are listed as well.
