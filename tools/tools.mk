@@ -19,7 +19,7 @@ SIM_SERIAL       := $(SIM) --build-threads 1
 SIM_MUTANT       := $(SIM_SERIAL) --stop-after-errors 1
 SIM_FAILURE      := ^(ERROR|FATAL):
 
-# Open simulator of the coverage builds, one executable per share of the tests
+# Open simulator of the coverage builds
 VERILATOR_SIM    := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                     -Wno-TIMESCALEMOD
 
