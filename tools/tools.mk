@@ -7,7 +7,11 @@
 # -----------------------------------------------------------------------------
 # Four-state by default. SIM_RANDOM_START gives registers of the named module a
 # random two-state start from the seed, as $(call SIM_RANDOM_START,SEED,MODULE).
-SIM              := poppy sim
+# Each run builds and simulates on one thread. With its default threads regs
+# (60,000 cycles) took 17.5 s of CPU time for the same 11 to 12 s of wall
+# time, and --cache kept nothing between runs, so runs side by side are the
+# cheaper way to use the cores.
+SIM              := poppy sim --threads 1 --build-threads 1
 SIM_RANDOM_START  = --two-state=random:$(1) --two-state-module $(2)
 SIM_CHECK        := poppy sim --lint-only
 
