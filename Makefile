@@ -31,6 +31,7 @@ SRAM_MODELS    := $(foreach macro,$(SRAM_MACROS),-v $(SRAM_MODEL_DIR)/$(macro).v
 SEED          ?= 1
 TEST_TIMEOUT  ?= 600
 SUITE_TIMEOUT ?= 3600
+TEST_JOBS     ?= $(shell n=$$(nproc); echo $$(( n / 2 > 0 ? n / 2 : 1 )))
 UNIT_LISTS   := $(sort $(wildcard dv/unit/*/tb_*.f))
 UNIT_BENCHES := $(patsubst dv/unit/%/,%,$(dir $(UNIT_LISTS)))
 
@@ -39,9 +40,10 @@ UNIT_BENCHES := $(patsubst dv/unit/%/,%,$(dir $(UNIT_LISTS)))
 MUTANT_UNITS ?= kb re ta pr as ss ms hu ue hc sc rs
 
 export SIM
+export TEST_JOBS
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
-.PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one test-vl coverage \
+.PHONY: help lint lint-synth lint-verilator lint-slang lint-macros-verilator lint-macros-slang sram-models test test-unit test-top test-one test-long test-vl coverage \
         $(addprefix unit-,$(UNIT_BENCHES)) elab synth synth-unit build-check mutants mutants-all formal check-tools clean \
         pnr pnr-synth pnr-layout pnr-check lec gls place-model
 
@@ -51,6 +53,7 @@ help:
 	@echo "  lint-synth   the same for the synthesis build with the SRAM macros (needs PDK_ROOT)"
 	@echo "  test         unit testbenches under dv/unit and the top-level tests"
 	@echo "  test-one     one test, TEST=unit/NAME or a top-level test name"
+	@echo "  test-long    the full lengths of runs that CI takes shorter (TEST=NAME for one)"
 	@echo "  test-vl      the top-level tests in the coverage builds (TEST=NAME for one)"
 	@echo "  coverage     line, branch and cover point coverage under Verilator"
 	@echo "  elab         elaboration check: no latch, loop, undriven or multiply driven net"
@@ -95,7 +98,10 @@ sram-models:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: test-unit test-top
+# The unit benches run TEST_JOBS at a time, before the top-level runs.
+test:
+	@$(MAKE) --no-print-directory -j$(TEST_JOBS) test-unit
+	@$(MAKE) --no-print-directory test-top
 
 test-unit: $(addprefix unit-,$(UNIT_BENCHES))
 	@[[ -n "$(UNIT_BENCHES)" ]] || { echo "no unit testbench under dv/unit"; exit 1; }
@@ -103,10 +109,12 @@ test-unit: $(addprefix unit-,$(UNIT_BENCHES))
 $(addprefix unit-,$(UNIT_BENCHES)): unit-%:
 	@mkdir -p $(BUILD)/test/unit
 	@echo "unit $*: running"
-	@rc=0; timeout $(TEST_TIMEOUT) $(SIM) -f dv/unit/$*/tb_$*.f +incdir+rtl/include \
-	      --top tb_$* --seed $(SEED) > $(BUILD)/test/unit/$*.log 2>&1 || rc=$$?; \
+	@rc=0; TIMEFORMAT='%U %S'; \
+	{ time timeout $(TEST_TIMEOUT) $(SIM) -f dv/unit/$*/tb_$*.f +incdir+rtl/include \
+	    --top tb_$* --seed $(SEED) > $(BUILD)/test/unit/$*.log 2>&1 || rc=$$?; } 2> $(BUILD)/test/unit/$*.cpu; \
+	cpu=$$(awk 'NF == 2 { printf "%.0f", $$1 + $$2 }' $(BUILD)/test/unit/$*.cpu); \
 	if (( rc == 0 )); then \
-	  echo "unit $*: passed"; \
+	  echo "unit $*: passed ($${cpu:-0} s CPU)"; \
 	elif (( rc == 124 || rc == 137 )); then \
 	  tail -n 20 $(BUILD)/test/unit/$*.log; echo "unit $*: TIMED OUT after $(TEST_TIMEOUT) s"; exit 1; \
 	else \
@@ -147,6 +155,25 @@ test-one:
 	  [[ $$last =~ ^([0-9]+)\ passed,\ 0\ failed$$ ]] && (( rc == 0 && BASH_REMATCH[1] > 0 )) && \
 	    ! grep -q '^known issues: ' $(BUILD)/test/$(TEST).log || { echo "$(TEST): FAILED"; exit 1; }; \
 	fi
+
+# The full lengths of the runs that CI takes shorter, the "#long" rows of
+# the list, all of them or TEST=NAME alone. Failures of listed known issues
+# are counted apart, as in test-top.
+test-long:
+	@mkdir -p $(BUILD)/test
+	@rc=0; TEST_LONG=1 TEST_OUT=$(BUILD)/test/long timeout $(SUITE_TIMEOUT) dv/run_tests.sh $(TEST) \
+	  > $(BUILD)/test/long.log 2>&1 || rc=$$?; \
+	cat $(BUILD)/test/long.log; \
+	last=$$(grep -v '^[[:space:]]*$$' $(BUILD)/test/long.log | tail -n 1); \
+	if [[ ! $$last =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$$ ]]; then \
+	  echo "long runs: no closing line"; exit 1; \
+	fi; \
+	passed=$${BASH_REMATCH[1]}; failed=$${BASH_REMATCH[2]}; \
+	known=$$(sed -n 's/^known issues: \([0-9][0-9]*\) runs failed$$/\1/p' $(BUILD)/test/long.log); \
+	if (( rc != 0 || failed != 0 || passed + $${known:-0} == 0 )); then \
+	  echo "long runs: FAILED (exit $$rc)"; exit 1; \
+	fi; \
+	echo "long runs: $$passed passed, $${known:-0} known issues failed"
 
 # -----------------------------------------------------------------------------
 # Line, branch and cover point coverage

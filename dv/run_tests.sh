@@ -9,6 +9,11 @@
 # the number of runs side by side (half the cores by default). A plusargs word
 # RANDOM_START=MODULE is replaced by SIM_RANDOM_START_FORMAT, a printf format
 # that takes the seed and the module. Results are printed in list order.
+#
+# Rows that begin with "#long" are the full lengths of runs that CI takes
+# shorter, and run only with TEST_LONG=1, which runs nothing else. Text after
+# a "#" that follows the plusargs is the row's reason. Runs start in list
+# order, so the list keeps its longest runs first.
 
 set -u
 
@@ -20,11 +25,13 @@ known=dv/tests/known_issues.txt
 out=${TEST_OUT:-build/test/top}
 limit=${TEST_RUN_TIMEOUT:-600}
 jobs=${TEST_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+long=${TEST_LONG:-0}
 only=${1:-}
 
 passed=0
 failed=0
 known_failed=0
+cpu_total=0
 
 # -----------------------------------------------------------------------------
 # Setup
@@ -50,11 +57,13 @@ known_reason() {
 # -----------------------------------------------------------------------------
 # One run
 # -----------------------------------------------------------------------------
-# Writes "rc seconds" to its result file, which the summary reads in list order.
+# Writes "rc seconds cpu" to its result file, which the summary reads in list
+# order. The CPU time is user and system time of the simulator and its children.
 run_one() {
   local name=$1 seed=$2 plusargs=$3
   local log=$out/${name}_${seed}.log
-  local start rc word
+  local cpu_file=$out/${name}_${seed}.cpu
+  local start rc word cpu TIMEFORMAT
   local -a args start_args
   start=$(date +%s)
   args=()
@@ -74,13 +83,16 @@ run_one() {
     fi
   done
 
+  cpu=0
   if [[ $rc -eq 0 ]]; then
+    TIMEFORMAT='%U %S'
     # shellcheck disable=SC2086
-    timeout "$limit" $SIM -f dv/tb/dnb_tb.f dv/model/dnb_model.c dv/model/dnb_place.c --top tb_top --seed "$seed" \
-      +TEST="$name" "${args[@]}" > "$log" 2>&1
+    { time timeout "$limit" $SIM -f dv/tb/dnb_tb.f dv/model/dnb_model.c dv/model/dnb_place.c --top tb_top \
+        --seed "$seed" +TEST="$name" "${args[@]}" > "$log" 2>&1; } 2> "$cpu_file"
     rc=$?
+    cpu=$(awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$cpu_file")
   fi
-  echo "$rc $(( $(date +%s) - start ))" > "$out/${name}_${seed}.result"
+  echo "$rc $(( $(date +%s) - start )) ${cpu:-0}" > "$out/${name}_${seed}.result"
 }
 
 # -----------------------------------------------------------------------------
@@ -88,8 +100,13 @@ run_one() {
 # -----------------------------------------------------------------------------
 runs=()
 while read -r name seeds plusargs; do
+  if [[ $long == 1 ]]; then
+    [[ $name == "#long" ]] || continue
+    read -r name seeds plusargs <<< "$seeds $plusargs"
+  fi
   [[ -z $name || $name == \#* ]] && continue
   [[ -n $only && $name != "$only" ]] && continue
+  plusargs=${plusargs%%#*}
   for seed in ${seeds//,/ }; do
     runs+=("$name $seed $plusargs")
   done
@@ -115,22 +132,25 @@ for run in "${runs[@]}"; do
   log=$out/${name}_${seed}.log
   rc=1
   seconds=0
+  cpu=0
   if [[ -f $out/${name}_${seed}.result ]]; then
-    read -r rc seconds < "$out/${name}_${seed}.result"
+    read -r rc seconds cpu < "$out/${name}_${seed}.result"
   fi
+  cpu_total=$(( cpu_total + ${cpu:-0} ))
+  took="in ${seconds} s (${cpu:-0} s CPU)"
   if [[ $rc -eq 0 ]] && grep -qx "TEST PASSED: $name" "$log" && ! grep -q "TEST FAILED" "$log"; then
     passed=$((passed + 1))
     if reason=$(known_reason "$name"); then
-      echo "$name seed $seed: passed in ${seconds} s (listed as a known issue: $reason)"
+      echo "$name seed $seed: passed $took (listed as a known issue: $reason)"
     else
-      echo "$name seed $seed: passed in ${seconds} s"
+      echo "$name seed $seed: passed $took"
     fi
   elif reason=$(known_reason "$name"); then
     known_failed=$((known_failed + 1))
-    echo "$name seed $seed: FAILED in ${seconds} s, exit $rc, known issue: $reason ($log)"
+    echo "$name seed $seed: FAILED $took, exit $rc, known issue: $reason ($log)"
   else
     failed=$((failed + 1))
-    echo "$name seed $seed: FAILED in ${seconds} s, exit $rc ($log)"
+    echo "$name seed $seed: FAILED $took, exit $rc ($log)"
     grep -m 5 -E "ERROR|Error|error|check failed|watchdog" "$log" | sed 's/^/  /'
   fi
 done
@@ -143,6 +163,7 @@ fi
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
+echo "CPU time of the runs: ${cpu_total} s"
 if [[ $known_failed -gt 0 ]]; then
   echo "known issues: $known_failed runs failed"
 fi
