@@ -255,7 +255,7 @@ testbenches they make up ``make test``, which reports their results.
    cmd_checks, dv/tests, "One record for each MALFORMED reason, for EXISTS and for NOT_FOUND, several of them failing two checks at once to show the order, and a DELETE whose words after W0 are not zero. Status and reason are checked against the test's own expectation and the model's, and lookups against the live rules throughout. UNCORRECTABLE needs an upset of a rule table word and is not run."
    review_r6, dv/tests, "An IPv6 rule coded in layer 1 is MALFORMED LAYER in INSERT and in MODIFY, while an IPv4 rule coded in layer 1 is accepted."
    review_r8, dv/tests, "A 60-entry rule in a bank of 128 rows is modified twelve times. Each MODIFY must be OK, and another 60-entry rule must fit afterwards."
-   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then 500 rounds on each of three seeds while a key is offered in every cycle. A round deletes a live rule and inserts single-range rules from the generator until at least 90% of the positions are used again, a refused rule being followed by another. Every command is compared with the placement model. The test prints lookups per second, inserts completed with OK per second over the whole measured interval (refused inserts included in the time), moves per insert, the NO_SLOT count and rate and the lowest occupancy at the end of a round. It fails below 53.6 M lookups/s, below 50,000 inserts/s or below 90% occupancy at the end of any round, in 64 MHz cycles of simulation."
+   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then 100 rounds on each of three seeds (500 by ``make test-long``) while a key is offered in every cycle. A round deletes a live rule and inserts single-range rules from the generator until at least 90% of the positions are used again, a refused rule being followed by another. Every command is compared with the placement model. The test prints lookups per second, inserts completed with OK per second over the whole measured interval (refused inserts included in the time), moves per insert, the NO_SLOT count and rate and the lowest occupancy at the end of a round. It fails below 53.6 M lookups/s, below 50,000 inserts/s or below 90% occupancy at the end of any round, in 64 MHz cycles of simulation."
    ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
@@ -266,9 +266,10 @@ testbenches they make up ``make test``, which reports their results.
 2.1 Update figures
 ------------------
 
-traffic_target prints the figures below for each seed (``make test-one
-TEST=traffic_target``), measured over its 500 rounds in 64 MHz cycles of
-simulation, and fails where a figure with a requirement misses it.
+traffic_target prints the figures below for each seed, measured over its
+rounds in 64 MHz cycles of simulation, and fails where a figure with a
+requirement misses it. ``make test`` runs 100 rounds on each seed and ``make
+test-long TEST=traffic_target`` 500 (section 5.5).
 
 .. csv-table::
    :header: Figure, Required
@@ -280,7 +281,7 @@ simulation, and fails where a figure with a requirement misses it.
    "NO_SLOT completions, their share of the inserts and their rate", \-
    TABLE_FULL completions, \-
 
-The figures measured on this release by ``make test-one TEST=traffic_target``
+The figures measured on this release by ``make test-long TEST=traffic_target``
 are listed below. Every command's status, MOVES and the rows of all 1,024
 entries equalled the placement model's.
 
@@ -427,9 +428,9 @@ The tests are listed below.
    reencode_code_copy, "(Interface Specification, section 8.7, check 10) A rule coded on source layer 1 slot 2, whose range the new tables keep, and a rule coded on destination layer 1 slot 1, which they narrow. Bit 0 of LO in the first rule's active entry is inverted just after the compare with the backing copy has read the entry, and a REENCODE that lists only the second rule is posted. The entry must still be in error when the completion is written, and the completion must be OK with a flip, because the check takes the value of the backing copy. Within one compare pass the entry must be rewritten and logged once as a corrected CODE_TABLE record. Listed as a known issue, because the block ends the command in LIST_MISSING."
    reencode_code_uncorrectable, "(section 8.7, check 10) The same rules. The parity bit of the first rule's active entry and two bits of its backing copy are inverted, and the model is told that the entry cannot be read. The REENCODE must end in UNCORRECTABLE without a flip, with both copies unchanged and the active entry still reading a parity error. Within one compare pass the entry must be logged once as an uncorrectable CODE_TABLE record and left as it is. Once the testbench has restored both copies, the same command must complete OK and every rule must hold its entries. Listed as a known issue, because the block completes the command with OK."
 
-The figures below were measured on seeds 1 to 4 by ``dv/run_tests.sh
-scrub_load``, the runs of ``make test-one TEST=scrub_load``, in 64 MHz cycles
-of simulation.
+The figures below were measured in 64 MHz cycles of simulation on seeds 1
+and 2 by ``make test-one TEST=scrub_load`` and on seeds 3 and 4 by ``make
+test-long TEST=scrub_load``.
 
 .. csv-table::
    :header: Figure, Seed 1, Seed 2, Seed 3, Seed 4, Required
@@ -888,6 +889,40 @@ Each step's log is printed when it ends, with its wall time and the CPU time
 of its processes. The run closes with the wall time, the core count, the CPU
 time of all steps, an estimate for two cores of half that CPU time and the
 closing line of the top-level suite. It exits non-zero if any step failed.
+
+``make test`` runs the unit benches and then the top-level runs of
+``dv/tests/tests.list``, TEST_JOBS at a time in both cases, and prints the
+CPU time of every run and the sum of the top-level runs. Each run builds and
+simulates on one thread, because at the simulator's default threads a short
+run (regs) took about 60% more CPU time for the same wall time. The build of
+the top-level testbench costs 6 to 8 s of CPU time in every run, since the
+simulator keeps nothing between runs. The list is kept longest first, so
+that the runs on two cores end close together.
+
+Several runs are shorter in CI than at their full length. The full lengths
+stay in the list as ``#long`` rows, each with its reason, and run by name
+only with ``make test-long`` (``TEST=NAME`` for one test). A figure taken
+from such a run names that target. The CI lengths are given in the table
+below.
+
+.. csv-table::
+   :header: Test, In make test, By name only (make test-long)
+
+   traffic_target, "100 rounds on seeds 1 to 3", "500 rounds on seeds 1 to 3"
+   scrub_load, "Seeds 1 and 2", "Seeds 3 and 4"
+   counters_random, "Seeds 1 and 2", "Seeds 3 and 4"
+   delete_counters, "Seeds 1 and 2", "Seeds 3 and 4"
+   reencode_flip_full, "Seeds 1 and 2", "Seeds 3 and 4"
+   reencode_list_changed, "Seed 1", "Seed 2"
+   sweep_check, "Seeds 1 and 3", "Seed 2"
+
+Every run of CI builds and checks its whole scenario. traffic_target still
+measures and checks lookups per second, inserts completed with OK per second
+with the time of refused inserts included, the occupancy at the end of every
+round and the NO_SLOT count and rate. scrub_load keeps its 130,000 cycles
+of load, so the scrub pass within 2 ms is measured at full load on two
+seeds, and the unit benches sc, srscrub, rtab and hc time their passes as
+before.
 
 ``make coverage`` starts beside the tests with half of the cores, at most
 two builds at once, one compiler process in each, the C++ of each build
