@@ -428,9 +428,9 @@ The tests are listed below.
    reencode_code_copy, "(Interface Specification, section 8.7, check 10) A rule coded on source layer 1 slot 2, whose range the new tables keep, and a rule coded on destination layer 1 slot 1, which they narrow. Bit 0 of LO in the first rule's active entry is inverted just after the compare with the backing copy has read the entry, and a REENCODE that lists only the second rule is posted. The entry must still be in error when the completion is written, and the completion must be OK with a flip, because the check takes the value of the backing copy. Within one compare pass the entry must be rewritten and logged once as a corrected CODE_TABLE record. Listed as a known issue, because the block ends the command in LIST_MISSING."
    reencode_code_uncorrectable, "(section 8.7, check 10) The same rules. The parity bit of the first rule's active entry and two bits of its backing copy are inverted, and the model is told that the entry cannot be read. The REENCODE must end in UNCORRECTABLE without a flip, with both copies unchanged and the active entry still reading a parity error. Within one compare pass the entry must be logged once as an uncorrectable CODE_TABLE record and left as it is. Once the testbench has restored both copies, the same command must complete OK and every rule must hold its entries. Listed as a known issue, because the block completes the command with OK."
 
-The figures below were measured in 64 MHz cycles of simulation on seeds 1
-and 2 by ``make test-one TEST=scrub_load`` and on seeds 3 and 4 by ``make
-test-long TEST=scrub_load``.
+The figures below were measured in 64 MHz cycles of simulation on seed 1
+by ``make test-one TEST=scrub_load`` and on seeds 2 to 4 by ``make test-long
+TEST=scrub_load``.
 
 .. csv-table::
    :header: Figure, Seed 1, Seed 2, Seed 3, Seed 4, Required
@@ -909,8 +909,12 @@ below.
    :header: Test, In make test, By name only (make test-long)
 
    traffic_target, "100 rounds on seeds 1 to 3", "500 rounds on seeds 1 to 3"
-   scrub_load, "Seeds 1 and 2", "Seeds 3 and 4"
-   counters_random, "Seeds 1 and 2", "Seeds 3 and 4"
+   scrub_load, "Seed 1", "Seeds 2 to 4"
+   counters_random, "Seed 1", "Seeds 2 to 4"
+   broadcast_upset, "Seed 1", "Seed 2"
+   broadcast_slot, "Seed 1", "Seed 2"
+   scrub_races, "Seed 1", "Seed 2"
+   place_no_overlap, "Seed 1", "Seed 2"
    delete_counters, "Seeds 1 and 2", "Seeds 3 and 4"
    reencode_flip_full, "Seeds 1 and 2", "Seeds 3 and 4"
    reencode_list_changed, "Seed 1", "Seed 2"
@@ -920,8 +924,8 @@ Every run of CI builds and checks its whole scenario. traffic_target still
 measures and checks lookups per second, inserts completed with OK per second
 with the time of refused inserts included, the occupancy at the end of every
 round and the NO_SLOT count and rate. scrub_load keeps its 130,000 cycles
-of load, so the scrub pass within 2 ms is measured at full load on two
-seeds, and the unit benches sc, srscrub, rtab and hc time their passes as
+of load, so the scrub pass within 2 ms is measured at full load on seed 1,
+and the unit benches sc, srscrub, rtab and hc time their passes as
 before.
 
 ``make coverage`` starts beside the tests with half of the cores, at most
