@@ -928,6 +928,16 @@ of load, so the scrub pass within 2 ms is measured at full load on seed 1,
 and the unit benches sc, srscrub, rtab and hc time their passes as
 before.
 
+``taskset -c 0,1 make test TEST_JOBS=2`` on a host shared with other work
+(load average about 35 on 8 cores) took 3,268 s of wall time and 4,582 s of
+CPU time: 149 s in the unit benches (sc 70 s and ue 55 s the largest) and
+4,430 s in the 131 top-level runs, of which 125 passed and the 6 runs of the
+listed known issues failed as listed. That run still held the second seeds
+of scrub_load, broadcast_upset, counters_random, place_no_overlap,
+scrub_races and broadcast_slot, which took 425 s of it and now run by name
+only. The same runs measured two at a time on a less loaded host took about
+13% less CPU time.
+
 ``make coverage`` starts beside the tests with half of the cores, at most
 two builds at once, one compiler process in each, the C++ of each build
 compiled as four files, and a floor of 4 GB of free memory before each step
