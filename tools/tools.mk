@@ -15,11 +15,11 @@ SIM              := poppy sim --threads 1 --build-threads 1
 SIM_RANDOM_START  = --two-state=random:$(1) --two-state-module $(2)
 SIM_CHECK        := poppy sim --lint-only
 
-# Runs side by side build on one thread each. Mutant runs also stop at the
+# Runs side by side take SIM as it is. Mutant runs also stop at the
 # first failure report, because one is enough for a kill. SIM_FAILURE matches
 # the reports of a failed check, assertion or $fatal during a run, and no
 # build message.
-SIM_SERIAL       := $(SIM) --build-threads 1
+SIM_SERIAL       := $(SIM)
 SIM_MUTANT       := $(SIM_SERIAL) --stop-after-errors 1
 SIM_FAILURE      := ^(ERROR|FATAL):
 
