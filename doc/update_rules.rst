@@ -122,12 +122,13 @@ reaches it. This is a known limit of row parity.
 3.1 Host view
 -------------
 
-An INSERT or MODIFY moves only existing entries that overlap the new rule,
-and each of them at most once. No command therefore moves more entries than
-the rule overlaps. A moved entry stays searchable throughout its move. A rule
-that cannot be placed within these limits is rejected with NO_SLOT and leaves
-none of its own entries behind. Moves already made keep every lookup result
-and are not undone.
+An INSERT or MODIFY moves existing entries of its own profile only. Every
+moved entry overlaps the entry whose row it frees, which is either an entry
+of the new rule or another moved entry, and no command makes more moves than
+there are existing entries that its rule overlaps. A moved entry stays
+searchable throughout its move. A rule that cannot be placed within these
+limits is rejected with NO_SLOT and leaves none of its own entries behind.
+Moves already made keep every lookup result and are not undone.
 
 With single-range inserts and deletes at the same rate at 90% occupancy, the
 engine must sustain 50,000 inserts per second while lookups run at
@@ -148,12 +149,34 @@ banks (pairs for IPv6). Distances between positions are counted in
 positions, so a bank that belongs to another profile lies between two
 neighbouring positions without adding to their distance.
 
-The engine keeps two 1,024-bit vectors for the command: OV, the rows that
-the searches of the rule's own entries (step 1) reported, and MV, the rows
-that hold entries it has moved. The search of a chain candidate (step 5)
-adds no row to OV. An entry may be moved when its row is in OV and not in MV
-and
-has no parity error, illegal state or poison (both rows for a pair).
+The moves of a command are limited by its budget vector BV, which holds one
+bit per position of the profile (the even row for an IPv6 pair) and is
+cleared when the command starts. The rules below set and move its bits.
+
+* A step 1 search that reported no row in error sets the bit of every
+  position that it reported, in P and in F alike. No other search sets a
+  bit.
+* A MOVE writes the bit of its source position into its destination
+  position and clears the bit of the source.
+* A row write of the rule's own entry clears the bit of its position.
+
+The budget B is the population count of BV. A moved entry carries its bit,
+so B counts every entry once, however often it is reported or moved, and B
+never exceeds the number of entries of other rules in the profile that the
+rule overlaps. M is the number of MOVE operations that the command has made.
+
+An entry may be moved when all of the conditions below hold.
+
+* Its position is not free, and its rule ID differs from the command's own.
+  The rule's PENDING entries, and during a MODIFY or a PLACE the rows of its
+  other version, therefore never move.
+* Its row has no parity error, no illegal state and no poison, and for IPv6
+  neither row of its pair has.
+
+An entry that the command has already moved may be moved again, and each of
+its moves counts in M. This choice is made in section 3.3. Whether the rule
+overlaps the entry does not matter, except for the first candidate of a
+chain, which is hi or lo and so always overlaps the entry being placed.
 
 A new entry is placed by rank. Its rank r is the number of the
 profile's positions that are not free, hold an entry of another rule and
@@ -196,14 +219,15 @@ The engine places the rule's entries one at a time as follows.
    version during a MODIFY, its poisoned rows included, and the entries
    already written) are left out.
    The rows left are split into P, those that precede the entry, and F,
-   those that follow it, and are added to OV.
+   those that follow it, and their positions are set in BV.
 2. hi is the last position in P and lo the first position in F. A missing
    hi lies before position 0 and a missing lo after position PSIZE - 1. The
    window of the entry is the positions strictly between hi and lo.
 3. If the window holds a free position, the entry is written PENDING at its
    target, its shadow word first (for a pair the even row's word holds the low half and the odd
    row's word the high half).
-4. Otherwise the engine tries chains. A down chain starts from the entry at
+4. Otherwise the engine tries chains. No chain starts unless M + 1 <= B. A
+   down chain starts from the entry at
    lo when lo exists and may be moved, with the larger of lo and hi as its
    inner limit. An up chain starts from the entry at hi when hi exists and
    may be moved, with the smaller of hi and lo as its inner limit. The side
@@ -217,22 +241,31 @@ The engine places the rule's entries one at a time as follows.
    position before lo. Such a chain does not start when that position does
    not exist, and it leaves that position free for the entry.
 5. A candidate's shadow words are read and it is searched in overlap mode
-   with its own priority and rule ID, leaving out the rows of its own rule.
-   Its bound is the first row after it
-   that it overlaps in a down chain, or the last row before it in an up
-   chain. Its window is the free positions strictly between its inner limit
-   and its bound.
+   with its own priority and rule ID, the profile's banks and the pair flag
+   for IPv6, as the rule's own entries are searched. The rows of the
+   candidate's own rule are left out, and the rows of the rule being placed
+   are not. The search sets nothing in BV, P or F. The candidate's bound is
+   the first row after it that it overlaps in a down chain, or the last row
+   before it in an up chain, and its window is the free positions strictly
+   between its inner limit and its bound. Where it has no bound, the window
+   runs to the end of the profile on that side. With k the number of
+   candidates in the chain, this one included, the engine goes on as
+   follows.
 
    a. If the window holds a free position, the candidate moves to the
       farthest free position of its window, the last one in a down chain and
       the first one in an up chain.
-   b. Otherwise, if the bound holds an entry that may be moved, lies beyond
-      the inner limit (after it in a down chain, before it in an up chain)
-      and the chain holds fewer than CHAIN_DEPTH candidates, the candidate
-      is pushed on the chain stack. The entry at the bound is the next
-      candidate, with its own row as inner limit.
+   b. Otherwise, if the bound is a position of the profile, holds an entry
+      that may be moved, lies beyond the inner limit (after it in a down
+      chain, before it in an up chain), k < CHAIN_DEPTH and
+      M + k + 1 <= B, the candidate is pushed on the chain stack. The entry
+      at the bound is the next candidate, whether or not the rule overlaps
+      it, with its own position as inner limit.
    c. Otherwise the chain fails. No entry of it has moved, and the stack is
-      emptied.
+      emptied. A bound that is not a position of the profile (a row of
+      another profile's bank, or the odd row of a pair) therefore ends the
+      chain, so no chain moves an entry of another profile or half of a
+      pair.
 
    Once a candidate has moved, the candidates on the stack move in the
    reverse order of their search, each into the row that the move before it
@@ -245,13 +278,14 @@ The engine places the rule's entries one at a time as follows.
    of the new version frees the entries already written, and moves made are
    kept.
 7. A MOVE writes the destination VALID and frees the source in one slot,
-   after the destination's shadow words. The source leaves OV and the
-   destination joins MV, so an entry written later into the source is never
-   taken for a candidate. P or F, whichever holds the source, loses it and
-   gains the destination. Because every destination lies inside the moved
-   entry's own window, every row that it passes holds no entry of another
-   rule that it overlaps, so the move keeps every lookup result.
-8. OV takes rows only from a step 1 search that reported no row in error. An
+   after the destination's shadow words. The bit of BV goes from the source
+   to the destination, and M is incremented. P or F, whichever holds the
+   source, loses it and gains the destination. Because every destination
+   lies inside the moved entry's own window, every row that it passes holds
+   no entry of another rule that it overlaps, so the move keeps every
+   lookup result.
+8. BV takes positions only from a step 1 search that reported no row in
+   error, because an upset row can appear to overlap the rule. An
    overlap search whose result reports a row in error in the profile's
    banks is repeated once ``ta_err_any`` is low, with ``ue_sc_repair_wait``
    held high while the engine waits. An uncorrectable shadow word of a
@@ -262,7 +296,12 @@ The engine places the rule's entries one at a time as follows.
    and a hard fault ends it as in section 2.2, rule 6.
 9. Every decision is made between two slots, in the cycles given by the
    Danube-ACL Microarchitecture, section 3.12.3, and no step searches a RAM.
-   The rank is a population count in two registered stages, the rank
+   The rank is a population count in two registered stages, and B is a
+   second population count of the same form over BV beside it, ready for
+   the decision of step 4 that follows the search which set its bits. A
+   MOVE does not change B. Whether an entry carries the rule's own ID is
+   read from a vector of the rows that do, taken from the step 1 search and
+   joined by every row that the command writes. The rank
    position one multiply by SCALE, ab and af come from a last-one and a
    first-one encoder on the precedence output of the search, and the target
    comes from two-stage first-one and last-one encoders on the window. The chain stack
@@ -279,11 +318,15 @@ The chain parameters and slot costs are listed below.
    Chain of k candidates that fails, "k slots (searches only)"
    SCALE, "27 cycles of the divider before the first placement of a command"
 
-Only entries that may be moved are taken as candidates, and a moved entry
-leaves OV at its source and sits in a row of MV, so it is not taken again in
-the same command. A command therefore moves at most the number of entries
-that overlap its rule, however deep its chains are. A NO_SLOT completion
-reports ENTRIES as zero and MOVES as the moves made.
+A chain of k candidates that finds room makes k moves, and it was started
+or grown only while M + k <= B, so M never exceeds B at any point of the
+command, however deep its chains are or how often an entry moves. B never
+exceeds the number of entries of other rules that the rule overlaps, so
+neither does M. The first candidate of a chain overlaps the entry being
+placed, and each later candidate is the bound of the one before, which
+overlaps it. Every moved entry therefore overlaps the entry whose row it
+frees. A NO_SLOT completion reports ENTRIES as zero and MOVES as the moves
+made.
 
 The guarantees below follow from these rules.
 
@@ -293,17 +336,25 @@ The guarantees below follow from these rules.
    window of each of its entries is the whole profile.
 3. A NO_SLOT leaves none of the rule's entries in the array, and the moves
    that it made keep every lookup result.
-4. No entry moves twice in one command.
+4. No command makes more moves than B, and no chain moves an entry of
+   another profile, half of a pair or an entry of the rule itself.
 
 Rank placement keeps the profile close to precedence order with the free
 positions spread through it, so a later rule whose precedence falls between
 two entries finds a free position between them without a move more often
-than with packing. Because only entries that the rule overlaps may move, an
-insert can still end in NO_SLOT while the profile has free positions. The
-smallest such case has X overlapping only p and f in adjacent positions,
-with q overlapping p directly before it and g overlapping f directly after
-it, and neither q nor g overlapping X. No legal move opens a position
-between p and f.
+than with packing. Because the budget limits the moves, an insert can still
+end in NO_SLOT while the profile has free positions. The smallest such case
+has X overlapping only f at position 5, which follows it, entries that X
+does not overlap at positions 0 to 4, g overlapping f at position 6 and
+positions 7 onwards free. B is 1 and X has no hi. The window of f holds no
+free position, and pushing f to take g as the next candidate would give the
+chain two candidates against B = 1, so the insert ends with NO_SLOT and no
+partial state. The same layout in an IPv6
+profile gives the same refusal, because f is counted once as a position.
+In the smallest case refused by the earlier rules, X also overlaps p at
+position 4, which precedes it, and q at position 3 overlaps p but not X. B
+is then 2, the down chain moves g to the last free position and f to 6, and
+X is placed at 5 with two moves.
 
 3.3 Choice of the rules
 -----------------------
@@ -493,6 +544,12 @@ listed below.
    would make them visible. The CRC compare after the last PLACE then finds
    every other change within 32 consecutive bits, and a rule placed from a
    changed field is removed by the same rollback.
+10. Each PLACE is placed under the rules of section 3.2 as a command of its
+    own. BV and M are cleared when the PLACE starts, BV is set only by the
+    searches of that rule's new entries, and the chains of the PLACE are
+    limited by that budget alone. The old entries of the rule, pinned to
+    the active phase under its live version, carry its rule ID and never
+    move. MOVES of the completion is the sum of the moves of every PLACE.
 
 5 Counters of a Deleted Rule
 ============================
