@@ -49,6 +49,10 @@ static int      command_used;
 static unsigned char overlap_rows[DNB_PM_MAX_ROWS];
 static unsigned char moved_rows[DNB_PM_MAX_ROWS];
 
+/* Budget vector BV by position. A MOVE carries the bit, so an entry that
+ * the command has moved is counted once. */
+static unsigned char budget_positions[DNB_PM_MAX_ROWS];
+
 /* Last entry of any rule that precedes the entry being placed, and first
  * that follows it, from the precedence output of its search */
 static int any_before;
@@ -60,7 +64,8 @@ static unsigned char in_follow[DNB_PM_MAX_ROWS];
 
 /* Policy and tally */
 static const dnb_pm_policy_t policy_default = {DNB_PM_TARGET_ENDS, DNB_PM_MOVE_FAR, DNB_PM_UNWIND_FREED, 0,
-                                               DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0};
+                                               DNB_PM_ROUND_CENTRE, DNB_PM_SIDE_NEARER, 0,
+                                               DNB_PM_CHAIN_BOUND, 1};
 static dnb_pm_policy_t policy = policy_default;
 #ifdef DNB_PLACE_STANDALONE
 static dnb_pm_tally_t  tally;
@@ -179,9 +184,9 @@ typedef struct {
 
 /* Overlap search of one entry over the profile, leaving out the rows of
  * rule_id. around is the position whose neighbours are wanted. Only the
- * searches of the rule's own entries (mark set) fill OV, P and F. A
- * candidate's search adds nothing to OV, because OV must hold only entries
- * that overlap the rule, which bounds the moves of a command by them. */
+ * searches of the rule's own entries (mark set) fill OV, BV, P and F. A
+ * candidate's search adds nothing to them, because the budget must count
+ * only entries that overlap the rule. */
 static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int priority,
                                int rule_id, int mark, int around)
 {
@@ -213,6 +218,7 @@ static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int 
 
         if (mark) {
             overlap_rows[position_row[position]] = 1;
+            budget_positions[position] = 1;
             if (before) in_precede[position] = 1;
             else in_follow[position] = 1;
         }
@@ -228,13 +234,33 @@ static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int 
     return result;
 }
 
+/* Under the bound rule any entry of another rule may move, once or again
+ * as the policy says. The rule's own rows (PENDING entries, and the old
+ * version of a MODIFY or a re-encode) never move. */
 static int movable(int position)
 {
     int row;
     if (position < 0 || position >= profile_size) return 0;
     row = position_row[position];
     if (position_free(position)) return 0;
-    return overlap_rows[row] && !moved_rows[row];
+    if (policy.chain == DNB_PM_CHAIN_OVERLAP) return overlap_rows[row] && !moved_rows[row];
+    if (array_rows[row].rule_id == command_rule) return 0;
+    return policy.move_again || !moved_rows[row];
+}
+
+static int budget(void)
+{
+    int position;
+    int count = 0;
+    for (position = 0; position < profile_size; position++) count += budget_positions[position];
+    return count;
+}
+
+/* Whether a chain of candidates may hold one more */
+static int within_budget(int candidates)
+{
+    if (policy.chain == DNB_PM_CHAIN_OVERLAP) return 1;
+    return command_moves + candidates <= budget();
 }
 
 /* =============================================================================
@@ -324,7 +350,11 @@ static int entry_destination(int low, int high, int rank)
     case DNB_PM_TARGET_MIDDLE:
         return middle_free(low, high);
     case DNB_PM_TARGET_ENDS:
-        if (any_before == NONE && any_after == profile_size) return first_free(low, high);
+    case DNB_PM_TARGET_LONE:
+        if (any_before == NONE && any_after == profile_size) {
+            if (policy.target == DNB_PM_TARGET_LONE) break;
+            return first_free(low, high);
+        }
         if (any_after == profile_size) {
             int found = first_free(any_before > low ? any_before : low, high);
             return found != NONE ? found : first_free(low, high);
@@ -415,7 +445,10 @@ static void move_entry(int source, int destination)
               entry.value, entry.mask);
     row_free(source_row);
     overlap_rows[source_row] = 0;
+    moved_rows[source_row] = 0;
     moved_rows[destination_row] = 1;
+    budget_positions[destination] = budget_positions[source];
+    budget_positions[source] = 0;
     if (in_precede[source]) {
         in_precede[source] = 0;
         in_precede[destination] = 1;
@@ -454,7 +487,8 @@ static int run_chain(int down, int start, int inner)
 
         if (down) destination = candidate_destination(limit, bound, found.rank, 1);
         else destination = candidate_destination(bound, limit, found.rank, 0);
-        can_push = depth < chain_depth && movable(bound) && (down ? bound > limit : bound < limit);
+        can_push = depth < chain_depth && movable(bound) && (down ? bound > limit : bound < limit) &&
+                   within_budget(depth + 1);
 
         /* Gathering: while the free positions between the chain's inner
          * limit and the bound cannot take the entries left, the candidate is
@@ -502,7 +536,8 @@ static int run_chain(int down, int start, int inner)
         if (bound < 0 || bound >= profile_size) tally.failed_end++;
         else if (!movable(bound)) tally.failed_blocked++;
         else if (down ? bound <= limit : bound >= limit) tally.failed_inner++;
-        else tally.failed_depth++;
+        else if (depth >= chain_depth) tally.failed_depth++;
+        else tally.failed_budget++;
 #endif
         return 0;
     }
@@ -545,6 +580,7 @@ void dnb_pm_begin(int binding, int rule_id, int version, int priority, int entri
     command_moves = 0;
     memset(overlap_rows, 0, sizeof(overlap_rows));
     memset(moved_rows, 0, sizeof(moved_rows));
+    memset(budget_positions, 0, sizeof(budget_positions));
 
     command_used = used_positions();
     shares = (uint64_t)command_used + (uint64_t)(entries < 1 ? 1 : entries);
@@ -570,8 +606,9 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
 
     /* A chain that found room can still leave the window without a free
      * position when P and F interleave, so the window is looked at again
-     * and chains tried again until one fails. Every pass moves an entry
-     * into MV, so the loop ends. */
+     * and chains tried again until one fails. Every pass makes a move, and
+     * the moves stay within the budget (or each entry moves once under the
+     * earlier rule), so the loop ends. */
     for (;;) {
         int high = NONE;
         int low = profile_size;
@@ -585,6 +622,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
         int down_distance = INT_MAX;
         int up_distance = INT_MAX;
         int done;
+        int over_budget;
 
         for (position = 0; position < profile_size; position++) {
             if (in_precede[position]) high = position;
@@ -595,6 +633,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
         if (destination != NONE) {
             row_write(position_row[destination], DNB_PM_PENDING, command_rule, command_version,
                       command_priority, entry_value, entry_mask);
+            budget_positions[destination] = 0;
             command_written++;
             TALLY(writes, 1);
             return DNB_PM_PLACED;
@@ -633,6 +672,12 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
         }
         down_ready = low < profile_size && movable(low) && down_inner != NONE;
         up_ready = high != NONE && movable(high) && up_inner != NONE;
+        over_budget = (down_ready || up_ready) && !within_budget(1);
+        if (over_budget) {
+            TALLY(budget_stop, 1);
+            down_ready = 0;
+            up_ready = 0;
+        }
 
         done = 0;
         if (down_first) {
@@ -644,7 +689,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
         }
         if (!done) {
 #ifdef DNB_PLACE_STANDALONE
-            if (!down_ready && !up_ready) tally.no_start++;
+            if (!down_ready && !up_ready && !over_budget) tally.no_start++;
 #endif
             return DNB_PM_NO_SLOT;
         }

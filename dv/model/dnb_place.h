@@ -88,6 +88,7 @@ int dnb_pm_free(int binding);
 #define DNB_PM_TARGET_SKEW    5     /* rank scaled to the whole profile from the open side */
 #define DNB_PM_TARGET_LEAN    6     /* as SHAPE, but the rank position without neighbours unless the profile is empty */
 #define DNB_PM_TARGET_ENDS    7     /* rank position, but next to the other rules when ahead of or behind all of them */
+#define DNB_PM_TARGET_LONE    8     /* as ENDS, but the rank position without other rules */
 #define DNB_PM_TARGET_SOFT    4     /* as SHAPE, and without neighbours next to the entries of other rules around its rank */
 
 /* Destination of a chain candidate */
@@ -104,6 +105,10 @@ int dnb_pm_free(int binding);
 #define DNB_PM_SIDE_NEARER    0
 #define DNB_PM_SIDE_DOWN      1
 
+/* Entries that a chain may move */
+#define DNB_PM_CHAIN_BOUND    0     /* the bound of each candidate, within the move budget */
+#define DNB_PM_CHAIN_OVERLAP  1     /* earlier rules: only entries that the rule's searches found, once */
+
 typedef struct {
     int target;
     int move;
@@ -112,6 +117,8 @@ typedef struct {
     int rounding;
     int sides;
     int single_chain;       /* NO_SLOT when the window is full after a chain */
+    int chain;
+    int move_again;         /* an entry may move more than once in a command */
 } dnb_pm_policy_t;
 
 /* -----------------------------------------------------------------------------
@@ -133,10 +140,12 @@ typedef struct {
     int64_t chain_longest;
     int64_t window_passes;     /* window still full after a chain */
     int64_t failed_end;        /* chain reached the end of the profile */
-    int64_t failed_blocked;    /* bound not in OV or already moved */
+    int64_t failed_blocked;    /* bound may not be moved */
+    int64_t failed_budget;     /* moves and candidates would pass the budget */
     int64_t failed_inner;      /* bound not beyond the inner limit */
     int64_t failed_depth;      /* CHAIN_DEPTH candidates */
     int64_t no_start;          /* neither chain could start */
+    int64_t budget_stop;       /* a side not started for the budget */
     int64_t crossed;           /* full window with hi after lo */
 } dnb_pm_tally_t;
 

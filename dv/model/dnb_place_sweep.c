@@ -598,17 +598,23 @@ typedef struct {
     int64_t failed_blocked;
     int64_t failed_inner;
     int64_t failed_depth;
+    int64_t failed_budget;
     int64_t no_start;
+    int64_t budget_stop;
     int64_t crossed;
+    int64_t failed_slots;
 } count_t;
 
 static entry_t command_entries[MAX_ENTRIES];
 
-static void tally_into(count_t *count, int broadcasts)
+/* Slots of a refused command, and the searches of failed chains in a
+ * command that completed, are also counted as failed slots */
+static void tally_into(count_t *count, int broadcasts, int refused)
 {
     dnb_pm_tally_t t;
     dnb_pm_tally(&t, 1);
     count->slots += t.searches + t.writes + t.moves + broadcasts;
+    count->failed_slots += refused ? t.searches + t.writes + t.moves + broadcasts : t.candidates_failed;
     count->chains += t.chains_found;
     count->chain_candidates += t.candidates_found;
     if (t.chain_longest > count->chain_longest) count->chain_longest = t.chain_longest;
@@ -617,7 +623,9 @@ static void tally_into(count_t *count, int broadcasts)
     count->failed_blocked += t.failed_blocked;
     count->failed_inner += t.failed_inner;
     count->failed_depth += t.failed_depth;
+    count->failed_budget += t.failed_budget;
     count->no_start += t.no_start;
+    count->budget_stop += t.budget_stop;
     count->crossed += t.crossed;
 }
 
@@ -707,7 +715,7 @@ static int rule_insert(rule_t *r, count_t *count)
     count->moves += dnb_pm_moves();
     if (outcome == CMD_NO_SLOT) {
         dnb_pm_retire(r->rule_id, r->version);
-        tally_into(count, 1);
+        tally_into(count, 1, 1);
         count->no_slot++;
         rows_left = 0;
         for (row = 0; row < table_banks * table_rows; row++) {
@@ -719,7 +727,7 @@ static int rule_insert(rule_t *r, count_t *count)
         return CMD_NO_SLOT;
     }
     dnb_pm_commit(r->rule_id, r->version);
-    tally_into(count, 1);
+    tally_into(count, 1, 0);
     count->ok++;
     live_rules[r->rule_id] = *r;
     live[r->rule_id] = 1;
@@ -758,6 +766,8 @@ typedef struct {
     int         unwind;
     int         gather;
     int         depth;
+    int         chain;
+    int         again;
 } policy_t;
 
 #define T_RANK   DNB_PM_TARGET_RANK
@@ -774,29 +784,44 @@ typedef struct {
 #define T_SKEW   DNB_PM_TARGET_SKEW
 #define T_LEAN   DNB_PM_TARGET_LEAN
 #define T_ENDS   DNB_PM_TARGET_ENDS
+#define T_LONE   DNB_PM_TARGET_LONE
+#define C_OV     DNB_PM_CHAIN_OVERLAP
+#define C_BOUND  DNB_PM_CHAIN_BOUND
 
 static const policy_t policies[] = {
-    {"A rules",          T_RANK,   M_RANK,  U_FREED, 0, 32},
-    {"B shape",          T_SHAPE,  M_SHAPE, U_FREED, 0, 32},
-    {"C far",            T_RANK,   M_FAR,   U_FREED, 0, 32},
-    {"D shape far",      T_SHAPE,  M_FAR,   U_FREED, 0, 32},
-    {"E1 C gather",      T_RANK,   M_FAR,   U_FAR,   1, 32},
-    {"E2 D gather",      T_SHAPE,  M_FAR,   U_FAR,   1, 32},
-    {"E3 soft far",      T_SOFT,   M_FAR,   U_FREED, 0, 32},
-    {"E4 soft gather",   T_SOFT,   M_FAR,   U_FAR,   1, 32},
-    {"E5 soft shape",    T_SOFT,   M_SHAPE, U_FREED, 0, 32},
-    {"E6 skew far",      T_SKEW,   M_FAR,   U_FREED, 0, 32},
-    {"E7 skew shape",    T_SKEW,   M_SHAPE, U_FREED, 0, 32},
-    {"E8 skew gather",   T_SKEW,   M_FAR,   U_FAR,   1, 32},
-    {"E7 depth 64",      T_SKEW,   M_SHAPE, U_FREED, 0, 64},
-    {"E9 lean shape",    T_LEAN,   M_SHAPE, U_FREED, 0, 32},
-    {"E10 lean far",     T_LEAN,   M_FAR,   U_FREED, 0, 32},
-    {"E11 lean gather",  T_LEAN,   M_FAR,   U_FAR,   1, 32},
-    {"E12 ends shape",   T_ENDS,   M_SHAPE, U_FREED, 0, 32},
-    {"E13 ends far",     T_ENDS,   M_FAR,   U_FREED, 0, 32},
-    {"E14 ends gather",  T_ENDS,   M_FAR,   U_FAR,   1, 32},
-    {"E13 depth 64",     T_ENDS,   M_FAR,   U_FREED, 0, 64},
-    {"earlier, depth 8", T_MIDDLE, M_FAR,   U_FREED, 0, 8},
+    {"A rules",          T_RANK,   M_RANK,  U_FREED, 0, 32, C_OV,    0},
+    {"B shape",          T_SHAPE,  M_SHAPE, U_FREED, 0, 32, C_OV,    0},
+    {"C far",            T_RANK,   M_FAR,   U_FREED, 0, 32, C_OV,    0},
+    {"D shape far",      T_SHAPE,  M_FAR,   U_FREED, 0, 32, C_OV,    0},
+    {"E1 C gather",      T_RANK,   M_FAR,   U_FAR,   1, 32, C_OV,    0},
+    {"E2 D gather",      T_SHAPE,  M_FAR,   U_FAR,   1, 32, C_OV,    0},
+    {"E3 soft far",      T_SOFT,   M_FAR,   U_FREED, 0, 32, C_OV,    0},
+    {"E4 soft gather",   T_SOFT,   M_FAR,   U_FAR,   1, 32, C_OV,    0},
+    {"E5 soft shape",    T_SOFT,   M_SHAPE, U_FREED, 0, 32, C_OV,    0},
+    {"E6 skew far",      T_SKEW,   M_FAR,   U_FREED, 0, 32, C_OV,    0},
+    {"E7 skew shape",    T_SKEW,   M_SHAPE, U_FREED, 0, 32, C_OV,    0},
+    {"E8 skew gather",   T_SKEW,   M_FAR,   U_FAR,   1, 32, C_OV,    0},
+    {"E7 depth 64",      T_SKEW,   M_SHAPE, U_FREED, 0, 64, C_OV,    0},
+    {"E9 lean shape",    T_LEAN,   M_SHAPE, U_FREED, 0, 32, C_OV,    0},
+    {"E10 lean far",     T_LEAN,   M_FAR,   U_FREED, 0, 32, C_OV,    0},
+    {"E11 lean gather",  T_LEAN,   M_FAR,   U_FAR,   1, 32, C_OV,    0},
+    {"E12 ends shape",   T_ENDS,   M_SHAPE, U_FREED, 0, 32, C_OV,    0},
+    {"E13 ends far",     T_ENDS,   M_FAR,   U_FREED, 0, 32, C_OV,    0},
+    {"E14 ends gather",  T_ENDS,   M_FAR,   U_FAR,   1, 32, C_OV,    0},
+    {"E13 depth 64",     T_ENDS,   M_FAR,   U_FREED, 0, 64, C_OV,    0},
+    {"earlier, depth 8", T_MIDDLE, M_FAR,   U_FREED, 0, 8,  C_OV,    0},
+    {"F1 bound once",    T_ENDS,   M_FAR,   U_FREED, 0, 32, C_BOUND, 0},
+    {"F2 bound again",   T_ENDS,   M_FAR,   U_FREED, 0, 32, C_BOUND, 1},
+    {"F3 again d64",     T_ENDS,   M_FAR,   U_FREED, 0, 64, C_BOUND, 1},
+    {"N1 A bound",       T_RANK,   M_RANK,  U_FREED, 0, 32, C_BOUND, 1},
+    {"N2 B bound",       T_SHAPE,  M_SHAPE, U_FREED, 0, 32, C_BOUND, 1},
+    {"N3 C bound",       T_RANK,   M_FAR,   U_FREED, 0, 32, C_BOUND, 1},
+    {"N4 D bound",       T_SHAPE,  M_FAR,   U_FREED, 0, 32, C_BOUND, 1},
+    {"N5 E6 bound",      T_SKEW,   M_FAR,   U_FREED, 0, 32, C_BOUND, 1},
+    {"N6 E7 bound",      T_SKEW,   M_SHAPE, U_FREED, 0, 32, C_BOUND, 1},
+    {"N7 E12 bound",     T_ENDS,   M_SHAPE, U_FREED, 0, 32, C_BOUND, 1},
+    {"N8 earlier bound", T_MIDDLE, M_FAR,   U_FREED, 0, 8,  C_BOUND, 1},
+    {"N9 ends lone",     T_LONE,   M_FAR,   U_FREED, 0, 32, C_BOUND, 1},
 };
 #define POLICIES ((int)(sizeof(policies) / sizeof(policies[0])))
 
@@ -813,6 +838,8 @@ static void policy_apply(const policy_t *p)
     chosen.rounding = DNB_PM_ROUND_CENTRE;
     chosen.sides = DNB_PM_SIDE_NEARER;
     chosen.single_chain = 0;
+    chosen.chain = p->chain;
+    chosen.move_again = p->again;
     dnb_pm_policy(&chosen);
     dnb_pm_tally(&clear, 1);
     active_policy = p;
@@ -1157,13 +1184,13 @@ static int reencode_apply(const plan_t *plan, reencode_t *result)
             dnb_pm_retire(new_rule->rule_id, new_rule->version);
             for (k = 0; k < committed; k++) dnb_pm_retire(plan->next[k].rule_id, plan->next[k].version);
             for (k = 0; k < placed; k++) dnb_pm_unpin(live_rules[plan->id[k]].rule_id, live_rules[plan->id[k]].version);
-            tally_into(&result->place_count, 0);
+            tally_into(&result->place_count, 0, 1);
             return CMD_NO_SLOT;
         }
         dnb_pm_commit(new_rule->rule_id, new_rule->version);
         committed++;
     }
-    tally_into(&result->place_count, 0);
+    tally_into(&result->place_count, 0, 0);
 
     phase = 1 - phase;
     for (i = 0; i < plan->count; i++) dnb_pm_retire(plan->id[i], live_rules[plan->id[i]].version);
@@ -1584,10 +1611,150 @@ static void layout_crossed(void)
     small_load(10, 3, 10, small_entry(0x6, 0x6, 0));
 }
 
+/* Positions 0 to 4 hold entries that care about bits 5:4 = 11, which no
+ * entry of X does, at priorities 1 to 5 */
+static void layout_ahead(int binding, int pair)
+{
+    int i;
+    for (i = 0; i < 5; i++) {
+        small_load(i, 60 + i, 1 + i, small_entry(0x30, 0x30, pair));
+        if (pair) small_load(i + 16, 60 + i, 1 + i, small_entry(0, 0, pair));
+    }
+    (void)binding;
+}
+
+/* Chains through the bound of each candidate under the move budget, with
+ * the default policy */
+static void bound_checks(void)
+{
+    static const policy_t once = {"once", T_ENDS, M_FAR, U_FREED, 0, 32, C_BOUND, 0};
+    static const int one_bank[1] = {DNB_PM_IPV4};
+    static const int pairs[2] = {DNB_PM_IPV6, DNB_PM_IPV6};
+    entry_t e[2];
+    int outcome;
+    int i;
+
+    dnb_pm_policy(NULL);
+
+    /* The smallest case of the earlier rules is placed: B = 2, g moves to
+     * the last free position and f to 6 */
+    layout_qpfg();
+    e[0] = small_entry(0, 0xc, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 1);
+    SELF(outcome == CMD_OK && dnb_pm_moves() == 2, "q p X f g gave %d with %d moves", outcome, dnb_pm_moves());
+    SELF(row_rule(3) == 1 && row_rule(4) == 2 && row_rule(5) == 9 && row_rule(6) == 3 && row_rule(15) == 4 &&
+         row_state(5) == DNB_PM_PENDING,
+         "q p X f g layout: rows 3 to 6 and 15 hold %d %d %d %d %d", row_rule(3), row_rule(4), row_rule(5),
+         row_rule(6), row_rule(15));
+
+    /* Budget refusal: X overlaps only f, so B = 1 and the chain f, g of two
+     * candidates is not grown */
+    for (i = 0; i < 2; i++) {
+        int pair = i == 1;
+        table_init(pair ? 2 : 1, 16, 32, pair ? pairs : one_bank);
+        layout_ahead(pair ? DNB_PM_IPV6 : DNB_PM_IPV4, pair);
+        small_load(5, 3, 40, small_entry(0, 0, pair));
+        small_load(6, 4, 50, small_entry(0x8, 0x8, pair));
+        if (pair) {
+            small_load(21, 3, 40, small_entry(0, 0, pair));
+            small_load(22, 4, 50, small_entry(0, 0, pair));
+        }
+        e[0] = small_entry(0x4, 0x3c, pair);
+        outcome = small_place(pair ? DNB_PM_IPV6 : DNB_PM_IPV4, 9, 0, 30, e, 1);
+        SELF(outcome == CMD_NO_SLOT && dnb_pm_moves() == 0, "%s budget refusal gave %d with %d moves",
+             pair ? "IPv6" : "IPv4", outcome, dnb_pm_moves());
+        SELF(row_rule(5) == 3 && row_rule(6) == 4 && rows_of(9, pair ? 32 : 16) == 0 &&
+             dnb_pm_free(pair ? DNB_PM_IPV6 : DNB_PM_IPV4) == 9,
+             "%s budget refusal changed the layout", pair ? "IPv6" : "IPv4");
+    }
+
+    /* R22: x1 and x2 overlap e and f. x1 moves e from 1 to 0, and x2 finds
+     * e again at 0, which BV counts once, so B = 2 and the chain f, g of x2
+     * is refused after one move */
+    table_init(1, 16, 32, one_bank);
+    small_load(1, 1, 10, small_entry(0, 0, 0));
+    small_load(2, 2, 20, small_entry(0x0, 0xc, 0));
+    small_load(3, 3, 50, small_entry(0, 0, 0));
+    small_load(4, 4, 60, small_entry(0xc, 0xc, 0));
+    e[0] = small_entry(0x4, 0xc, 0);
+    e[1] = small_entry(0x8, 0xc, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 2);
+    SELF(outcome == CMD_NO_SLOT && dnb_pm_moves() == 1, "R22 case gave %d with %d moves", outcome,
+         dnb_pm_moves());
+    SELF(row_rule(0) == 1 && row_state(1) == DNB_PM_FREE && row_rule(3) == 3 && row_rule(4) == 4 &&
+         rows_of(9, 16) == 0,
+         "R22 layout: rows 0, 3 and 4 hold %d %d %d", row_rule(0), row_rule(3), row_rule(4));
+
+    /* x1 overlaps e and h and moves e from 1 to 0. x2 overlaps only f,
+     * and e keeps its bit at 0, so B = 3 and the chain f, g of x2 runs,
+     * which makes three moves in all */
+    table_init(1, 16, 32, one_bank);
+    small_load(1, 1, 10, small_entry(0x4, 0xc, 0));
+    small_load(2, 2, 20, small_entry(0xc, 0xc, 0));
+    small_load(3, 3, 40, small_entry(0x4, 0xc, 0));
+    small_load(4, 4, 45, small_entry(0xc, 0xc, 0));
+    small_load(5, 5, 50, small_entry(0x8, 0xc, 0));
+    small_load(6, 6, 60, small_entry(0x40, 0x40, 0));
+    e[0] = small_entry(0x4, 0x4c, 0);
+    e[1] = small_entry(0x8, 0x4c, 0);
+    outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 2);
+    SELF(outcome == CMD_OK && dnb_pm_moves() == 3, "carried bit case gave %d with %d moves", outcome,
+         dnb_pm_moves());
+    SELF(row_rule(0) == 1 && row_rule(1) == 9 && row_rule(5) == 9 && row_rule(6) == 5 && row_rule(15) == 6,
+         "carried bit layout: rows 0, 1, 5, 6 and 15 hold %d %d %d %d %d", row_rule(0), row_rule(1), row_rule(5),
+         row_rule(6), row_rule(15));
+
+    /* A chain from bank 0 into bank 2 through g, which X does not overlap,
+     * past bank 1 of the egress profile whose entries overlap every entry
+     * and never move */
+    {
+        static const int split[3] = {DNB_PM_IPV4, DNB_PM_EGRESS, DNB_PM_IPV4};
+        table_init(3, 16, 32, split);
+        for (i = 0; i < 15; i++) small_load(i, 60 + i, 1, small_entry(0x30, 0x30, 0));
+        small_load(15, 3, 40, small_entry(0, 0, 0));
+        for (i = 16; i < 32; i++) small_load(i, 100 + i, 45, small_entry(0, 0, 0));
+        small_load(32, 4, 50, small_entry(0x8, 0x8, 0));
+        small_load(47, 5, 70, small_entry(0x4, 0xc, 0));
+        e[0] = small_entry(0x4, 0x3c, 0);
+        outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 1);
+        SELF(outcome == CMD_OK && dnb_pm_moves() == 2, "chain across banks gave %d with %d moves", outcome,
+             dnb_pm_moves());
+        SELF(row_rule(15) == 9 && row_rule(32) == 3 && row_rule(46) == 4 && row_rule(47) == 5,
+             "chain across banks: rows 15, 32, 46 and 47 hold %d %d %d %d", row_rule(15), row_rule(32),
+             row_rule(46), row_rule(47));
+        for (i = 16; i < 32; i++)
+            SELF(row_rule(i) == 100 + i && row_state(i) == DNB_PM_VALID, "chain across banks moved egress row %d", i);
+    }
+
+    /* A second move of f: x1 moves f to 6, and x2 moves h to 14 and f
+     * again to 7, three moves against B = 3. With one move per entry x2
+     * is refused. */
+    for (i = 0; i < 2; i++) {
+        if (i == 1) policy_apply(&once);
+        table_init(1, 16, 32, one_bank);
+        layout_ahead(DNB_PM_IPV4, 0);
+        small_load(5, 3, 40, small_entry(0, 0, 0));
+        small_load(7, 4, 50, small_entry(0, 0, 0));
+        small_load(15, 5, 60, small_entry(0, 0, 0));
+        e[0] = small_entry(0x4, 0x3c, 0);
+        e[1] = small_entry(0x8, 0x3c, 0);
+        outcome = small_place(DNB_PM_IPV4, 9, 0, 30, e, 2);
+        if (i == 0)
+            SELF(outcome == CMD_OK && dnb_pm_moves() == 3 && row_rule(5) == 9 && row_rule(6) == 9 &&
+                 row_rule(7) == 3 && row_rule(14) == 4 && row_rule(15) == 5,
+                 "second move gave %d with %d moves, rows 5 to 7 and 14 hold %d %d %d %d", outcome,
+                 dnb_pm_moves(), row_rule(5), row_rule(6), row_rule(7), row_rule(14));
+        else
+            SELF(outcome == CMD_NO_SLOT && dnb_pm_moves() == 1 && row_rule(6) == 3 && rows_of(9, 16) == 0,
+                 "one move per entry gave %d with %d moves", outcome, dnb_pm_moves());
+    }
+    dnb_pm_policy(NULL);
+}
+
 static void self_check(void)
 {
-    static const policy_t rules = {"rules", T_RANK, M_RANK, U_FREED, 0, 32};
-    static const policy_t earlier = {"earlier", T_MIDDLE, M_FAR, U_FREED, 0, 8};
+    static const policy_t rules = {"rules", T_RANK, M_RANK, U_FREED, 0, 32, C_OV, 0};
+    static const policy_t earlier = {"earlier", T_MIDDLE, M_FAR, U_FREED, 0, 8, C_OV, 0};
     static const int one_bank[1] = {DNB_PM_IPV4};
     entry_t e[3];
     int outcome;
@@ -1871,6 +2038,8 @@ static void self_check(void)
          "default, candidate without a bound: rows 14 and 15 hold %d %d", row_rule(14), row_rule(15));
     policy_apply(&rules);
 
+    bound_checks();
+
     /* Earlier rules: the first free position when there is no neighbour */
     policy_apply(&earlier);
     table_init(1, 16, 8, one_bank);
@@ -1968,29 +2137,42 @@ int main(int argc, char **argv)
 
     /* Traffic */
     printf("Traffic: IPv4 on 8 banks, 90%% occupancy, %d seeds x %d rounds of one DELETE and\n"
-           "single-range INSERTs back to 90%%. Moves and slots per OK insert, slots with the DELETE.\n\n",
+           "single-range INSERTs back to 90%%. Moves and slots per OK insert. Slots counts every slot\n"
+           "of the rounds (the DELETE, refused INSERTs and the searches of failed chains included),\n"
+           "against about 146, and Failed the part of them spent on refusals and failed chains.\n\n",
            traffic_seeds, traffic_rounds);
-    printf("%-18s %8s %8s %8s %7s %6s %6s %7s %6s %5s\n", "Policy", "Inserts", "OK", "NO_SLOT", "Rate",
-           "Moves", "Chain", "Longest", "Slots", "90%");
+    printf("%-18s %8s %8s %8s %7s %6s %6s %7s %6s %6s %5s\n", "Policy", "Inserts", "OK", "NO_SLOT", "Rate",
+           "Moves", "Chain", "Longest", "Slots", "Failed", "90%");
     for (p = 0; p < POLICIES; p++) {
         const traffic_t *t = &outcomes[p].traffic;
         if (only >= 0 && p != only) continue;
-        printf("%-18s %8" PRId64 " %8" PRId64 " %8" PRId64 " %6.2f%% %6.2f %6.2f %7" PRId64 " %6.1f %5s\n",
+        printf("%-18s %8" PRId64 " %8" PRId64 " %8" PRId64 " %6.2f%% %6.2f %6.2f %7" PRId64 " %6.1f %6.1f %5s\n",
                policies[p].name, t->count.inserts, t->count.ok, t->count.no_slot,
                100.0 * ratio(t->count.no_slot, t->count.inserts), ratio(t->count.moves, t->count.ok),
                ratio(t->count.chain_candidates, t->count.chains), t->count.chain_longest,
-               ratio(t->count.slots, t->count.ok), t->rounds_below == 0 ? "held" : "NOT");
+               ratio(t->count.slots, t->count.ok), ratio(t->count.failed_slots, t->count.ok),
+               t->rounds_below == 0 ? "held" : "NOT");
     }
-    printf("\nFailed chains of the traffic rounds by cause, and commands in which no chain could\n"
-           "start or the window stayed full after a chain. Refused: NO_SLOT and TABLE_FULL of the fill.\n\n");
-    printf("%-18s %6s %8s %6s %6s %8s %8s %10s %8s\n", "Policy", "End", "Blocked", "Inner", "Depth",
-           "No start", "Crossed", "Full again", "Refused");
+    printf("\nFailed chains by cause (bound past the end, bound may not move, bound not beyond the\n"
+           "inner limit, CHAIN_DEPTH, budget), decisions in which no chain could start or none for\n"
+           "the budget, and windows full with hi after lo or again after a chain, in the traffic\n"
+           "rounds and the PLACEs of both re-encode loads. Refused: NO_SLOT and TABLE_FULL of the fill.\n\n");
+    printf("%-18s %-8s %6s %8s %6s %6s %7s %8s %7s %8s %10s %8s\n", "Policy", "Load", "End", "Blocked", "Inner",
+           "Depth", "Budget", "No start", "No B", "Crossed", "Full again", "Refused");
     for (p = 0; p < POLICIES; p++) {
-        const count_t *c = &outcomes[p].traffic.count;
+        int load;
         if (only >= 0 && p != only) continue;
-        printf("%-18s %6" PRId64 " %8" PRId64 " %6" PRId64 " %6" PRId64 " %8" PRId64 " %8" PRId64 " %10" PRId64
-               " %8d\n", policies[p].name, c->failed_end, c->failed_blocked, c->failed_inner, c->failed_depth,
-               c->no_start, c->crossed, c->window_passes, outcomes[p].traffic.fill_refused);
+        for (load = 0; load < 3; load++) {
+            static const char *loads[3] = {"traffic", "sparse", "dense"};
+            const count_t *c = load == 0 ? &outcomes[p].traffic.count
+                               : load == 1 ? &outcomes[p].reencode.place_count : &outcomes[p].dense.place_count;
+            printf("%-18s %-8s %6" PRId64 " %8" PRId64 " %6" PRId64 " %6" PRId64 " %7" PRId64 " %8" PRId64 " %7" PRId64
+                   " %8" PRId64 " %10" PRId64, load ? "" : policies[p].name, loads[load], c->failed_end,
+                   c->failed_blocked, c->failed_inner, c->failed_depth, c->failed_budget, c->no_start,
+                   c->budget_stop, c->crossed, c->window_passes);
+            if (load == 0) printf(" %8d", outcomes[p].traffic.fill_refused);
+            printf("\n");
+        }
     }
 
     /* Re-encode */
