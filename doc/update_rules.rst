@@ -361,49 +361,98 @@ X is placed at 5 with two moves.
 
 The rules were chosen with the placement model of the testbench, which is
 written from this section and runs alone under ``make place-model``. The
-figures below were measured by ``make place-model PLACE_ARGS=large`` over
-four loads. The fill load inserts rules in precedence order and in reverse
-order into an empty profile of one bank and of eight banks, for five rule
-sets (random rules as the testbench draws them, the same with at most eight
-entries and with one entry, rules that all overlap one another and rules
-that overlap nothing), and counts the 20 cases whose first refusal is
-TABLE_FULL in every seed. The re-encode load runs 5,000 REENCODE commands on
-sparsely filled profiles. The traffic load deletes a rule and inserts
-single-range rules until the profile is back at 90% occupancy, over 5,000
-rounds. The move load inserts a 30-entry rule ahead of 90 rules that overlap
-one another in one bank, over 500 seeds.
+target makes its self-checks first, among them the smallest refusal of
+section 3.2 in an IPv4 and an IPv6 profile, the case refused by the earlier
+rules and now placed with two moves, the R22 case of the Danube-ACL Design
+Review, a chain across an egress bank and an entry moved twice. The figures
+below were measured by ``make place-model PLACE_ARGS=large`` over the loads
+listed below.
 
 .. csv-table::
-   :header: Policy, Fills to TABLE_FULL, Re-encode NO_SLOT, Traffic NO_SLOT, Moves per insert, Move load placed
+   :header: Load, Contents
 
-   "Rank targets, candidates to their rank position", 4 of 20, "1,500", 21.8%, 1.22, 0
-   "Targets by window shape, candidates to their rank position", 14 of 20, "4,058", 25.7%, 2.60, 0
-   "Rank targets, candidates to the farthest position", 4 of 20, "1,549", 18.1%, 1.49, 3
-   "Targets by window shape, candidates to the farthest position", 14 of 20, "4,103", 26.7%, 2.73, 32
-   "Rank targets skewed towards an open side", 17 of 20, "3,546", 19.7%, 1.80, 3
-   "Ends packed, candidates to their rank position", 17 of 20, "2,191", 19.5%, 1.51, 2
-   "Ends packed, candidates to the farthest position (chosen)", 17 of 20, "2,175", 18.1%, 1.39, 6
-   "Middle of the window, CHAIN_DEPTH 8 (earlier rules)", 4 of 20, "1,532", 24.1%, 2.41, 80
+   Fill, "Rules inserted in precedence order and in reverse order into an empty profile of one bank and of eight banks until the first refusal, for five rule sets (random rules as the testbench draws them, the same with at most eight entries and with one entry, rules that all overlap one another and rules that overlap nothing), 20 seeds. The figure is the number of the 20 cases whose first refusal is TABLE_FULL in every seed"
+   Re-encode, "5,000 REENCODE commands, five on each of 1,000 seeds, on 36 rules spread over the three profiles"
+   Dense re-encode, "1,500 REENCODE commands, five on each of 300 seeds, with every profile filled to 85% to 88% before each and only rules listed whose new entries fit"
+   Traffic, "5,000 rounds, 200 on each of 25 seeds, of one DELETE and single-range INSERTs back to 90% occupancy of eight banks"
+   Move, "A 30-entry rule inserted ahead of 90 rules in one bank, 500 seeds with the testbench's rules and 500 with rules that all overlap"
 
-The chosen rules fill every position before a TABLE_FULL refusal in both
-orders for single-entry rules, for rules that all overlap one another and
-for rules that overlap nothing, and in precedence order for every rule set.
-Placing an entry that precedes or follows every other entry at a rank
-position leaves it in the middle of the free positions, so that rules
-loaded in precedence order crowd the end of the profile and are refused
-with NO_SLOT after about 45 rules of 1,024 positions. The chosen rules also
-give the lowest traffic NO_SLOT rate, at 22.7 slots per successful insert
-against the budget of about 146.
+Slots per insert counts every slot of the traffic rounds, the DELETE, the
+refused INSERTs and the searches of failed chains included, and divides it
+by the INSERTs that completed OK. It is held against the budget of about
+146 slots of section 3.1. Moves per insert is taken over the same INSERTs.
 
-The choice has costs. Loads of multi-entry rules in reverse order still end
-in NO_SLOT with free positions (one bank and eight banks), random inserts
-into a lightly filled profile are refused more often than with rank targets
-alone (7.8% against 0.5% in the re-encode load), and re-encodes are refused
-more often (2,175 of 5,000 against 1,500). A CHAIN_DEPTH of 64 gave the same
-figures as 32. No policy measured places the move load's 30-entry rule in
-more than a few of the seeds, and no policy completes re-encodes of
-profiles filled to 85% or more, because the chains stop at entries that the
-rule does not overlap.
+The chain rules were compared with the targets of section 3.2, as listed
+below. The move load gives the rules placed with the testbench's rules and
+with rules that all overlap.
+
+.. csv-table::
+   :header: Chains, Fills to TABLE_FULL, Re-encode NO_SLOT, Dense re-encode NO_SLOT, Traffic NO_SLOT, Moves per insert, Slots per insert, Move load placed
+
+   "Earlier rules, only entries that the rule's searches reported, each once", 17 of 20, "2,175", "1,500", 18.1%, 1.39, 22.7, 6 and 0
+   "Through each bound under the budget, each entry once", 17 of 20, "1,776", "1,479", 14.3%, 1.98, 23.5, 6 and 0
+   "Through each bound under the budget, moved again (chosen)", 17 of 20, "1,150", 904, 9.5%, 2.60, 24.2, 25 and 11
+   "The same with CHAIN_DEPTH 64", 17 of 20, "1,150", 855, 9.5%, 2.60, 24.2, 23 and 8
+
+An entry that the command has moved may move again, with every move
+counted in M. When one move per entry is allowed, a chain that leaves the
+window full has to start again from the entry that it has just moved,
+which is then refused. Allowing the second move saves 626 of the 1,776
+re-encode refusals and 575 of the 1,479 dense re-encode refusals, lowers
+the traffic NO_SLOT rate from 14.3% to 9.5% and places 19 and 11 more
+rules of the move load. It costs 0.6 moves and 0.7 slots per insert. The
+limit of section 3.1 holds in either case, because every move counts
+against the budget. A CHAIN_DEPTH of 64 saves only 49 dense re-encode
+refusals, so the chain stack keeps 32 candidates.
+
+The targets chosen with the earlier rules were measured again under the
+chosen chains, as listed below.
+
+.. csv-table::
+   :header: Targets, Fills to TABLE_FULL, Re-encode NO_SLOT, Dense re-encode NO_SLOT, Traffic NO_SLOT, Moves per insert, Slots per insert, Move load placed
+
+   "Rank targets, candidates to their rank position", 4 of 20, 645, 862, 8.5%, 3.05, 24.9, 0 and 0
+   "Targets by window shape, candidates to their rank position", 14 of 20, "2,557", 820, 17.7%, 3.64, 28.1, 39 and 0
+   "Rank targets, candidates to the farthest position", 4 of 20, 608, 869, 10.3%, 2.83, 25.0, 19 and 9
+   "Targets by window shape, candidates to the farthest position", 15 of 20, "2,701", 867, 19.0%, 3.52, 28.1, 44 and 11
+   "Rank targets skewed towards an open side", 17 of 20, "2,085", 839, 10.9%, 2.97, 25.6, 37 and 0
+   "Ends packed, candidates to their rank position", 17 of 20, "1,135", 840, 9.0%, 2.74, 24.4, 13 and 0
+   "Ends packed, candidates to the farthest position (chosen)", 17 of 20, "1,150", 904, 9.5%, 2.60, 24.2, 25 and 11
+   "Ends packed, rank position for the first rule of a profile", 4 of 20, 674, 962, 9.8%, 2.71, 24.5, 22 and 6
+   "Middle of the window, CHAIN_DEPTH 8", 4 of 20, 834, "1,491", 18.7%, 3.87, 28.9, 144 and 89
+
+The targets are kept. Rank targets halve the re-encode refusals but give up
+13 of the fill cases, because rules loaded in precedence order crowd the
+end of the profile (finding R21 of the Danube-ACL Design Review). Ends
+packed with candidates at their rank position refuses slightly fewer
+commands of the re-encode and traffic loads but places fewer rules of the
+move load. Candidates keep the farthest position, which needs no rank for
+their searches.
+
+The chosen rules place every rule before TABLE_FULL in both orders for
+single-entry rules, for rules that all overlap one another and for rules
+that overlap nothing, and in precedence order for every rule set. Slots per
+insert stay at 24.2 against the budget of about 146, of which 2.5 are spent
+on refused INSERTs and failed chains. The refusals below remain.
+
+* Reverse-order loads of multi-entry rules end in NO_SLOT as under the
+  earlier rules, with up to 982 of 1,024 positions free on eight banks and
+  98 of 128 on one bank. The first rule has no other rule to pack against,
+  so its entries take the first free positions from position 0. A later
+  rule that overlaps only the first of them finds no free position ahead
+  of it, and the chain through its neighbour needs two moves against a
+  budget of one, which is the smallest refusal of section 3.2. Placing the
+  first rule at its rank position does not remove these refusals and loses
+  the fills in precedence order.
+* 1,150 of 5,000 re-encodes and 904 of 1,500 dense re-encodes end in
+  NO_SLOT. In the dense load 1,028 of the 1,484 failed chains stop at the
+  budget, because a listed rule of at most eight entries overlaps few
+  entries while the nearest free position lies further away.
+* 9.5% of traffic INSERTs end in NO_SLOT. The host refills the profile with
+  further rules, and 90% occupancy is held at every round end.
+* Only 25 and 11 of the 500 move loads place the 30-entry rule. The
+  30-entry INSERT makes 66 and 61 moves on average, within the 84 and 90
+  entries that it overlaps on average, and a refusal keeps its moves.
 
 4 Re-encoding
 =============
