@@ -80,7 +80,9 @@ further cases through the rule-management units and the reset sweep, and
 gave findings R10 to R14. Nothing was simulated in either review. A third
 review worked cases through the rank placement rules and gave findings R16
 to R21, and it also lists R15, the placement fault of the plan that those
-rules replaced.
+rules replaced. A fourth review worked cases through the change that lets a
+chain continue through entries that the rule does not overlap, under a move
+budget, and gave findings R22 to R25 before the change was designed.
 
 Findings R10 to R13 are settled as rules in the Danube-ACL Rule Management
 Specification, which binds the rule-management units. Finding R14 is settled
@@ -160,3 +162,24 @@ kept out of the project.
    R19, High, "Section 3.2 defines OV as the rows that any overlap search of the command reported, which includes the searches of candidates in step 5. Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, g at 6 overlaps f but not X, and positions 7 to 15 are free. The search of f puts g into OV, so g may move. The chain pushes f, moves g to 13 and f to 6, and X takes 5. The INSERT moves two entries while X overlaps one, and g does not overlap X at all.", "OV holds only the rows that the searches of the rule's own entries (step 1) reported. The search of a candidate adds no row to OV.", "move_limit requires the MOVE operations of every command to stay within the entries that its rule overlaps, and the comparison with the placement model checks which entries move. dnb_ue_place_chk asserts in every test that no row's entry moves twice in one command."
    R20, Medium, "Positions 0 to 4 hold entries that X does not overlap, f at 5 follows X and overlaps it, and positions 6 to 15 are free. The search of X reports no row in error, and an upset then lands in the row of f before step 4 decides. f has a parity error and may not be moved, no up chain exists because hi is missing, and the INSERT ends with NO_SLOT. The scrubber would have repaired f within about two slots, after which f moves to 6 and X takes 5. A stacked candidate in the same state is waited for under rule 8.", "No change. The refusal leaves no partial state and the host can repeat the command once the row is repaired. The upset must land in the few cycles between the entry's search and its decision, in the row of the chain's first candidate. Waiting would add a repeat of the search at every decision that meets a row in error. The case is listed in the README's known issues.", No test yet
    R21, Medium, "Rules that all overlap one another are inserted in precedence order into an empty profile of 1,024 positions. Each must follow every earlier entry and takes the free position nearest its rank position (512, 768, 853, 896, 921 and onwards), so the entries crowd the end of the profile. Inserts 46 to 49 move 27, 29, 32 and 32 entries. The 50th ends with NO_SLOT with 975 positions free, because positions 989 to 1,023 hold 35 entries in a row and a chain of 32 candidates up from position 1,023 finds no free position. In reverse order the 49th insert is refused in the same way at the start of the profile. The first refusal is NO_SLOT and not TABLE_FULL, although every entry overlaps the new rule and may move.", "An entry that precedes or follows every entry of the other rules is packed next to them (after the last preceding entry, or before the first following one), and an entry with no other rule in the profile takes the first free position. Chain candidates move to the farthest free position of their window. The rank position is kept for every other entry. The policy was chosen with the placement model over loads in precedence order, reverse order and random order (Rule Management Specification, section 3.3). Reverse-order loads of multi-entry rules still end in NO_SLOT, which the README lists.", "place_fill loads rules in precedence order and in reverse order into one bank and eight banks. It is listed as a known issue, because reverse order still ends in NO_SLOT, as the model gives."
+
+6 Findings on Chains Through Overlapping Neighbours
+===================================================
+
+Chains now continue through the entry that bounds each candidate, whether or
+not the rule overlaps it, and the moves of a command are limited by the
+population count of the budget vector BV (Rule Management Specification,
+section 3.2). This replaces OV and MV, on which the fixes of R11, R16 and
+R19 rest. The case of R15 is now placed with two moves, which chain_smallest
+is planned to check. The order of overlapping pairs, the rule's own pending
+entries, loops and NO_SLOT without partial state held in every case that the
+review worked. The findings are listed below.
+
+.. csv-table::
+   :header: No., Severity, Failing case, Fix, Covered by
+   :widths: 5, 8, 32, 32, 23
+
+   R22, High, "The budget is taken as the distinct rows that the searches reported. X = {01**, 10**} overlaps e and f. The search of x1 reports rows 1 and 3, and e moves from row 1 to row 0. The search of x2 reports e again at row 0, so the budget reads 3, and the chain f, g runs. X makes three moves while it overlaps two entries.", "The budget is the population count of BV, one bit per position. Each clean step 1 search sets the positions that it reported, and every MOVE carries the bit from source to destination, so e is counted once.", "Planned in chain_r22, which builds the case, in which x1's chain moves e and the budget of x2 counts e once. make place-model checks the case in the placement model, and also a case in which the carried bit of e, which x2 does not report, lets x2's chain run."
+   R23, High, "A chain candidate c in the IPv4 profile (banks 0 and 2) is searched over every bank. Its bound is an egress entry d in bank 1, which may now move because OV no longer guards it. d moves into bank 2 and c into bank 1, so IPv4 lookups lose c and egress lookups lose d.", "A candidate is searched with the profile's banks and pair flag, as the rule's own entries are, and a bound that is not a position of the profile ends the chain.", "Planned in chain_bank, which runs a chain through an entry that the rule does not overlap from bank 0 into bank 2 with an egress bank between them and requires every egress row to stay in place. make place-model checks the same chain in the placement model."
+   R24, Medium, "An IPv6 rule that overlaps only f counts both rows of f's pair, so the designed refusal (two moves against one overlapped entry) completes in an IPv6 profile.", "BV holds one bit per position, the even row of a pair.", "Planned in chain_budget for the IPv4 refusal and chain_budget_ipv6 for the same layout in an IPv6 profile, each requiring NO_SLOT with no partial state. make place-model checks both in the placement model."
+   R25, Medium, "X overlaps only f, and an upset makes m overlap X. The search that reported the row in error is repeated after the repair, but a budget fed by every search reads 2 and lets the chain f, g run.", "BV takes positions only from step 1 searches that reported no row in error, as OV did.", "Planned in chain_upset, which forces the upset during the search of X, has the row repaired and requires the outcome that the budget of the clean search gives. The placement model has no row errors, so make place-model does not check it."
