@@ -397,7 +397,7 @@ with rules that all overlap.
 An entry that the command has moved may move again, with every move
 counted in M. When one move per entry is allowed, a chain that leaves the
 window full has to start again from the entry that it has just moved,
-which is then refused. Allowing the second move saves 626 of the 1,776
+which may not move again, so the entry is refused. Allowing the second move saves 626 of the 1,776
 re-encode refusals and 575 of the 1,479 dense re-encode refusals, lowers
 the traffic NO_SLOT rate from 14.3% to 9.5% and places 19 and 11 more
 rules of the move load. It costs 0.6 moves and 0.7 slots per insert. The
@@ -446,11 +446,12 @@ on refused INSERTs and failed chains. The refusals below remain.
   the fills in precedence order.
 * 1,150 of 5,000 re-encodes and 904 of 1,500 dense re-encodes end in
   NO_SLOT. In the dense load 1,028 of the 1,484 failed chains stop at the
-  budget, because a listed rule of at most eight entries overlaps few
-  entries while the nearest free position lies further away.
+  budget, where reaching a free position would take more candidates than
+  the listed rule, of at most eight entries, overlaps entries.
 * 9.5% of traffic INSERTs end in NO_SLOT. The host refills the profile with
   further rules, and 90% occupancy is held at every round end.
-* Only 25 and 11 of the 500 move loads place the 30-entry rule. The
+* Only 25 and 11 of the 500 runs of each move load place the 30-entry
+  rule. The
   30-entry INSERT makes 66 and 61 moves on average, within the 84 and 90
   entries that it overlaps on average, and a refusal keeps its moves.
 
