@@ -27,6 +27,7 @@ module dnb_ue_bounds #(
     output wire [BANKS*ROWS-1:0] overlap_prec_o,
     output wire [BANKS*ROWS-1:0] overlap_foll_o,
     output wire [BANKS*ROWS-1:0] error_pos_o,
+    output wire [BANKS*ROWS-1:0] own_o,
 
     // Rows strictly between the bounds
     input  wire                          lower_valid_i,
@@ -99,6 +100,7 @@ module dnb_ue_bounds #(
     end
   endgenerate
 
+  assign own_o          = own;
   assign overlap_o      = ovl_hit_i & scope & ~own;
   assign overlap_prec_o = overlap_o & ovl_prec_i;
   assign overlap_foll_o = overlap_o & ~ovl_prec_i;

@@ -15,13 +15,14 @@ module dnb_ue_chain #(
     input wire rst_n,
 
     // Stack of the candidates that wait for room
-    input  wire                clear_i,
-    input  wire                push_i,
-    input  wire                pop_i,
-    input  wire [ENTRY_AW-1:0] push_row_i,
-    output wire                empty_o,
-    output wire                room_o,
-    output wire [ENTRY_AW-1:0] top_row_o,
+    input  wire                     clear_i,
+    input  wire                     push_i,
+    input  wire                     pop_i,
+    input  wire [     ENTRY_AW-1:0] push_row_i,
+    output wire                     empty_o,
+    output wire                     room_o,
+    output wire [$clog2(DEPTH)-1:0] count_o,
+    output wire [     ENTRY_AW-1:0] top_row_o,
 
     // Candidate reads
     input  wire                read_start_i,
@@ -112,6 +113,7 @@ module dnb_ue_chain #(
 
   assign empty_o   = (count_q == {COUNT_W{1'b0}});
   assign room_o    = (count_q < SLOTS_COUNT);
+  assign count_o   = count_q;
   assign top_row_o = stack_q[ENTRY_AW-1:0];
 
   // ===========================================================================

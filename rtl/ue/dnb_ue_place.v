@@ -84,6 +84,7 @@ module dnb_ue_place #(
   localparam ENTRIES = BANKS * ROWS;
   localparam ENTRY_AW = $clog2(ENTRIES);
   localparam RANK_W = ENTRY_AW + 1;
+  localparam CHAIN_W = $clog2(CHAIN_DEPTH);
   localparam VALUE_W = 2 * KEY_W;
   localparam CONTENT_W = 2 * KEY_W + PRI_W + RID_W + 1;
 
@@ -148,6 +149,8 @@ module dnb_ue_place #(
   wire [ENTRIES-1:0] overlap_prec;
   wire [ENTRIES-1:0] overlap_foll;
   wire [ENTRIES-1:0] error_pos;
+  wire [ENTRIES-1:0] own_rows;
+  wire [ENTRIES-1:0] budget_vec;
   wire [ENTRIES-1:0] above_bound;
   wire [ENTRIES-1:0] below_bound;
   wire [ENTRIES-1:0] count_vec;
@@ -171,7 +174,8 @@ module dnb_ue_place #(
   wire [ENTRY_AW-1:0] first_index;
 
   dnb_ue_sets #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES   (ENTRIES),
+      .MOVE_AGAIN(PL_MOVE_AGAIN)
   ) u_sets (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -181,6 +185,7 @@ module dnb_ue_place #(
       .overlap_prec_i(overlap_prec),
       .overlap_foll_i(overlap_foll),
       .error_pos_i   (error_pos),
+      .own_i         (own_rows),
       .move_i        (move_issue),
       .move_src_i    (move_src),
       .move_dst_i    (move_dst),
@@ -197,7 +202,8 @@ module dnb_ue_place #(
       .below_i       (below_bound),
       .first_vec_o   (first_vec),
       .last_vec_o    (last_vec),
-      .movable_o     (movable)
+      .movable_o     (movable),
+      .budget_o      (budget_vec)
   );
 
   // ===========================================================================
@@ -238,6 +244,7 @@ module dnb_ue_place #(
       .overlap_prec_o (overlap_prec),
       .overlap_foll_o (overlap_foll),
       .error_pos_o    (error_pos),
+      .own_o          (own_rows),
       .lower_valid_i  (lower_valid),
       .lower_index_i  (lower_index),
       .upper_valid_i  (upper_valid),
@@ -268,6 +275,7 @@ module dnb_ue_place #(
   // The rank sum of a new entry is taken in step 1 and multiplied in step 2.
   // A first entry whose scale is still being divided waits in step 2.
   wire scale_ready;
+  wire [RANK_W-1:0] budget_count;
   wire down_first;
   wire far_after_found;
   wire [ENTRY_AW-1:0] far_after_row;
@@ -292,6 +300,8 @@ module dnb_ue_place #(
       .count_vec_i       (count_vec),
       .rank_load_i       (step1 && entry_fresh),
       .extra_i           (written_count_q),
+      .budget_vec_i      (budget_vec),
+      .budget_o          (budget_count),
       .target_load_i     (target_load),
       .entry_mode_i      (mode == MODE_ENTRY),
       .keep_entry_i      ((mode == MODE_ENTRY) && !fresh_q),
@@ -315,10 +325,34 @@ module dnb_ue_place #(
   );
 
   // ===========================================================================
+  // Move budget
+  // ===========================================================================
+  // A chain starts while one more move fits the budget, and a candidate is
+  // pushed while the moves made plus every candidate of the chain, the next
+  // one included, fit it. The budget changes only with a search of the
+  // rule's own entries, and both flags are ready by its step 4.
+  wire [CHAIN_W-1:0] chain_count;
+  wire [16:0] budget_wide = {{(17 - RANK_W) {1'b0}}, budget_count};
+  wire [16:0] chain_wide = {{(17 - CHAIN_W) {1'b0}}, chain_count};
+  wire [16:0] push_need = {1'b0, pl_moves} + chain_wide + 17'd2;
+  reg start_ok_q;
+  reg push_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_ok_q <= 1'b0;
+      push_ok_q  <= 1'b0;
+    end else begin
+      start_ok_q <= (budget_wide > {1'b0, pl_moves});
+      push_ok_q  <= (budget_wide >= push_need);
+    end
+  end
+
+  // ===========================================================================
   // Decision
   // ===========================================================================
-  wire can_down = down_ready_q;
-  wire can_up = up_ready_q;
+  wire can_down = down_ready_q && start_ok_q;
+  wire can_up = up_ready_q && start_ok_q;
   wire down_chosen = can_down && (down_first_q || !can_up);
 
   wire decide_chain = step4 && (mode != MODE_ENTRY);
@@ -352,10 +386,11 @@ module dnb_ue_place #(
   wire cand_version;
 
   // The bound of a candidate becomes the next candidate when the candidate
-  // has no room, the bound may be moved, and the row it frees lies beyond
-  // the window's inner limit.
-  wire chain_down_d = first_found && first_movable && chain_room && (first_index > inner_q);
-  wire chain_up_d = last_found && last_movable && chain_room && (last_index < inner_q);
+  // has no room, the bound may be moved, whether the rule overlaps it or
+  // not, the row it frees lies beyond the window's inner limit, and the
+  // budget takes one more candidate.
+  wire chain_down_d = first_found && first_movable && chain_room && push_ok_q && (first_index > inner_q);
+  wire chain_up_d = last_found && last_movable && chain_room && push_ok_q && (last_index < inner_q);
 
   // With hi after lo, a chain stops short of the free position past the
   // far neighbour and leaves it for the entry, and does not start without
@@ -419,6 +454,7 @@ module dnb_ue_place #(
       .push_row_i        (cand_q),
       .empty_o           (chain_empty),
       .room_o            (chain_room),
+      .count_o           (chain_count),
       .top_row_o         (chain_top),
       .read_start_i      (read_start),
       .read_row_i        (read_row),

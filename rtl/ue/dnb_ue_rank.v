@@ -24,6 +24,10 @@ module dnb_ue_rank #(
     input wire                        rank_load_i,
     input wire [$clog2(BANKS*ROWS):0] extra_i,
 
+    // Move budget, the population count of BV two cycles after it
+    input  wire [      BANKS*ROWS-1:0] budget_vec_i,
+    output reg  [$clog2(BANKS*ROWS):0] budget_o,
+
     // Rank position, a new one or the entry's own
     input wire target_load_i,
     input wire entry_mode_i,
@@ -208,6 +212,39 @@ module dnb_ue_rank #(
       if (rank_load_i) begin
         rank_q <= rank_sum;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Move budget, per-group counts then their sum
+  // ===========================================================================
+  reg [GROUPS*GCOUNT_W-1:0] budget_group_d;
+  reg [GROUPS*GCOUNT_W-1:0] budget_group_q;
+  reg [RANK_W-1:0] budget_sum;
+  integer bg;
+  integer bi;
+
+  always @(*) begin
+    budget_group_d = {(GROUPS * GCOUNT_W) {1'b0}};
+    for (bg = 0; bg < GROUPS; bg = bg + 1) begin
+      for (bi = 0; bi < GROUP; bi = bi + 1) begin
+        budget_group_d[bg*GCOUNT_W+:GCOUNT_W] = budget_group_d[bg*GCOUNT_W+:GCOUNT_W]
+                                              + {{(GCOUNT_W - 1) {1'b0}}, budget_vec_i[bg*GROUP+bi]};
+      end
+    end
+    budget_sum = {RANK_W{1'b0}};
+    for (bg = 0; bg < GROUPS; bg = bg + 1) begin
+      budget_sum = budget_sum + {{(RANK_W - GCOUNT_W) {1'b0}}, budget_group_q[bg*GCOUNT_W+:GCOUNT_W]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      budget_group_q <= {(GROUPS * GCOUNT_W) {1'b0}};
+      budget_o       <= {RANK_W{1'b0}};
+    end else begin
+      budget_group_q <= budget_group_d;
+      budget_o       <= budget_sum;
     end
   end
 

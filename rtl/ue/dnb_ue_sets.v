@@ -3,7 +3,8 @@
 // =============================================================================
 
 module dnb_ue_sets #(
-    parameter ENTRIES = 1024
+    parameter ENTRIES    = 1024,
+    parameter MOVE_AGAIN = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,6 +16,7 @@ module dnb_ue_sets #(
     input wire [ENTRIES-1:0] overlap_prec_i,
     input wire [ENTRIES-1:0] overlap_foll_i,
     input wire [ENTRIES-1:0] error_pos_i,
+    input wire [ENTRIES-1:0] own_i,
 
     // Moves, row writes and purge writes
     input wire                       move_i,
@@ -35,15 +37,19 @@ module dnb_ue_sets #(
     input  wire [ENTRIES-1:0] below_i,
     output reg  [ENTRIES-1:0] first_vec_o,
     output reg  [ENTRIES-1:0] last_vec_o,
-    output wire [ENTRIES-1:0] movable_o
+    output wire [ENTRIES-1:0] movable_o,
+
+    // Budget vector
+    output wire [ENTRIES-1:0] budget_o
 );
 
   localparam [ENTRIES-1:0] ONE_ROW = {{(ENTRIES - 1) {1'b0}}, 1'b1};
 
-  // OV, MV, the entry's P and F as moves change them, and the rows written
-  // by the command, which a hard fault frees one by one
-  reg [ENTRIES-1:0] overlap_q;
+  // BV, MV, the rule's own rows, the entry's P and F as moves change them,
+  // and the rows written by the command, which a hard fault frees one by one
+  reg [ENTRIES-1:0] budget_q;
   reg [ENTRIES-1:0] moved_q;
+  reg [ENTRIES-1:0] rule_q;
   reg [ENTRIES-1:0] prec_q;
   reg [ENTRIES-1:0] foll_q;
   reg [ENTRIES-1:0] written_q;
@@ -52,9 +58,15 @@ module dnb_ue_sets #(
   wire [ENTRIES-1:0] dst_bit = ONE_ROW << move_dst_i;
   wire src_foll = |(foll_q & src_bit);
   wire src_prec = |(prec_q & src_bit);
+  wire src_budget = |(budget_q & src_bit);
 
-  // Rows that may be moved, each entry at most once
-  assign movable_o = (overlap_q | (overlap_i & {ENTRIES{search_i}})) & ~moved_q & ~error_pos_i;
+  // Rows that may be moved. A chain may reach an entry that the rule does
+  // not overlap, but never a row of the rule itself, because a MOVE writes
+  // its destination VALID and would expose a PENDING entry.
+  wire [ENTRIES-1:0] moved_block = MOVE_AGAIN ? {ENTRIES{1'b0}} : moved_q;
+
+  assign movable_o = ~moved_block & ~rule_q & ~error_pos_i;
+  assign budget_o  = budget_q;
 
   // The candidate's own neighbors bound its move, so every overlapping row
   // past it counts, not only its followers.
@@ -76,29 +88,33 @@ module dnb_ue_sets #(
     end
   end
 
-  // The source of a move leaves OV, so an entry written there later is never
-  // taken for a candidate, and the destination joins MV.
+  // A move carries its BV bit to the destination, so an entry that a later
+  // search finds again at its new row is counted once.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      overlap_q <= {ENTRIES{1'b0}};
+      budget_q  <= {ENTRIES{1'b0}};
       moved_q   <= {ENTRIES{1'b0}};
+      rule_q    <= {ENTRIES{1'b0}};
       prec_q    <= {ENTRIES{1'b0}};
       foll_q    <= {ENTRIES{1'b0}};
       written_q <= {ENTRIES{1'b0}};
     end else if (clear_i) begin
-      overlap_q <= {ENTRIES{1'b0}};
+      budget_q  <= {ENTRIES{1'b0}};
       moved_q   <= {ENTRIES{1'b0}};
+      rule_q    <= {ENTRIES{1'b0}};
       written_q <= {ENTRIES{1'b0}};
     end else if (search_i) begin
-      overlap_q <= overlap_q | overlap_i;
-      prec_q    <= overlap_prec_i;
-      foll_q    <= overlap_foll_i;
+      budget_q <= budget_q | overlap_i;
+      rule_q   <= own_i;
+      prec_q   <= overlap_prec_i;
+      foll_q   <= overlap_foll_i;
     end else if (move_i) begin
-      overlap_q <= overlap_q & ~src_bit;
-      moved_q   <= moved_q | dst_bit;
-      prec_q    <= (prec_q & ~src_bit) | (dst_bit & {ENTRIES{src_prec}});
-      foll_q    <= (foll_q & ~src_bit) | (dst_bit & {ENTRIES{src_foll}});
+      budget_q <= (budget_q & ~src_bit) | (dst_bit & {ENTRIES{src_budget}});
+      moved_q  <= moved_q | dst_bit;
+      prec_q   <= (prec_q & ~src_bit) | (dst_bit & {ENTRIES{src_prec}});
+      foll_q   <= (foll_q & ~src_bit) | (dst_bit & {ENTRIES{src_foll}});
     end else if (write_i) begin
+      rule_q    <= rule_q | (ONE_ROW << write_row_i);
       written_q <= written_q | (ONE_ROW << write_row_i);
     end else if (purge_i) begin
       written_q <= written_q & ~(ONE_ROW << purge_row_i);
