@@ -23,14 +23,22 @@ module dnb_ue_place_chk #(
     input logic                          pick_alt,
     input logic                          loading,
     input logic [$clog2(BANKS*ROWS)-1:0] candidate,
+    input logic [                   9:0] pl_rule_id,
     input logic                          ue_ms_req,
     input logic [                   3:0] ue_ms_op,
+    input logic [                   9:0] ue_ms_rule_id,
     input logic [$clog2(BANKS*ROWS)-1:0] ue_ms_row,
     input logic [$clog2(BANKS*ROWS)-1:0] ue_ms_src_row,
-    input logic                          ms_ue_gnt
+    input logic                          ms_ue_gnt,
+    input logic                          ms_ue_rsp_valid,
+    input logic [        BANKS*ROWS-1:0] ta_ovl_hit,
+    input logic                          ta_ovl_err,
+    input logic [        BANKS*ROWS-1:0] ta_row_free,
+    input logic [     BANKS*ROWS*10-1:0] ta_row_rule_id
 );
 
   `include "dnb_entry_defs.vh"
+  `include "dnb_place_defs.vh"
 
   localparam int ENTRIES = BANKS * ROWS;
 
@@ -113,8 +121,73 @@ module dnb_ue_place_chk #(
   end
 
   a_move_once :
-  assert property (@(posedge clk) disable iff (!rst_n) move_granted |-> !moved[ue_ms_src_row])
+  assert property (@(posedge clk) disable iff (!rst_n) move_granted && !PL_MOVE_AGAIN |-> !moved[ue_ms_src_row])
   else $error("entry at row %0d moved twice in one command", ue_ms_src_row);
+
+  // ===========================================================================
+  // Profile of every move
+  // ===========================================================================
+  // Source and destination are positions of the command's profile, the even
+  // row of an enabled bank pair for IPv6.
+  function automatic bit in_profile(input int row);
+    int bank = row / ROWS;
+    if (!pl_bank_en[bank]) return 1'b0;
+    if (!pl_pair) return 1'b1;
+    return (bank % 2 == 0) && (bank + 1 < BANKS) && pl_bank_en[bank+1];
+  endfunction
+
+  a_move_in_profile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   move_granted |-> in_profile(ue_ms_src_row) && in_profile(ue_ms_row))
+  else $error("move from row %0d to row %0d leaves the profile", ue_ms_src_row, ue_ms_row);
+
+  // ===========================================================================
+  // Move budget
+  // ===========================================================================
+  // The checker keeps its own budget vector from the array's answers to the
+  // searches of the rule's own entries that reported no row in error, and
+  // carries it with every granted move. A candidate's search carries the
+  // candidate's rule ID, which is never the command's.
+  logic [ENTRIES-1:0] budget;
+  logic               own_search;
+  logic [ENTRIES-1:0] own_rows;
+  logic [ENTRIES-1:0] scope;
+  int                 moves;
+
+  always_comb begin
+    for (int row = 0; row < ENTRIES; row++) begin
+      own_rows[row] = !ta_row_free[row] && (ta_row_rule_id[row*10+:10] == pl_rule_id);
+      scope[row]    = in_profile(row);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      budget     <= '0;
+      own_search <= 1'b0;
+      moves      <= 0;
+    end else if (pl_clear) begin
+      budget     <= '0;
+      own_search <= 1'b0;
+      moves      <= 0;
+    end else begin
+      if (ue_ms_req && ms_ue_gnt) begin
+        own_search <= (ue_ms_op == DNB_OP_OVERLAP) && (ue_ms_rule_id == pl_rule_id);
+      end
+      if (ms_ue_rsp_valid && own_search && !ta_ovl_err) begin
+        budget <= budget | (ta_ovl_hit & scope & ~own_rows);
+      end
+      if (move_granted) begin
+        budget[ue_ms_src_row] <= 1'b0;
+        budget[ue_ms_row]     <= budget[ue_ms_src_row];
+        moves                 <= moves + 1;
+      end
+    end
+  end
+
+  a_move_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) move_granted |-> moves < $countones(budget))
+  else $error("move %0d of the command exceeds its budget of %0d", moves + 1, $countones(budget));
 
   a_move_to_new_row :
   assert property (@(posedge clk) disable iff (!rst_n) move_granted |-> ue_ms_row != ue_ms_src_row)
@@ -143,9 +216,16 @@ bind dnb_ue_place dnb_ue_place_chk #(
     .pick_alt      (pick_lo),
     .loading       (state == ST_LOAD),
     .candidate     (cand_q),
+    .pl_rule_id    (pl_rule_id),
     .ue_ms_req     (ue_ms_req),
     .ue_ms_op      (ue_ms_op),
+    .ue_ms_rule_id (ue_ms_rule_id),
     .ue_ms_row     (ue_ms_row),
     .ue_ms_src_row (ue_ms_src_row),
-    .ms_ue_gnt     (ms_ue_gnt)
+    .ms_ue_gnt     (ms_ue_gnt),
+    .ms_ue_rsp_valid(ms_ue_rsp_valid),
+    .ta_ovl_hit    (ta_ovl_hit),
+    .ta_ovl_err    (ta_ovl_err),
+    .ta_row_free   (ta_row_free),
+    .ta_row_rule_id(ta_row_rule_id)
 );
