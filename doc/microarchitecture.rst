@@ -648,9 +648,9 @@ split into the modules below.
 .. csv-table::
    :header: Module, Contents
 
-   dnb_ue_sets, "OV, MV, the entry's P and F as moves change them, the rows written by the command, and the inputs of the boundary encoders"
+   dnb_ue_sets, "The budget vector BV, MV, the rows of the command's own rule, the entry's P and F as moves change them, the rows written by the command, and the inputs of the boundary encoders"
    dnb_ue_bounds, "Overlap vectors less the own rule's rows, boundary encoders, rows counted for the rank, the encoders of ab and af, free positions of the window and of the profile"
-   dnb_ue_rank, "Rank count, scale divider, rank position, the map between positions and rows, the target in the window and the chain side and limits"
+   dnb_ue_rank, "Rank count, budget count, scale divider, rank position, the map between positions and rows, the target in the window and the chain side and limits"
    dnb_ue_near, "Two-stage encoder of the first one at or after a pivot, the last one at or before another, and the first and last ones of the vector"
    dnb_ue_find, "Two-stage first-one or last-one encoder (groups of 32 rows, then 32 groups)"
    dnb_ue_chain, "Chain stack of CHAIN_DEPTH - 1 rows as a shift register, candidate shadow reads, shadow writes ahead of a row write or move"
@@ -686,7 +686,7 @@ listed below.
    R + 1, "Boundaries registered, and ab and af for a new entry. Rank of a new entry summed, plus the rule's entries written so far. First free position after lo and last before hi, registered for the side choice, and first free position after hi and last before lo, the chain limits when hi lies after lo. The shadow read of the next candidate starts"
    R + 2, "Free positions strictly between the bounds, first stage. The product (2r + 1) x SCALE of a new entry registered. Nearer chain side of a new entry chosen, which gives the row of its candidate read"
    R + 3, "Rank position t = min(product >> 17, PSIZE - 1) mapped to its row. Second stage of the window, registered: the first free position at or after a pivot and the last at or before another, and the first and last free positions"
-   R + 4, "Target chosen by the table below. A row write or move is requested with its shadow words, or a chain starts"
+   R + 4, "Target chosen by the table below. A row write or move is requested with its shadow words, or a chain starts or grows within the budget"
    R + 5, "The candidate's overlap search is loaded from its shadow words and requested"
    R + 6, "Next grant"
 
@@ -724,6 +724,27 @@ side choice is among the 200 worst endpoints before repair, whose slack
 reaches 1.08 ns, where the read address had missed the clock by 1.72 ns with
 the choice at R + 1.
 
+The move budget is the population count of BV, counted like the rank in
+groups of 32 positions and then summed, one registered stage each. A search of
+the rule's own entry sets BV at R, the count is registered at R + 2, and two
+flags are registered from it at R + 3: a chain may start while the moves of
+the command are fewer than the count, and a candidate may be pushed while the
+moves, the candidates on the stack and two more (the candidate and its bound)
+stay within it. Both flags are registered every cycle, because a move carries
+its BV bit and leaves the count unchanged, so they are steady from R + 4 of
+the entry's search until its next search. A candidate's bound is taken at
+R + 1 only with the push flag set, so the read that starts there is the one
+that the decision at R + 4 uses.
+
+A bound may be moved when its row holds no error (both rows for a pair), was
+not the destination of a move of the command (MV), and does not carry the
+command's own rule ID. The rows of the own rule are registered from the
+search of each entry and grow with every row write, because a MOVE writes its
+destination VALID and must never take a PENDING entry of the rule. Whether
+the rule overlaps the bound does not matter. The localparam
+``PL_MOVE_AGAIN`` of the placement definitions drops the MV term, so that an
+entry may move again within the command. It is clear in this release.
+
 An entry evaluated again after a move has no new search and keeps the rank
 position, ab and af of its own search. The candidate read at R + 1 is the
 start of the nearer side for a new entry, the bound for a chain that continues, and the
@@ -735,7 +756,7 @@ The placement unit's ports towards the engine are listed below.
 .. csv-table::
    :header: Port, Dir, Width, Description
 
-   "pl_clear", in, 1, "Start of a command or service operation, clears OV, MV and the written rows"
+   "pl_clear", in, 1, "Start of a command or service operation, clears BV, MV, the own rule's rows and the written rows"
    "pl_place, pl_bcast, pl_purge", in, 1 each, "Place one entry, issue a broadcast, or free the written rows one by one"
    "pl_value, pl_mask, pl_priority, pl_rule_id, pl_version, pl_pair, pl_bank_en", in, "2 x KEY_W, 2 x KEY_W, 16, 10, 1, 1, BANKS", "Entry and profile"
    "pl_scale_start, pl_scale_entries, pl_scale_free", in, "1, 10, 11", "Pulse after the free-row check with E and the free positions of the profile (pairs for IPv6)"
