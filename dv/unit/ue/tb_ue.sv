@@ -1899,6 +1899,66 @@ module tb_ue;
     if (res.status != DNB_CS_OK) fail("insert after the hard fault refused");
   endtask
 
+  // ===========================================================================
+  // Chains through entries that the rule does not overlap, and the budget
+  // ===========================================================================
+  // Four address bits of a pattern such as "0*0*", bit 0 leftmost, with the
+  // rest of the address fixed away from the fillers of the layout builder
+  function automatic rule_t pattern_rule(bit [1:0] profile, int id, int prio, string bits);
+    rule_t r = base_rule(DNB_CMD_INSERT, profile, id, prio);
+    int lsb = (profile == DNB_PROF_IPV6) ? 129 : 33;
+    care(r, lsb + 4, 28, 32'h00B0_0000);
+    for (int i = 0; i < 4; i++) begin
+      if (bits[i] != "*") care(r, lsb + i, 1, (bits[i] == "1") ? 32'd1 : 32'd0);
+    end
+    return r;
+  endfunction
+
+  // q 00**, p 0*0*, f *1*0 and g 111* in the first four positions, in that
+  // order of precedence. X *100 overlaps p and f but neither q nor g, so the
+  // window between p and f is empty, and the only way in is the down chain
+  // f, g, where g does not overlap X. Its budget is two (p and f), which
+  // takes both moves. X alone with f and g, f first, has a budget of one and
+  // is refused, in IPv4 and in IPv6, where the budget counts pairs.
+  task automatic scenario_budget();
+    rule_t layout[$];
+    int row_x;
+    $display("scenario: chains through other entries and the move budget");
+    restart(TWO_IPV4);
+    layout.push_back(pattern_rule(DNB_PROF_IPV4, 650, 10, "00**"));
+    layout.push_back(pattern_rule(DNB_PROF_IPV4, 651, 20, "0*0*"));
+    layout.push_back(pattern_rule(DNB_PROF_IPV4, 653, 40, "*1*0"));
+    layout.push_back(pattern_rule(DNB_PROF_IPV4, 654, 50, "111*"));
+    insert_in_order(DNB_PROF_IPV4, layout);
+    if (overlapped_rows(pattern_rule(DNB_PROF_IPV4, 652, 30, "*100")) != 2) fail("smallest case: X overlaps other than p and f");
+    chain_case(pattern_rule(DNB_PROF_IPV4, 652, 30, "*100"), "chain through an entry that X does not overlap");
+    row_x = -1;
+    for (int row = 0; row < ENTRIES; row++) if (state_of(row) == DNB_ST_VALID && rule_of(row) == 652) row_x = row;
+    if (res.status != DNB_CS_OK || res.moves != 2 || row_x != 2) begin
+      fail($sformatf("smallest case: status %0d, %0d moves, X at row %0d", res.status, res.moves, row_x));
+    end
+
+    budget_refusal(DNB_PROF_IPV4);
+    budget_refusal(DNB_PROF_IPV6);
+  endtask
+
+  task automatic budget_refusal(bit [1:0] profile);
+    rule_t layout[$];
+    rule_t x;
+    string what = (profile == DNB_PROF_IPV6) ? "budget of one pair" : "budget of one entry";
+    restart((profile == DNB_PROF_IPV6) ? TWO_IPV6 : TWO_IPV4);
+    layout.push_back(pattern_rule(profile, 660, 40, "*1*0"));
+    layout.push_back(pattern_rule(profile, 661, 50, "111*"));
+    insert_in_order(profile, layout);
+    x = pattern_rule(profile, 662, 30, "*100");
+    if (overlapped_rows(x) != 1) fail($sformatf("%s: X overlaps %0d entries", what, overlapped_rows(x)));
+    chain_case(x, what);
+    if (res.status != DNB_CS_NO_SLOT || res.moves != 0) fail($sformatf("%s: status %0d, %0d moves", what, res.status, res.moves));
+    for (int row = 0; row < ENTRIES; row++) begin
+      if (state_of(row) != DNB_ST_FREE && rule_of(row) == 662) fail($sformatf("%s: X left at row %0d", what, row));
+    end
+  endtask
+
   // A rule whose second entry has no room is removed with one RETIRE
   task automatic scenario_no_slot();
     rule_t r;
@@ -2103,6 +2163,7 @@ module tb_ue;
       if (only == "errors") scenario_errors();
       if (only == "random") scenario_random(commands);
       if (only == "chains") scenario_chains();
+      if (only == "budget") scenario_budget();
       $display("%s", errors == 0 ? "TEST PASSED: tb_ue" : "TEST FAILED: tb_ue");
       $finish;
     end
@@ -2116,6 +2177,7 @@ module tb_ue;
     scenario_no_slot();
     scenario_up_move();
     scenario_chains();
+    scenario_budget();
     scenario_random(commands);
     scenario_errors();
     scenario_throughput(40);
