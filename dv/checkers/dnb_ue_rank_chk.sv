@@ -41,7 +41,9 @@ module dnb_ue_rank_chk #(
     input logic [$clog2(BANKS*ROWS)-1:0] far_after_row_o,
     input logic                          far_before_found_o,
     input logic [$clog2(BANKS*ROWS)-1:0] far_before_row_o,
-    input logic                          down_first_o
+    input logic                          down_first_o,
+    input logic [        BANKS*ROWS-1:0] budget_vec_i,
+    input logic [  $clog2(BANKS*ROWS):0] budget_o
 );
 
   localparam int ENTRIES = BANKS * ROWS;
@@ -90,6 +92,13 @@ module dnb_ue_rank_chk #(
       int'(target_pos) < profile_size(bank_en_i, pair_i))
   else $error("rank position %0d outside the profile of %0d positions", target_pos,
               profile_size(bank_en_i, pair_i));
+
+  // The budget is the population count of BV two cycles earlier
+  a_budget_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 1'b1 |->
+      int'(budget_o) == $countones($past(budget_vec_i, 2)))
+  else $error("budget %0d where BV two cycles earlier holds %0d positions", budget_o,
+              $countones($past(budget_vec_i, 2)));
 
   // ===========================================================================
   // Target in the window
@@ -319,5 +328,7 @@ bind dnb_ue_rank dnb_ue_rank_chk #(
     .far_after_row_o   (far_after_row_o),
     .far_before_found_o(far_before_found_o),
     .far_before_row_o  (far_before_row_o),
-    .down_first_o      (down_first_o)
+    .down_first_o      (down_first_o),
+    .budget_vec_i      (budget_vec_i),
+    .budget_o          (budget_o)
 );
