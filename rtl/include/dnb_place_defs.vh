@@ -8,9 +8,9 @@ localparam [1:0] PL_NO_SLOT        = 2'd1;
 localparam [1:0] PL_BAD_SHADOW     = 2'd2;
 localparam [1:0] PL_HARD_FAULT     = 2'd3;
 
-// An entry moved by a command may not move again in the same command when
-// clear. Every move counts against the command's budget either way.
-localparam         PL_MOVE_AGAIN   = 1'b0;
+// An entry moved by a command may move again in the same command. Cleared,
+// each entry moves at most once. Every move counts against the budget.
+localparam         PL_MOVE_AGAIN   = 1'b1;
 
 // Controller states
 localparam [3:0] ST_IDLE           = 4'd0;
