@@ -743,7 +743,9 @@ search of each entry and grow with every row write, because a MOVE writes its
 destination VALID and must never take a PENDING entry of the rule. Whether
 the rule overlaps the bound does not matter. The localparam
 ``PL_MOVE_AGAIN`` of the placement definitions drops the MV term, so that an
-entry may move again within the command. It is clear in this release.
+entry may move again within the command, as the Danube-ACL Rule Management
+Specification chooses in section 3.3. It is set in this release, and MV then
+serves only the build with one move per entry.
 
 An entry evaluated again after a move has no new search and keeps the rank
 position, ab and af of its own search. The candidate read at R + 1 is the
