@@ -116,6 +116,7 @@ module dnb_ue_rank #(
   reg [BANKS*BANK_W-1:0] bank_pos;
   reg [BANKS*BANK_W-1:0] pos_to_bank;
   reg [BANK_W:0] pos_banks;
+  reg [BANK_W-1:0] last_bank;
   integer b;
 
   genvar k;
@@ -138,9 +139,13 @@ module dnb_ue_rank #(
     pos_banks   = {(BANK_W + 1) {1'b0}};
     bank_pos    = {(BANKS * BANK_W) {1'b0}};
     pos_to_bank = {(BANKS * BANK_W) {1'b0}};
+    last_bank   = {BANK_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       bank_pos[b*BANK_W+:BANK_W] = pos_banks[BANK_W-1:0];
       pos_banks = pos_banks + {{BANK_W{1'b0}}, pos_bank[b]};
+      if (pos_bank[b]) begin
+        last_bank = b[BANK_W-1:0];
+      end
     end
     for (k_pos = 0; k_pos < BANKS; k_pos = k_pos + 1) begin
       for (b = 0; b < BANKS; b = b + 1) begin
@@ -165,17 +170,23 @@ module dnb_ue_rank #(
   // Tables of the command
   reg [BANKS*BANK_W-1:0] bank_pos_q;
   reg [BANKS*BANK_W-1:0] pos_to_bank_q;
-  reg [PSIZE_W-1:0] last_pos_q;
+  reg [ENTRY_AW-1:0] last_pos_q;
+  reg [BANK_W:0] pos_banks_q;
+  reg [BANK_W-1:0] last_bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_pos_q    <= {(BANKS * BANK_W) {1'b0}};
       pos_to_bank_q <= {(BANKS * BANK_W) {1'b0}};
-      last_pos_q    <= {PSIZE_W{1'b0}};
+      last_pos_q    <= {ENTRY_AW{1'b0}};
+      pos_banks_q   <= {(BANK_W + 1) {1'b0}};
+      last_bank_q   <= {BANK_W{1'b0}};
     end else if (start_q) begin
       bank_pos_q    <= bank_pos;
       pos_to_bank_q <= pos_to_bank;
-      last_pos_q    <= psize - 1'b1;
+      last_pos_q    <= {pos_banks[BANK_W-1:0] - 1'b1, {ROW_AW{1'b1}}};
+      pos_banks_q   <= pos_banks;
+      last_bank_q   <= last_bank;
     end
   end
 
@@ -365,10 +376,18 @@ module dnb_ue_rank #(
     end
   end
 
-  wire over = (product_q > {{(PROD_W - 17 - PSIZE_W) {1'b0}}, last_pos_q});
-  wire [ENTRY_AW-1:0] target_pos = over ? last_pos_q[ENTRY_AW-1:0] : product_q[ENTRY_AW-1:0];
-  wire [BANK_W-1:0] target_bank = pos_to_bank_q[target_pos[ENTRY_AW-1:ROW_AW]*BANK_W+:BANK_W];
-  wire [ENTRY_AW-1:0] target_row = {target_bank, target_pos[ROW_AW-1:0]};
+  // The clamp compares whole position banks, and the bank of the product is
+  // looked up beside it rather than after it, because the pivot row feeds
+  // the window encoder in the same cycle (make synth).
+  localparam PBANK_W = PROD_W - 17 - ROW_AW;
+
+  wire [PBANK_W-1:0] product_banks = product_q[PROD_W-18:ROW_AW];
+  wire over = (product_banks >= {{(PBANK_W - BANK_W - 1) {1'b0}}, pos_banks_q});
+  wire [ENTRY_AW-1:0] target_pos = over ? last_pos_q : product_q[ENTRY_AW-1:0];
+  wire [BANK_W-1:0] product_bank = pos_to_bank_q[product_q[ENTRY_AW-1:ROW_AW]*BANK_W+:BANK_W];
+  wire [BANK_W-1:0] target_bank = over ? last_bank_q : product_bank;
+  wire [ROW_AW-1:0] target_index = over ? {ROW_AW{1'b1}} : product_q[ROW_AW-1:0];
+  wire [ENTRY_AW-1:0] target_row = {target_bank, target_index};
 
   // An entry evaluated again after a move keeps its own rank position
   reg [ENTRY_AW-1:0] pivot_pos_q;
