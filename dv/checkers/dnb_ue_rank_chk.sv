@@ -17,7 +17,7 @@ module dnb_ue_rank_chk #(
     input logic [  $clog2(BANKS*ROWS):0] rank_q,
     input logic [$clog2(BANKS*ROWS)+16:0] quotient_q,
     input logic [$clog2(BANKS*ROWS)-1:0] target_pos,
-    input logic [2*$clog2(BANKS*ROWS)+1:0] product_q,
+    input logic [  2*$clog2(BANKS*ROWS):0] product_q,
     input logic                          entry_mode_i,
     input logic                          down_i,
     input logic                          ab_found_i,
@@ -83,9 +83,16 @@ module dnb_ue_rank_chk #(
 
   a_target_exact :
   assert property (@(posedge clk) disable iff (!rst_n) target_load_i && ready_q |=>
-      product_q == $past(whole_product[2*$clog2(BANKS*ROWS)+18:17]))
+      product_q == $past(whole_product[2*$clog2(BANKS*ROWS)+17:17]))
   else $error("rank product %0d where (2r + 1) x SCALE / 2^17 gives %0d", product_q,
-              $past(whole_product[2*$clog2(BANKS*ROWS)+18:17]));
+              $past(whole_product[2*$clog2(BANKS*ROWS)+17:17]));
+
+  // The unit keeps no product bit above these, which the scale's range
+  // allows
+  a_product_width :
+  assert property (@(posedge clk) disable iff (!rst_n) target_load_i && ready_q |->
+      !whole_product[2*$clog2(BANKS*ROWS)+18])
+  else $error("rank product %0d needs a bit that the unit does not keep", whole_product);
 
   a_target_in_profile :
   assert property (@(posedge clk) disable iff (!rst_n) $past(target_load_i && ready_q) |->

@@ -74,7 +74,11 @@ module dnb_ue_rank #(
   localparam DEN_W = 13;
   localparam QUOT_W = PSIZE_W + 16;
   localparam STEP_W = $clog2(QUOT_W + 1);
-  localparam PROD_W = QUOT_W + RANK_W + 1;
+  // SCALE is at most PSIZE x 65,536, below 2^(QUOT_W - 1), because USED + E
+  // is at least 1, and 2r + 1 is below 2^(RANK_W + 1), so the product has no
+  // bit at QUOT_W + RANK_W. Leaving that bit out shortens the carry of the
+  // multiply at full size (make synth).
+  localparam PROD_W = QUOT_W + RANK_W;
   localparam [31:0] QUOT_WORD = QUOT_W;
   localparam [STEP_W-1:0] STEPS = QUOT_WORD[STEP_W-1:0];
 
