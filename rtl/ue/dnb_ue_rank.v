@@ -24,6 +24,10 @@ module dnb_ue_rank #(
     input wire                        rank_load_i,
     input wire [$clog2(BANKS*ROWS):0] extra_i,
 
+    // Move budget, the population count of BV two cycles after it
+    input  wire [      BANKS*ROWS-1:0] budget_vec_i,
+    output reg  [$clog2(BANKS*ROWS):0] budget_o,
+
     // Rank position, a new one or the entry's own
     input wire target_load_i,
     input wire entry_mode_i,
@@ -70,7 +74,11 @@ module dnb_ue_rank #(
   localparam DEN_W = 13;
   localparam QUOT_W = PSIZE_W + 16;
   localparam STEP_W = $clog2(QUOT_W + 1);
-  localparam PROD_W = QUOT_W + RANK_W + 1;
+  // SCALE is at most PSIZE x 65,536, below 2^(QUOT_W - 1), because USED + E
+  // is at least 1, and 2r + 1 is below 2^(RANK_W + 1), so the product has no
+  // bit at QUOT_W + RANK_W. Leaving that bit out shortens the carry of the
+  // multiply at full size (make synth).
+  localparam PROD_W = QUOT_W + RANK_W;
   localparam [31:0] QUOT_WORD = QUOT_W;
   localparam [STEP_W-1:0] STEPS = QUOT_WORD[STEP_W-1:0];
 
@@ -112,6 +120,7 @@ module dnb_ue_rank #(
   reg [BANKS*BANK_W-1:0] bank_pos;
   reg [BANKS*BANK_W-1:0] pos_to_bank;
   reg [BANK_W:0] pos_banks;
+  reg [BANK_W-1:0] last_bank;
   integer b;
 
   genvar k;
@@ -134,9 +143,13 @@ module dnb_ue_rank #(
     pos_banks   = {(BANK_W + 1) {1'b0}};
     bank_pos    = {(BANKS * BANK_W) {1'b0}};
     pos_to_bank = {(BANKS * BANK_W) {1'b0}};
+    last_bank   = {BANK_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       bank_pos[b*BANK_W+:BANK_W] = pos_banks[BANK_W-1:0];
       pos_banks = pos_banks + {{BANK_W{1'b0}}, pos_bank[b]};
+      if (pos_bank[b]) begin
+        last_bank = b[BANK_W-1:0];
+      end
     end
     for (k_pos = 0; k_pos < BANKS; k_pos = k_pos + 1) begin
       for (b = 0; b < BANKS; b = b + 1) begin
@@ -161,17 +174,23 @@ module dnb_ue_rank #(
   // Tables of the command
   reg [BANKS*BANK_W-1:0] bank_pos_q;
   reg [BANKS*BANK_W-1:0] pos_to_bank_q;
-  reg [PSIZE_W-1:0] last_pos_q;
+  reg [ENTRY_AW-1:0] last_pos_q;
+  reg [BANK_W:0] pos_banks_q;
+  reg [BANK_W-1:0] last_bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_pos_q    <= {(BANKS * BANK_W) {1'b0}};
       pos_to_bank_q <= {(BANKS * BANK_W) {1'b0}};
-      last_pos_q    <= {PSIZE_W{1'b0}};
+      last_pos_q    <= {ENTRY_AW{1'b0}};
+      pos_banks_q   <= {(BANK_W + 1) {1'b0}};
+      last_bank_q   <= {BANK_W{1'b0}};
     end else if (start_q) begin
       bank_pos_q    <= bank_pos;
       pos_to_bank_q <= pos_to_bank;
-      last_pos_q    <= psize - 1'b1;
+      last_pos_q    <= {pos_banks[BANK_W-1:0] - 1'b1, {ROW_AW{1'b1}}};
+      pos_banks_q   <= pos_banks;
+      last_bank_q   <= last_bank;
     end
   end
 
@@ -208,6 +227,39 @@ module dnb_ue_rank #(
       if (rank_load_i) begin
         rank_q <= rank_sum;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Move budget, per-group counts then their sum
+  // ===========================================================================
+  reg [GROUPS*GCOUNT_W-1:0] budget_group_d;
+  reg [GROUPS*GCOUNT_W-1:0] budget_group_q;
+  reg [RANK_W-1:0] budget_sum;
+  integer bg;
+  integer bi;
+
+  always @(*) begin
+    budget_group_d = {(GROUPS * GCOUNT_W) {1'b0}};
+    for (bg = 0; bg < GROUPS; bg = bg + 1) begin
+      for (bi = 0; bi < GROUP; bi = bi + 1) begin
+        budget_group_d[bg*GCOUNT_W+:GCOUNT_W] = budget_group_d[bg*GCOUNT_W+:GCOUNT_W]
+                                              + {{(GCOUNT_W - 1) {1'b0}}, budget_vec_i[bg*GROUP+bi]};
+      end
+    end
+    budget_sum = {RANK_W{1'b0}};
+    for (bg = 0; bg < GROUPS; bg = bg + 1) begin
+      budget_sum = budget_sum + {{(RANK_W - GCOUNT_W) {1'b0}}, budget_group_q[bg*GCOUNT_W+:GCOUNT_W]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      budget_group_q <= {(GROUPS * GCOUNT_W) {1'b0}};
+      budget_o       <= {RANK_W{1'b0}};
+    end else begin
+      budget_group_q <= budget_group_d;
+      budget_o       <= budget_sum;
     end
   end
 
@@ -328,10 +380,18 @@ module dnb_ue_rank #(
     end
   end
 
-  wire over = (product_q > {{(PROD_W - 17 - PSIZE_W) {1'b0}}, last_pos_q});
-  wire [ENTRY_AW-1:0] target_pos = over ? last_pos_q[ENTRY_AW-1:0] : product_q[ENTRY_AW-1:0];
-  wire [BANK_W-1:0] target_bank = pos_to_bank_q[target_pos[ENTRY_AW-1:ROW_AW]*BANK_W+:BANK_W];
-  wire [ENTRY_AW-1:0] target_row = {target_bank, target_pos[ROW_AW-1:0]};
+  // The clamp compares whole position banks, and the bank of the product is
+  // looked up beside it rather than after it, because the pivot row feeds
+  // the window encoder in the same cycle (make synth).
+  localparam PBANK_W = PROD_W - 17 - ROW_AW;
+
+  wire [PBANK_W-1:0] product_banks = product_q[PROD_W-18:ROW_AW];
+  wire over = (product_banks >= {{(PBANK_W - BANK_W - 1) {1'b0}}, pos_banks_q});
+  wire [ENTRY_AW-1:0] target_pos = over ? last_pos_q : product_q[ENTRY_AW-1:0];
+  wire [BANK_W-1:0] product_bank = pos_to_bank_q[product_q[ENTRY_AW-1:ROW_AW]*BANK_W+:BANK_W];
+  wire [BANK_W-1:0] target_bank = over ? last_bank_q : product_bank;
+  wire [ROW_AW-1:0] target_index = over ? {ROW_AW{1'b1}} : product_q[ROW_AW-1:0];
+  wire [ENTRY_AW-1:0] target_row = {target_bank, target_index};
 
   // An entry evaluated again after a move keeps its own rank position
   reg [ENTRY_AW-1:0] pivot_pos_q;
