@@ -40,3 +40,6 @@ dv/tb/dnb_tb_if.sv
 dv/tb/dnb_axi_mem.sv
 dv/tb/dnb_tb_pkg.sv
 dv/tb/tb_top.sv
+
+// Bound checkers that report to the testbench
+dv/checkers/dnb_move_probe.sv

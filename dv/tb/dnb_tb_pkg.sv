@@ -1655,6 +1655,57 @@ package dnb_tb_pkg;
       end
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Overlaps by rule semantics
+    // -------------------------------------------------------------------------
+    // Entries of every live rule, from its record as the host sent it
+    dnb_record_t cached_record[int];
+    bit [319:0]  cached_values[int][$];
+    bit [319:0]  cached_masks[int][$];
+
+    function void live_entries(int id, ref bit [319:0] values[$], ref bit [319:0] masks[$]);
+      dnb_record_t rec;
+      rec = live_record[id];
+      if (!cached_record.exists(id) || cached_record[id] != rec) begin
+        bit [319:0] v[$];
+        bit [319:0] m[$];
+        record_entries(rec, rec[DNB_CMDF_SRC_FIELD+:64], rec[DNB_CMDF_DST_FIELD+:64], -1, v, m);
+        cached_record[id] = rec;
+        cached_values[id] = v;
+        cached_masks[id] = m;
+      end
+      values = cached_values[id];
+      masks = cached_masks[id];
+    endfunction
+
+    // Entries of other live rules of the record's profile that share a key
+    // with some entry of the record's rule, each counted once
+    function int overlap_count(dnb_record_t rec);
+      bit [319:0] fresh_values[$];
+      bit [319:0] fresh_masks[$];
+      int profile;
+      int id;
+      int total;
+      profile = int'(rec[DNB_CMDF_PROFILE+:2]);
+      id = int'(rec[DNB_CMDF_RULE_ID+:10]);
+      record_entries(rec, rec[DNB_CMDF_SRC_FIELD+:64], rec[DNB_CMDF_DST_FIELD+:64], -1,
+                     fresh_values, fresh_masks);
+      total = 0;
+      foreach (live_record[other]) begin
+        bit [319:0] held_values[$];
+        bit [319:0] held_masks[$];
+        if (other == id || int'(live_record[other][DNB_CMDF_PROFILE+:2]) != profile) continue;
+        live_entries(other, held_values, held_masks);
+        foreach (held_values[i])
+          foreach (fresh_values[j])
+            if (((held_values[i] ^ fresh_values[j]) & ~held_masks[i] & ~fresh_masks[j]) == '0) begin
+              total++;
+              break;
+            end
+      end
+      return total;
+    endfunction
+
     function void report(string name);
       if (commands == 0) return;
       $display("%s: placement model: %0d commands replayed, %0d placements, %0d NO_SLOT, %0d layouts compared, %0d differed",
@@ -1706,6 +1757,9 @@ package dnb_tb_pkg;
     int unsigned fetches;
     int unsigned cpl_writes;
     longint      move_cycles[$];
+    int          handoffs;
+    int          own_overlap[$];
+    int unsigned own_counts;
     bit          check_moves;
     bit          usable;
     dnb_place_mirror pm;
@@ -1757,6 +1811,9 @@ package dnb_tb_pkg;
       completed = 0;
       next_tag = 16'h0100;
       move_cycles.delete();
+      handoffs = 0;
+      own_overlap.delete();
+      own_counts = 0;
       status_count = '{default: 0};
       ok_by_opcode = '{default: 0};
       no_slot = 0;
@@ -1873,6 +1930,7 @@ package dnb_tb_pkg;
       result.push_back('{default: 0});
       model_status.push_back(-1);
       overlap.push_back(0);
+      own_overlap.push_back(-1);
       phase_at_post.push_back(-1);
       slot_cmd[cmd_prod] = cmd;
       sb.add_command();
@@ -2063,6 +2121,14 @@ package dnb_tb_pkg;
         take_reencode(cmd, rec, c, status, reason, entries);
       end else begin
         overlap[cmd] = dnb_model_cmd_overlaps(rec);
+        if (pm.enabled && (opcode == DNB_CMD_INSERT || opcode == DNB_CMD_MODIFY) &&
+            dnb_model_cmd_check(rec, reason, entries) == DNB_CS_OK) begin
+          own_overlap[cmd] = pm.overlap_count(rec);
+          own_counts++;
+          if (own_overlap[cmd] != overlap[cmd])
+            error($sformatf("%s: the testbench counts %0d overlapped entries, the model %0d", who,
+                            own_overlap[cmd], overlap[cmd]));
+        end
         pm.rule_command(rec);
         void'(dnb_model_cmd_apply(rec, pm.enabled ? pm.no_slot : c.status == DNB_CS_NO_SLOT,
                                   status, reason, entries));
@@ -2109,6 +2175,9 @@ package dnb_tb_pkg;
           error($sformatf("%s: ENTRIES %0d MOVES %0d, both must be zero", who, c.entries, c.moves));
         end
       end
+      if (own_overlap[cmd] >= 0 && int'(c.moves) > own_overlap[cmd])
+        error($sformatf("%s: status %0d with %0d moves, the testbench counts %0d overlapped entries",
+                        who, c.status, c.moves, own_overlap[cmd]));
       status_count[c.status[2:0]]++;
       if (c.status == DNB_CS_OK) ok_by_opcode[opcode[2:0]]++;
       moves_total += c.moves;
@@ -2513,5 +2582,6 @@ package dnb_tb_pkg;
   endclass
 
   `include "dnb_tb_counters.svh"
+  `include "dnb_tb_moves.svh"
 
 endpackage

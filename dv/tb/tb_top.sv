@@ -241,6 +241,9 @@ module tb_top;
 `ifndef DNB_GATE_LEVEL
   always @(posedge clk) begin
     if (rst_n && ring != null) begin
+      if ((dut.ue_hu_cpl_valid === 1'b1 && dut.hu_ue_cpl_ready === 1'b1) ||
+          (dut.u_rs.rs_hu_cpl_valid === 1'b1 && dut.u_rs.hu_ue_cpl_ready === 1'b1))
+        ring.handoffs++;
       if (ring.pm.enabled) begin
         if (dut.ue_hu_cpl_valid === 1'b1 && dut.hu_ue_cpl_ready === 1'b1)
           ring.pm.sample(dut.ta_row_state, dut.ta_row_rule_id, dut.ta_row_version,
@@ -274,6 +277,7 @@ module tb_top;
     mon    = new(rif, kif, sb);
     writer = new(apb);
     ring   = new(axi, axi.store, apb, sb);
+    move_watch = new(ring);
     apb.idle();
     drv.idle();
 
@@ -299,6 +303,8 @@ module tb_top;
     check(!mon.axi_idle || mon.axi_violations == 0, "AXI port stayed idle");
     check(ring.errors == 0, $sformatf("%0d ring or completion errors", ring.errors));
     check(ring.pm.errors == 0, $sformatf("%0d disagreements with the placement model", ring.pm.errors));
+    move_watch.report(test_name);
+    check(move_watch.errors == 0, $sformatf("%0d faults of MOVE operations", move_watch.errors));
     if (sb.deferred) begin
       sb.settle();
       check(sb.held_count() == 0, $sformatf("%0d results left unchecked", sb.held_count()));
