@@ -23,6 +23,7 @@
 `include "dnb_tests_races2.svh"
 `include "dnb_tests_cover.svh"
 `include "dnb_tests_release.svh"
+`include "dnb_tests_chain.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -50,6 +51,7 @@
 `define DNB_TESTS_RACES2
 `define DNB_TESTS_COVER
 `define DNB_TESTS_RELEASE
+`define DNB_TESTS_CHAIN
 `endif
 
 // Dispatch
@@ -170,6 +172,14 @@ task automatic run_test(string name, output bit found);
     "hard_fault_lookup":      test_hard_fault_lookup();
     "reencode_counters":      test_reencode_counters();
     "noslot_counters":        test_noslot_counters();
+`endif
+`ifdef DNB_TESTS_CHAIN
+    "chain_smallest":         test_chain_smallest();
+    "chain_budget":           test_chain_budget();
+    "chain_budget_ipv6":      test_chain_budget_ipv6();
+    "chain_r22":              test_chain_r22();
+    "chain_bank":             test_chain_bank();
+    "chain_upset":            test_chain_upset();
 `endif
     default:        found = 1'b0;
   endcase
