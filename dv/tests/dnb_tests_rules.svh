@@ -671,19 +671,45 @@ endtask
 // move_limit
 // =============================================================================
 // A bank nearly full of rules that all overlap, inserted in random priority
-// order, and last a 30-entry rule ahead of all of them. Every command's MOVE
+// order, and last a 30-entry rule ahead of all of them. Then the egress
+// profile on the next bank takes rules of a small field space that overlap
+// a few others each, so that chains pass through entries that the new rule
+// does not overlap and the move budget decides. Every command's MOVE
 // operations at the array must equal its MOVES and stay within the entries
-// it overlaps, and its status, MOVES and rows must equal the placement
+// that its rule overlaps, counted by the testbench from the rule records and
+// by the model, and its status, MOVES and rows must equal the placement
 // model's.
+function automatic dnb_rule_t move_limit_sparse(dnb_stimulus stim, int prio);
+  dnb_rule_t r;
+  r = chain_rule(DNB_PROF_EGRESS, prio, stim.pick(3) - 1, stim.pick(3) - 1, stim.pick(3) - 1);
+  if (stim.chance(50)) begin
+    r.vlan_value = 12'(1 + stim.pick(2));
+    r.vlan_mask = 12'h000;
+  end
+  if (stim.chance(20)) begin
+    r.src_lo = 16'h4000;
+    r.src_hi = 16'hbfff;
+  end
+  return r;
+endfunction
+
 task automatic test_move_limit();
   dnb_stimulus stim;
   int count;
+  int sparse;
   int cmd;
+  int first_sparse;
+  int moved_sparse;
+  int unsigned moves_before;
+  int unsigned foreign_before;
+  int unsigned counted_before;
+  int unsigned no_slot_before;
 
   stim = new();
   shuffle_rule_ids();
   count = plusarg_int("RULES", 90);
-  rules_setup(16'h0001);
+  sparse = plusarg_int("SPARSE_RULES", 100);
+  rules_setup(16'h000d);
   rules_place_check();
   ring.check_moves = 1'b1;
   rules_traffic_start(stim);
@@ -707,13 +733,39 @@ task automatic test_move_limit();
     r.src_hi = 16'd65534;
     rules_command(DNB_CMD_INSERT, r, cmd);
   end
-  rules_traffic_stop();
-  sb.settle();
-  rules_report("move_limit");
   $display("move_limit: %0d MOVE operations probed, %0d entries free, %0d NO_SLOT of %0d inserts",
            ring.moves_probed, dnb_model_free_rows(DNB_PROF_IPV4),
            ring.status_count[DNB_CS_NO_SLOT], count + 1);
   check(ring.moves_probed > 0, "some command moved entries");
+
+  // Sparse overlaps in the egress bank
+  first_sparse = ring.completed;
+  moves_before = ring.moves_probed;
+  foreign_before = move_watch.foreign;
+  counted_before = ring.own_counts;
+  no_slot_before = ring.status_count[DNB_CS_NO_SLOT];
+  for (int i = 0; i < sparse; i++) begin
+    dnb_rule_t r;
+    r = move_limit_sparse(stim, stim.pick(1000));
+    if (rule_expansion(r) > dnb_model_free_rows(DNB_PROF_EGRESS)) break;
+    ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
+    rules_known[int'(r.rule_id)] = r;
+    if (ring.outstanding() >= 2) ring.collect(ring.completed + 1);
+  end
+  ring.collect_all();
+  moved_sparse = 0;
+  for (int c = first_sparse; c < ring.completed; c++) if (ring.result[c].moves > 0) moved_sparse++;
+  rules_traffic_stop();
+  sb.settle();
+  rules_report("move_limit");
+  $display("move_limit: egress rules: %0d inserts, %0d with moves, %0d MOVE operations probed, %0d of them of entries that the rule does not overlap, %0d NO_SLOT, %0d positions free",
+           ring.completed - first_sparse, moved_sparse, ring.moves_probed - moves_before,
+           move_watch.foreign - foreign_before, ring.status_count[DNB_CS_NO_SLOT] - no_slot_before,
+           dnb_model_free_rows(DNB_PROF_EGRESS));
+  check(ring.own_counts - counted_before == ring.completed - first_sparse,
+        $sformatf("the testbench counted the overlaps of %0d of %0d egress inserts",
+                  ring.own_counts - counted_before, ring.completed - first_sparse));
+  check(moved_sparse > 0, "some egress insert moved entries");
 endtask
 
 // =============================================================================
