@@ -29,6 +29,8 @@ module dnb_move_probe
 
   longint cycle = 0;
 
+  initial if (move_watch == null) move_watch = new();
+
   // The operation in its slot cycle, as the array takes it on the edge
   always @(posedge clk) begin
     cycle <= cycle + 1;

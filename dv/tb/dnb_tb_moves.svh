@@ -86,8 +86,10 @@ class dnb_move_watch;
   int unsigned crossed;
   int unsigned errors;
 
-  function new(dnb_ring_host ring);
-    this.ring = ring;
+  // The ring host is given once the testbench has made it. The watch is
+  // made by the probe, so that the test thread draws no random seed for it.
+  function new();
+    ring = null;
     errors = 0;
     reset();
   endfunction
@@ -124,7 +126,7 @@ class dnb_move_watch;
   endfunction
 
   function bit watching();
-    return ring.pm.enabled;
+    return ring != null && ring.pm.enabled;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -180,7 +182,7 @@ class dnb_move_watch;
   // Command that the engine or the sequencer is running: every earlier one
   // has handed its completion over
   function int running();
-    return ring.handoffs;
+    return ring == null ? 0 : ring.handoffs;
   endfunction
 
   function bit rule_entries_of(int cmd, ref bit [319:0] values[$], ref bit [319:0] masks[$]);
@@ -225,7 +227,7 @@ class dnb_move_watch;
     close_run();
     if (heads.size() == 0) return;
     id = -1;
-    if (cmd >= 0 && cmd < ring.record.size()) begin
+    if (ring != null && cmd >= 0 && cmd < ring.record.size()) begin
       rec = ring.record[cmd];
       if (rec[DNB_CMDF_OPCODE+:4] != DNB_CMD_REENCODE) id = int'(rec[DNB_CMDF_RULE_ID+:10]);
     end
