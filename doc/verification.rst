@@ -96,6 +96,7 @@ The checkers of this release are listed below.
    dnb_ms_chk, "Slot vector one-hot and advancing one stage per cycle with period 8, at most one grant and only in the slot, none before the sweep ends, grants only on request, responses one cycle after grants, host progress, the scrubber's share, every row swept before INIT_DONE"
    dnb_fifo_chk, "No push when full, no pop when empty, count bounds and flags"
    dnb_scrub_race_chk, "No COMMIT, RETIRE or SWAP granted while ta_err_any is high, no shadow write-back of the array scrubber after the engine or direct access wrote the word since the scrubber read it, and the counts that the tests of sections 2.4 and 2.5 read: broadcasts landing between a scrubber read and its correction, engine shadow writes and direct shadow writes, each counted apart, landing between a scrubber read that found a single-bit error and its write-back, broadcasts followed by ta_err_any, counter scrubs meeting an increment and slots by requester"
+   dnb_move_probe, "Bound to the array. Passes every operation of the maintenance port in its slot to the move watch of the testbench (section 1.7), which makes the checks"
    dnb_sram_scrub_chk, "Bound to each SRAM scrub. Requests held until granted, no grant without a request or in a cycle that another port writes, the wait bounded by the claim, a write-back only of a corrected word and never after another port wrote the word since the read, and the count that the tests of section 2.5 read: writes of another port landing between a scrub read that found a single-bit error and its write-back"
 
 1.4 AXI4 memory model
@@ -133,7 +134,9 @@ have completed, and then compared. Once a result has matched only a newer
 table, no later result may match an older one. The latency check of 10
 cycles stays exact. The move check counts the cycles in which the top's
 ``ms_ta_op`` net carries DNB_OP_MOVE between two completions, which is the
-only internal net that the rule tests observe.
+only internal net that the rule tests observe besides the array's
+maintenance port, which the move watch of section 1.7 reads through
+dnb_move_probe.
 
 1.6 Unit testbenches
 --------------------
@@ -220,8 +223,30 @@ gives, and a row that is not FREE its rule ID and version as well. The
 status carried at the sampled handoff must equal the completion's, which
 keeps the samples in step with the commands. The comparison runs in
 rules_random, move_limit, move_chain_bank, traffic_target, reencode_random,
-reencode_flip_full and the tests of section 2.6. It cannot run on the
-gate-level netlist.
+reencode_flip_full and the tests of sections 2.6 and 2.7. It cannot run on
+the gate-level netlist.
+
+In the same tests the testbench keeps its own copy of every array row, built
+only from the operations at the array's maintenance port (row writes, state
+writes, MOVE and the broadcasts, with the broadcast rules of the Danube-ACL
+Rule Management Specification, section 2.2), and checks every MOVE against
+it. The checks are listed below.
+
+.. csv-table::
+   :header: Check, Rule
+
+   Profile, "Source and destination rows lie in banks bound to the same profile, both even rows of a pair for IPv6 and single rows otherwise"
+   Rows, "The source holds a VALID entry and the destination is FREE, both rows of a pair"
+   Order, "No PENDING or VALID entry of another rule that the moved entry overlaps lies between source and destination in position order"
+   Chain link, "Between two overlap searches, each MOVE after the first takes the row that the MOVE before it freed, and its entry overlaps the entry that left that row"
+   First candidate, "The last MOVE of a chain moved an entry that overlaps the next entry written into a free row, or, when the command ends first, the key of the last overlap search under the command's rule ID"
+
+For every INSERT and MODIFY the ring host also counts, from the records of
+the live rules as the host sent them, the entries of other rules of the
+profile that share a key with some entry of the new rule. For an INSERT the
+count must equal the model's, which counts the same entries in C, and for a
+MODIFY it may be smaller, because the model also counts the rule's own old
+entries. A completion's MOVES above this count fails the test.
 
 2 Tests of This Release
 =======================
@@ -251,7 +276,7 @@ testbenches they make up ``make test``, which reports their results.
    bank_order, dv/tests, "The IPv4 profile on three non-adjacent banks with the other profiles on the rest, entries placed so that only bank order picks the right winner. Every result must equal the model's, and no other profile's bank may answer."
    sweep_check, dv/tests, "After power-on and after a reset in mid run, every array row reads FREE and zero with good parity, every shadow and action word reads zero with no ECC error, both code banks are invalid, and keys miss with the miss action."
    rules_random, dv/tests, "Random INSERT, DELETE and MODIFY of IPv4, IPv6 and egress rules with zero, one or two port fields, RANGE or CODED, up to three commands in flight, a key offered in every cycle and random AXI delays. Every completion field is checked against the model and every result against the update scoreboard. Status, MOVES and rows are compared with the placement model (section 1.7)."
-   move_limit, dv/tests, "90 mutually overlapping IPv4 rules in random priority order into one bank, then a 30-entry rule ahead of all of them. The MOVE operations seen on ms_ta_op must equal each completion's MOVES and stay within the entries that its rule overlaps. Status, MOVES and rows are compared with the placement model, and the NO_SLOT count is printed."
+   move_limit, dv/tests, "90 mutually overlapping IPv4 rules in random priority order into bank 0, then a 30-entry rule ahead of all of them. Then 100 egress rules into bank 1, each caring about a few of protocol, port ID, fragment bits and VLAN ID with values drawn from two, so that each overlaps a few others and chains pass through entries that the new rule does not overlap. The MOVE operations seen on ms_ta_op must equal each completion's MOVES and stay within the entries that its rule overlaps, as the model and the testbench count them (section 1.7). Status, MOVES and rows are compared with the placement model, and the NO_SLOT count and the moves of entries that the rule does not overlap are printed. Some egress insert must move entries."
    cmd_checks, dv/tests, "One record for each MALFORMED reason, for EXISTS and for NOT_FOUND, several of them failing two checks at once to show the order, and a DELETE whose words after W0 are not zero. Status and reason are checked against the test's own expectation and the model's, and lookups against the live rules throughout. UNCORRECTABLE needs an upset of a rule table word and is not run."
    review_r6, dv/tests, "An IPv6 rule coded in layer 1 is MALFORMED LAYER in INSERT and in MODIFY, while an IPv4 rule coded in layer 1 is accepted."
    review_r8, dv/tests, "A 60-entry rule in a bank of 128 rows is modified twelve times. Each MODIFY must be OK, and another 60-entry rule must fit afterwards."
@@ -577,6 +602,33 @@ is certain to leave one free for each entry of the rule.
    place_window, "Two rules on the same keys with a spacer rule between them in precedence, which is deleted again to leave a free position between them, and then a rule on the same keys whose precedence lies between them, which must be placed with MOVES 0. Then 80 random IPv4 rules of up to eight entries into two banks. Every insert whose entries' windows each hold at least E free positions must complete OK with MOVES 0, in the block and in the placement model, and its rows must be where the model puts them. At least a quarter of the inserts and two windows between overlapping entries must be found."
    place_no_overlap, "Bank 2 as the IPv4 profile is filled with random rules and then single-entry rules until exactly four positions are free, and a 4-entry rule that overlaps no rule of the profile must complete OK with MOVES 0, in the block and in the placement model, and fill the profile. Banks 0 and 1 as an IPv6 pair are filled in the same way to one free pair, which an IPv6 rule that overlaps nothing must take."
    place_fill, "Random IPv4 rules of up to 30 entries whose expansions add up to the profile's size, sorted by precedence, are inserted in precedence order and in reverse order into an empty profile of one bank and of eight banks, the block being reset between the four runs. Each sequence is first played into the placement model alone, which must place every rule. On the block every insert must complete OK, and one more rule must then be refused with TABLE_FULL. The first refusal must be that TABLE_FULL."
+
+2.7 Chains through overlapping neighbours
+-----------------------------------------
+
+These tests build the cases of the move budget and the chain rules of the
+Danube-ACL Rule Management Specification, section 3.2, through the rings,
+and compare every command with the placement model and the move watch
+(section 1.7). Each rule of a case is a single entry on one destination /16
+that cares about up to three fields (protocol, port ID and fragment bits),
+each with one of two values or none, so that two rules overlap exactly where
+no field differs. Fillers on /24 prefixes of their own overlap nothing. Each
+test first checks that every pair of its rules overlaps exactly as the case
+says, and that the rules inserted in precedence order sit in the positions
+that the case needs, and fails with a message otherwise. The expected
+status and MOVES of the new rule come from the case and must also be the
+placement model's.
+
+.. csv-table::
+   :header: Test, Case, Expected
+   :widths: 16, 54, 30
+
+   chain_smallest, "q, p, f and g in positions 0 to 3 of one IPv4 bank with position 4 free. X overlaps p and f only, q only p and g only f, and X's precedence lies between p and f", "OK with MOVES 2 (g, then f), one of them of an entry that X does not overlap, p, X, f and g in order, keys of every rule as the model gives"
+   chain_budget, "Four fillers in positions 0 to 3, f at 4 and g at 5, the rest free. X overlaps only f and precedes it", "NO_SLOT with MOVES 0 and ENTRIES 0, no row of X in the row copy, f and g in place, and the keys of every rule answered as before"
+   chain_budget_ipv6, "The case of chain_budget in an IPv6 profile of banks 0 and 1", "As chain_budget, the budget being one position"
+   chain_r22, "Position 0 free (a spacer deleted), e at 1, a filler m at 2, f at 3 and g at 4. X has entries x1 and x2 (source ports 01* and 10*), each overlapping e and f, and e overlaps f and g", "NO_SLOT with MOVES 1: e moves to position 0 for x1, and x2's chain f, g would take the moves to three against a budget of two entries"
+   chain_bank, "IPv4 on banks 0 and 2 and egress on bank 1, whose four rules overlap every IPv4 row of the case as array rows. Fillers take positions 0 to 125, p 126, f 127 (the last row of bank 0) and g 128 (the first row of bank 2). X overlaps p and f only", "OK with MOVES 2, f moved into bank 2, X at position 127, every row of bank 1 unchanged in the row copy, and egress keys answered as before"
+   chain_upset, "The case of chain_budget with a rule m at position 2 that differs from X in one cared fragment bit. That bit of m's mask is inverted in the slot of X's first overlap search, so m overlaps X in it. Lookups are stopped meanwhile", "NO_SLOT with MOVES 0, X searched at least twice, a corrected ARRAY record for m's row and m read back by READ_ROW as written"
 
 3 Cover Points
 ==============
@@ -1559,7 +1611,7 @@ and what each test compares with the model.
    "Layered range codes", "Two port fields, two layers, up to 64 disjoint ranges per layer, MSIS layering from the model", "range_coded, flip_traffic, rules_random, upsets_more", "Results of keys on and next to every bound, code tables loaded from the model's layering"
    "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model. reencode_random fails on seeds 1, 3 and 5 and reencode_flip_full on seed 1 (known issues)"
    "Hitless rule updates", "INSERT, DELETE, MODIFY with up to two range fields under full traffic, every result the old or the new table, a lookup never sees a half-committed rule", "rules_random, delete_counters, traffic_target, modify_counters", "Every result against the model's tables of the commands in flight (section 1.5), completions against the model"
-   "Location-boundary placement", "A new entry between its overlapping neighbours, only overlapping entries moved, never more than it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES. place_fill fails in reverse order (known issue)"
+   "Location-boundary placement", "A new entry between its overlapping neighbours, every moved entry overlapping the entry whose room it makes, never more moves than entries it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random, chain_smallest, chain_budget, chain_budget_ipv6, chain_r22, chain_bank, chain_upset", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES and against the testbench's own count of overlapped entries, every MOVE against the testbench's row copy (section 1.7). place_fill fails in reverse order (known issue)"
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
    "Command checks", "MALFORMED reasons in order, EXISTS, NOT_FOUND, UNCORRECTABLE", "cmd_checks, review_r6, reencode_malformed, reencode_uncorrectable, cmd_uncorrectable", "Status and reason against the model and the test's own expectation. UNCORRECTABLE of INSERT, DELETE and MODIFY was not run before this release, and cmd_uncorrectable now runs it"
    "Hard faults", "A row still in error after it was poisoned is a hard fault, flags every key that it wins, and a command that needs a broadcast then ends in UNCORRECTABLE and halts the rings", "hard_fault_cmd, hard_fault_lookup", "Flagged results against the model's answer for a faulty rule, error queue records against the specification and its repeat memory, status, RING_ERR_INFO and RING_ERR_ADDR against the specification. Not run at the top level before this release"
