@@ -171,7 +171,7 @@ not the rule overlaps it, and the moves of a command are limited by the
 population count of the budget vector BV (Rule Management Specification,
 section 3.2). This replaces OV and MV, on which the fixes of R11, R16 and
 R19 rest. The case of R15 is now placed with two moves, which chain_smallest
-is planned to check. The order of overlapping pairs, the rule's own pending
+checks. The order of overlapping pairs, the rule's own pending
 entries, loops and NO_SLOT without partial state held in every case that the
 review worked. The findings are listed below.
 
@@ -179,7 +179,7 @@ review worked. The findings are listed below.
    :header: No., Severity, Failing case, Fix, Covered by
    :widths: 5, 8, 32, 32, 23
 
-   R22, High, "The budget is taken as the distinct rows that the searches reported. X = {01**, 10**} overlaps e and f. The search of x1 reports rows 1 and 3, and e moves from row 1 to row 0. The search of x2 reports e again at row 0, so the budget reads 3, and the chain f, g runs. X makes three moves while it overlaps two entries.", "The budget is the population count of BV, one bit per position. Each clean step 1 search sets the positions that it reported, and every MOVE carries the bit from source to destination, so e is counted once.", "Planned in chain_r22, which builds the case, in which x1's chain moves e and the budget of x2 counts e once. make place-model checks the case in the placement model, and also a case in which the carried bit of e, which x2 does not report, lets x2's chain run."
-   R23, High, "A chain candidate c in the IPv4 profile (banks 0 and 2) is searched over every bank. Its bound is an egress entry d in bank 1, which may now move because OV no longer guards it. d moves into bank 2 and c into bank 1, so IPv4 lookups lose c and egress lookups lose d.", "A candidate is searched with the profile's banks and pair flag, as the rule's own entries are, and a bound that is not a position of the profile ends the chain.", "Planned in chain_bank, which runs a chain through an entry that the rule does not overlap from bank 0 into bank 2 with an egress bank between them and requires every egress row to stay in place. make place-model checks the same chain in the placement model."
-   R24, Medium, "An IPv6 rule that overlaps only f counts both rows of f's pair, so the designed refusal (two moves against one overlapped entry) completes in an IPv6 profile.", "BV holds one bit per position, the even row of a pair.", "Planned in chain_budget for the IPv4 refusal and chain_budget_ipv6 for the same layout in an IPv6 profile, each requiring NO_SLOT with no partial state. make place-model checks both in the placement model."
-   R25, Medium, "X overlaps only f, and an upset makes m overlap X. The search that reported the row in error is repeated after the repair, but a budget fed by every search reads 2 and lets the chain f, g run.", "BV takes positions only from step 1 searches that reported no row in error, as OV did.", "Planned in chain_upset, which forces the upset during the search of X, has the row repaired and requires the outcome that the budget of the clean search gives. The placement model has no row errors, so make place-model does not check it."
+   R22, High, "The budget is taken as the distinct rows that the searches reported. X = {01**, 10**} overlaps e and f. The search of x1 reports rows 1 and 3, and e moves from row 1 to row 0. The search of x2 reports e again at row 0, so the budget reads 3, and the chain f, g runs. X makes three moves while it overlaps two entries.", "The budget is the population count of BV, one bit per position. Each clean step 1 search sets the positions that it reported, and every MOVE carries the bit from source to destination, so e is counted once.", "chain_r22 builds the case, in which x1's chain moves e and the budget of x2 counts e once. make place-model checks the case in the placement model, and also a case in which the carried bit of e, which x2 does not report, lets x2's chain run."
+   R23, High, "A chain candidate c in the IPv4 profile (banks 0 and 2) is searched over every bank. Its bound is an egress entry d in bank 1, which may now move because OV no longer guards it. d moves into bank 2 and c into bank 1, so IPv4 lookups lose c and egress lookups lose d.", "A candidate is searched with the profile's banks and pair flag, as the rule's own entries are, and a bound that is not a position of the profile ends the chain.", "chain_bank runs a chain through an entry that the rule does not overlap from bank 0 into bank 2 with an egress bank between them and requires every egress row to stay in place. make place-model checks the same chain in the placement model."
+   R24, Medium, "An IPv6 rule that overlaps only f counts both rows of f's pair, so the designed refusal (two moves against one overlapped entry) completes in an IPv6 profile.", "BV holds one bit per position, the even row of a pair.", "chain_budget for the IPv4 refusal and chain_budget_ipv6 for the same layout in an IPv6 profile, each requiring NO_SLOT with no partial state. make place-model checks both in the placement model."
+   R25, Medium, "X overlaps only f, and an upset makes m overlap X. The search that reported the row in error is repeated after the repair, but a budget fed by every search reads 2 and lets the chain f, g run.", "BV takes positions only from step 1 searches that reported no row in error, as OV did.", "chain_upset forces the upset during the search of X, has the row repaired and requires the outcome that the budget of the clean search gives. The placement model has no row errors, so make place-model does not check it."
