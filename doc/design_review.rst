@@ -155,7 +155,7 @@ kept out of the project.
    :header: No., Severity, Failing case, Fix, Covered by
    :widths: 5, 8, 32, 32, 23
 
-   R15, Medium, "X overlaps only p at position 4, which precedes it, and f at position 5, which follows it. q at position 3 overlaps p and g at position 6 overlaps f, and neither q nor g overlaps X. p cannot pass q, f cannot pass g, and q and g may not move because X does not overlap them. The insert is refused while the profile has free positions.", "Rank placement with spread free rows and deeper two-way chains, refusal a designed outcome, every command compared with a placement model.", "traffic_target, rules_random, move_limit and move_chain_bank compare the status, MOVES and rows of every command with the placement model, so a NO_SLOT passes only where the rules give it. make place-model checks the minimal case in the model."
+   R15, Medium, "X overlaps only p at position 4, which precedes it, and f at position 5, which follows it. q at position 3 overlaps p and g at position 6 overlaps f, and neither q nor g overlaps X. p cannot pass q, f cannot pass g, and q and g may not move because X does not overlap them. The insert is refused while the profile has free positions.", "Rank placement with spread free rows and deeper two-way chains, refusal a designed outcome, every command compared with a placement model.", "traffic_target, rules_random, move_limit and move_chain_bank compare the status, MOVES and rows of every command with the placement model, so a NO_SLOT passes only where the rules give it. make place-model checks the minimal case in the model. Under the chain rules of section 6 the case is placed with two moves, which chain_smallest builds and checks."
    R16, High, "An upset in a row of rule Y turns a cared bit into a don't-care bit, so the overlap search of an entry of X reports the row as overlapping, together with the row error. If OV took the row, the scrubber would repair it and a later chain could move it, although X does not overlap Y. The command would then move more entries than X overlaps.", "OV takes rows only from an overlap search that reported no row in error, and such a search is repeated after the repair. Section 3.2, rule 8 states this.", "No test yet. unit/ue repeats a search that meets a row in error, but no test checks that the row stays out of OV."
    R17, Medium, "During a MODIFY of rule 7 a row of its old version is poisoned and stays VALID, because no broadcast changes it. If the search of a new entry of rule 7 took the row, the row could be lo of an empty window. A poisoned row may not move, so the MODIFY would end with NO_SLOT on a row of the version that it replaces.", "Rows of the rule's own ID that are not FREE, poisoned rows included, are left out of the search, of P and F, of OV and of the rank. Section 3.2, step 1 states this for every own row that is not FREE. The step should name poisoned rows.", No test yet
    R18, High, "A profile has 16 positions. f is inserted first and placed at 8. a1, a2 and a3, each of higher precedence than the one before and none overlapping another rule, follow at 4, 7 and 10. X, between a3 and f in precedence, overlaps only a3 and f, so hi is 10 and lo is 8. SCALE is 209,715 and dd and du are both 1, so the down chain runs with inner limit 10. f overlaps no other entry and has rank 3, so it moves to its rank position 11. Step 2 then gives hi 10 and lo 11, and step 3 finds no free position, a case that the rules do not cover. The up chain fails in the same way, because a3 moves to 6 and position 7 holds a2. X fits if f moves to 12. One chain also cannot help when two entries of F lie before hi.", "When hi lies after lo, the inner limit of a down chain is the first free position after hi and that of an up chain the last free position before lo, and the chain does not start when that position does not exist. The chain then leaves that position free for the entry. When the window still holds no free position after a chain, step 4 is applied again to the new hi and lo.", "make place-model checks the case in the placement model. traffic_target, rules_random and move_limit compare every command with the model, crossed windows included, but how many crossed windows the block met is not counted."
