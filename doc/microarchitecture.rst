@@ -709,6 +709,20 @@ pivot to row 0, which returns the first free position, and likewise for af in
 row 0. Candidates have no rank, so their searches leave the rank count, the
 multiplier and the rank position unused.
 
+The rank position is clamped by comparing the product in whole position
+banks (product >> 24 against the number of position banks), and the bank of
+the product is looked up beside the compare, with the last position bank
+registered beside the tables for a clamped position. The pivot row feeds the
+window encoder at R + 3, and with the compare in series in front of the bank
+lookup that path missed the clock in the full-size synthesis. The product
+keeps no bit at QUOT_W + RANK_W (bit 38 at full size), because SCALE is at
+most PSIZE x 65,536 and 2r + 1 is below 2^(RANK_W + 1), which shortens the
+carry of the multiply. The rank checker asserts that the bit left out is
+zero. With both changes the full-size synthesis (``make synth``) meets the
+clock before repair with 1.34 ns on the product and with the pivot paths
+outside the 200 worst endpoints, where the two had missed it by 0.11 ns and
+0.06 ns in the runs before each change.
+
 The nearer chain side of an entry is chosen at R + 2, because the boundary
 encoders, the side encoders behind them and the distance compare did not fit
 one cycle in front of the candidate's read address (``make synth``). The
@@ -721,7 +735,7 @@ is used both distances lie between 0 and ENTRIES - 1, so the test is taken
 as the sign of lo + hi - after - before. In the full-size synthesis at the
 slow corner (``make synth``), neither the read address nor the registered
 side choice is among the 200 worst endpoints before repair, whose slack
-reaches 1.08 ns, where the read address had missed the clock by 1.72 ns with
+reaches 1.42 ns, where the read address had missed the clock by 1.72 ns with
 the choice at R + 1.
 
 The move budget is the population count of BV, counted like the rank in
