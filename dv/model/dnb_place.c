@@ -44,6 +44,7 @@ static int      command_priority;
 static int      command_written;
 static int      command_entries;
 static int      command_moves;
+static int      command_slots;
 static uint64_t command_scale;
 static int      command_used;
 static unsigned char overlap_rows[DNB_PM_MAX_ROWS];
@@ -204,6 +205,7 @@ static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int 
         any_before = NONE;
         any_after = profile_size;
     }
+    command_slots++;
     TALLY(searches, 1);
 
     for (position = 0; position < profile_size; position++) {
@@ -458,6 +460,7 @@ static void move_entry(int source, int destination)
         in_follow[destination] = 1;
     }
     command_moves++;
+    command_slots++;
     TALLY(moves, 1);
 }
 
@@ -578,6 +581,7 @@ void dnb_pm_begin(int binding, int rule_id, int version, int priority, int entri
     command_written = 0;
     command_entries = entries < 1 ? 1 : entries;
     command_moves = 0;
+    command_slots = 0;
     memset(overlap_rows, 0, sizeof(overlap_rows));
     memset(moved_rows, 0, sizeof(moved_rows));
     memset(budget_positions, 0, sizeof(budget_positions));
@@ -635,6 +639,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
                       command_priority, entry_value, entry_mask);
             budget_positions[destination] = 0;
             command_written++;
+            command_slots++;
             TALLY(writes, 1);
             return DNB_PM_PLACED;
         }
@@ -700,6 +705,11 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
 int dnb_pm_moves(void)
 {
     return command_moves;
+}
+
+int dnb_pm_slots(void)
+{
+    return command_slots;
 }
 
 /* Broadcasts act on every row of the array, FREE rows excepted */

@@ -58,6 +58,10 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask);
 /* Moves made since dnb_pm_begin */
 int dnb_pm_moves(void);
 
+/* Overlap searches, row writes and moves since dnb_pm_begin, failed chains
+ * included */
+int dnb_pm_slots(void);
+
 /* Broadcasts on every row whose rule ID and version match */
 void dnb_pm_commit(int rule_id, int version);
 void dnb_pm_retire(int rule_id, int version);

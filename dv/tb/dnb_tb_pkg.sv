@@ -94,6 +94,7 @@ package dnb_tb_pkg;
                                             input int prio, input int entries);
   import "DPI-C" function int dnb_pm_place(input bit [319:0] value, input bit [319:0] mask);
   import "DPI-C" function int dnb_pm_moves();
+  import "DPI-C" function int dnb_pm_slots();
   import "DPI-C" function void dnb_pm_commit(input int rule_id, input int version);
   import "DPI-C" function void dnb_pm_retire(input int rule_id, input int version);
   import "DPI-C" function void dnb_pm_swap(input int rule_id, input int new_version);
@@ -1328,6 +1329,7 @@ package dnb_tb_pkg;
     int unsigned commands;
     int unsigned placements;
     int unsigned model_no_slot;
+    int unsigned rule_slots;
     int unsigned layouts_compared;
     int unsigned layout_errors;
     int unsigned errors;
@@ -1348,6 +1350,7 @@ package dnb_tb_pkg;
       commands = 0;
       placements = 0;
       model_no_slot = 0;
+      rule_slots = 0;
       layouts_compared = 0;
       layout_errors = 0;
     endfunction
@@ -1505,8 +1508,11 @@ package dnb_tb_pkg;
       rule_id = int'(rec[DNB_CMDF_RULE_ID+:10]);
       void'(dnb_model_rule_state(rule_id, profile, version, count));
 
+      // Slots of INSERT, MODIFY and DELETE as the model spends them, its
+      // one broadcast included
       if (opcode == DNB_CMD_DELETE) begin
         dnb_pm_retire(rule_id, version);
+        rule_slots++;
         live_record.delete(rule_id);
         return;
       end
@@ -1519,9 +1525,11 @@ package dnb_tb_pkg;
         no_slot = 1'b1;
         model_no_slot++;
         moves = moved;
+        rule_slots += dnb_pm_slots() + 1;
         return;
       end
       moves = moved;
+      rule_slots += dnb_pm_slots() + 1;
       if (opcode == DNB_CMD_INSERT) dnb_pm_commit(rule_id, 1 - version);
       else dnb_pm_swap(rule_id, 1 - version);
       live_record[rule_id] = rec;
