@@ -280,7 +280,7 @@ testbenches they make up ``make test``, which reports their results.
    cmd_checks, dv/tests, "One record for each MALFORMED reason, for EXISTS and for NOT_FOUND, several of them failing two checks at once to show the order, and a DELETE whose words after W0 are not zero. Status and reason are checked against the test's own expectation and the model's, and lookups against the live rules throughout. UNCORRECTABLE needs an upset of a rule table word and is not run."
    review_r6, dv/tests, "An IPv6 rule coded in layer 1 is MALFORMED LAYER in INSERT and in MODIFY, while an IPv4 rule coded in layer 1 is accepted."
    review_r8, dv/tests, "A 60-entry rule in a bank of 128 rows is modified twelve times. Each MODIFY must be OK, and another 60-entry rule must fit afterwards."
-   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then 100 rounds on each of three seeds (500 by ``make test-long``) while a key is offered in every cycle. A round deletes a live rule and inserts single-range rules from the generator until at least 90% of the positions are used again, a refused rule being followed by another. Every command is compared with the placement model. The test prints lookups per second, inserts completed with OK per second over the whole measured interval (refused inserts included in the time), moves per insert, the NO_SLOT count and rate and the lowest occupancy at the end of a round. It fails below 53.6 M lookups/s, below 50,000 inserts/s or below 90% occupancy at the end of any round, in 64 MHz cycles of simulation."
+   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then 100 rounds on each of three seeds (500 by ``make test-long``) while a key is offered in every cycle. A round deletes a live rule and inserts single-range rules from the generator until at least 90% of the positions are used again, a refused rule being followed by another. Every command is compared with the placement model. The test prints lookups per second, inserts completed with OK per second over the whole measured interval (refused inserts included in the time), moves per insert, the NO_SLOT count and rate, the lowest occupancy at the end of a round and the engine's maintenance slots per completed insert. It fails below 53.6 M lookups/s, below 50,000 inserts/s or below 90% occupancy at the end of any round, in 64 MHz cycles of simulation. It also fails when it sees no engine slot, when an engine slot carries another operation than the one granted, when the engine's slots are fewer than two per entry of the completed inserts plus one per completed command, or when its MOVE slots differ from the MOVES of the completions."
    ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
@@ -305,6 +305,18 @@ test-long TEST=traffic_target`` 500 (section 5.5).
    Moves per completed insert, \-
    "NO_SLOT completions, their share of the inserts and their rate", \-
    TABLE_FULL completions, \-
+   "Engine slots per completed insert, those of the DELETEs, refused INSERTs and failed chains included", "About 146 available, not checked"
+
+Engine slots are counted by a probe bound to the block, which takes the
+owner of each maintenance slot from the scheduler's grant (``ms_ue_gnt``)
+in the cycle before the slot and the operation from ``ms_ta_op`` in the
+slot. The placement model replays the same commands and counts its overlap
+searches, row writes and moves and one broadcast for each command, as its
+traffic load does in the Danube-ACL Rule Management Specification,
+section 3.3. The test prints both figures. The slot count is not a pass
+criterion of its own, because the insert rate that is checked already
+contains every slot that the engine spends, and the budget of about 146
+slots follows from that rate.
 
 The figures measured on this release by ``make test-long TEST=traffic_target``
 are listed below. Every command's status, MOVES and the rows of all 1,024

@@ -43,3 +43,4 @@ dv/tb/tb_top.sv
 
 // Bound checkers that report to the testbench
 dv/checkers/dnb_move_probe.sv
+dv/checkers/dnb_slot_probe.sv

@@ -459,3 +459,46 @@ class dnb_move_watch;
 endclass
 
 dnb_move_watch move_watch;
+
+// =============================================================================
+// Slot watch
+// =============================================================================
+// Counts the maintenance slots by owner, the owner taken from the grant in
+// the cycle before the slot, and the engine's slots by the operation that
+// the array received. An engine slot must carry the operation that was
+// granted.
+class dnb_slot_watch;
+  longint unsigned engine;
+  longint unsigned scrubber;
+  longint unsigned host;
+  longint unsigned engine_ops[16];
+  int unsigned     errors;
+
+  function new();
+    errors = 0;
+    reset();
+  endfunction
+
+  function void reset();
+    engine = 0;
+    scrubber = 0;
+    host = 0;
+    foreach (engine_ops[i]) engine_ops[i] = 0;
+  endfunction
+
+  function void engine_slot(bit [3:0] granted, bit [3:0] op, longint cycle);
+    engine++;
+    engine_ops[op]++;
+    if (op == TA_OP_NOP || op != granted) begin
+      errors++;
+      $error("slot watch: engine slot on edge %0d carries operation %0d to the array, granted %0d", cycle,
+             op, granted);
+    end
+  endfunction
+
+  function longint unsigned broadcasts();
+    return engine_ops[TA_OP_COMMIT] + engine_ops[TA_OP_RETIRE] + engine_ops[TA_OP_SWAP];
+  endfunction
+endclass
+
+dnb_slot_watch slot_watch;

@@ -875,9 +875,12 @@ endtask
 // the profile is back at 90% or more, a refused rule being followed by
 // another, while a key is offered in every cycle. Rates are measured in
 // 64 MHz cycles over all rounds, so the time of refused inserts counts.
+// The engine's maintenance slots are counted at the array over the same
+// rounds, those of refused inserts and failed chains included.
 localparam real RULES_CLOCK_HZ          = 64.0e6;
 localparam real RULES_LOOKUP_TARGET     = 53.6e6;
 localparam real RULES_INSERT_TARGET     = 50000.0;
+localparam real RULES_SLOT_BUDGET       = 146.0;
 localparam int  RULES_OCCUPANCY_PERCENT = 90;
 localparam int  RULES_ROUND_INSERTS     = 200;
 
@@ -909,6 +912,7 @@ task automatic test_traffic_target();
   int cmd;
   int live[$];
   int deleting[int];
+  int inserted[$];
   longint start_cycle;
   longint end_cycle;
   int unsigned keys_before;
@@ -917,6 +921,15 @@ task automatic test_traffic_target();
   int unsigned no_slot_before;
   int unsigned table_full_before;
   int unsigned moves_before;
+  longint unsigned slots_before;
+  longint unsigned ops_before[16];
+  int unsigned model_slots_before;
+  longint unsigned engine_slots;
+  longint unsigned engine_ops[16];
+  longint unsigned least_slots;
+  longint unsigned entries_done;
+  int unsigned deletes_done;
+  int unsigned model_slots;
   int attempts;
   int inserts_done;
   int low_rounds;
@@ -961,6 +974,12 @@ task automatic test_traffic_target();
   no_slot_before = ring.status_count[DNB_CS_NO_SLOT];
   table_full_before = ring.status_count[DNB_CS_TABLE_FULL];
   moves_before = ring.moves_total;
+  check(slot_watch != null, "the slot probe is bound to the block");
+  if (slot_watch == null) return;
+  slots_before = slot_watch.engine;
+  ops_before = slot_watch.engine_ops;
+  model_slots_before = ring.pm.rule_slots;
+  entries_done = 0;
   attempts = 0;
   low_rounds = 0;
   lowest_used = size;
@@ -992,12 +1011,14 @@ task automatic test_traffic_target();
     // Inserts until the profile is back at the occupancy, counted as if
     // each one is placed, then again for those refused
     posted = 0;
+    inserted.delete();
     forever begin
       while (projected > target_free && posted < RULES_ROUND_INSERTS) begin
         dnb_rule_t r;
         r = rules_single_range(stim, take_rule_id());
         ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
         rules_known[int'(r.rule_id)] = r;
+        inserted.push_back(int'(r.rule_id));
         projected -= rule_expansion(r);
         posted++;
         if (ring.outstanding() >= 3) ring.collect(ring.completed + 1);
@@ -1008,6 +1029,14 @@ task automatic test_traffic_target();
     end
     attempts += posted;
     foreach (deleting[id]) rules_known.delete(id);
+
+    // Entries of the inserts that completed, for the least slot count
+    foreach (inserted[k]) begin
+      int p;
+      int v;
+      int e;
+      if (dnb_model_rule_state(inserted[k], p, v, e)) entries_done += longint'(e);
+    end
 
     // Occupancy at the end of the round
     used = size - dnb_model_free_rows(DNB_PROF_IPV4);
@@ -1023,6 +1052,10 @@ task automatic test_traffic_target();
 
   // Rates over the measured interval
   inserts_done = ring.ok_by_opcode[DNB_CMD_INSERT] - inserts_before;
+  deletes_done = ring.ok_by_opcode[DNB_CMD_DELETE] - deletes_before;
+  engine_slots = slot_watch.engine - slots_before;
+  foreach (engine_ops[op]) engine_ops[op] = slot_watch.engine_ops[op] - ops_before[op];
+  model_slots = ring.pm.rule_slots - model_slots_before;
   seconds = real'(end_cycle - start_cycle) / RULES_CLOCK_HZ;
   lookups_rate = real'(drv.accepted - keys_before) / seconds;
   insert_rate = real'(inserts_done) / seconds;
@@ -1040,6 +1073,33 @@ task automatic test_traffic_target();
            real'(ring.status_count[DNB_CS_NO_SLOT] - no_slot_before) / seconds,
            ring.status_count[DNB_CS_TABLE_FULL] - table_full_before,
            100.0 * real'(lowest_used) / real'(size), RULES_OCCUPANCY_PERCENT, low_rounds);
+
+  // Engine slots at the array, and as the placement model spends them
+  $display("traffic_target: %0d engine slots, %0.1f slots per completed insert (budget about %0.0f): %0d overlap searches, %0d row writes, %0d moves, %0d broadcasts, %0d other",
+           engine_slots, inserts_done > 0 ? real'(engine_slots) / real'(inserts_done) : 0.0,
+           RULES_SLOT_BUDGET, engine_ops[TA_OP_OVERLAP], engine_ops[TA_OP_WRITE], engine_ops[TA_OP_MOVE],
+           engine_ops[TA_OP_COMMIT] + engine_ops[TA_OP_RETIRE] + engine_ops[TA_OP_SWAP],
+           engine_slots - engine_ops[TA_OP_OVERLAP] - engine_ops[TA_OP_WRITE] - engine_ops[TA_OP_MOVE] -
+           engine_ops[TA_OP_COMMIT] - engine_ops[TA_OP_RETIRE] - engine_ops[TA_OP_SWAP]);
+  if (ring.pm.enabled)
+    $display("traffic_target: placement model %0d slots, %0.1f slots per completed insert, for the same commands",
+             model_slots, inserts_done > 0 ? real'(model_slots) / real'(inserts_done) : 0.0);
+
+  // Each completed insert searches and writes each of its entries and
+  // commits once, and each delete retires once
+  least_slots = 2 * entries_done + longint'(inserts_done) + longint'(deletes_done);
+  check(engine_slots > 0, "the engine was seen in at least one maintenance slot of the measured rounds");
+  check(slot_watch.errors == 0, $sformatf("%0d engine slots carried another operation than granted",
+                                          slot_watch.errors));
+  check(engine_slots >= least_slots,
+        $sformatf("%0d engine slots against at least %0d for %0d entries of %0d inserts and %0d deletes",
+                  engine_slots, least_slots, entries_done, inserts_done, deletes_done));
+  check(engine_ops[TA_OP_WRITE] >= entries_done,
+        $sformatf("%0d engine row writes for %0d entries of completed inserts", engine_ops[TA_OP_WRITE],
+                  entries_done));
+  check(engine_ops[TA_OP_MOVE] == longint'(ring.moves_total - moves_before),
+        $sformatf("%0d MOVE slots of the engine, %0d moves in the completions", engine_ops[TA_OP_MOVE],
+                  ring.moves_total - moves_before));
   check(attempts > 0, "inserts were posted in the measured rounds");
   check(dnb_pm_free(DNB_PROF_IPV4 + 1) == dnb_model_free_rows(DNB_PROF_IPV4),
         $sformatf("free positions: placement model %0d, reference model %0d",
