@@ -320,14 +320,21 @@ slots follows from that rate.
 
 The figures measured on this release by ``make test-long TEST=traffic_target``
 are listed below. Every command's status, MOVES and the rows of all 1,024
-entries equalled the placement model's.
+entries equalled the placement model's, and on every seed the engine's slot
+count equalled the placement model's for the same commands.
 
 .. csv-table::
-   :header: Seed, Lookups, Inserts OK, Moves per insert, NO_SLOT, Lowest occupancy
+   :header: Seed, Lookups, Inserts OK, Moves per insert, NO_SLOT, Lowest occupancy, Engine slots, Slots per insert
 
-   1, 56.00 M/s, "199,558/s (471 of 562)", 1.52, "91 (16.2%)", 90.0%
-   2, 56.00 M/s, "194,245/s (474 of 571)", 1.73, "97 (17.0%)", 90.0%
-   3, 56.00 M/s, "194,538/s (469 of 578)", 1.75, "109 (18.9%)", 90.0%
+   1, 56.00 M/s, "186,832/s (477 of 535)", 3.25, "58 (10.8%)", 90.0%, "12,598", 26.4
+   2, 56.00 M/s, "190,998/s (471 of 539)", 3.14, "68 (12.6%)", 90.0%, "11,957", 25.4
+   3, 56.00 M/s, "192,220/s (462 of 520)", 3.00, "58 (11.2%)", 90.0%, "11,650", 25.2
+
+The engine's slots of seed 1 split into 5,914 overlap searches, 4,099 row
+writes, 1,550 moves and 1,035 broadcasts. The slots per insert lie close to
+the 24.2 of the placement model's own traffic load in the Danube-ACL Rule
+Management Specification, section 3.3, and far below the budget of about
+146.
 
 2.2 Hit counters, scrubber and error queue
 ------------------------------------------
@@ -1026,7 +1033,8 @@ below.
 Every run of CI builds and checks its whole scenario. traffic_target still
 measures and checks lookups per second, inserts completed with OK per second
 with the time of refused inserts included, the occupancy at the end of every
-round and the NO_SLOT count and rate. scrub_load keeps its 130,000 cycles
+round, the NO_SLOT count and rate and the engine's slots per completed
+insert. scrub_load keeps its 130,000 cycles
 of load, so the scrub pass within 2 ms is measured at full load on seed 1,
 and the unit benches sc, srscrub, rtab and hc time their passes as
 before.
@@ -1820,7 +1828,7 @@ and what each test compares with the model.
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
    "Command checks", "MALFORMED reasons in order, EXISTS, NOT_FOUND, UNCORRECTABLE", "cmd_checks, review_r6, reencode_malformed, reencode_uncorrectable, cmd_uncorrectable", "Status and reason against the model and the test's own expectation. UNCORRECTABLE of INSERT, DELETE and MODIFY was not run before this release, and cmd_uncorrectable now runs it"
    "Hard faults", "A row still in error after it was poisoned is a hard fault, flags every key that it wins, and a command that needs a broadcast then ends in UNCORRECTABLE and halts the rings", "hard_fault_cmd, hard_fault_lookup", "Flagged results against the model's answer for a faulty rule, error queue records against the specification and its repeat memory, status, RING_ERR_INFO and RING_ERR_ADDR against the specification. Not run at the top level before this release"
-   "Update rate", "50,000 single-range inserts/s at 90% occupancy under 53.6 M lookups/s", "traffic_target, scrub_load", "Inserts completed OK per second, counted by the test, 194,245 to 199,558 inserts/s (section 2.1)"
+   "Update rate", "50,000 single-range inserts/s at 90% occupancy under 53.6 M lookups/s", "traffic_target, scrub_load", "Inserts completed OK per second, counted by the test, 186,832 to 192,220 inserts/s, 25.2 to 26.4 engine slots per insert (section 2.1)"
    "Winner error check", "Parity and state of every row, the winning entry checked before use, a corrupted winner never returns its action unflagged", "upsets, upsets_more, scrub_rows, scrub_load, failsafe_profiles", "Flagged results against the model's answer for the faulty row, or the test's own row model"
    "Fail-safe verdict per profile", "Each profile has its own fail-safe action, deny, permit or punt", "failsafe_profiles, upsets, upsets_more", "Before this release flagged results were compared with a random FAILSAFE value, one per run, for IPv4 and IPv6 keys only (upsets, upsets_more). Flagged egress results were compared only in scrub_load, with the verdict read from the block at its reset value, which is the same for every profile. failsafe_profiles gives the three profiles three different verdicts in each of three rounds, and flags every profile by a poisoned winner, an uncorrectable action word and a code table entry bad in both copies"
    "SECDED stores", "Shadow store, action store, rule table, counters and code table backing copy", "upsets, upsets_more, scrub_sram, errq, counters_upset, reencode_code_copy", "Read-back values, ECC outcomes and error queue records against the upset that the test forced"
