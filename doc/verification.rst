@@ -280,7 +280,7 @@ testbenches they make up ``make test``, which reports their results.
    cmd_checks, dv/tests, "One record for each MALFORMED reason, for EXISTS and for NOT_FOUND, several of them failing two checks at once to show the order, and a DELETE whose words after W0 are not zero. Status and reason are checked against the test's own expectation and the model's, and lookups against the live rules throughout. UNCORRECTABLE needs an upset of a rule table word and is not run."
    review_r6, dv/tests, "An IPv6 rule coded in layer 1 is MALFORMED LAYER in INSERT and in MODIFY, while an IPv4 rule coded in layer 1 is accepted."
    review_r8, dv/tests, "A 60-entry rule in a bank of 128 rows is modified twelve times. Each MODIFY must be OK, and another 60-entry rule must fit afterwards."
-   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then 100 rounds on each of three seeds (500 by ``make test-long``) while a key is offered in every cycle. A round deletes a live rule and inserts single-range rules from the generator until at least 90% of the positions are used again, a refused rule being followed by another. Every command is compared with the placement model. The test prints lookups per second, inserts completed with OK per second over the whole measured interval (refused inserts included in the time), moves per insert, the NO_SLOT count and rate and the lowest occupancy at the end of a round. It fails below 53.6 M lookups/s, below 50,000 inserts/s or below 90% occupancy at the end of any round, in 64 MHz cycles of simulation."
+   traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then 100 rounds on each of three seeds (500 by ``make test-long``) while a key is offered in every cycle. A round deletes a live rule and inserts single-range rules from the generator until at least 90% of the positions are used again, a refused rule being followed by another. Every command is compared with the placement model. The test prints lookups per second, inserts completed with OK per second over the whole measured interval (refused inserts included in the time), moves per insert, the NO_SLOT count and rate, the lowest occupancy at the end of a round and the engine's maintenance slots per completed insert. It fails below 53.6 M lookups/s, below 50,000 inserts/s or below 90% occupancy at the end of any round, in 64 MHz cycles of simulation. It also fails when it sees no engine slot, when an engine slot carries another operation than the one granted, when the engine's slots are fewer than two per entry of the completed inserts plus one per completed command, or when its MOVE slots differ from the MOVES of the completions."
    ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
@@ -305,17 +305,36 @@ test-long TEST=traffic_target`` 500 (section 5.5).
    Moves per completed insert, \-
    "NO_SLOT completions, their share of the inserts and their rate", \-
    TABLE_FULL completions, \-
+   "Engine slots per completed insert, those of the DELETEs, refused INSERTs and failed chains included", "About 146 available, not checked"
+
+Engine slots are counted by a probe bound to the block, which takes the
+owner of each maintenance slot from the scheduler's grant (``ms_ue_gnt``)
+in the cycle before the slot and the operation from ``ms_ta_op`` in the
+slot. The placement model replays the same commands and counts its overlap
+searches, row writes and moves and one broadcast for each command, as its
+traffic load does in the Danube-ACL Rule Management Specification,
+section 3.3. The test prints both figures. The slot count is not a pass
+criterion of its own, because the insert rate that is checked already
+contains every slot that the engine spends, and the budget of about 146
+slots follows from that rate.
 
 The figures measured on this release by ``make test-long TEST=traffic_target``
 are listed below. Every command's status, MOVES and the rows of all 1,024
-entries equalled the placement model's.
+entries equalled the placement model's, and on every seed the engine's slot
+count equalled the placement model's for the same commands.
 
 .. csv-table::
-   :header: Seed, Lookups, Inserts OK, Moves per insert, NO_SLOT, Lowest occupancy
+   :header: Seed, Lookups, Inserts OK, Moves per insert, NO_SLOT, Lowest occupancy, Engine slots, Slots per insert
 
-   1, 56.00 M/s, "199,558/s (471 of 562)", 1.52, "91 (16.2%)", 90.0%
-   2, 56.00 M/s, "194,245/s (474 of 571)", 1.73, "97 (17.0%)", 90.0%
-   3, 56.00 M/s, "194,538/s (469 of 578)", 1.75, "109 (18.9%)", 90.0%
+   1, 56.00 M/s, "186,832/s (477 of 535)", 3.25, "58 (10.8%)", 90.0%, "12,598", 26.4
+   2, 56.00 M/s, "190,998/s (471 of 539)", 3.14, "68 (12.6%)", 90.0%, "11,957", 25.4
+   3, 56.00 M/s, "192,220/s (462 of 520)", 3.00, "58 (11.2%)", 90.0%, "11,650", 25.2
+
+The engine's slots of seed 1 split into 5,914 overlap searches, 4,099 row
+writes, 1,550 moves and 1,035 broadcasts. The slots per insert lie close to
+the 24.2 of the placement model's own traffic load in the Danube-ACL Rule
+Management Specification, section 3.3, and far below the budget of about
+146.
 
 2.2 Hit counters, scrubber and error queue
 ------------------------------------------
@@ -1014,7 +1033,8 @@ below.
 Every run of CI builds and checks its whole scenario. traffic_target still
 measures and checks lookups per second, inserts completed with OK per second
 with the time of refused inserts included, the occupancy at the end of every
-round and the NO_SLOT count and rate. scrub_load keeps its 130,000 cycles
+round, the NO_SLOT count and rate and the engine's slots per completed
+insert. scrub_load keeps its 130,000 cycles
 of load, so the scrub pass within 2 ms is measured at full load on seed 1,
 and the unit benches sc, srscrub, rtab and hc time their passes as
 before.
@@ -1808,7 +1828,7 @@ and what each test compares with the model.
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
    "Command checks", "MALFORMED reasons in order, EXISTS, NOT_FOUND, UNCORRECTABLE", "cmd_checks, review_r6, reencode_malformed, reencode_uncorrectable, cmd_uncorrectable", "Status and reason against the model and the test's own expectation. UNCORRECTABLE of INSERT, DELETE and MODIFY was not run before this release, and cmd_uncorrectable now runs it"
    "Hard faults", "A row still in error after it was poisoned is a hard fault, flags every key that it wins, and a command that needs a broadcast then ends in UNCORRECTABLE and halts the rings", "hard_fault_cmd, hard_fault_lookup", "Flagged results against the model's answer for a faulty rule, error queue records against the specification and its repeat memory, status, RING_ERR_INFO and RING_ERR_ADDR against the specification. Not run at the top level before this release"
-   "Update rate", "50,000 single-range inserts/s at 90% occupancy under 53.6 M lookups/s", "traffic_target, scrub_load", "Inserts completed OK per second, counted by the test, 194,245 to 199,558 inserts/s (section 2.1)"
+   "Update rate", "50,000 single-range inserts/s at 90% occupancy under 53.6 M lookups/s", "traffic_target, scrub_load", "Inserts completed OK per second, counted by the test, 186,832 to 192,220 inserts/s, 25.2 to 26.4 engine slots per insert (section 2.1)"
    "Winner error check", "Parity and state of every row, the winning entry checked before use, a corrupted winner never returns its action unflagged", "upsets, upsets_more, scrub_rows, scrub_load, failsafe_profiles", "Flagged results against the model's answer for the faulty row, or the test's own row model"
    "Fail-safe verdict per profile", "Each profile has its own fail-safe action, deny, permit or punt", "failsafe_profiles, upsets, upsets_more", "Before this release flagged results were compared with a random FAILSAFE value, one per run, for IPv4 and IPv6 keys only (upsets, upsets_more). Flagged egress results were compared only in scrub_load, with the verdict read from the block at its reset value, which is the same for every profile. failsafe_profiles gives the three profiles three different verdicts in each of three rounds, and flags every profile by a poisoned winner, an uncorrectable action word and a code table entry bad in both copies"
    "SECDED stores", "Shadow store, action store, rule table, counters and code table backing copy", "upsets, upsets_more, scrub_sram, errq, counters_upset, reencode_code_copy", "Read-back values, ECC outcomes and error queue records against the upset that the test forced"
