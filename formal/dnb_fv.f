@@ -18,3 +18,5 @@ formal/dnb_fv_grant.sv
 formal/dnb_fv_progress.sv
 formal/dnb_fv_place_env.sv
 formal/dnb_fv_place_table.sv
+formal/dnb_fv_decide.sv
+formal/dnb_fv_exec.sv

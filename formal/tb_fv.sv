@@ -12,6 +12,8 @@ module tb_fv;
   logic              rst_n = 1'b0;
   logic [STIM_W-1:0] stim = '0;
   logic [      63:0] place_stim = '0;
+  logic [      47:0] decide_stim = '0;
+  logic [      63:0] exec_stim = '0;
 
   int                cycles = 20000;
 
@@ -38,6 +40,24 @@ module tb_fv;
       .clk  (clk),
       .rst_n(rst_n),
       .stim (place_stim)
+  );
+
+  dnb_fv_decide #(
+      .STIM_W    (48),
+      .FREE_START(1'b0)
+  ) u_decide (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stim       (decide_stim),
+      .start_table('0)
+  );
+
+  dnb_fv_exec #(
+      .STIM_W(64)
+  ) u_exec (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .stim (exec_stim)
   );
 
   dnb_fv_free #(
@@ -141,6 +161,40 @@ module tb_fv;
     return pick;
   endfunction
 
+  // Decision harness: commands of any rule with placements, broadcasts and
+  // ends in random order, entries with about two thirds don't-care bits
+  function automatic logic [47:0] next_decide_stim(input logic [3:0] binding);
+    logic [47:0] pick;
+    int          roll;
+    pick       = 48'({$urandom, $urandom});
+    pick[0]    = $urandom_range(99) < 30;
+    pick[4:3]  = 2'($urandom_range(2));
+    pick[8]    = $urandom_range(9) < 7;
+    roll       = $urandom_range(99);
+    pick[10:9] = (roll < 60) ? 2'd0 : (roll < 85) ? 2'd1 : 2'd2;
+    for (int bit_index = 19; bit_index < 25; bit_index++) pick[bit_index] = $urandom_range(99) < 65;
+    pick[25]    = $urandom_range(1);
+    pick[26]    = $urandom_range(9) < 8;
+    pick[30:27] = binding;
+    return pick;
+  endfunction
+
+  // Execution harness: requests of every kind, rows and sources at random
+  function automatic logic [63:0] next_exec_stim(input logic [3:0] binding);
+    logic [63:0] pick;
+    int          roll;
+    pick        = {$urandom, $urandom};
+    pick[3:0]   = binding;
+    pick[4]     = $urandom_range(99) < 30;
+    roll        = $urandom_range(99);
+    pick[6:5]   = (roll < 50) ? 2'd0 : (roll < 75) ? 2'd1 : 2'd2;
+    pick[10:9]  = 2'($urandom_range(2));
+    pick[15]    = $urandom_range(9) < 7;
+    roll        = $urandom_range(99);
+    pick[17:16] = (roll < 25) ? 2'd0 : (roll < 60) ? 2'd1 : (roll < 97) ? 2'd2 : 2'd3;
+    return pick;
+  endfunction
+
   // ===========================================================================
   // Completion counts
   // ===========================================================================
@@ -214,6 +268,20 @@ module tb_fv;
     end
   end
 
+  int decide_writes;
+  int decide_moves;
+  int exec_commands;
+  int exec_moves;
+  int exec_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && u_decide.op_write) decide_writes++;
+    if (rst_n && u_decide.op_move) decide_moves++;
+    if (rst_n && u_exec.bcast_at_array) exec_commands++;
+    if (rst_n && u_exec.ms_ta_op == 4'd7) exec_moves++;
+    if (rst_n && u_exec.write_at_array) exec_writes++;
+  end
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -242,12 +310,16 @@ module tb_fv;
     repeat (3) @(posedge clk);
     stim <= next_stim(binding);
     place_stim <= next_place_stim(place_binding);
+    decide_stim <= next_decide_stim(place_binding);
+    exec_stim <= next_exec_stim(place_binding);
     @(posedge clk);
     rst_n <= 1'b1;
     repeat (cycles) begin
       @(posedge clk);
       stim <= next_stim(binding);
       place_stim <= next_place_stim(place_binding);
+      decide_stim <= next_decide_stim(place_binding);
+      exec_stim <= next_exec_stim(place_binding);
     end
 
     $display("binding %b, %0d commands: %0d OK (%0d INSERT, %0d DELETE, %0d MODIFY), %0d MALFORMED,",
@@ -262,6 +334,16 @@ module tb_fv;
              place_moved_commands);
     $display("  shortest command with a move %0d cycles, earliest MOVE at the array %0d cycles after a hand-off",
              place_shortest_moved, place_first_move);
+    $display("decision binding %b: %0d entry writes and %0d moves checked against their windows",
+             u_decide.bind_q, decide_writes, decide_moves);
+    $display("execution binding %b: %0d commands, %0d writes and %0d moves checked at the array",
+             u_exec.bind_q, exec_commands, exec_writes, exec_moves);
+    if (decide_moves == 0 || decide_writes == 0) begin
+      $error("the decision harness placed or moved no entry, so its properties were not exercised");
+    end
+    if (exec_commands == 0 || exec_moves == 0 || exec_writes == 0) begin
+      $error("the execution harness ran no command, write or move, so its properties were not exercised");
+    end
     if (place_moved_commands == 0) begin
       $error("no placement command moved an entry, so the placement properties were not exercised");
     end
