@@ -376,6 +376,8 @@ mutants-all:
 # place_reach do not finish within the CI budget, so they run only by name
 # (FORMAL_TASKS=place_order).
 FORMAL_TASKS   ?= place_count_short place_order_short slot_bmc free_prove grant_prove
+# Tasks of formal/dnb_fv_parts.sby, the proofs of the table invariants by parts
+FORMAL_PARTS   ?= exec_prove count_prove decide_prove
 FORMAL_SEEDS   ?= 1 2 3 4 5
 FORMAL_CYCLES  ?= 50000
 FORMAL_TIMEOUT ?= 1800
@@ -388,7 +390,7 @@ formal:
 	run_task() { \
 	  local task=$$1 log=$(FORMAL_DIR)/$$1.log start seconds cpu rc=0; \
 	  start=$$(date +%s); \
-	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$task dnb_fv.sby $$task) \
+	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$task $$2 $$task) \
 	    > $$log 2>&1 || rc=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if (( rc == 0 )) && grep -q 'DONE (PASS, rc=0)' $$log; then \
@@ -399,13 +401,14 @@ formal:
 	      grep -E 'summary:|DONE' $$log | tail -n 6 | sed 's/^/  /' || true; } > $$log.result; \
 	  fi; \
 	}; \
-	for task in $(FORMAL_TASKS); do \
+	for entry in $(addsuffix :dnb_fv.sby,$(FORMAL_TASKS)) $(addsuffix :dnb_fv_parts.sby,$(FORMAL_PARTS)); do \
+	  task=$${entry%%:*}; \
 	  rm -f $(FORMAL_DIR)/$$task.log.result; \
 	  while (( $$(jobs -rp | wc -l) >= $(FORMAL_JOBS) )); do wait -n || true; done; \
-	  run_task $$task & \
+	  run_task $$task $${entry#*:} & \
 	done; \
 	wait; \
-	for task in $(FORMAL_TASKS); do \
+	for task in $(FORMAL_TASKS) $(FORMAL_PARTS); do \
 	  result=$(FORMAL_DIR)/$$task.log.result; \
 	  if [[ -f $$result ]]; then cat $$result; else echo "$$task: FAILED, no result"; fi; \
 	  grep -q '^[^ ]*: passed' $$result 2>/dev/null || failed=$$((failed + 1)); \
@@ -414,9 +417,11 @@ formal:
 	  log=$(FORMAL_DIR)/sim_$$seed.log; rc=0; \
 	  timeout $(TEST_TIMEOUT) $(SIM) -f formal/dnb_fv.f formal/tb_fv.sv --top tb_fv --seed $$seed \
 	    +CYCLES=$(FORMAL_CYCLES) > $$log 2>&1 || rc=$$?; \
-	  if (( rc == 0 )) && grep -q '^binding' $$log && grep -q '^placement' $$log; then \
+	  if (( rc == 0 )) && grep -q '^binding' $$log && grep -q '^placement' $$log && \
+	      grep -q '^decision' $$log && grep -q '^execution' $$log; then \
 	    echo "simulation seed $$seed: passed"; \
 	    grep -A1 -E '^(binding|placement)' $$log | sed 's/^/  /'; \
+	    grep -E '^(decision|execution)' $$log | sed 's/^/  /'; \
 	  else \
 	    failed=$$((failed + 1)); \
 	    echo "simulation seed $$seed: FAILED, exit $$rc ($$log)"; \
