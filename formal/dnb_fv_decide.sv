@@ -789,6 +789,14 @@ module dnb_fv_decide #(
   always @(*) assume (scale_rule_ok);
 `endif
 
+  // The proof can be split by binding: the IPv6 pair, or banks without it
+`ifdef PAIR_ONLY
+  always @(*) if (bind_set_q) assume (bind_q == {DNB_BIND_IPV6, DNB_BIND_IPV6});
+`endif
+`ifdef SINGLE_ONLY
+  always @(*) if (bind_set_q) assume (bind_q[1:0] != DNB_BIND_IPV6);
+`endif
+
   // Start table
   logic started_q;
 

@@ -208,7 +208,8 @@ module dnb_fv_exec #(
   end
 
   wire [COUNT_W-1:0] pick_count = COUNT_W'(pick_entries) + 1'b1;
-  wire [1:0] new_profile = (pick_opcode == OP_MODIFY) ? profile_q[pick_rule] : pick_profile;
+  wire [1:0] new_profile = (pick_opcode == OP_MODIFY || pick_opcode == OP_DELETE) ? profile_q[pick_rule]
+                         : pick_profile;
   wire pick_legal = (pick_opcode == OP_DELETE || pick_opcode == OP_MODIFY) ? live_q[pick_rule]
                   : !live_q[pick_rule] && pick_profile != 2'd3 && banks_of(
       pick_profile
@@ -799,15 +800,25 @@ module dnb_fv_exec #(
        ue_ms_version == cmd_version_q &&
        ue_ms_op == ((cmd_op_q == OP_DELETE || cmd_failed_q) ? DNB_OP_RETIRE
                   : (cmd_op_q == OP_MODIFY) ? DNB_OP_SWAP : DNB_OP_COMMIT));
-  wire cmd_ok = cmd_state != C_PLACE || cmd_op_q != OP_DELETE && !cmd_failed_q &&
-      cmd_entries_q != '0 && cmd_entries_q <= 4;
-  wire helpers_ok = pipe_ok && request_ok && cmd_ok && bind_set_q && &health_ok;
+  wire cmd_ok = cmd_state == C_IDLE || cmd_state != 2'd3 && cmd_op_q != 2'd3 &&
+      (cmd_op_q == OP_INSERT ? !live_q[cmd_rule_q] : live_q[cmd_rule_q] &&
+       cmd_version_q == (version_q[cmd_rule_q] ^ (cmd_op_q == OP_MODIFY)) &&
+       cmd_profile_q == profile_q[cmd_rule_q]) &&
+      (cmd_op_q == OP_DELETE ? cmd_state == C_BCAST && !cmd_failed_q :
+       cmd_entries_q != '0 && cmd_entries_q <= 4 && cmd_written_q <= cmd_entries_q &&
+       banks_of(
+      cmd_profile_q
+  ) != '0 && cmd_profile_q != 2'd3 &&
+      (cmd_state == C_BCAST ? cmd_failed_q || all_written : !cmd_failed_q));
+  wire bind_ok = (bind_q[1:0] == DNB_BIND_IPV6) == (bind_q[3:2] == DNB_BIND_IPV6);
+  wire helpers_ok = pipe_ok && request_ok && cmd_ok && bind_set_q && bind_ok && &health_ok && &pair_ok;
 
   // The sweep from reset writes row N in the cycle after it counts N, and
   // row 7 in the one cycle of the wait for the stores. The rows written so
   // far are FREE with zero contents, and no command has started.
   wire [1:0] init_state = u_ms.init_state;
-  wire [AW-1:0] sweep_row = u_ms.sweep_row;
+  wire [DNB_ENTRY_AW-1:0] sweep_count = u_ms.sweep_row;
+  wire [AW-1:0] sweep_row = sweep_count[AW-1:0];
   wire sweeping = init_state == 2'd0;
   wire          sweep_op = ms_ta_op == DNB_OP_WRITE && ms_ta_value == '0 && ms_ta_mask == '0 &&
       ms_ta_priority == '0 && ms_ta_rule_id == '0 && !ms_ta_version && !ms_ta_poison &&
@@ -815,9 +826,14 @@ module dnb_fv_exec #(
   logic sweep_ok;
 
   always_comb begin
-    sweep_ok = init_state != 2'd3;
+    sweep_ok = init_state != 2'd3 && (init_state != 2'd0 || sweep_count < DNB_ENTRY_AW'(ENTRIES));
     if (init_state != 2'd2) begin
-      if (cmd_state != C_IDLE || busy_q || req_q || live_q != '0) sweep_ok = 1'b0;
+      if (cmd_state != C_IDLE || busy_q || req_q || live_q != '0 || cmd_written_q != '0 ||
+          ue_slot || granted_q || ms_ue_rsp_valid || !state_legal) begin
+        sweep_ok = 1'b0;
+      end
+      for (int rule = 0; rule < RULES; rule++) if (count_q[rule] != '0) sweep_ok = 1'b0;
+      if (bind_set_q && !bind_ok || !sweeping && !bind_set_q) sweep_ok = 1'b0;
       if (sweeping && sweep_row == '0 && ms_ta_op != DNB_OP_NOP) sweep_ok = 1'b0;
       if (sweeping && sweep_row != '0 && !(sweep_op && ms_ta_row == sweep_row - 1'b1))
         sweep_ok = 1'b0;
@@ -863,20 +879,23 @@ module dnb_fv_exec #(
 
   always @(*) assume (rst_n == !first_q);
 
+  // The helpers, the sweep and the rule counts in every cycle are the
+  // induction's invariants in both tasks. EXEC_ONLY and COUNT_ONLY select
+  // the properties of each task.
   always @(*) begin
     if (rst_n) begin
-      if (ms_init_done) f_helpers : assert (helpers_ok);
       f_sweep : assert (sweep_ok);
+      if (ms_init_done) begin
+        f_helpers : assert (helpers_ok);
+        f_count : assert (count_ok);
+      end
 `ifndef COUNT_ONLY
       f_exec_slot : assert (slot_ok);
       f_exec_rows : assert (exec_ok);
       f_exec_bcast : assert (bcast_ok);
 `endif
 `ifndef EXEC_ONLY
-      if (ms_init_done) begin
-        f_count : assert (count_ok);
-        if (idle) f_between : assert (between_ok);
-      end
+      if (idle) f_between : assert (between_ok);
 `endif
     end
   end

@@ -3,22 +3,18 @@
 # =============================================================================
 
 [tasks]
-decide_prove decide prove cut
-decide_cover decide cover cut
-decide_bmc decide bmc cut
+decide_prove decide whole prove cut
+decide_pair decide prove cut pair
+decide_single decide prove cut single
+decide_cover decide whole cover cut
 exec_prove exec prove gated
 count_prove count prove gated
-exec_pdr exec prove gated pdr
-exec_btor exec prove gated btor
-count_pdr count prove gated pdr
 
 [options]
 prove: mode prove
 decide: depth 20
 cover: mode cover
 cover: depth 60
-bmc: mode bmc
-bmc: depth 50
 # The row clock gates need the prover's clock model, in which every step is
 # half a period.
 gated: multiclock on
@@ -26,16 +22,16 @@ gated: depth 8
 
 [engines]
 decide_prove: abc pdr
-pdr: abc pdr
+pair: abc pdr
+single: abc pdr
 cover: smtbmc yices
-bmc: smtbmc yices
-exec_prove: smtbmc yices
-btor: smtbmc bitwuzla
-count_prove: smtbmc yices
+gated: smtbmc bitwuzla
 
 [script]
 gated: read_verilog -formal dnb_fv_clock.v
-decide: read_slang -D FORMAL -D SCALE_CUT -G FREE_START=1 -I . -F dnb_fv_parts.f --top dnb_fv_decide
+whole: read_slang -D FORMAL -D SCALE_CUT -G FREE_START=1 -I . -F dnb_fv_parts.f --top dnb_fv_decide
+pair: read_slang -D FORMAL -D SCALE_CUT -D PAIR_ONLY -G FREE_START=1 -I . -F dnb_fv_parts.f --top dnb_fv_decide
+single: read_slang -D FORMAL -D SCALE_CUT -D SINGLE_ONLY -G FREE_START=1 -I . -F dnb_fv_parts.f --top dnb_fv_decide
 exec: read_slang -D FORMAL -D EXEC_ONLY -I . -F dnb_fv_parts.f --top dnb_fv_exec
 count: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_parts.f --top dnb_fv_exec
 prep -flatten
