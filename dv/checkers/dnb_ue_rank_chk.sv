@@ -17,7 +17,7 @@ module dnb_ue_rank_chk #(
     input logic [  $clog2(BANKS*ROWS):0] rank_q,
     input logic [$clog2(BANKS*ROWS)+16:0] quotient_q,
     input logic [$clog2(BANKS*ROWS)-1:0] target_pos,
-    input logic [2*$clog2(BANKS*ROWS)+1:0] product_q,
+    input logic [  2*$clog2(BANKS*ROWS):0] product_q,
     input logic                          entry_mode_i,
     input logic                          down_i,
     input logic                          ab_found_i,
@@ -41,7 +41,9 @@ module dnb_ue_rank_chk #(
     input logic [$clog2(BANKS*ROWS)-1:0] far_after_row_o,
     input logic                          far_before_found_o,
     input logic [$clog2(BANKS*ROWS)-1:0] far_before_row_o,
-    input logic                          down_first_o
+    input logic                          down_first_o,
+    input logic [        BANKS*ROWS-1:0] budget_vec_i,
+    input logic [  $clog2(BANKS*ROWS):0] budget_o
 );
 
   localparam int ENTRIES = BANKS * ROWS;
@@ -81,15 +83,29 @@ module dnb_ue_rank_chk #(
 
   a_target_exact :
   assert property (@(posedge clk) disable iff (!rst_n) target_load_i && ready_q |=>
-      product_q == $past(whole_product[2*$clog2(BANKS*ROWS)+18:17]))
+      product_q == $past(whole_product[2*$clog2(BANKS*ROWS)+17:17]))
   else $error("rank product %0d where (2r + 1) x SCALE / 2^17 gives %0d", product_q,
-              $past(whole_product[2*$clog2(BANKS*ROWS)+18:17]));
+              $past(whole_product[2*$clog2(BANKS*ROWS)+17:17]));
+
+  // The unit keeps no product bit above these, which the scale's range
+  // allows
+  a_product_width :
+  assert property (@(posedge clk) disable iff (!rst_n) target_load_i && ready_q |->
+      !whole_product[2*$clog2(BANKS*ROWS)+18])
+  else $error("rank product %0d needs a bit that the unit does not keep", whole_product);
 
   a_target_in_profile :
   assert property (@(posedge clk) disable iff (!rst_n) $past(target_load_i && ready_q) |->
       int'(target_pos) < profile_size(bank_en_i, pair_i))
   else $error("rank position %0d outside the profile of %0d positions", target_pos,
               profile_size(bank_en_i, pair_i));
+
+  // The budget is the population count of BV two cycles earlier
+  a_budget_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 1'b1 |->
+      int'(budget_o) == $countones($past(budget_vec_i, 2)))
+  else $error("budget %0d where BV two cycles earlier holds %0d positions", budget_o,
+              $countones($past(budget_vec_i, 2)));
 
   // ===========================================================================
   // Target in the window
@@ -319,5 +335,7 @@ bind dnb_ue_rank dnb_ue_rank_chk #(
     .far_after_row_o   (far_after_row_o),
     .far_before_found_o(far_before_found_o),
     .far_before_row_o  (far_before_row_o),
-    .down_first_o      (down_first_o)
+    .down_first_o      (down_first_o),
+    .budget_vec_i      (budget_vec_i),
+    .budget_o          (budget_o)
 );
