@@ -770,9 +770,13 @@ module dnb_fv_decide #(
   // ===========================================================================
   // Properties
   // ===========================================================================
-  wire write_ok = !op_write || dst_free && dst_scope && in_window && op_state_q == DNB_ST_PENDING &&
-      op_rule_q == cmd_rule_q && op_priority_q == cmd_priority_q && op_version_q == cmd_version_q;
-  wire move_ok = !op_move || dst_free && dst_scope && in_window && src_ok && op_src_q != op_row_q;
+  // Both take the command's profile, so a pair writes both of its rows
+  wire profile_ok = op_pair_q == pair && op_bank_en_q == bank_en;
+  wire write_ok = !op_write || dst_free && dst_scope && in_window && profile_ok &&
+      op_state_q == DNB_ST_PENDING && op_rule_q == cmd_rule_q &&
+      op_priority_q == cmd_priority_q && op_version_q == cmd_version_q;
+  wire move_ok = !op_move || dst_free && dst_scope && in_window && profile_ok && src_ok &&
+      op_src_q != op_row_q;
 
 `ifdef FORMAL
 
@@ -808,8 +812,15 @@ module dnb_fv_decide #(
     if (rst_n) begin
       f_write : assert (write_ok);
       f_move : assert (move_ok);
+`ifdef ORDER_ASSUMED
+      // The table's order is assumed in every cycle. A first WRITE or MOVE
+      // outside its window fails in a cycle whose table is still legal, so
+      // the two properties that remain are proved as they stand.
+      if (bind_set_q) assume (table_ok);
+`else
       f_order : assert (order_ok);
       f_rows : assert (rows_ok);
+`endif
       f_bind : assert (bind_ok);
     end
   end

@@ -6,7 +6,9 @@
 decide_prove decide whole prove cut
 decide_pair decide prove cut pair
 decide_single decide prove cut single
+decide_window decide prove cut window
 decide_cover decide whole cover cut
+decide_bmc decide whole bmc cut
 exec_prove exec prove gated
 count_prove count prove gated
 
@@ -15,6 +17,8 @@ prove: mode prove
 decide: depth 20
 cover: mode cover
 cover: depth 60
+bmc: mode bmc
+bmc: depth 40
 # The row clock gates need the prover's clock model, in which every step is
 # half a period.
 gated: multiclock on
@@ -24,7 +28,9 @@ gated: depth 8
 decide_prove: abc pdr
 pair: abc pdr
 single: abc pdr
+window: abc pdr
 cover: smtbmc yices
+bmc: smtbmc bitwuzla
 gated: smtbmc bitwuzla
 
 [script]
@@ -32,6 +38,7 @@ gated: read_verilog -formal dnb_fv_clock.v
 whole: read_slang -D FORMAL -D SCALE_CUT -G FREE_START=1 -I . -F dnb_fv_parts.f --top dnb_fv_decide
 pair: read_slang -D FORMAL -D SCALE_CUT -D PAIR_ONLY -G FREE_START=1 -I . -F dnb_fv_parts.f --top dnb_fv_decide
 single: read_slang -D FORMAL -D SCALE_CUT -D SINGLE_ONLY -G FREE_START=1 -I . -F dnb_fv_parts.f --top dnb_fv_decide
+window: read_slang -D FORMAL -D SCALE_CUT -D ORDER_ASSUMED -G FREE_START=1 -I . -F dnb_fv_parts.f --top dnb_fv_decide
 exec: read_slang -D FORMAL -D EXEC_ONLY -I . -F dnb_fv_parts.f --top dnb_fv_exec
 count: read_slang -D FORMAL -D COUNT_ONLY -I . -F dnb_fv_parts.f --top dnb_fv_exec
 prep -flatten
