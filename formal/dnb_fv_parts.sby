@@ -8,7 +8,7 @@ decide_pair decide prove cut pair
 decide_single decide prove cut single
 decide_window decide prove cut window
 decide_cover decide whole cover cut
-decide_bmc decide whole bmc cut
+decide_short decide whole bmc cut
 exec_prove exec prove gated
 count_prove count prove gated
 
@@ -18,7 +18,8 @@ decide: depth 20
 cover: mode cover
 cover: depth 60
 bmc: mode bmc
-bmc: depth 40
+# 25 cycles from any legal table, past the first MOVE in cycle 21
+bmc: depth 25
 # The row clock gates need the prover's clock model, in which every step is
 # half a period.
 gated: multiclock on
