@@ -1013,6 +1013,31 @@ bits in three key bits of each half, the other bits zero. The bank binding
 is chosen once after reset among the legal bindings. The ring side takes a
 completion whenever the stimulus says so.
 
+The invariants are also proved by parts, in two more harnesses whose tasks
+are in ``formal/dnb_fv_parts.sby`` and run in ``make formal`` when named in
+``FORMAL_PARTS``. ``dnb_fv_decide`` holds the placement unit alone, with the
+array and the shadow store replaced by a table model whose rows the
+operations of the slot model of section 6.2 change as the array changes
+them. The placement's row vectors, overlap results and shadow words are
+formed from that table, and the harness computes the window of every entry
+that is written or moved from the same table. ``dnb_fv_exec`` holds the
+scheduler and the array, and a command driver stands for the engine with
+the placement decision cut. Its requests are free, apart from what the
+decision proof guarantees of the placement's port. The parts of the two
+harnesses are listed below.
+
+.. csv-table::
+   :header: Part, dnb_fv_decide, dnb_fv_exec
+   :widths: 22, 39, 39
+
+   Placement, "RTL (``dnb_ue_place`` and the units it instantiates), driven by a command driver", "Cut. The driver issues its requests"
+   Command driver, "Any rule ID 0 to 3, priority 0 to 3, version and profile with a bank, then placements and COMMIT, SWAP or RETIRE broadcasts of that rule in any order and number. A command ends only when no row is PENDING", "INSERT, DELETE and MODIFY as the engine sequences them, with up to four entries, searches, moves and a refusal in any order, and the driver's ledger of each rule"
+   Ternary array, "Table model: state, three key bits of each half, priority, rule ID and version of each row", "RTL, no lookups"
+   Maintenance scheduler, "Slot model of section 6.2", "RTL with its sweep, the engine the only requester"
+   Shadow store, "The table model's words, read data two cycles after an ack in any cycle. The placement's shadow writes are dropped", Absent
+   Start, "Any table that meets the order and pair conditions of section 6.3, with no PENDING row, in the proof. Reset in the simulation", Reset and the sweep
+   "Scrubber, host, errors", "Absent. No error is injected", "Absent. No error is injected"
+
 6.2 Placement harness
 ---------------------
 
@@ -1157,6 +1182,13 @@ times were about three times longer.
    "The engine's free counts equal the FREE rows of each profile two cycles earlier", free_prove, "k-induction, k = 12", "Proved, 150 s. In make formal"
    "Every slot request of the engine is granted within 8 cycles", grant_prove, "k-induction, k = 12", "Proved, 128 s. In make formal"
    "A command completes within 448 cycles of its hand-off", none, "Simulation only", "Not proved"
+   "Every WRITE of the placement puts the command's rule ID, priority and version PENDING on a free position of the command's profile (both rows of a pair) strictly inside the entry's window, after every overlapping entry of another rule that precedes it and before every one that it precedes (f_write)", "decide_prove, decide_pair, decide_single", "PDR, from any legal table, scale cut", "Not proved. Undecided after 1,613 s (below). By name"
+   "Every MOVE puts its entry on such a position for the moved entry, takes a VALID row that the placement read and then searched with that row's words, and carries those words (f_move)", "decide_prove, decide_pair, decide_single", "PDR, from any legal table, scale cut", "Not proved. Undecided after 1,613 s (below). By name"
+   "f_write and f_move with the table's order and pairs assumed in every cycle", decide_window, "PDR, from any legal table, scale cut", "Not proved. Undecided after 34 minutes of wall time (below). By name"
+   "f_write, f_move, f_order and f_rows", decide_short, "Bounded, 25 cycles, from any legal table, scale cut", "Passed, 314 s (471 s of wall time). In make formal"
+   "The table model keeps overlapping entries of different rules in one profile in precedence order, and every pair whole (f_order, f_rows)", "decide_prove, decide_pair, decide_single", "PDR, from any legal table, scale cut", "Not proved. Undecided after 1,613 s (below). By name"
+   "Each slot carries exactly the granted request. One cycle after it, a MOVE has written its destination VALID with its words and freed its source, a WRITE has written its destination with its state and words, COMMIT, SWAP and RETIRE have changed the state of rows of their rule ID only, as the operation gives for each version, and no other row has changed state or contents (f_exec_slot, f_exec_rows). Every broadcast carries the command's rule ID and version (f_exec_bcast)", exec_prove, "k-induction, k = 4 cycles, from reset, with the helper, sweep and count invariants", "Proved, 71 s (122 s of wall time). In make formal"
+   "In every cycle each rule holds exactly its ledger count of VALID entries in its live version and profile and no other row, and the running command's rule one PENDING entry of its new version for each of its writes at the array (f_count). Between commands the FREE positions and the rules' entries add up to the positions of each profile (f_between)", count_prove, "k-induction, k = 4 cycles, from reset, with the helper and sweep invariants", "Proved, 79 s (157 s of wall time). In make formal"
 
 The row clock gates of section 6.1 need the prover's clock model, in which
 every step is half a period, so the depths in the task file are twice the
@@ -1185,6 +1217,65 @@ and pdr than with bitwuzla. With the scale cut, yices and ABC's bmc3 were
 tried again on the order task in runs of a few minutes beside bitwuzla and
 reached fewer cycles, so the bounded tasks keep bitwuzla and the cover task
 yices.
+
+The proofs by parts give the order invariant over every command, whatever
+its length, by induction over the slots. The execution proof shows that a
+row changes only in the cycle after a slot, and only as that slot's
+operation gives, and that the operation is the one the engine's port was
+granted. The decision proof shows, against the table as it stands in that
+slot, that a WRITE lands on a free position of the profile after every
+overlapping entry of another rule that precedes the new entry and before
+every one that follows it, and that a MOVE lands on such a position for
+the moved entry and frees the entry's own row in the same slot. Neither
+step puts an overlapping pair of different rules out of order, and COMMIT,
+SWAP and RETIRE change only the state of rows of the command's rule, which
+the order does not depend on, since PENDING rows count in it. A legal table
+therefore stays legal after every slot and so after every command. The
+decision harness checks the conclusion directly as well (f_order), because
+its table model executes the decided operations as the execution proof
+shows the array does. The counting proof rests on the same two parts: with
+every WRITE and MOVE of the placement on a free position and every MOVE
+from a VALID entry of another rule, as the decision proof gives, each rule
+keeps exactly its count and no row is lost or held twice.
+
+The execution and counting tasks prove their properties by k-induction over
+four cycles from reset, with the row clock gates under the prover's clock
+model. The induction holds only with invariants that tie the driver, the
+scheduler's slot pipeline and its sweep to the rows, and both tasks assert
+and so prove them: one request at a time from request to response, a
+request that has not reached the array still meeting the decision's
+guarantees against the rows as they are, the driver's command consistent
+with its ledger, every row healthy and every pair whole, the rows below the
+sweep's count FREE, and the rule counts of f_count in every cycle. Both
+tasks use bitwuzla. On an earlier version of the harness with fewer
+invariants, yices had not finished the third step of the induction after 9
+minutes of wall time, where bitwuzla gave the missing invariant's
+counterexample in under 2 minutes. Their figures in the table are those of
+one run of ``make formal FORMAL_TASKS=``, which ran the two side by side on
+a machine whose load average was about 33 on 8 cores. The decision tasks
+use ABC's PDR, which needs no hand-written invariants.
+
+The unbounded decision proof was tried four times and did not finish. The
+whole harness (decide_prove) was stopped undecided after 1,613 s of ABC's
+processor time and 45 minutes of wall time, in the 105th frame of its last
+pass, with one of its five assertions proved. The harness split by
+binding, the IPv6 pair (decide_pair) and the bindings without it
+(decide_single), was stopped undecided after 20 minutes of wall time each,
+at 388 s and 496 s of ABC's time. These two attempts ran before the chain
+rules were merged. On the tree with the chain rules decide_prove was
+stopped undecided after 1,425 s of ABC's time and 40 minutes of wall
+time, and decide_window after 34 minutes of wall time, whose longest pass
+of ABC took 750 s. decide_window assumes the table's order and pairs in
+every cycle and asserts f_write and f_move only. The assumption is sound
+for those two,
+because a WRITE or MOVE inside its window and on its profile keeps the
+table legal, as every broadcast does, so the first WRITE or MOVE that fails
+falls in a cycle whose table is still legal. CI runs the same properties
+bounded instead (decide_short), for every WRITE and MOVE within 25 cycles
+of any legal table, which takes in the first MOVE at the array in cycle 21.
+The cover task decide_cover reaches that MOVE in cycle 21 and a second
+move of one command in cycle 34 from a legal table, on the tree with the
+chain rules.
 
 6.5 Depth
 ---------
@@ -1279,6 +1370,35 @@ counted from its hand-off to the completion of its broadcast.
 
 None of these seeds drew IPv4 with egress for the placement harness.
 
+The two harnesses by parts run in the same simulation from reset, the
+decision harness with the RTL rank unit and no cut, on the placement
+harness's binding. Their concurrent assertions check every WRITE and MOVE
+against its window and the table model's order and pairs in every cycle
+(``a_write``, ``a_move``, ``a_order_table``, ``a_rows``), the rule of the
+scale cut (``a_decide_scale_rule``), each slot and the rows after it
+(``a_exec_slot``, ``a_exec_rows``, ``a_exec_bcast``), the rule counts in
+every cycle (``a_count_rules``) and the profile totals between commands
+(``a_count_between``). A run fails if the decision harness wrote or moved
+no entry or the execution harness ran no command, write or move. The runs
+of ``make formal FORMAL_TASKS=`` on the tree with the chain rules merged
+gave the figures below, with every assertion holding.
+
+.. csv-table::
+   :header: Seed, Binding, Decision writes, Decision moves, Execution commands, Execution writes, Execution moves
+
+   1, "IPv6 pair", 406, 27, 678, 597, 47
+   2, "IPv4 on bank 0", 339, 46, 659, 545, 33
+   3, "IPv6 pair", 361, 4, 701, 626, 48
+   4, "IPv6 pair", 354, 7, 642, 567, 37
+   5, "IPv6 pair", 245, 12, 651, 553, 33
+
+Deliberate test bugs, each applied to a copy outside the tree, show that
+these assertions can fail (seed 1, 20,000 cycles, before the chain rules
+were merged). A copy of ``dnb_ta_array`` whose MOVE never frees its source
+fails ``a_exec_rows``, ``a_count_rules`` and ``a_count_between``. A copy of
+``dnb_ue_place`` that writes a new entry one row past the row it picked
+fails ``a_write``.
+
 Every assertion held in every run. Deliberate test bugs, each applied to a
 copy outside the tree, show that the assertions can fail. A copy of the
 engine environment that hands the engine the inverted precedence vector of
@@ -1339,6 +1459,33 @@ The limits of the proofs are listed below.
   error is left PENDING, and after one held by ``ta_err_any`` in its slot
   no row of the tag has gone VALID.
 * The completion bound is checked in simulation only.
+* The unbounded decision proof did not finish (section 6.4), so the window
+  of every WRITE and MOVE, the source of every MOVE and the order of the
+  table model are proved for the first 25 cycles from any legal table
+  (decide_short) and checked beyond them by the simulation of section 6.6
+  only. The execution and counting proofs assume what the decision proof
+  guarantees of the placement's port, so the argument of section 6.4 for
+  the order invariant and the rule counts over every command is complete
+  only as far as that depth, and rests on the simulation beyond it.
+* The decision harness's driver is looser than the engine in its order of
+  placements and broadcasts, but it gives the placement three key bits of
+  each half and no error, purge, repair or hard fault. Its table model
+  stands for the array and the shadow store, so the placement's shadow
+  writes are not checked there, and that the store's words equal the rows
+  is the shadow condition of section 6.3. The rank unit's scale is cut as
+  in section 6.2.
+* The execution and counting harness has no engine. Its driver stands for
+  the engine's sequence of placements and broadcasts, and the entry count of
+  each command is the driver's ledger count. That the engine places exactly
+  the expansion of a rule and records that count in the rule table is
+  checked by ``dnb_rules_chk`` in the top-level tests and by the engine
+  harness in simulation, not proved. That the placement's broadcasts carry
+  the rule ID and version that the engine hands it is not proved either,
+  and the decision harness proves it for entry writes only (f_write).
+* The proofs by parts use two banks of four rows. The argument of section
+  6.4 that they give the order invariant over every command is a paper
+  argument over the two harnesses, and no single proof holds the engine,
+  the placement and the array together beyond the bounded tasks above.
 
 7 Gate-Level Runs and Layout
 ============================
