@@ -412,6 +412,11 @@ mutants-all:
 # at once, one a core. The tasks are listed longest first, so that the
 # shorter tasks and the seeds fill the other cores while the longest runs.
 FORMAL_TASKS   ?= place_order_short place_count_short slot_bmc free_prove grant_prove
+# FORMAL_PARTS names the tasks of formal/dnb_fv_parts.sby, the proofs by
+# parts. The unbounded decision proofs (decide_prove, decide_pair,
+# decide_single, decide_window) did not finish, so they run only by name,
+# and CI runs the decision properties for 25 cycles (decide_short).
+FORMAL_PARTS   ?= exec_prove count_prove decide_short
 FORMAL_SEEDS   ?= 1 2 3 4 5
 FORMAL_CYCLES  ?= 50000
 FORMAL_TIMEOUT ?= 1800
@@ -424,7 +429,7 @@ formal:
 	run_task() { \
 	  local task=$$1 log=$(FORMAL_DIR)/$$1.log start seconds cpu rc=0; \
 	  start=$$(date +%s); \
-	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$task dnb_fv.sby $$task) \
+	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$task $$2 $$task) \
 	    > $$log 2>&1 || rc=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if (( rc == 0 )) && grep -q 'DONE (PASS, rc=0)' $$log; then \
@@ -439,21 +444,28 @@ formal:
 	  local seed=$$1 log=$(FORMAL_DIR)/sim_$$1.log rc=0; \
 	  timeout $(TEST_TIMEOUT) $(SIM_SERIAL) -f formal/dnb_fv.f formal/tb_fv.sv --top tb_fv --seed $$seed \
 	    +CYCLES=$(FORMAL_CYCLES) > $$log 2>&1 || rc=$$?; \
-	  if (( rc == 0 )) && grep -q '^binding' $$log && grep -q '^placement' $$log; then \
+	  if (( rc == 0 )) && grep -q '^binding' $$log && grep -q '^placement' $$log && \
+	      grep -q '^decision' $$log && grep -q '^execution' $$log; then \
 	    { echo "simulation seed $$seed: passed"; \
-	      grep -A1 -E '^(binding|placement)' $$log | sed 's/^/  /'; } > $$log.result; \
+	      grep -A1 -E '^(binding|placement)' $$log | sed 's/^/  /'; \
+	      grep -E '^(decision|execution)' $$log | sed 's/^/  /'; } > $$log.result; \
 	  else \
 	    { echo "simulation seed $$seed: FAILED, exit $$rc ($$log)"; \
 	      grep -m 5 -E 'ERROR|Error|error' $$log | sed 's/^/  /' || true; } > $$log.result; \
 	  fi; \
 	}; \
 	results=(); \
-	for task in $(FORMAL_TASKS); do results+=($(FORMAL_DIR)/$$task.log.result); done; \
+	for task in $(FORMAL_TASKS) $(FORMAL_PARTS); do results+=($(FORMAL_DIR)/$$task.log.result); done; \
 	for seed in $(FORMAL_SEEDS); do results+=($(FORMAL_DIR)/sim_$$seed.log.result); done; \
 	rm -f "$${results[@]}"; \
-	for job in $(addprefix task:,$(FORMAL_TASKS)) $(addprefix seed:,$(FORMAL_SEEDS)); do \
+	for job in $(addprefix task:,$(addsuffix :dnb_fv.sby,$(FORMAL_TASKS)) $(addsuffix :dnb_fv_parts.sby,$(FORMAL_PARTS))) \
+	    $(addprefix seed:,$(FORMAL_SEEDS)); do \
 	  while (( $$(jobs -rp | wc -l) >= $(FORMAL_JOBS) )); do wait -n || true; done; \
-	  if [[ $$job == task:* ]]; then run_task $${job#task:} & else run_seed $${job#seed:} & fi; \
+	  if [[ $$job == task:* ]]; then \
+	    job=$${job#task:}; run_task $${job%%:*} $${job#*:} & \
+	  else \
+	    run_seed $${job#seed:} & \
+	  fi; \
 	done; \
 	wait; \
 	for result in "$${results[@]}"; do \
