@@ -61,6 +61,27 @@ task automatic ring_expect_quiet(int cycles, string what, bit allow_fetch = 1'b0
                                         ring.fetches - fetches, ring.cpl_writes - writes));
 endtask
 
+// A random rule that overlaps no entry of its profile, drawn again until it
+// does. Such a rule is placed whenever its entries fit the free positions,
+// so its INSERT must end OK whatever the layout.
+function automatic dnb_rule_t ring_clear_rule(dnb_stimulus stim, int profile, int ranges,
+                                              string what);
+  dnb_rule_t r;
+  int rule_id;
+  int reason;
+  int entries;
+  rule_id = take_rule_id();
+  for (int attempt = 0; attempt < 500; attempt++) begin
+    r = rules_random_rule(stim, profile, rule_id, ranges, 1'b0);
+    if (dnb_model_cmd_check(rule_record(DNB_CMD_INSERT, r), reason, entries) == DNB_CS_OK &&
+        dnb_model_cmd_overlaps(rule_record(DNB_CMD_INSERT, r)) == 0)
+      return r;
+  end
+  check(0, $sformatf("%s: no rule of profile %0d drawn in 500 tries that the model accepts and that overlaps no entry",
+                     what, profile));
+  return r;
+endfunction
+
 // =============================================================================
 // ring_errors
 // =============================================================================
@@ -75,11 +96,12 @@ task automatic test_ring_errors();
   stim = new();
   shuffle_rule_ids();
   rules_setup(16'hfa55, 8, 8);
+  rules_place_check();
   rules_traffic_start(stim);
   apb.write_ok(DNB_REG_INT_ENABLE, 32'h1 << DNB_INT_RING_ERROR);
   for (int i = 0; i < 3; i++) begin
     dnb_rule_t r;
-    r = rules_random_rule(stim, stim.pick(3), take_rule_id(), 1, 1'b0);
+    r = ring_clear_rule(stim, stim.pick(3), 1, "rule before the errors");
     rules_command(DNB_CMD_INSERT, r, cmd);
     rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "rule before the errors");
   end
@@ -93,7 +115,7 @@ task automatic test_ring_errors();
   first = ring.record.size();
   begin
     dnb_rule_t r;
-    r = rules_random_rule(stim, DNB_PROF_IPV4, take_rule_id(), 1, 1'b0);
+    r = ring_clear_rule(stim, DNB_PROF_IPV4, 1, "command of the failed fetch");
     ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
     rules_known[int'(r.rule_id)] = r;
   end
@@ -109,7 +131,7 @@ task automatic test_ring_errors();
   // Halted: a command posted now is not fetched and nothing completes
   begin
     dnb_rule_t r;
-    r = rules_random_rule(stim, DNB_PROF_EGRESS, take_rule_id(), 1, 1'b0);
+    r = ring_clear_rule(stim, DNB_PROF_EGRESS, 1, "command posted after the fetch error");
     ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
     rules_known[int'(r.rule_id)] = r;
   end
@@ -137,7 +159,7 @@ task automatic test_ring_errors();
   first = ring.record.size();
   begin
     dnb_rule_t r;
-    r = rules_random_rule(stim, DNB_PROF_IPV4, take_rule_id(), 2, 1'b0);
+    r = ring_clear_rule(stim, DNB_PROF_IPV4, 2, "command of the failed completion write");
     r.prio = 0;
     ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
     rules_known[int'(r.rule_id)] = r;
@@ -150,7 +172,7 @@ task automatic test_ring_errors();
   check(!ring.completion_ready(), "failed completion not in memory");
   begin
     dnb_rule_t r;
-    r = rules_random_rule(stim, DNB_PROF_IPV6, take_rule_id(), 1, 1'b0);
+    r = ring_clear_rule(stim, DNB_PROF_IPV6, 1, "command posted after the completion error");
     ring.post(rule_record(DNB_CMD_INSERT, r), cmd);
     rules_known[int'(r.rule_id)] = r;
   end
