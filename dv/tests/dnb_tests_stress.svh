@@ -2280,6 +2280,8 @@ task automatic order_place(ref dnb_rule_t rules[$], input int banks[$], ref int 
   end
 endtask
 
+localparam int ORDER_BANK_KEYS = 8;
+
 task automatic test_bank_order();
   dnb_stimulus stim;
   dnb_rule_t rules4[$];
@@ -2299,6 +2301,7 @@ task automatic test_bank_order();
   int same_bank;
   int winners[8];
   int misses4;
+  int built[8];
   bit [15:0] binding;
 
   stim = new();
@@ -2348,8 +2351,40 @@ task automatic test_bank_order();
   all_rules = {rules4, rules_e, rules6};
   foreach (all_rules[i]) handle_rule[all_rules[i].handle] = i;
 
+  // Keys that the model gives to a rule of each IPv4 and egress bank, so
+  // that every bank wins some whatever the draws, then mixed keys
+  foreach (built[b]) built[b] = 0;
+  for (int k = 0; k < banks4.size() + banks_e.size(); k++) begin
+    int bank;
+    int order[$];
+    bank = k < banks4.size() ? banks4[k] : banks_e[k-banks4.size()];
+    order.delete();
+    foreach (all_rules[i]) if (rule_bank[all_rules[i].handle] == bank) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) begin
+      if (built[bank] >= ORDER_BANK_KEYS) break;
+      for (int attempt = 0; attempt < 20 && built[bank] < ORDER_BANK_KEYS; attempt++) begin
+        dnb_packet_t p;
+        dnb_expect_t x;
+        p = stim.packet_from_rule(all_rules[order[i]], 1'b0);
+        x = stress_answer(p);
+        if (x.hit && rule_bank[x.handle] == bank) begin
+          packets.push_back(p);
+          built[bank]++;
+          break;
+        end
+      end
+    end
+    check(built[bank] > 0, $sformatf("a key built that the model gives to a rule of bank %0d",
+                                     bank));
+  end
+  $display("bank_order: keys built for the banks %p", built);
+  check(packets.size() < keys, $sformatf("%0d keys built for the banks, fewer than the %0d keys",
+                                         packets.size(), keys));
+  stim.mixed_keys(all_rules, keys - packets.size(), 3'b111, packets);
+  packets.shuffle();
+
   // Keys whose winner has a later match in another bank of its profile
-  stim.mixed_keys(all_rules, keys, 3'b111, packets);
   across = 0;
   same_bank = 0;
   misses4 = 0;
