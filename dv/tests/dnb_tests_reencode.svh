@@ -218,22 +218,27 @@ function automatic dnb_rule_t re_recode(dnb_stimulus stim, dnb_reencode_plan pla
     attempts++;
   end while (rule_expansion(next) > max_entries && attempts < 20);
 
-  // Coded fields stay coded or turn RANGE over the same range
-  if (rule_expansion(next) > max_entries) begin
-    next = r;
-    for (int f = 0; f < 2; f++) begin
-      bit [15:0] lo;
-      bit [15:0] hi;
-      int layer;
-      int code;
-      int new_layer;
-      int new_code;
-      re_get(r, f, lo, hi, layer, code);
-      if (layer < 0) continue;
-      if (plan.find(f, lo, hi, re_max_layer(r.profile), new_layer, new_code))
-        next = re_put(next, f, lo, hi, new_layer, new_code);
-      else next = re_put(next, f, lo, hi, -1, 0);
-    end
+  if (rule_expansion(next) > max_entries) next = re_compact(plan, r);
+  return next;
+endfunction
+
+// Smallest new form of a listed rule: coded fields stay coded where the new
+// tables hold their range, and turn RANGE over the same range otherwise
+function automatic dnb_rule_t re_compact(dnb_reencode_plan plan, dnb_rule_t r);
+  dnb_rule_t next;
+  next = r;
+  for (int f = 0; f < 2; f++) begin
+    bit [15:0] lo;
+    bit [15:0] hi;
+    int layer;
+    int code;
+    int new_layer;
+    int new_code;
+    re_get(r, f, lo, hi, layer, code);
+    if (layer < 0) continue;
+    if (plan.find(f, lo, hi, re_max_layer(r.profile), new_layer, new_code))
+      next = re_put(next, f, lo, hi, new_layer, new_code);
+    else next = re_put(next, f, lo, hi, -1, 0);
   end
   return next;
 endfunction
@@ -241,10 +246,12 @@ endfunction
 // A REENCODE plan: new tables from the model's layering of the live coded
 // ranges, new ranges and the ranges of some RANGE fields, then every rule
 // that the model says must be listed and a share of the others. re_next
-// gets the new form of each listed rule.
+// gets the new form of each listed rule. With keep_tables the ranges of the
+// active tables are laid out again as well, so that fewer codes change.
 function automatic dnb_reencode_plan re_make_plan(dnb_stimulus stim, int new_ranges,
                                                   int list_percent, int to_coded_percent,
-                                                  int rerange_percent, int max_entries);
+                                                  int rerange_percent, int max_entries,
+                                                  bit keep_tables = 1'b0);
   dnb_reencode_plan plan;
   int extra_lo[2][$];
   int extra_hi[2][$];
@@ -254,6 +261,12 @@ function automatic dnb_reencode_plan re_make_plan(dnb_stimulus stim, int new_ran
   int ids[$];
   plan = new();
   re_random_ranges(stim, new_ranges, extra_lo, extra_hi);
+  if (keep_tables)
+    for (int t = 0; t < 4; t++)
+      for (int j = 0; j < re_active.count[t]; j++) begin
+        extra_lo[t/2].push_back(int'(re_active.lo[t][j]));
+        extra_hi[t/2].push_back(int'(re_active.hi[t][j]));
+      end
   foreach (rules_known[id]) begin
     if (!re_live(id)) continue;
     for (int f = 0; f < 2; f++) begin
@@ -296,6 +309,75 @@ function automatic dnb_reencode_plan re_make_plan(dnb_stimulus stim, int new_ran
   end
   plan.buf_addr = re_buffer_address(plan.bytes());
   return plan;
+endfunction
+
+// New entries of the listed rules of each profile
+function automatic void re_new_entries(dnb_reencode_plan plan, output int need[3]);
+  need = '{default: 0};
+  foreach (plan.list_id[i])
+    need[rules_known[plan.list_id[i]].profile] += rule_expansion(re_next[plan.list_id[i]]);
+endfunction
+
+// A plan cut down until the new entries of its listed rules fit the free
+// positions of each profile, from the expansion of each new form. In a
+// profile over its free positions, listed rules take their smallest new form
+// one at a time, then rules listed by choice are left out. Returns 0 when
+// the rules that must be listed do not fit even in their smallest forms.
+function automatic bit re_fit_plan(dnb_stimulus stim, dnb_reencode_plan plan);
+  int need[3];
+  int room[3];
+  int required[1024];
+  int required_count;
+  bit must[int];
+  int ids[$];
+  bit fits;
+
+  for (int profile = 0; profile < 3; profile++) room[profile] = dnb_model_free_rows(profile);
+  re_new_entries(plan, need);
+  if (need[0] <= room[0] && need[1] <= room[1] && need[2] <= room[2]) return 1'b1;
+  re_model_buffer(plan);
+  required_count = dnb_model_re_required(plan.record(), required);
+  for (int i = 0; i < required_count; i++) must[required[i]] = 1'b1;
+
+  // Smallest forms first
+  ids = plan.list_id;
+  ids.shuffle();
+  foreach (ids[i]) begin
+    dnb_rule_t smallest;
+    int profile;
+    profile = rules_known[ids[i]].profile;
+    if (need[profile] <= room[profile]) continue;
+    smallest = re_compact(plan, rules_known[ids[i]]);
+    if (rule_expansion(smallest) < rule_expansion(re_next[ids[i]])) begin
+      need[profile] -= rule_expansion(re_next[ids[i]]) - rule_expansion(smallest);
+      re_next[ids[i]] = smallest;
+    end
+  end
+
+  // Then fewer rules listed by choice
+  foreach (ids[i]) begin
+    int profile;
+    profile = rules_known[ids[i]].profile;
+    if (need[profile] <= room[profile] || must.exists(ids[i])) continue;
+    need[profile] -= rule_expansion(re_next[ids[i]]);
+    re_next.delete(ids[i]);
+  end
+
+  // List rebuilt in its order with the forms kept
+  ids = plan.list_id;
+  plan.list_id.delete();
+  plan.list_src.delete();
+  plan.list_dst.delete();
+  foreach (ids[i]) begin
+    dnb_rule_t next;
+    if (!re_next.exists(ids[i])) continue;
+    next = re_next[ids[i]];
+    plan.add(ids[i], rule_port_field(next.src_lo, next.src_hi, next.src_layer, next.src_code),
+             rule_port_field(next.dst_lo, next.dst_hi, next.dst_layer, next.dst_code));
+  end
+  plan.buf_addr = re_buffer_address(plan.bytes());
+  fits = need[0] <= room[0] && need[1] <= room[1] && need[2] <= room[2];
+  return fits;
 endfunction
 
 // Counts of the ways in which listed rules change, for the report
@@ -437,6 +519,7 @@ task automatic test_reencode_random();
   longint bytes_after[int];
   int counted;
   int occupancy;
+  bit fitted;
 
   stim = new();
   shuffle_rule_ids();
@@ -480,13 +563,29 @@ task automatic test_reencode_random();
     bit quiet;
     quiet = round == rounds - 1;
     attempts = 0;
+    // At occupancy, after 20 plans that do not fit, the active ranges are
+    // laid out again with one new range in each field, and in the last 4 with
+    // none, so that fewer rules must be listed
     do begin
-      if (occupancy > 0) plan = re_make_plan(stim, 1 + stim.pick(3), 2, 10, 20, max_entries);
-      else plan = re_make_plan(stim, 6 + stim.pick(10), 30, 40, 20, max_entries);
+      if (occupancy > 0) begin
+        if (attempts < 20)
+          plan = re_make_plan(stim, 1 + stim.pick(3), 2, 10, 20, max_entries);
+        else plan = re_make_plan(stim, attempts < 36 ? 1 : 0, 2, 0, 20, max_entries, 1'b1);
+        fitted = re_fit_plan(stim, plan);
+      end else begin
+        plan = re_make_plan(stim, 6 + stim.pick(10), 30, 40, 20, max_entries);
+      end
       status = re_model_status(plan, reason);
       attempts++;
-    end while (status != DNB_CS_OK && attempts < (occupancy > 0 ? 20 : 5));
+    end while (status != DNB_CS_OK && attempts < (occupancy > 0 ? 40 : 5));
     if (occupancy > 0) begin
+      int need[3];
+      re_new_entries(plan, need);
+      $display("reencode_random: round %0d, new entries %0d %0d %0d for free positions %0d %0d %0d after %0d plans",
+               round, need[0], need[1], need[2], dnb_model_free_rows(0), dnb_model_free_rows(1),
+               dnb_model_free_rows(2), attempts);
+      check(fitted, $sformatf("round %0d: no plan whose new entries fit in %0d draws", round,
+                              attempts));
       check(status == DNB_CS_OK, $sformatf("round %0d: no plan whose new entries fit (status %0d)",
                                           round, status));
       for (int profile = 0; profile < 3; profile++)
