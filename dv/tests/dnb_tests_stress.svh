@@ -2226,29 +2226,23 @@ endtask
 // Rules of one profile in precedence order over its banks. A rule stays in
 // one bank. The first bank takes high rows and later banks low rows, so that
 // only bank order, not row order across banks, gives precedence.
-task automatic order_place(ref dnb_rule_t rules[$], input int banks[$], ref int rule_bank[int],
-                           output int written);
+// Rule ranges per bank of sorted rules, roughly equal in entries. cut gets
+// the end of each bank's range.
+function automatic void order_cuts(dnb_rule_t rules[$], int banks, ref int cut[$]);
   int sizes[$];
   int total;
   int bank_index;
   int filled;
-  int start;
-  int cut[$];
-  dnb_entry_t entries[$];
-
-  sort_rules(rules);
+  cut.delete();
   total = 0;
   foreach (rules[i]) begin
     sizes.push_back(rule_expansion(rules[i]));
     total += sizes[i];
   end
-
-  // Rule ranges per bank, roughly equal in entries
   bank_index = 0;
   filled = 0;
   foreach (rules[i]) begin
-    if (bank_index < banks.size() - 1 &&
-        (filled + sizes[i] > DNB_ROWS || filled >= total / banks.size())) begin
+    if (bank_index < banks - 1 && (filled + sizes[i] > DNB_ROWS || filled >= total / banks)) begin
       cut.push_back(i);
       bank_index++;
       filled = 0;
@@ -2256,6 +2250,98 @@ task automatic order_place(ref dnb_rule_t rules[$], input int banks[$], ref int 
     filled += sizes[i];
   end
   cut.push_back(rules.size());
+endfunction
+
+// Keys that the model gives to a rule of each bank's range, the rules alone
+// in the model with every profile enabled. Returns 0 when a bank gets none.
+function automatic bit order_bank_keys(dnb_stimulus stim, ref dnb_rule_t rules[$],
+                                       input int banks, ref dnb_packet_t keys[$],
+                                       ref int built[$]);
+  int cut[$];
+  int handles[$];
+  int index_of[int];
+  int start;
+  bit every_bank;
+
+  sort_rules(rules);
+  order_cuts(rules, banks, cut);
+  dnb_model_config(3'b111, cfg_bank_bind, cfg_failsafe);
+  foreach (rules[i]) begin
+    handles.push_back(model_add_rule(rules[i]));
+    index_of[handles[i]] = i;
+  end
+  every_bank = 1'b1;
+  built.delete();
+  start = 0;
+  foreach (cut[k]) begin
+    int order[$];
+    int count;
+    count = 0;
+    for (int i = start; i < cut[k]; i++) order.push_back(i);
+    order.shuffle();
+    foreach (order[n]) begin
+      if (count >= ORDER_BANK_KEYS) break;
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        dnb_packet_t p;
+        dnb_expect_t x;
+        p = stim.packet_from_rule(rules[order[n]], 1'b0);
+        x = stress_answer(p);
+        if (x.hit && index_of.exists(x.handle) && index_of[x.handle] >= start &&
+            index_of[x.handle] < cut[k]) begin
+          keys.push_back(p);
+          count++;
+          break;
+        end
+      end
+    end
+    built.push_back(count);
+    if (count == 0) every_bank = 1'b0;
+    start = cut[k];
+  end
+  foreach (handles[i]) dnb_model_rule_remove(handles[i]);
+  dnb_model_config(cfg_profile_en, cfg_bank_bind, cfg_failsafe);
+  return every_bank;
+endfunction
+
+// Rules drawn until the model gives keys to a rule of every bank, with the
+// IDs of a refused draw given back
+function automatic void order_draw(dnb_stimulus stim, int profile, int max_rules, int banks,
+                                   ref dnb_rule_t rules[$], ref dnb_packet_t keys[$]);
+  int built[$];
+  for (int draw = 0; draw < ORDER_DRAWS; draw++) begin
+    dnb_packet_t drawn_keys[$];
+    rules.delete();
+    random_rules(stim, profile, max_rules, 3 * DNB_ROWS - 40, 60, 24, rules);
+    // IPv4 rules that care about no address or protocol would leave no misses
+    if (profile == DNB_PROF_IPV4) begin
+      for (int i = rules.size() - 1; i >= 0; i--)
+        if (rules[i].src_len == 0 && rules[i].dst_len == 0 && rules[i].proto_mask == 8'hff)
+          rules.delete(i);
+    end else begin
+      rules.push_back(rule_any(profile, 16'hffff, take_rule_id(), 1'b0, $urandom));
+    end
+    if (order_bank_keys(stim, rules, banks, drawn_keys, built)) begin
+      $display("bank_order: profile %0d, draw %0d, keys built for its banks %p", profile, draw,
+               built);
+      keys = {keys, drawn_keys};
+      return;
+    end
+    $display("bank_order: profile %0d, draw %0d leaves a bank without a key, keys built %p",
+             profile, draw, built);
+    foreach (rules[i]) free_rule_ids.push_back(int'(rules[i].rule_id));
+  end
+  check(0, $sformatf("bank_order: no draw of profile %0d rules in %0d gives every bank a key",
+                     profile, ORDER_DRAWS));
+endfunction
+
+task automatic order_place(ref dnb_rule_t rules[$], input int banks[$], ref int rule_bank[int],
+                           output int written);
+  int start;
+  int cut[$];
+  dnb_entry_t entries[$];
+
+  sort_rules(rules);
+  order_cuts(rules, banks.size(), cut);
 
   written = 0;
   start = 0;
@@ -2281,6 +2367,7 @@ task automatic order_place(ref dnb_rule_t rules[$], input int banks[$], ref int 
 endtask
 
 localparam int ORDER_BANK_KEYS = 8;
+localparam int ORDER_DRAWS     = 8;
 
 task automatic test_bank_order();
   dnb_stimulus stim;
@@ -2301,7 +2388,6 @@ task automatic test_bank_order();
   int same_bank;
   int winners[8];
   int misses4;
-  int built[8];
   bit [15:0] binding;
 
   stim = new();
@@ -2329,15 +2415,10 @@ task automatic test_bank_order();
 
   // Overlapping random rules, and a catch-all last in every profile, so that
   // a search of another profile's banks would turn misses into hits
-  random_rules(stim, DNB_PROF_IPV4, 120, 3 * DNB_ROWS - 40, 60, 24, rules4);
-  // IPv4 rules that care about no address or protocol would leave no misses
-  for (int i = rules4.size() - 1; i >= 0; i--)
-    if (rules4[i].src_len == 0 && rules4[i].dst_len == 0 && rules4[i].proto_mask == 8'hff)
-      rules4.delete(i);
-  random_rules(stim, DNB_PROF_EGRESS, 80, 3 * DNB_ROWS - 40, 60, 24, rules_e);
+  // Each drawn again until the model gives keys to a rule of every bank
+  order_draw(stim, DNB_PROF_IPV4, 120, banks4.size(), rules4, packets);
+  order_draw(stim, DNB_PROF_EGRESS, 80, banks_e.size(), rules_e, packets);
   random_rules(stim, DNB_PROF_IPV6, 40, DNB_ROWS - 8, 60, 6, rules6);
-  any_rule = rule_any(DNB_PROF_EGRESS, 16'hffff, take_rule_id(), 1'b0, $urandom);
-  rules_e.push_back(any_rule);
   any_rule = rule_any(DNB_PROF_IPV6, 16'hffff, take_rule_id(), 1'b1, $urandom);
   rules6.push_back(any_rule);
   order_place(rules4, banks4, rule_bank, written);
@@ -2351,34 +2432,7 @@ task automatic test_bank_order();
   all_rules = {rules4, rules_e, rules6};
   foreach (all_rules[i]) handle_rule[all_rules[i].handle] = i;
 
-  // Keys that the model gives to a rule of each IPv4 and egress bank, so
-  // that every bank wins some whatever the draws, then mixed keys
-  foreach (built[b]) built[b] = 0;
-  for (int k = 0; k < banks4.size() + banks_e.size(); k++) begin
-    int bank;
-    int order[$];
-    bank = k < banks4.size() ? banks4[k] : banks_e[k-banks4.size()];
-    order.delete();
-    foreach (all_rules[i]) if (rule_bank[all_rules[i].handle] == bank) order.push_back(i);
-    order.shuffle();
-    foreach (order[i]) begin
-      if (built[bank] >= ORDER_BANK_KEYS) break;
-      for (int attempt = 0; attempt < 20 && built[bank] < ORDER_BANK_KEYS; attempt++) begin
-        dnb_packet_t p;
-        dnb_expect_t x;
-        p = stim.packet_from_rule(all_rules[order[i]], 1'b0);
-        x = stress_answer(p);
-        if (x.hit && rule_bank[x.handle] == bank) begin
-          packets.push_back(p);
-          built[bank]++;
-          break;
-        end
-      end
-    end
-    check(built[bank] > 0, $sformatf("a key built that the model gives to a rule of bank %0d",
-                                     bank));
-  end
-  $display("bank_order: keys built for the banks %p", built);
+  // Keys built for the banks, then mixed keys
   check(packets.size() < keys, $sformatf("%0d keys built for the banks, fewer than the %0d keys",
                                          packets.size(), keys));
   stim.mixed_keys(all_rules, keys - packets.size(), 3'b111, packets);
