@@ -273,7 +273,7 @@ testbenches they make up ``make test``, which reports their results.
    upsets, dv/tests, "Single-bit upsets of the value, priority, rule ID, version, poison, parity and state of a winning row, a different row each time, and a mask upset that turns an entry all don't-care, each forced while a key is offered in every cycle. Until the first key is answered as the model gives for the repaired row, a key may instead take the model's answer for the upset row, which is flagged with the profile's fail-safe action where that row wins, and no key may do so afterwards. The last such key, the corrected array record of the row and the repair must come within the bound of Interface Specification section 4.6, taken as three of the scrubber's guaranteed shares of one slot in twelve frames (288 cycles) plus a frame for each direct access made meanwhile. A READ_ROW issued at the upset may see the upset only before the record of the repair, and the row then reads back as written. At least one of the upsets must be seen flagged by a lookup. An action word with one bit upset gives corrected, unflagged results, reads back CORRECTED until the scrub rewrites it and clean from then on, and leaves one CORRECTED record in the error queue. With two bits upset it flags every lookup of the word, stays UNCORRECTABLE through a scrub pass with one record, and is repaired by a direct write. A code table upset in the active bank flags the IPv4 lookups until the entry is rewritten from its copy, and no lookup after the first unflagged one may be flagged again. A repair must come within the pass of its store given in the Interface Specification, section 4.7, plus one frame for each direct access made meanwhile, and never later than 2 ms. INT_STATUS, ENTRY_STATUS, ACTION_STATUS, CODE_STATUS and the source, kind, location, INFO and TIME of every record are checked, and the error queue must hold no other record."
    upsets_more, dv/tests, "Single-bit upsets of shadow words in every lane, at most four words at a time, read back by READ_SHADOW as corrected until a scrubber rewrites them and clean afterwards within the shadow scrub pass. Each is logged with its row and lane, and logged again only where the repeat memory of its source allows. Double-bit upsets in the shadow words of VALID rows read uncorrectable until the array scrubber rebuilds them from their rows within its pass of 8,192 cycles, plus a frame per direct access and per rebuild. Each is logged as uncorrectable and once as corrected, both naming its lane, and reads clean with the written contents afterwards and after a direct WRITE. A code table upset in layer 0 flags IPv6 and IPv4 lookups, and one in layer 1 IPv4 lookups only, until the entry is rewritten from its copy. An idle bank entry that is bad in both copies flags nothing, is left by the compare with an UNCORRECTABLE record, and makes a flip fail until software writes it again. An illegal state on a losing row flags nothing and is repaired, and the same upset flags the row's keys once the row wins, until the repair. A value or parity upset on the odd row of a winning IPv6 pair and a poison bit upset are judged as the row upsets of upsets. A poison bit written by direct WRITE flags every key that its row wins until the row is written again. A parity upset on a winning row whose shadow word takes a double-bit upset at the same moment must leave the row poisoned with good parity within the row bound, logged once as an uncorrectable shadow word and once as a poisoned row, with its shadow word rebuilt. The row must flag every key it wins, also after a full scrub pass, until software writes it again. Every record drained is checked against the repeat memory of its source. Other bounds and checks are those of upsets."
    flip_traffic, dv/tests, "Two code sets from the model's layering, rules with coded fields pinned to a phase where their codes differ, and six flips while a key is offered in every cycle. Keys accepted before a flip write get the old answer, keys after its completion the new one, and no key after a new answer gets an old one. A flip to a malformed bank under traffic is refused and changes nothing."
-   bank_order, dv/tests, "The IPv4 profile on three non-adjacent banks with the other profiles on the rest, entries placed so that only bank order picks the right winner. Every result must equal the model's, and no other profile's bank may answer."
+   bank_order, dv/tests, "The IPv4 profile on three non-adjacent banks with the other profiles on the rest, entries placed so that only bank order picks the right winner. The IPv4 and egress rules are drawn again, up to 8 times, until the model gives keys to a rule of each of their banks, and up to eight such keys of every bank are sent besides the mixed keys, so that every bank wins keys whatever the draws. The test fails when no draw gives every bank a key. Every result must equal the model's, and no other profile's bank may answer."
    sweep_check, dv/tests, "After power-on and after a reset in mid run, every array row reads FREE and zero with good parity, every shadow and action word reads zero with no ECC error, both code banks are invalid, and keys miss with the miss action."
    rules_random, dv/tests, "Random INSERT, DELETE and MODIFY of IPv4, IPv6 and egress rules with zero, one or two port fields, RANGE or CODED, up to three commands in flight, a key offered in every cycle and random AXI delays. Every completion field is checked against the model and every result against the update scoreboard. Status, MOVES and rows are compared with the placement model (section 1.7)."
    move_limit, dv/tests, "90 mutually overlapping IPv4 rules in random priority order into bank 0, then a 30-entry rule ahead of all of them. Then 100 egress rules into bank 1, each caring about a few of protocol, port ID, fragment bits and VLAN ID with values drawn from two, so that each overlaps a few others and chains pass through entries that the new rule does not overlap. The MOVE operations seen on ms_ta_op must equal each completion's MOVES and stay within the entries that its rule overlaps, as the model and the testbench count them (section 1.7). Status, MOVES and rows are compared with the placement model, and the NO_SLOT count and the moves of entries that the rule does not overlap are printed. Some egress insert must move entries."
@@ -281,7 +281,7 @@ testbenches they make up ``make test``, which reports their results.
    review_r6, dv/tests, "An IPv6 rule coded in layer 1 is MALFORMED LAYER in INSERT and in MODIFY, while an IPv4 rule coded in layer 1 is accepted."
    review_r8, dv/tests, "A 60-entry rule in a bank of 128 rows is modified twelve times. Each MODIFY must be OK, and another 60-entry rule must fit afterwards."
    traffic_target, dv/tests, "Eight IPv4 banks filled to 90% with single-range rules, then 100 rounds on each of three seeds (500 by ``make test-long``) while a key is offered in every cycle. A round deletes a live rule and inserts single-range rules from the generator until at least 90% of the positions are used again, a refused rule being followed by another. Every command is compared with the placement model. The test prints lookups per second, inserts completed with OK per second over the whole measured interval (refused inserts included in the time), moves per insert, the NO_SLOT count and rate and the lowest occupancy at the end of a round. It fails below 53.6 M lookups/s, below 50,000 inserts/s or below 90% occupancy at the end of any round, in 64 MHz cycles of simulation."
-   ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes."
+   ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes. Each rule is drawn again until the model accepts it and it overlaps no entry of its profile, so that every INSERT must end OK whatever the draws, and every command is compared with the placement model."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
    delete_counters, dv/tests, "(R13) A rule R of four entries takes about half of the keys, offered in every cycle, while it is read and cleared, deleted, refused with MALFORMED and EXISTS, and inserted again, twice. Counts are checked against a ledger built from the model's answer for each key under the first table of its window that gives its result. Right after each DELETE completes, R must read the counts of every lookup that matched it, those accepted inside the DELETE's window included, and a MALFORMED INSERT must leave them. An INSERT over unread counts reads zero before the first hit, and reads under traffic must be a prefix of the ledger. Some counted results of R must be accepted inside the first DELETE's window. The background rules and the address of R are drawn again, up to 40 times, until R wins at least 12 of 48 keys built from it by the model, and keys that R wins must be counted in the ledger."
@@ -412,7 +412,7 @@ reference as in scrub_sram. Every test below passes on its seed in
    reencode_axi_error, "(R3, R12) An error response on the second read of the second list record, while entries are written: the rings halt with RING_ERR_INFO CHANNEL 2, the command's index and the burst address, the phase is unchanged, nothing completes while halted, and after RESTART the completion is BUS_ERROR with every rule in its old rows, unpinned. An error response on the completion write of the next REENCODE: the rings halt with CHANNEL 1, STATUS.PHASE has toggled, no buffer read follows the first STATUS poll that shows the flip, and after RESTART the completion is written with OK. A DELETE of each listed rule then leaves no row. A buffer read issued between the flip and the poll that sees it is not caught."
    reencode_uncorrectable, "A double-bit upset of the rule table word of a listed rule before the command gives UNCORRECTABLE from check 4 with nothing changed. The same upset forced at the second read of the first list record, with the rule last in the list, gives UNCORRECTABLE from check 14 with the earlier rules rolled back and the phase unchanged. Once the word is restored the command is accepted. The test assumes that the sequencer reads the word again in step 4."
    reencode_reset, "Reset at a random time after the first buffer read of a REENCODE with a 30-entry rule, under traffic. Outputs stay quiet, a STATUS read started in the first cycle after the reset reads phase 0, a key held through the sweep is accepted on the first edge of key_ready, an ID read in the first cycle after the sweep completes in two cycles, and both code banks read invalid. The rule and the same REENCODE then succeed."
-   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. Every command, each PLACE of a REENCODE included, is compared with the placement model, and a NO_SLOT passes only where the placement model gives it. At least half of the accepted plans must complete OK. Seeds 1 to 4 run as drawn. Seed 5 (+OCCUPANCY=85) first fills every profile to at least 85% with one-entry rules whose port fields are ANY, draws fewer new ranges and lists about 2% of the rules besides those that must be listed, keeps each profile at 85% or more at every REENCODE, posts only plans whose new entries fit, and requires every REENCODE to complete OK."
+   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. Every command, each PLACE of a REENCODE included, is compared with the placement model, and a NO_SLOT passes only where the placement model gives it. At least half of the accepted plans must complete OK. Seeds 1 to 4 run as drawn. Seed 5 (+OCCUPANCY=85) first fills every profile to at least 85% with one-entry rules whose port fields are ANY, draws fewer new ranges and lists about 2% of the rules besides those that must be listed, keeps each profile at 85% or more at every REENCODE, and requires every REENCODE to complete OK. A drawn plan whose new entries exceed the free positions of a profile is cut down from the expansions of the new forms: listed rules of that profile take their smallest new form one at a time, then rules listed by choice are left out. After 20 plans that do not fit, the ranges of the active tables are laid out again with one new range in each field, and in the last 4 of 40 plans with none, so that fewer codes change. The test fails when no plan of the 40 fits and is accepted by the model."
    reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table, and every command compared with the placement model."
    review_r4, "(R4) A REENCODE of two coded rules whose other action version holds a stale word left by an earlier MODIFY. Every hit after the flip must return the rule's own action, and the action word of the new version must read back as the rule's action."
    reencode_list_changed, "(Interface Specification, section 8.7, check 15) Five listed rules in two list records, and a sixth rule that is never listed. The memory rewrites one list word right after the checks have read its record: the destination field of the second entry turned RANGE, which the CRC finds after the last PLACE, the last entry renamed to the unlisted rule and the first entry renamed to the second entry's rule, both found before the PLACE of the entry, and the destination field of the second entry turned into a RANGE with LO above HI, which the engine places unchecked before the CRC compare. Each must end in MALFORMED LIST_CHANGED with ENTRIES 0, MOVES within the model's bound, STATUS.PHASE unchanged, the new tables in the idle bank, every result equal to the old table and every rule in its old rows, unpinned. The unchanged command is then accepted, and so are a command whose word is rewritten with its own value and one whose entry past LIST_LEN is rewritten. An INSERT of a listed rule ID is EXISTS, and a DELETE of every rule and an INSERT then complete as the model gives."
@@ -968,6 +968,8 @@ Both failures follow the random draws of the test, which differ between
 builds of other test groups. In the CI run of this release the four share
 builds passed ring_errors seed 2 and bank_order seed 1. A test must build
 the case that it checks on every seed, so both are faults of the tests.
+Both tests have since been changed to build their case whatever the draws
+(section 2), and neither has been run again in this build.
 
 5.5 Continuous integration
 --------------------------
@@ -1802,7 +1804,7 @@ and what each test compares with the model.
    "Bank binding and order", "Eight banks of 128 rows bound at run time, precedence by bank then row", "bank_order, regs, formats", "Results where only bank order picks the winner. BANK_BIND refusals against the register model"
    "Range-to-prefix conversion", "[1, 6] gives 001, 01*, 10*, 110, the worst 16-bit range 30 prefixes, a two-range rule 900", "range_prefix, range_expand, table_full", "Rows read back against an independent cover check, results against the model"
    "Layered range codes", "Two port fields, two layers, up to 64 disjoint ranges per layer, MSIS layering from the model", "range_coded, flip_traffic, rules_random, upsets_more", "Results of keys on and next to every bound, code tables loaded from the model's layering"
-   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model. reencode_random fails on seeds 1, 3 and 5 and reencode_flip_full on seed 1 (known issues)"
+   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model. reencode_random fails on seeds 1 and 5 and reencode_flip_full on seed 1 (known issues)"
    "Hitless rule updates", "INSERT, DELETE, MODIFY with up to two range fields under full traffic, every result the old or the new table, a lookup never sees a half-committed rule", "rules_random, delete_counters, traffic_target, modify_counters", "Every result against the model's tables of the commands in flight (section 1.5), completions against the model"
    "Location-boundary placement", "A new entry between its overlapping neighbours, every moved entry overlapping the entry whose room it makes, never more moves than entries it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random, chain_smallest, chain_budget, chain_budget_ipv6, chain_r22, chain_bank, chain_upset", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES and against the testbench's own count of overlapped entries, every MOVE against the testbench's row copy (section 1.7). place_fill fails in reverse order (known issue)"
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
