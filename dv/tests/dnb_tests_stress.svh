@@ -2413,9 +2413,10 @@ task automatic test_bank_order();
   $display("bank_order: BANK_BIND 0x%04h, IPv4 banks %p, egress banks %p", binding, banks4,
            banks_e);
 
-  // Overlapping random rules, and a catch-all last in every profile, so that
-  // a search of another profile's banks would turn misses into hits
-  // Each drawn again until the model gives keys to a rule of every bank
+  // Overlapping random rules, and a catch-all last in the egress and IPv6
+  // profiles, so that a search of another profile's banks would turn misses
+  // into hits. IPv4 and egress rules are drawn again until the model gives
+  // keys to a rule of each of their banks.
   order_draw(stim, DNB_PROF_IPV4, 120, banks4.size(), rules4, packets);
   order_draw(stim, DNB_PROF_EGRESS, 80, banks_e.size(), rules_e, packets);
   random_rules(stim, DNB_PROF_IPV6, 40, DNB_ROWS - 8, 60, 6, rules6);
