@@ -2223,9 +2223,9 @@ endtask
 // =============================================================================
 // bank_order
 // =============================================================================
-// Rules of one profile in precedence order over its banks. A rule stays in
-// one bank. The first bank takes high rows and later banks low rows, so that
-// only bank order, not row order across banks, gives precedence.
+localparam int ORDER_BANK_KEYS = 8;
+localparam int ORDER_DRAWS     = 8;
+
 // Rule ranges per bank of sorted rules, roughly equal in entries. cut gets
 // the end of each bank's range.
 function automatic void order_cuts(dnb_rule_t rules[$], int banks, ref int cut[$]);
@@ -2334,6 +2334,9 @@ function automatic void order_draw(dnb_stimulus stim, int profile, int max_rules
                      profile, ORDER_DRAWS));
 endfunction
 
+// Rules of one profile in precedence order over its banks. A rule stays in
+// one bank. The first bank takes high rows and later banks low rows, so that
+// only bank order, not row order across banks, gives precedence.
 task automatic order_place(ref dnb_rule_t rules[$], input int banks[$], ref int rule_bank[int],
                            output int written);
   int start;
@@ -2365,9 +2368,6 @@ task automatic order_place(ref dnb_rule_t rules[$], input int banks[$], ref int 
     start = cut[k];
   end
 endtask
-
-localparam int ORDER_BANK_KEYS = 8;
-localparam int ORDER_DRAWS     = 8;
 
 task automatic test_bank_order();
   dnb_stimulus stim;
