@@ -6,7 +6,8 @@
 # Usage: scripts/mutants/draw.sh COUNT [SEED]
 # Appends COUNT rows to mutants.tsv. Rows already in the table are never
 # changed, and lines already drawn are not drawn again. UNITS, a list of unit
-# names, limits a draw to the units that joined since the last one. A new
+# names, limits a draw to the units that joined since the last one, and
+# CHANGED_SINCE, a revision, to the lines changed since it. A new
 # row's run is "-", the first seed of its test, until the shortest run that
 # kills it has been measured and written there by hand.
 set -euo pipefail
@@ -17,6 +18,10 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/mutants.tsv}
 cd "$root"
+if [[ -n ${CHANGED_SINCE:-} ]] && ! git rev-parse -q --verify "$CHANGED_SINCE^{commit}" > /dev/null; then
+  echo "no revision $CHANGED_SINCE" >&2
+  exit 1
+fi
 
 # -----------------------------------------------------------------------------
 # Units and the test that should catch a fault in each
@@ -97,8 +102,23 @@ candidates() {
   local unit=$1
   local file
   for file in $(ls rtl/"$unit"/*.v 2>/dev/null | sort); do
-    awk -v file="$file" -f "$here/mutate.awk" -v mode=list "$file"
+    if [[ -n ${CHANGED_SINCE:-} ]]; then
+      awk -v file="$file" -f "$here/mutate.awk" -v mode=list "$file" |
+        awk -F'\t' -v changed="$(changed_lines "$file")" '
+          BEGIN { n = split(changed, c, " "); for (i = 1; i <= n; i++) keep[c[i]] = 1 }
+          $2 in keep'
+    else
+      awk -v file="$file" -f "$here/mutate.awk" -v mode=list "$file"
+    fi
   done
+}
+
+# Line numbers of FILE, as it is now, that changed since CHANGED_SINCE
+changed_lines() {
+  git diff -U0 "$CHANGED_SINCE" -- "$1" | awk '
+    /^@@/ { split($3, range, ","); first = substr(range[1], 2) + 0
+            size = (range[2] == "") ? 1 : range[2] + 0
+            for (i = first; i < first + size; i++) printf "%d ", i }'
 }
 
 # -----------------------------------------------------------------------------
