@@ -1685,6 +1685,9 @@ given a run of their own.
    M93, "1 +ONLY=random", 5.9 s, 25.4 s
    M97, "1 +ONLY=errors", 4.6 s, 67.4 s
    M98, "1 +ONLY=errors (the bench's watchdog)", 19.5 s, 68.3 s
+   M102, "1 +ONLY=random", 4.4 s, not run
+   M103, "1 +ONLY=random", 11.9 s, not run
+   M104, "1 +ONLY=random", 11.3 s, not run
 
 The store mutants that unit/srscrub kills no longer need sweep_check, whose
 unmodified run took 74.6 s for M02 alone, and sweep_check with 60 keys in
@@ -1696,6 +1699,17 @@ failure, the other top-level runs kill within 41 s of processor time, so
 they keep the test's first line. A smaller key count does not shorten
 rand_ipv4 or range_coded much, because setting up their rules takes most of
 a run (28.6 s with 300 keys against 29.9 s with 5,000 for rand_ipv4).
+
+M99 to M104 were drawn by ``UNITS=ue CHANGED_SINCE=a4329f4
+scripts/mutants/draw.sh 6``, on the lines that the chains through the bound
+of each candidate and the move budget changed, and were committed before
+any run. Each was run on the budget, chains, random and errors scenarios
+of unit/ue, and a survivor of all four on the whole bench. The random
+scenario kills M102, M103 and M104 soonest. The budget scenario kills
+M102 in 21.3 s and M103 in 35.0 s, the chains scenario kills M102 in
+18.5 s and M104 in 24.4 s, and the errors scenario kills none of the six.
+M99, M100 and M101 survive every scenario and the whole bench, so they
+keep the whole bench.
 
 The processor time of each part of ``make mutants`` is listed below, from a
 run of every row with the test's first line and the runs above measured
@@ -1716,7 +1730,9 @@ run varied by up to a third between repeats.
    "upsets_more, -", "M04, M16, M23", 39.3 s, 19.1 to 31.8 s
    "unit/sc, -", "M36, M37, M39, M73, M75", 69.7 s, 1.6 to 35.5 s
    "unit/ue, -", M96, 39.0 s, 37.0 s
+   "unit/ue, -, measured apart", "M99, M100, M101", 52.6 s, 63.7 to 97.2 s
    "unit/ue, +ONLY=random", "M42, M92, M93", 16.0 s, 3.5 to 12.2 s
+   "unit/ue, +ONLY=random, measured apart", "M102, M103, M104", 17.0 s, 4.4 to 11.9 s
    "unit/ue, +ONLY=errors", "M97, M98", 5.6 s, 4.6 to 19.5 s
    "Eight other unit benches, -", "24 mutants", 10.6 s in all, 0.0 to 1.7 s
    "Proofs, by prove.sh", "M05, M27, M35, M44, M81", "", "1.7, 3.1, 81.7, 32.3 and 103.3 s"
@@ -1745,23 +1761,32 @@ The survivors are listed below.
    M35, "Proved equal at the ports of dnb_hc_counters by its miter (abc pdr)"
    M44, "Proved equal at the ports of dnb_hu_regs by its miter (abc pdr)"
    M81, "Proved at the ports of dnb_rs_place by its miter (smtbmc k-induction at depth 2): every output and register equal, slot_index from the end of the first buffer read on. The compare of the two list CRCs is cut into an input that the miter drives alike in both copies. That they are alike, because both copies have the same CRC logic fed by registers that the invariant matches, is read from the RTL and not proved"
+   M99, "Survived, neither killed nor proved nor waived, so ``make mutants`` fails on it. The mutant moves the clamp of the rank position one position bank too far, and with every bank of the profile enabled it wraps to the end of the first bank. The clamp is taken only when the rank product reaches the profile size, which needs a rank of at least USED + E. The rank counts only rows of the profile that are neither free nor the rule's own, plus the rows that the command has written, so it stays below USED + E while the free count and E agree with the table. That is read from the RTL and not proved. No unit/ue scenario kills the mutant, and no test or proof for it was written"
+   M100, "Waived. push_ok_q is loaded in every cycle after reset and read only in steps 1 and 4 of the controller, which leaves reset idle. Read from the RTL and not proved"
+   M101, "Waived. start_ok_q is loaded in every cycle after reset and read only in steps 1 and 4 of the controller, which leaves reset idle. Read from the RTL and not proved"
 
 M16 was killed by upsets_more, its test since it survived unit/pr. With a
 code table upset a missed key returns all-ones winner fields, and
-dnb_as_chk finds the rule ID of a miss non-zero. No mutant is waived.
+dnb_as_chk finds the rule ID of a miss non-zero. M100 and M101 are waived
+with the reasons of ``scripts/mutants/waivers.tsv``. A miter of
+dnb_ue_place would settle them, and none has been written.
 
 The runs of ``make mutants`` on this release are listed below, two
 mutants at a time (``MUTANT_JOBS=2``) on the shared host at a load average
-of 25 to 39, not bound to two cores.
+of 25 to 39 (15 to 20 for the last), not bound to two cores.
 
 .. csv-table::
    :header: Run, Result, "Wall time (processor time)"
 
    "make mutants-all, every row on its test's first line, the survivors run before their proofs", "57 killed, M05, M27, M44 and M81 proved equivalent. M35's proof was stopped by the former limit of 600 s of wall time at a load average of 38, after 87 s of processor time, so the run failed", "2,998 s (1,445 s)"
    "make mutants with the table as it stands, the proofs first", "57 killed, M05, M27, M35, M44 and M81 proved equivalent. None survived, none waived", "922 s (1,176 s: 435 s in the 19 unmodified runs, 497 s in the mutant runs, 222 s in the proofs and 22 s in build checks, copies and scripts)"
+   "make mutants with M99 to M104 added and M100 and M101 waived", "60 killed, M05, M27, M35, M44 and M81 proved equivalent, M100 and M101 waived. M99 survived, so the run failed", "1,035 s (1,409 s: 356 s in the 19 unmodified runs, 700 s in the mutant runs, 325 s in the proofs and 28 s in build checks, copies and scripts)"
 
 A time-out is not a kill and not a proof, so the limit of a proof was
-raised to 1,800 s of wall time.
+raised to 1,800 s of wall time. The last run took 233 s more processor
+time than the run before. The three survivors of the whole unit/ue bench
+took 184 s of it (64.6 s for M99, 65.7 s for M100 and 53.9 s for M101), and
+the proofs took 103 s more than in the run before.
 
 9 Features and Their Tests
 ==========================
