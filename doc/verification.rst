@@ -189,6 +189,26 @@ on a stacked candidate) against its own placement model. The two benches
 take their placement model calls, repair model, upsets and host port read
 from the includes in ``dv/unit/include``.
 
+tb_rank drives the rank unit alone at eight banks of 128 rows. Every
+profile size of one to eight banks and of one to four IPv6 pairs is run
+with no free position and E of 1, with every position free and E of 1, and
+with every position free and E of 1,023, and 600 random profiles follow,
+some with lone halves of a pair. Each case starts the scale, loads a rank r
+from a random count vector and the extra count, and loads the target. r is
+0, 2,047, the smallest rank that the clamp takes, the rank below it, a rank
+below USED + E or any rank. The bench computes
+t = min(floor((2r + 1) x SCALE / 131,072), PSIZE - 1) with
+SCALE = floor(PSIZE x 65,536 / (USED + E)) in 64-bit arithmetic. With
+every position of the profile free the picked row must be the row of t.
+Three more windows, two free positions a short way either side of t and
+two random fillings of the profile, must give the free position nearest to t
+in position order, the lower one on a tie. The bench fails on any
+difference and when no case was clamped. Seed 1 runs 636 cases and 2,544
+targets, 288 of them clamped, in 3 s of processor time
+(``make unit-rank``). The rank position is not a port of the unit, and
+its position, as against its row, only decides between two free positions
+around it, so the bench does not see M99 (section 8).
+
 1.7 Placement model
 -------------------
 
@@ -808,6 +828,7 @@ The unit testbenches that are not built are listed below with the reason.
    "unit/expand, unit/pr, unit/rulechk, unit/secded, unit/ta", "They reached no line, branch or cover point that the other runs missed"
    "unit/errq, unit/hc, unit/rebacking, unit/srscrub", "The figures and the required cover points of section 5.4 are reached without them. Their builds and runs took 135 s of processor time"
    "unit/rs, unit/uesvc", "The same, and their builds took 505 s and 624 s of processor time when last measured"
+   unit/rank, "Added after the figures of section 5.4 were measured, and not yet run in a coverage build"
 
 The engine's logic is reached through the top-level rule tests, and the
 scrubber's through the top-level scrub tests.
@@ -1709,7 +1730,8 @@ scenario kills M102, M103 and M104 soonest. The budget scenario kills
 M102 in 21.3 s and M103 in 35.0 s, the chains scenario kills M102 in
 18.5 s and M104 in 24.4 s, and the errors scenario kills none of the six.
 M99, M100 and M101 survive every scenario and the whole bench, so they
-keep the whole bench.
+keep the whole bench. M99 is proved equivalent before any run (below), so
+its run is taken only if the proof fails.
 
 The processor time of each part of ``make mutants`` is listed below, from a
 run of every row with the test's first line and the runs above measured
@@ -1730,12 +1752,12 @@ run varied by up to a third between repeats.
    "upsets_more, -", "M04, M16, M23", 39.3 s, 19.1 to 31.8 s
    "unit/sc, -", "M36, M37, M39, M73, M75", 69.7 s, 1.6 to 35.5 s
    "unit/ue, -", M96, 39.0 s, 37.0 s
-   "unit/ue, -, measured apart", "M99, M100, M101", 52.6 s, 63.7 to 97.2 s
+   "unit/ue, -, measured apart", "M99 (before its proof), M100, M101", 52.6 s, 63.7 to 97.2 s
    "unit/ue, +ONLY=random", "M42, M92, M93", 16.0 s, 3.5 to 12.2 s
    "unit/ue, +ONLY=random, measured apart", "M102, M103, M104", 17.0 s, 4.4 to 11.9 s
    "unit/ue, +ONLY=errors", "M97, M98", 5.6 s, 4.6 to 19.5 s
    "Eight other unit benches, -", "24 mutants", 10.6 s in all, 0.0 to 1.7 s
-   "Proofs, by prove.sh", "M05, M27, M35, M44, M81", "", "1.7, 3.1, 81.7, 32.3 and 103.3 s"
+   "Proofs, by prove.sh", "M05, M27, M35, M44, M81, M99", "", "1.7, 3.1, 81.7, 32.3, 103.3 and 15.6 s (M99 in the last run below)"
 
 These parts add up to about 1,020 s of processor time, and the whole
 target measured 1,176 s (below), because the unmodified runs took 435 s
@@ -1761,7 +1783,7 @@ The survivors are listed below.
    M35, "Proved equal at the ports of dnb_hc_counters by its miter (abc pdr)"
    M44, "Proved equal at the ports of dnb_hu_regs by its miter (abc pdr)"
    M81, "Proved at the ports of dnb_rs_place by its miter (smtbmc k-induction at depth 2): every output and register equal, slot_index from the end of the first buffer read on. The compare of the two list CRCs is cut into an input that the miter drives alike in both copies. That they are alike, because both copies have the same CRC logic fed by registers that the invariant matches, is read from the RTL and not proved"
-   M99, "Survived, neither killed nor proved nor waived, so ``make mutants`` fails on it. The mutant moves the clamp of the rank position one position bank too far, and with every bank of the profile enabled it wraps to the end of the first bank. The clamp is taken only when the rank product reaches the profile size, which needs a rank of at least USED + E. The rank counts only rows of the profile that are neither free nor the rule's own, plus the rows that the command has written, so it stays below USED + E while the free count and E agree with the table. That is read from the RTL and not proved. No unit/ue scenario kills the mutant, and no test or proof for it was written"
+   M99, "Proved at the ports of dnb_ue_rank at 4 banks of 4 rows by its miter (abc pdr): every output equal. The mutant moves the clamped position of the pivot one position bank on, which only decides between the free positions found after and before the pivot row. With the clamp the pivot row is the last row of the profile, so in a window of the profile the search after it finds that row or nothing, and the search before it finds that row first. The registered rank product is cut to a port shared by both copies, because its logic reads neither changed register. The premises that the window holds only rows of the profile of the last scale start, that a window load of an entry never falls in the cycle after a scale start, and that an entry is evaluated again only after its first evaluation since that start are read from dnb_ue_bounds and dnb_ue_place and not proved. Without the first premise the miter finds a difference. unit/rank does not kill it (section 1.6)"
    M100, "Waived. push_ok_q is loaded in every cycle after reset and read only in steps 1 and 4 of the controller, which leaves reset idle. Read from the RTL and not proved"
    M101, "Waived. start_ok_q is loaded in every cycle after reset and read only in steps 1 and 4 of the controller, which leaves reset idle. Read from the RTL and not proved"
 
@@ -1773,7 +1795,8 @@ dnb_ue_place would settle them, and none has been written.
 
 The runs of ``make mutants`` on this release are listed below, two
 mutants at a time (``MUTANT_JOBS=2``) on the shared host at a load average
-of 25 to 39 (15 to 20 for the last), not bound to two cores.
+of 25 to 39 (15 to 20 for the third, 8 to 14 for the last), not bound to two
+cores.
 
 .. csv-table::
    :header: Run, Result, "Wall time (processor time)"
@@ -1781,12 +1804,16 @@ of 25 to 39 (15 to 20 for the last), not bound to two cores.
    "make mutants-all, every row on its test's first line, the survivors run before their proofs", "57 killed, M05, M27, M44 and M81 proved equivalent. M35's proof was stopped by the former limit of 600 s of wall time at a load average of 38, after 87 s of processor time, so the run failed", "2,998 s (1,445 s)"
    "make mutants with the table as it stands, the proofs first", "57 killed, M05, M27, M35, M44 and M81 proved equivalent. None survived, none waived", "922 s (1,176 s: 435 s in the 19 unmodified runs, 497 s in the mutant runs, 222 s in the proofs and 22 s in build checks, copies and scripts)"
    "make mutants with M99 to M104 added and M100 and M101 waived", "60 killed, M05, M27, M35, M44 and M81 proved equivalent, M100 and M101 waived. M99 survived, so the run failed", "1,035 s (1,409 s: 356 s in the 19 unmodified runs, 700 s in the mutant runs, 325 s in the proofs and 28 s in build checks, copies and scripts)"
+   "make mutants with M99 proved equivalent", "60 killed, M05, M27, M35, M44, M81 and M99 proved equivalent, M100 and M101 waived. None survived, and the run passed", "366 s (1,165 s: 343 s in the 19 unmodified runs, 554 s in the mutant runs, 243 s in the proofs and 25 s in build checks, copies and scripts)"
 
 A time-out is not a kill and not a proof, so the limit of a proof was
 raised to 1,800 s of wall time. The last run took 233 s more processor
 time than the run before. The three survivors of the whole unit/ue bench
 took 184 s of it (64.6 s for M99, 65.7 s for M100 and 53.9 s for M101), and
-the proofs took 103 s more than in the run before.
+the proofs took 103 s more than in the run before. In the last run M99's
+proof took 15.6 s of processor time in place of its run of the whole unit/ue
+bench, and the run passed, so ``make mutants`` is no longer listed in
+``dv/tests/known_issues.txt``.
 
 9 Features and Their Tests
 ==========================
