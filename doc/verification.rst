@@ -1791,7 +1791,14 @@ M16 was killed by upsets_more, its test since it survived unit/pr. With a
 code table upset a missed key returns all-ones winner fields, and
 dnb_as_chk finds the rule ID of a miss non-zero. M100 and M101 are waived
 with the reasons of ``scripts/mutants/waivers.tsv``. A miter of
-dnb_ue_place would settle them, and none has been written.
+dnb_ue_place at 2 banks of 4 rows, with every output compared and no
+premise on the inputs, was tried for M100 and not kept. With the registers
+that have no reset free in each copy, abc pdr found a difference of
+``ue_ms_mask`` in cycle 27, while push_ok_q and start_ok_q were equal from
+the second cycle on. With those registers starting at zero in both copies it
+found none up to cycle 33, and was stopped by its limit of 500 s of wall
+time. A miter whose registers without reset start equal but free, and a
+longer run, remain to be tried, so the waivers stand.
 
 The runs of ``make mutants`` on this release are listed below, two
 mutants at a time (``MUTANT_JOBS=2``) on the shared host at a load average
