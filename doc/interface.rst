@@ -917,9 +917,11 @@ seen the new table no later key sees the old one. A command with a status
 other than OK leaves every lookup result as before.
 
 Entries are placed so that overlapping entries keep precedence order. To make
-room the block may move existing entries that overlap the new rule, each at
-most once per command, and a moved entry matches throughout its move. A rule
-that cannot be placed within these limits completes with NO_SLOT. Its own
+room the block may move existing entries, each within the range of
+positions where it keeps its order against every entry that it overlaps,
+and a moved entry matches throughout its move. A command makes no more moves
+than the number of existing entries that its rule overlaps. A rule that
+cannot be placed within these limits completes with NO_SLOT. Its own
 entries are then removed in one slot, and moves already made are kept. The
 completion's MOVES field counts the moves of the command.
 
@@ -938,7 +940,7 @@ every other bit is zero.
    47:40, REASON, "MALFORMED reason, otherwise 0"
    73:64, RULE_ID, "RULE_ID of the command"
    89:80, ENTRIES, "Entries written (row pairs for IPv6), 0 for DELETE and refused commands"
-   111:96, MOVES, "Entries moved"
+   111:96, MOVES, "MOVE operations of the command"
    127, PHASE, "Phase tag"
 
 An error response on a command fetch, a completion write or a re-encode
@@ -1112,7 +1114,7 @@ more over AXI4. An uncorrectable rule table word or shadow word found then is
 logged, the command ends as far as the on-chip state allows, and the
 completion reports UNCORRECTABLE with the phase flipped. A completion after
 the flip reports ENTRIES as the new entries written (row pairs for IPv6) and
-MOVES as the entries moved to make room for them, whatever its status. The completion is posted once every
+MOVES as the moves made to place them, whatever its status. The completion is posted once every
 key accepted before the old entries were removed has left the pipeline.
 
 While a REENCODE runs STATUS.PAUSED stays clear, so CODE_CMD and PHASE_CTRL
