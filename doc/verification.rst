@@ -1015,13 +1015,18 @@ Both tests have since been changed to build their case whatever the draws
 --------------------------
 
 CI runs ``.ci/run``, which installs the Debian packages it uses, checks that
-every tool is on PATH and starts the steps side by side: ``make test`` with
-half of the cores, ``make lint``, ``make elab`` and ``make formal``.
-``make mutants`` starts with half of the cores once ``make test`` has ended.
-Each step's log is printed when it ends, with its wall time and the CPU time
-of its processes. The run closes with the wall time, the core count, the CPU
-time of all steps, an estimate for two cores of half that CPU time and the
-closing line of the top-level suite. It exits non-zero if any step failed.
+every tool is on PATH and starts every step at once: ``make lint``, ``make
+elab``, ``make test``, ``make coverage``, ``make formal`` and ``make
+mutants``. Each step takes half of the cores for its jobs, so that on two
+cores the tests, the coverage runs, the proofs and the mutants each hold one
+job and no proof is squeezed to a fraction of a core. The wall-clock limits
+are set for a two-core host (30 minutes a top-level run, 110 minutes for the
+suite, an hour a proof and an hour a coverage build or run), and a run that
+reaches its limit still fails its step. Each step's log is printed when it
+ends, with its wall time and the CPU time of its processes. The run closes
+with the wall time, the core count, the CPU time of all steps, an estimate
+for two cores of half that CPU time, the coverage figures and the closing
+line of the top-level suite. It exits non-zero if any step failed.
 
 ``make test`` runs the unit benches and then the top-level runs of
 ``dv/tests/tests.list``, TEST_JOBS at a time in both cases, and prints the
@@ -1032,108 +1037,72 @@ the top-level testbench costs 6 to 8 s of CPU time in every run, since the
 simulator keeps nothing between runs. The list is kept longest first, so
 that the runs on two cores end close together.
 
-Several runs are shorter in CI than at their full length. The full lengths
-stay in the list as ``#long`` rows, each with its reason, and run by name
-only with ``make test-long`` (``TEST=NAME`` for one test). A figure taken
-from such a run names that target. The CI lengths are given in the table
-below.
+Several runs are shorter in CI than at their full length, or run on fewer
+seeds. The full lengths and the further seeds stay in the list as
+``#long`` rows, each with its reason, and run by name only with ``make
+test-long`` (``TEST=NAME`` for one test). A figure taken from such a run
+names that target. The main ones are given in the table below. Every test
+of the list runs in CI on at least one seed.
 
 .. csv-table::
    :header: Test, In make test, By name only (make test-long)
 
-   traffic_target, "100 rounds on seeds 1 to 3", "500 rounds on seeds 1 to 3"
+   traffic_target, "100 rounds on seeds 1 and 2", "500 rounds on seeds 1 to 3, and 100 rounds on seed 3"
    scrub_load, "Seed 1", "Seeds 2 to 4"
    counters_random, "Seed 1", "Seeds 2 to 4"
-   broadcast_upset, "Seed 1", "Seed 2"
-   broadcast_slot, "Seed 1", "Seed 2"
-   scrub_races, "Seed 1", "Seed 2"
-   place_no_overlap, "Seed 1", "Seed 2"
+   rand_ipv4, "Seeds 1 and 2", "Seeds 3 and 4"
    delete_counters, "Seeds 1 and 2", "Seeds 3 and 4"
    reencode_flip_full, "Seeds 1 and 2", "Seeds 3 and 4"
-   reencode_list_changed, "Seed 1", "Seed 2"
    sweep_check, "Seeds 1 and 3", "Seed 2"
+   "34 other tests, the six chain tests among them", "Seed 1", "Seed 2"
 
 Every run of CI builds and checks its whole scenario. traffic_target still
 measures and checks lookups per second, inserts completed with OK per second
 with the time of refused inserts included, the occupancy at the end of every
 round, the NO_SLOT count and rate and the engine's slots per completed
-insert. scrub_load keeps its 130,000 cycles
-of load, so the scrub pass within 2 ms is measured at full load on seed 1,
-and the unit benches sc, srscrub, rtab and hc time their passes as
-before.
+insert. scrub_load keeps its 130,000 cycles of load, so the scrub pass
+within 2 ms is measured at full load on seed 1, and the unit benches sc,
+srscrub, rtab and hc time their passes as before.
 
-``taskset -c 0,1 make test TEST_JOBS=2`` on a host shared with other work
-(load average about 35 on 8 cores) took 3,268 s of wall time and 4,582 s of
-CPU time: 149 s in the unit benches (sc 70 s and ue 55 s the largest) and
-4,430 s in the 131 top-level runs, of which 125 passed and the 6 runs of the
-listed known issues failed as listed. That run still held the second seeds
-of scrub_load, broadcast_upset, counters_random, place_no_overlap,
-scrub_races and broadcast_slot, which took 425 s of it and now run by name
-only. The same runs measured two at a time on a less loaded host took about
-13% less CPU time.
+``make coverage`` builds one top-level testbench with the test groups of its
+runs, whose largest compiler process holds about 6.4 GB, so each step of a
+build waits for 7 GB of available memory (section 5.2). ``make formal`` runs
+each proof task and each simulation seed as one job, longest first, and
+``make mutants`` proves the mutants claimed equivalent first and runs each
+other mutant against its shortest killing run (section 8).
 
-``make coverage`` starts beside the tests with half of the cores, at most
-two builds at once, one compiler process in each, the C++ of each build
-compiled as four files, and a floor of 4 GB of free memory before each step
-of a build. A failed or killed build fails the step. The run closes with the
-last line of the coverage report after the summary of the steps.
-
-The limits were set from the memory measured by ``make coverage`` on a host
-shared with other work. The table below gives the peak resident memory of
-the largest process of each kind.
+The CI runs of this release are listed below. Both ran in fresh clones with
+an empty HOME, at the same time on one host of 8 cores, the first pinned to
+two cores (``taskset -c 0,1``, so that ``nproc`` gives 2) and the second to
+the other six. No 8-core run was made once the tree was final. Six cores
+give each step three jobs where eight give four, and the 6-core run shared
+the host's memory with the 2-core run, so the time on 8 cores is expected to
+be shorter than the 6-core figure, which is within the aim of half an hour.
 
 .. csv-table::
-   :header: Process, Peak, Processor time
+   :header: Step, "2 cores, wall", "2 cores, CPU", "6 cores, wall", "6 cores, CPU"
 
-   "Front end, top-level share", "1.2 GB", "3 to 4.5 min"
-   "Front end, every test in one build", "1.2 GB", "not finished after 11 min"
-   "Compiler, top-level share as one file", "4.2 to 4.7 GB", "597 s for the whole build"
-   "Compiler, unit/rs as one file", "5.3 GB", "505 s for the whole build"
-   "Compiler, unit/uesvc as one file", "3.0 GB", "702 s for the whole build"
-   "Compiler, unit/uesvc as four files, on its later shared includes", "2.2 GB", "624 s for the whole build"
-   "Compiler, unit/ring as four files", "0.3 GB (0.7 GB as one file)", "80 s (63 s as one file)"
-   "Simulation of a top-level run", "0.1 GB", "42 to 354 s"
-   "Main simulator, one top-level run", "up to 2.0 GB seen", ""
+   make lint, 524 s, 112 s, 313 s, 115 s
+   make elab, 101 s, 20 s, 62 s, 21 s
+   make test, "4,737 s", "3,299 s", "1,602 s", "3,551 s"
+   make coverage, "3,008 s", "2,712 s", "1,447 s", "2,520 s"
+   make formal, "4,269 s", "1,884 s", "1,677 s", "2,043 s"
+   make mutants, "3,183 s", "1,316 s", 845 s, "1,334 s"
+   .ci/run, "4,737 s", "9,343 s", "1,677 s", "9,584 s"
 
-The compiler's peak for a top-level share split into four files has not been
-measured. Taken at the ratio of unit/uesvc (2.2 GB against 3.0 GB as one
-file), it is about 3.5 GB, and four runs of the main simulator, lint, the
-proofs and two builds hold about 17 GB at most, within the 24 GB of the CI
-machine. Four shares compiled as one file beside the tests, each front end
-held in memory while its compiler ran, as in the run that took coverage out
-of CI, reach about 30 GB.
-
-In ``.ci/run`` on this release, on 8 cores with coverage beside the tests,
-lint took 253 s, elab 24 s, test 2,834 s (10,686 s of processor time),
-formal 2,368 s (2,493 s) and coverage 3,577 s (11,862 s, of which 4,587 s
-in builds and 7,248 s in runs, with 4.5 GB at most held by its jobs
-together). The table below gives the step times of the CI run before this
-release, which ran without coverage, and the estimate that was made for the
-coverage step before it was measured.
-
-.. csv-table::
-   :header: Step, Wall time on 8 cores, Processor time
-
-   make lint, 281 s, ""
-   make elab, 5 s, ""
-   make test, "1,605 s", ""
-   make formal, 499 s, ""
-   make mutants, 748 s, ""
-   "Five steps above", "2,353 s", "11,901 s"
-   make coverage, "about 2,400 s beside the others (estimate)", "about 8,200 s (estimate)"
-
-The processor time of the coverage step is the sum of four top-level builds
-(597 s measured for one share as one file, about 650 s taken for four
-files), the eight unit builds (1,461 s measured as one file each, about
-1,500 s taken for four files, as unit/uesvc took 624 s as four files against
-702 s as one), the unit runs (75 s measured) and the 26 top-level runs of
-``dv/coverage/runs.txt`` (1,237 s measured for 8 of them, about 4,000 s
-taken for all). On 8 cores the tests and mutants take about 2,350 s, and
-coverage about 2,400 s on its four cores with its builds two at a time, so
-CI is estimated at about 45 minutes with the slowing of shared cores, over
-its aim of half an hour. On 2 cores the processor time of all steps, about
-20,100 s, gives at least 168 minutes, past the 120 minutes that CI is
-allowed. Both figures are listed in the known issues.
+On six cores every step passed. The top-level suite gave 103 passed runs and
+the 4 runs of the listed known issues failed as listed (reencode_random
+seeds 1 and 5, place_fill seeds 1 and 2). Coverage gave 92.7% of lines and
+93.4% of branches with every required cover point hit, and the mutants 60
+killed, 6 proved equivalent and 2 waived of 68. Of the proofs,
+place_order_short took 459 s of processor time, place_count_short 492 s,
+slot_bmc 433 s, decide_short 281 s, grant_prove 103 s, free_prove 92 s,
+count_prove 83 s and exec_prove 79 s. On two cores every step passed with
+the same counts and figures in 4,737 s (79 minutes), within 100
+minutes on two cores and within the 120 minutes that CI is allowed. The test
+step, with one job on two cores, took the whole of that time and ended last,
+after the coverage step (3,008 s), the mutants (3,183 s) and the proofs
+(4,269 s).
 
 6 Formal Proofs
 ===============
