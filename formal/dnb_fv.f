@@ -18,5 +18,6 @@ formal/dnb_fv_grant.sv
 formal/dnb_fv_progress.sv
 formal/dnb_fv_place_env.sv
 formal/dnb_fv_place_table.sv
+formal/dnb_fv_bind.sv
 formal/dnb_fv_decide.sv
 formal/dnb_fv_exec.sv

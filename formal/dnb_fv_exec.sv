@@ -53,27 +53,16 @@ module dnb_fv_exec #(
   // ===========================================================================
   // Bank binding
   // ===========================================================================
-  logic [        3:0] bind_q;
-  logic               bind_set_q;
-  logic [        3:0] bind_legal;
+  wire [3:0] bind_q;
+  wire       bind_set_q;
 
-  always_comb begin
-    bind_legal = pick_bind;
-    if ((pick_bind[1:0] == DNB_BIND_IPV6) != (pick_bind[3:2] == DNB_BIND_IPV6)) begin
-      if (pick_bind[1:0] == DNB_BIND_IPV6) bind_legal[1:0] = DNB_BIND_IPV4;
-      if (pick_bind[3:2] == DNB_BIND_IPV6) bind_legal[3:2] = DNB_BIND_IPV4;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bind_set_q <= 1'b0;
-      bind_q     <= '0;
-    end else if (!bind_set_q) begin
-      bind_set_q <= 1'b1;
-      bind_q     <= bind_legal;
-    end
-  end
+  dnb_fv_bind u_bind (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pick_bind (pick_bind),
+      .bind_q    (bind_q),
+      .bind_set_q(bind_set_q)
+  );
 
   function automatic logic [BANKS-1:0] banks_of(input logic [1:0] profile);
     logic [BANKS-1:0] banks;

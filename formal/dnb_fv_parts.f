@@ -13,5 +13,6 @@ dnb_clk_gate.v
 dnb_ta_bank.v
 dnb_ta_array.v
 dnb_ms_sched.v
+dnb_fv_bind.sv
 dnb_fv_decide.sv
 dnb_fv_exec.sv

@@ -73,5 +73,6 @@ dnb_fv_clock.v
 ../rtl/ta/dnb_ta_bank.v
 ../rtl/ta/dnb_ta_array.v
 ../rtl/ms/dnb_ms_sched.v
+dnb_fv_bind.sv
 dnb_fv_decide.sv
 dnb_fv_exec.sv
