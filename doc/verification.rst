@@ -1749,16 +1749,17 @@ after synthesis, the SRAM macros, the die edge, the flow's closing core
 utilization, the worst slack at the slow and fast corners (reset recovery and
 removal included), the router's DRC count, the routed nets, and the wall
 time of the layout and of the equivalence proof. The layouts ran on two
-cores each of a shared machine, two at a time, so the times are not
-repeatable. Setup, hold, DRC and net figures are from ``make pnr-check``,
-cells from ``make pnr-synth``, and the proof times from ``make lec``, all with
-``PNR_UNIT`` set to the unit.
+cores each of a shared machine, two at a time, except that of
+``dnb_top_arb``, which ran alone on three cores beside other jobs, so the
+times are not repeatable. Setup, hold, DRC and net figures are from
+``make pnr-check``, cells from ``make pnr-synth``, and the proof times from
+``make lec``, all with ``PNR_UNIT`` set to the unit.
 
 .. csv-table::
    :header: Unit, Rows, Cells, Macros, Die (um), Utilization, "Setup slack, slow / fast (ns)", "Hold slack, slow / fast (ns)", DRC, Routed nets, Layout (s), Proof (s)
    :widths: 14, 5, 8, 6, 9, 7, 11, 11, 5, 8, 7, 7
 
-   ``dnb_top_arb``, full, "373", 0, "132 x 132", 91%, "+1.716 / +2.535", "+0.476 / +0.203", 0, "1,057", "156", "0"
+   ``dnb_top_arb``, full, "373", 0, "132 x 132", 91%, "+1.716 / +2.535", "+0.476 / +0.203", 0, "1,057", "40", "1"
    ``dnb_pr_resolver``, 2, "812", 0, "301 x 301", 51%, "+7.512 / +8.581", "+0.448 / +0.187", 0, "2,025", "150", "2"
    ``dnb_as_store``, full, "1,435", 1, "1257 x 1257", 36%, "+4.433 / +7.307", "+0.369 / +0.185", 0, "2,943", "294", "2"
    ``dnb_hc_counters``, full, "2,897", 3, "1594 x 1594", 36%, "+0.857 / +2.166", "+0.151 / +0.054", 0, "4,845", "393", "5"
