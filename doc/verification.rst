@@ -1749,9 +1749,9 @@ after synthesis, the SRAM macros, the die edge, the flow's closing core
 utilization, the worst slack at the slow and fast corners (reset recovery and
 removal included), the router's DRC count, the routed nets, and the wall
 time of the layout and of the equivalence proof. The layouts ran on two
-cores each of a shared machine, two at a time, except that of
-``dnb_top_arb``, which ran alone on three cores beside other jobs, so the
-times are not repeatable. Setup, hold, DRC and net figures are from
+cores each of a shared machine, two at a time, except those of
+``dnb_top_arb`` and ``dnb_ta_array``, which ran one at a time on three cores
+beside other jobs, so the times are not repeatable. Setup, hold, DRC and net figures are from
 ``make pnr-check``, cells from ``make pnr-synth``, and the proof times from
 ``make lec``, all with ``PNR_UNIT`` set to the unit.
 
@@ -1772,7 +1772,7 @@ times are not repeatable. Setup, hold, DRC and net figures are from
    ``dnb_ue_rtab``, full, "7,784", 2, "1412 x 1412", 36%, "+2.504 / +2.865", "+0.270 / +0.116", 0, "11,232", "211", "7"
    ``dnb_sc_errq``, full, "10,272", 0, "778 x 778", 37%, "+1.498 / +2.442", "+0.449 / +0.189", 0, "12,051", "129", "6"
    ``dnb_ue_engine``, 2, "26,372", 0, "1145 x 1145", 43%, "+0.579 / +2.049", "+0.423 / +0.177", 0, "37,763", "94", "10"
-   ``dnb_ta_array``, 2, "31,404", 0, "1311 x 1311", 42%, "+2.378 / +6.554", "+0.468 / +0.198", 0, "43,514", "157", "9"
+   ``dnb_ta_array``, 2, "31,404", 0, "1311 x 1311", 42%, "+2.378 / +6.554", "+0.468 / +0.198", 0, "43,514", "91", "5"
    ``dnb_rs_seq``, full, "47,738", 0, "1518 x 1518", 40%, "+0.472 / +2.002", "+0.459 / +0.192", 0, "62,976", "264", "49"
    ``dnb_re_encoder``, full, "129,386", 1, "2492 x 2492", 37%, "+1.107 / +6.037", "+0.188 / +0.103", 0, "143,446", "352", "694"
 
