@@ -1743,17 +1743,18 @@ fails if any unit failed.
 7.4 Results
 -----------
 
-Every unit of section 7.1 passed all four steps of section 7.3 on this
-release. The table below gives, for each unit, the rows per bank, the cells
-after synthesis, the SRAM macros, the die edge, the flow's closing core
-utilization, the worst slack at the slow and fast corners (reset recovery and
-removal included), the router's DRC count, the routed nets, and the wall
-time of the layout and of the equivalence proof. The layouts ran on two
-cores each of a shared machine, two at a time, except those of
-``dnb_top_arb`` and ``dnb_ta_array``, which ran one at a time on three cores
-beside other jobs, so the times are not repeatable. Setup, hold, DRC and net figures are from
-``make pnr-check``, cells from ``make pnr-synth``, and the proof times from
-``make lec``, all with ``PNR_UNIT`` set to the unit.
+Every unit of section 7.1 passed all four steps of section 7.3 in its last
+layout, and the RTL of each layout is given after the table. The table below
+gives, for each unit, the rows per bank, the cells after synthesis, the SRAM
+macros, the die edge, the flow's closing core utilization, the worst slack at
+the slow and fast corners (reset recovery and removal included), the router's
+DRC count, the routed nets, and the wall time of the layout and of the
+equivalence proof. The layouts ran on two cores each of a shared machine, two
+at a time, except those of ``dnb_top_arb`` and ``dnb_ta_array``, which ran one
+at a time on three cores beside other jobs, so the times are not repeatable.
+Setup, hold, DRC and net figures are from ``make pnr-check``, cells from
+``make pnr-synth``, and the proof times from ``make lec``, all with
+``PNR_UNIT`` set to the unit.
 
 .. csv-table::
    :header: Unit, Rows, Cells, Macros, Die (um), Utilization, "Setup slack, slow / fast (ns)", "Hold slack, slow / fast (ns)", DRC, Routed nets, Layout (s), Proof (s)
@@ -1776,10 +1777,26 @@ beside other jobs, so the times are not repeatable. Setup, hold, DRC and net fig
    ``dnb_rs_seq``, full, "47,738", 0, "1518 x 1518", 40%, "+0.472 / +2.002", "+0.459 / +0.192", 0, "62,976", "264", "49"
    ``dnb_re_encoder``, full, "129,386", 1, "2492 x 2492", 37%, "+1.107 / +6.037", "+0.188 / +0.103", 0, "143,446", "352", "694"
 
-``dnb_ta_array`` and ``dnb_hu_ring`` were laid out again after the row clock
-gates were added, and ``dnb_ue_engine`` after the change of the placement's
-candidate read, so their rows give those runs. The array at 2 rows holds 32
-clock gates and the ring unit 32.
+Each row gives the last layout of its unit. Ten rows are from the first
+layout by unit. ``dnb_ms_sched`` and ``dnb_re_encoder`` were laid out again
+after the registered overlap key and flip check, ``dnb_hu_ring`` after the
+clock gates of the array rows and ring fetch buffers were added, and
+``dnb_ue_engine`` after the late candidate choice of the placement.
+``dnb_top_arb`` and ``dnb_ta_array`` were laid out again on the RTL of this
+release as a check of the flow, and gave the same cells, die, utilization,
+slack, DRC count and routed nets as their earlier layouts. The array at 2
+rows holds 32 clock gates and the ring unit 32.
+
+The sources of every unit but the engine (its own files, the include files
+and the shared modules that it instantiates) are the same in this release
+as in its layout. The engine has changed since its layout, in
+``dnb_ue_chain.v``, ``dnb_ue_bounds.v``, ``dnb_ue_place.v``,
+``dnb_ue_rank.v``, ``dnb_ue_sets.v`` and ``dnb_place_defs.vh``. Chains now
+pass through any movable bound within the move budget, a moved entry can
+move again, the bank of the rank position is looked up beside its clamp, and
+the rank product keeps no bit above the range of the scale. The engine's
+row is therefore from the earlier layout, and the four steps have not been
+run on its present RTL.
 
 The arbiter's closing utilization of 91% comes from the 460 buffers that
 timing repair placed at its 575 ports, which fill most of its 92 um core.
