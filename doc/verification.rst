@@ -1807,9 +1807,9 @@ target that measured it.
    :header: Target, Result
    :widths: 16, 84
 
-   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``): 307,268 cells and 49,699 registers, worst slack +0.398 ns before repair and +0.13 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``): 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
+   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``), synthesized by make gls on the RTL of this release: 289,259 cells, 49,746 registers and 64 clock gates, worst slack +0.208 ns before repair (``apb_penable`` to the error queue's dropped count) and +0.09 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``), on the earlier RTL without the row clock gates: 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
    make pnr, "With ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, the aggregate target ran the four steps of the three units and passed in 556 s. That run came before the merge of the one-cycle rank product, after which ``dnb_ue_engine`` was run again one target at a time, as were the other units"
-   make gls, "On the whole block at 2 rows per bank, reset_known passed in 9 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 11 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch)"
+   make gls, "On the whole block at 2 rows per bank, on the RTL of this release, reset_known passed in 2 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 3 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch). The target took 38 s with the synthesis of the netlist on three cores"
 
 Only the router's own DRC is checked. KLayout's DRC and LVS of the merged GDS
 are not run, and the units are not assembled into one layout, so the paths
