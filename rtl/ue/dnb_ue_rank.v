@@ -332,6 +332,9 @@ module dnb_ue_rank #(
   localparam DIGITS = 6;
   localparam TERM_W = QUOT_W + 2;
 
+  // Fraction bits of the product, 16 of SCALE and one of 2r + 1
+  localparam FRACTION_W = 17;
+
   wire [PROD_W-1:0] odd_rank = {{(PROD_W - RANK_W - 1) {1'b0}}, rank_q, 1'b1};
   wire [TERM_W-1:0] single = {2'b00, quotient_q};
   wire [TERM_W-1:0] double = {1'b0, quotient_q, 1'b0};
@@ -369,23 +372,23 @@ module dnb_ue_rank #(
   wire [PROD_W-1:0] carry_d = ((sum_c & carry_c) | (sum_c & carry_b) | (carry_c & carry_b)) << 1;
 
   wire [PROD_W-1:0] product = sum_d + carry_d;
-  wire [16:0] product_fraction_unused = product[16:0];
-  reg [PROD_W-18:0] product_q;
+  wire [FRACTION_W-1:0] product_fraction_unused = product[FRACTION_W-1:0];
+  reg [PROD_W-FRACTION_W-1:0] product_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      product_q <= {(PROD_W - 17) {1'b0}};
+      product_q <= {(PROD_W - FRACTION_W) {1'b0}};
     end else if (target_load_i && ready_q) begin
-      product_q <= product[PROD_W-1:17];
+      product_q <= product[PROD_W-1:FRACTION_W];
     end
   end
 
   // The clamp compares whole position banks, and the bank of the product is
   // looked up beside it rather than after it, because the pivot row feeds
   // the window encoder in the same cycle (make synth).
-  localparam PBANK_W = PROD_W - 17 - ROW_AW;
+  localparam PBANK_W = PROD_W - FRACTION_W - ROW_AW;
 
-  wire [PBANK_W-1:0] product_banks = product_q[PROD_W-18:ROW_AW];
+  wire [PBANK_W-1:0] product_banks = product_q[PROD_W-FRACTION_W-1:ROW_AW];
   wire over = (product_banks >= {{(PBANK_W - BANK_W - 1) {1'b0}}, pos_banks_q});
   wire [ENTRY_AW-1:0] target_pos = over ? last_pos_q : product_q[ENTRY_AW-1:0];
   wire [BANK_W-1:0] product_bank = pos_to_bank_q[product_q[ENTRY_AW-1:ROW_AW]*BANK_W+:BANK_W];
