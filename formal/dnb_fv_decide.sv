@@ -53,6 +53,7 @@ module dnb_fv_decide #(
   wire                 pick_shadow = stim[26];
   wire  [         3:0] pick_bind = stim[30:27];
   wire  [         2:0] pick_entries = stim[33:31];
+  wire                 pick_keep = stim[34];
 
   // verilator lint_off UNUSEDSIGNAL
   wire  [  STIM_W-1:0] stim_unused = stim;
@@ -84,6 +85,7 @@ module dnb_fv_decide #(
   // Nets
   // ===========================================================================
   logic                         pl_clear;
+  logic                         pl_budget_clear;
   logic                         pl_place;
   logic                         pl_bcast;
   logic                         pl_done;
@@ -128,7 +130,8 @@ module dnb_fv_decide #(
   // A looser driver than the engine. A command of any rule, priority,
   // version and profile with a bank is taken when the driver is idle, and
   // any number of placements and broadcasts of that rule follow in any
-  // order, each once the placement is idle.
+  // order, each once the placement is idle. A command may keep the move
+  // budget of the one before, as the later placements of a REENCODE do.
   localparam logic [1:0] D_IDLE = 2'd0;
   localparam logic [1:0] D_SCALE = 2'd1;
   localparam logic [1:0] D_READY = 2'd2;
@@ -157,6 +160,7 @@ module dnb_fv_decide #(
   ) != '0;
 
   assign pl_clear = cmd_take;
+  assign pl_budget_clear = cmd_take && !pick_keep;
   assign pl_place = (drv_state == D_READY) && pl_idle && pick_go && pick_action == 2'd0;
   assign pl_bcast = (drv_state == D_READY) && pl_idle && pick_go && pick_action == 2'd1;
   // A command ends once none of its rows is left PENDING, as the engine's
@@ -227,6 +231,7 @@ module dnb_fv_decide #(
       .clk                (clk),
       .rst_n              (rst_n),
       .pl_clear           (pl_clear),
+      .pl_budget_clear    (pl_budget_clear),
       .pl_place           (pl_place),
       .pl_bcast           (pl_bcast),
       .pl_purge           (1'b0),

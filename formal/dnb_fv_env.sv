@@ -331,6 +331,7 @@ module dnb_fv_env #(
       // No re-encode sequencer in the proofs
       .rs_ue_req          (1'b0),
       .rs_ue_op           (2'd0),
+      .rs_ue_first        (1'b0),
       .rs_ue_rule_id      ({DNB_RID_W{1'b0}}),
       .rs_ue_version      (1'b0),
       .rs_ue_phase        (1'b0),

@@ -101,6 +101,7 @@ module dnb_fv_place_env #(
   // Nets
   // ===========================================================================
   logic                           pl_clear;
+  logic                           pl_budget_clear;
   logic                           pl_place;
   logic                           pl_bcast;
   logic                           pl_done;
@@ -234,6 +235,7 @@ module dnb_fv_place_env #(
   wire [VALUE_W-1:0] half_keep = pair ? '1 : {{KEY_W{1'b0}}, {KEY_W{1'b1}}};
 
   assign pl_clear = cmd_take;
+  assign pl_budget_clear = cmd_take;
   assign pl_place = (drv_state == D_PLACE) && pl_idle && pick_go;
   assign pl_bcast = (drv_state == D_BCAST) && pl_idle && pick_go;
 
@@ -357,6 +359,7 @@ module dnb_fv_place_env #(
       .clk                (clk),
       .rst_n              (rst_n),
       .pl_clear           (pl_clear),
+      .pl_budget_clear    (pl_budget_clear),
       .pl_place           (pl_place),
       .pl_bcast           (pl_bcast),
       .pl_purge           (1'b0),

@@ -21,6 +21,8 @@ module dnb_ue_chk #(
     input logic                            ue_hu_hard_fault,
     input logic                            ue_hu_idle,
     input logic                            rs_ue_req,
+    input logic [                     1:0] rs_ue_op,
+    input logic                            rs_ue_first,
     input logic                            svc_take,
     input logic                            ue_rs_done,
     input logic [                     3:0] ue_rs_status,
@@ -62,7 +64,9 @@ module dnb_ue_chk #(
     input logic [                     9:0] ue_hc_clear_id,
     input logic                            hc_ue_clear_ack,
     input logic                            ue_sc_repair_wait,
-    input logic                            ue_sc_cmd_active
+    input logic                            ue_sc_cmd_active,
+    input logic [         BANKS*ROWS-1:0]  budget_vec,
+    input logic [                    15:0] command_moves
 );
 
   `include "dnb_entry_defs.vh"
@@ -173,6 +177,29 @@ module dnb_ue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ue_rs_hard_fault |->
       ue_rs_done && ue_rs_status == DNB_CS_UNCORRECTABLE)
   else $error("hard fault outside an UNCORRECTABLE done");
+
+  a_first_with_place :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_ue_first |->
+      rs_ue_req && rs_ue_op == DNB_RS_OP_PLACE)
+  else $error("first-operation flag without a PLACE request");
+
+  // ===========================================================================
+  // Move budget of a command
+  // ===========================================================================
+  // A ring command and the first PLACE of a REENCODE start a budget, and
+  // every other service operation keeps the one of its REENCODE.
+  wire budget_start = take || (svc_take && rs_ue_op == DNB_RS_OP_PLACE && rs_ue_first);
+
+  a_budget_start :
+  assert property (@(posedge clk) disable iff (!rst_n) budget_start |=>
+      budget_vec == '0 && command_moves == '0)
+  else $error("command started with %0d budget positions and %0d moves", $countones(budget_vec),
+              command_moves);
+
+  a_budget_carried :
+  assert property (@(posedge clk) disable iff (!rst_n) svc_take && !budget_start |=>
+      budget_vec == $past(budget_vec) && command_moves == $past(command_moves))
+  else $error("service operation %0d within a REENCODE changed its move budget", $past(rs_ue_op));
 
   a_rule_upd :
   assert property (@(posedge clk) disable iff (!rst_n) ue_rs_rule_upd |->
@@ -290,6 +317,8 @@ bind dnb_ue_engine dnb_ue_chk #(
     .ue_hu_hard_fault (ue_hu_hard_fault),
     .ue_hu_idle       (ue_hu_idle),
     .rs_ue_req        (rs_ue_req),
+    .rs_ue_op         (rs_ue_op),
+    .rs_ue_first      (rs_ue_first),
     .svc_take         (svc_take),
     .ue_rs_done       (ue_rs_done),
     .ue_rs_status     (ue_rs_status),
@@ -331,5 +360,7 @@ bind dnb_ue_engine dnb_ue_chk #(
     .ue_hc_clear_id   (ue_hc_clear_id),
     .hc_ue_clear_ack  (hc_ue_clear_ack),
     .ue_sc_repair_wait(ue_sc_repair_wait),
-    .ue_sc_cmd_active (ue_sc_cmd_active)
+    .ue_sc_cmd_active (ue_sc_cmd_active),
+    .budget_vec       (u_place.budget_vec),
+    .command_moves    (u_place.command_moves_q)
 );

@@ -9,6 +9,7 @@ module dnb_ue_place_chk #(
     input logic                          clk,
     input logic                          rst_n,
     input logic                          pl_clear,
+    input logic                          pl_budget_clear,
     input logic                          pl_place,
     input logic                          pl_pair,
     input logic [             BANKS-1:0] pl_bank_en,
@@ -34,7 +35,10 @@ module dnb_ue_place_chk #(
     input logic [        BANKS*ROWS-1:0] ta_ovl_hit,
     input logic                          ta_ovl_err,
     input logic [        BANKS*ROWS-1:0] ta_row_free,
-    input logic [     BANKS*ROWS*10-1:0] ta_row_rule_id
+    input logic [     BANKS*ROWS*10-1:0] ta_row_rule_id,
+    input logic [        BANKS*ROWS-1:0] budget_vec,
+    input logic [  $clog2(BANKS*ROWS):0] budget_count,
+    input logic [                  15:0] command_moves
 );
 
   `include "dnb_entry_defs.vh"
@@ -113,7 +117,7 @@ module dnb_ue_place_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       moved <= '0;
-    end else if (pl_clear) begin
+    end else if (pl_budget_clear) begin
       moved <= '0;
     end else if (move_granted) begin
       moved[ue_ms_row] <= 1'b1;
@@ -147,7 +151,8 @@ module dnb_ue_place_chk #(
   // The checker keeps its own budget vector from the array's answers to the
   // searches of the rule's own entries that reported no row in error, and
   // carries it with every granted move. A candidate's search carries the
-  // candidate's rule ID, which is never the command's.
+  // candidate's rule ID, which is never the placed rule's. Vector and move
+  // count last the whole command, every placement of a REENCODE included.
   logic [ENTRIES-1:0] budget;
   logic               own_search;
   logic [ENTRIES-1:0] own_rows;
@@ -166,10 +171,12 @@ module dnb_ue_place_chk #(
       budget     <= '0;
       own_search <= 1'b0;
       moves      <= 0;
-    end else if (pl_clear) begin
+    end else if (pl_budget_clear) begin
       budget     <= '0;
       own_search <= 1'b0;
       moves      <= 0;
+    end else if (pl_clear) begin
+      own_search <= 1'b0;
     end else begin
       if (ue_ms_req && ms_ue_gnt) begin
         own_search <= (ue_ms_op == DNB_OP_OVERLAP) && (ue_ms_rule_id == pl_rule_id);
@@ -189,6 +196,30 @@ module dnb_ue_place_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) move_granted |-> moves < $countones(budget))
   else $error("move %0d of the command exceeds its budget of %0d", moves + 1, $countones(budget));
 
+  a_budget_with_take :
+  assert property (@(posedge clk) disable iff (!rst_n) pl_budget_clear |-> pl_clear)
+  else $error("move budget cleared outside the take of a command");
+
+  a_budget_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pl_clear && !pl_budget_clear |=> budget_vec == $past(budget_vec))
+  else $error("move budget changed by the take of a placement within its command");
+
+  // At a decision every move has been granted and every search answered
+  a_budget_vector :
+  assert property (@(posedge clk) disable iff (!rst_n) decision |-> budget_vec == budget)
+  else $error("budget vector of %0d positions, the command's searches and moves give %0d",
+              $countones(budget_vec), $countones(budget));
+
+  a_command_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) decision |-> int'(command_moves) == moves)
+  else $error("move count %0d at a decision, the command has made %0d", command_moves, moves);
+
+  a_moves_within_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   decision |-> int'(command_moves) <= int'(budget_count))
+  else $error("move count %0d over the budget of %0d at a decision", command_moves, budget_count);
+
   a_move_to_new_row :
   assert property (@(posedge clk) disable iff (!rst_n) move_granted |-> ue_ms_row != ue_ms_src_row)
   else $error("move of row %0d onto itself", ue_ms_src_row);
@@ -199,33 +230,37 @@ bind dnb_ue_place dnb_ue_place_chk #(
     .BANKS(BANKS),
     .ROWS (ROWS)
 ) u_place_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .pl_clear      (pl_clear),
-    .pl_place      (pl_place),
-    .pl_pair       (pl_pair),
-    .pl_bank_en    (pl_bank_en),
-    .pl_scale_start(pl_scale_start),
-    .pl_idle       (pl_idle),
-    .scale_ready   (scale_ready),
-    .decision      (step4),
-    .read_start    (read_start),
-    .read_row      (read_row),
-    .read_late     (search_read && read_late),
-    .read_alt_row  (first_index),
-    .pick_alt      (pick_lo),
-    .loading       (state == ST_LOAD),
-    .candidate     (cand_q),
-    .pl_rule_id    (pl_rule_id),
-    .ue_ms_req     (ue_ms_req),
-    .ue_ms_op      (ue_ms_op),
-    .ue_ms_rule_id (ue_ms_rule_id),
-    .ue_ms_row     (ue_ms_row),
-    .ue_ms_src_row (ue_ms_src_row),
-    .ms_ue_gnt     (ms_ue_gnt),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pl_clear       (pl_clear),
+    .pl_budget_clear(pl_budget_clear),
+    .pl_place       (pl_place),
+    .pl_pair        (pl_pair),
+    .pl_bank_en     (pl_bank_en),
+    .pl_scale_start (pl_scale_start),
+    .pl_idle        (pl_idle),
+    .scale_ready    (scale_ready),
+    .decision       (step4),
+    .read_start     (read_start),
+    .read_row       (read_row),
+    .read_late      (search_read && read_late),
+    .read_alt_row   (first_index),
+    .pick_alt       (pick_lo),
+    .loading        (state == ST_LOAD),
+    .candidate      (cand_q),
+    .pl_rule_id     (pl_rule_id),
+    .ue_ms_req      (ue_ms_req),
+    .ue_ms_op       (ue_ms_op),
+    .ue_ms_rule_id  (ue_ms_rule_id),
+    .ue_ms_row      (ue_ms_row),
+    .ue_ms_src_row  (ue_ms_src_row),
+    .ms_ue_gnt      (ms_ue_gnt),
     .ms_ue_rsp_valid(ms_ue_rsp_valid),
-    .ta_ovl_hit    (ta_ovl_hit),
-    .ta_ovl_err    (ta_ovl_err),
-    .ta_row_free   (ta_row_free),
-    .ta_row_rule_id(ta_row_rule_id)
+    .ta_ovl_hit     (ta_ovl_hit),
+    .ta_ovl_err     (ta_ovl_err),
+    .ta_row_free    (ta_row_free),
+    .ta_row_rule_id (ta_row_rule_id),
+    .budget_vec     (budget_vec),
+    .budget_count   (budget_count),
+    .command_moves  (command_moves_q)
 );

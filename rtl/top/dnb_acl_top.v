@@ -1428,6 +1428,7 @@ module dnb_acl_top #(
       .sc_ue_hard_fault    (sc_ue_hard_fault),
       .rs_ue_req           (rs_ue_req),
       .rs_ue_op            (rs_ue_op),
+      .rs_ue_first         (rs_ue_req && rs_ue_op == DNB_RS_OP_PLACE),
       .rs_ue_rule_id       (rs_ue_rule_id),
       .rs_ue_version       (rs_ue_version),
       .rs_ue_phase         (rs_ue_phase),

@@ -36,6 +36,7 @@ module dnb_ue_engine #(
     ue_hu_idle,
     rs_ue_req,
     rs_ue_op,
+    rs_ue_first,
     rs_ue_rule_id,
     rs_ue_version,
     rs_ue_phase,
@@ -156,6 +157,7 @@ module dnb_ue_engine #(
   // Re-encode sequencer
   input wire rs_ue_req;
   input wire [1:0] rs_ue_op;
+  input wire rs_ue_first;
   input wire [DNB_RID_W-1:0] rs_ue_rule_id;
   input wire rs_ue_version;
   input wire rs_ue_phase;
@@ -652,7 +654,10 @@ module dnb_ue_engine #(
   // ===========================================================================
   // Placement and broadcasts
   // ===========================================================================
+  // Every take starts a placement. The move budget lasts the command, which
+  // for a REENCODE spans its PLACE operations from the first.
   wire pl_clear = take || svc_take;
+  wire pl_budget_clear = take || (svc_take && (rs_ue_op == DNB_RS_OP_PLACE) && rs_ue_first);
   wire pl_repair_wait;
 
   wire pl_ms_req;
@@ -681,6 +686,7 @@ module dnb_ue_engine #(
       .clk                (clk),
       .rst_n              (rst_n),
       .pl_clear           (pl_clear),
+      .pl_budget_clear    (pl_budget_clear),
       .pl_place           (pl_place),
       .pl_bcast           (pl_bcast),
       .pl_purge           (pl_purge),

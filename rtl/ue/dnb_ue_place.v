@@ -17,6 +17,7 @@ module dnb_ue_place #(
 
     // Engine control
     input  wire               pl_clear,
+    input  wire               pl_budget_clear,
     input  wire               pl_place,
     input  wire               pl_bcast,
     input  wire               pl_purge,
@@ -179,6 +180,7 @@ module dnb_ue_place #(
   ) u_sets (
       .clk           (clk),
       .rst_n         (rst_n),
+      .budget_clear_i(pl_budget_clear),
       .clear_i       (pl_clear),
       .search_i      (search_e_in),
       .overlap_i     (overlap),
@@ -331,19 +333,38 @@ module dnb_ue_place #(
   // pushed while the moves made plus every candidate of the chain, the next
   // one included, fit it. The budget changes only with a search of the
   // rule's own entries, and both flags are ready by its step 4.
+  //
+  // BV and the move count M last the whole command, so a REENCODE clears
+  // them only with its first placement. pl_moves counts one placement.
+
+  // Width of the budget compares, a move count and its carry
+  localparam NEED_W = 17;
+
+  reg [15:0] command_moves_q;
   wire [CHAIN_W-1:0] chain_count;
-  wire [16:0] budget_wide = {{(17 - RANK_W) {1'b0}}, budget_count};
-  wire [16:0] chain_wide = {{(17 - CHAIN_W) {1'b0}}, chain_count};
-  wire [16:0] push_need = {1'b0, pl_moves} + chain_wide + 17'd2;
+  wire [NEED_W-1:0] budget_wide = {{(NEED_W - RANK_W) {1'b0}}, budget_count};
+  wire [NEED_W-1:0] chain_wide = {{(NEED_W - CHAIN_W) {1'b0}}, chain_count};
+  wire [NEED_W-1:0] moves_wide = {1'b0, command_moves_q};
+  wire [NEED_W-1:0] push_need = moves_wide + chain_wide + {{(NEED_W - 2) {1'b0}}, 2'd2};
   reg start_ok_q;
   reg push_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_moves_q <= 16'd0;
+    end else if (pl_budget_clear) begin
+      command_moves_q <= 16'd0;
+    end else if (move_issue) begin
+      command_moves_q <= command_moves_q + 16'd1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_ok_q <= 1'b0;
       push_ok_q  <= 1'b0;
     end else begin
-      start_ok_q <= (budget_wide > {1'b0, pl_moves});
+      start_ok_q <= (budget_wide > moves_wide);
       push_ok_q  <= (budget_wide >= push_need);
     end
   end

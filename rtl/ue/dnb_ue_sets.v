@@ -9,7 +9,8 @@ module dnb_ue_sets #(
     input wire clk,
     input wire rst_n,
 
-    // Command start and the entry's own search
+    // Command and placement starts, and the entry's own search
+    input wire               budget_clear_i,
     input wire               clear_i,
     input wire               search_i,
     input wire [ENTRIES-1:0] overlap_i,
@@ -45,8 +46,7 @@ module dnb_ue_sets #(
 
   localparam [ENTRIES-1:0] ONE_ROW = {{(ENTRIES - 1) {1'b0}}, 1'b1};
 
-  // BV, MV, the rule's own rows, the entry's P and F as moves change them,
-  // and the rows written by the command, which a hard fault frees one by one
+  // BV and MV of the command, then the own, P, F and written rows of a placement
   reg [ENTRIES-1:0] budget_q;
   reg [ENTRIES-1:0] moved_q;
   reg [ENTRIES-1:0] rule_q;
@@ -88,8 +88,8 @@ module dnb_ue_sets #(
     end
   end
 
-  // A move carries its BV bit to the destination, so an entry that a later
-  // search finds again at its new row is counted once.
+  // BV and MV last the whole command. A move carries its BV bit along, so
+  // an entry that a later search finds again at its new row counts once.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       budget_q  <= {ENTRIES{1'b0}};
@@ -98,9 +98,12 @@ module dnb_ue_sets #(
       prec_q    <= {ENTRIES{1'b0}};
       foll_q    <= {ENTRIES{1'b0}};
       written_q <= {ENTRIES{1'b0}};
-    end else if (clear_i) begin
+    end else if (budget_clear_i) begin
       budget_q  <= {ENTRIES{1'b0}};
       moved_q   <= {ENTRIES{1'b0}};
+      rule_q    <= {ENTRIES{1'b0}};
+      written_q <= {ENTRIES{1'b0}};
+    end else if (clear_i) begin
       rule_q    <= {ENTRIES{1'b0}};
       written_q <= {ENTRIES{1'b0}};
     end else if (search_i) begin

@@ -100,6 +100,7 @@ module tb_uesvc;
 
   logic                  rs_ue_req = 1'b0;
   logic [1:0]            rs_ue_op = '0;
+  logic                  rs_ue_first = 1'b0;
   logic [9:0]            rs_ue_rule_id = '0;
   logic                  rs_ue_version = 1'b0;
   logic                  rs_ue_phase = 1'b0;
@@ -533,6 +534,7 @@ module tb_uesvc;
       .ue_hu_idle          (ue_hu_idle),
       .rs_ue_req           (rs_ue_req),
       .rs_ue_op            (rs_ue_op),
+      .rs_ue_first         (rs_ue_first),
       .rs_ue_rule_id       (rs_ue_rule_id),
       .rs_ue_version       (rs_ue_version),
       .rs_ue_phase         (rs_ue_phase),
@@ -652,6 +654,7 @@ module tb_uesvc;
       .ue_hu_idle          (),
       .rs_ue_req           (1'b0),
       .rs_ue_op            (2'd0),
+      .rs_ue_first         (1'b0),
       .rs_ue_rule_id       ('0),
       .rs_ue_version       (1'b0),
       .rs_ue_phase         (1'b0),
@@ -1275,6 +1278,7 @@ module tb_uesvc;
     repeat ($urandom % 4) @(posedge clk);
     rs_ue_req     <= 1'b1;
     rs_ue_op      <= op;
+    rs_ue_first   <= (op == OP_PLACE);
     rs_ue_rule_id <= id;
     rs_ue_version <= version;
     rs_ue_phase   <= phase;
@@ -1312,9 +1316,10 @@ module tb_uesvc;
       end
       pm_compare($sformatf("operation %0d of rule %0d", op, id));
     end
-    rs_ue_req <= 1'b0;
-    rs_ue_src <= '0;
-    rs_ue_dst <= '0;
+    rs_ue_req   <= 1'b0;
+    rs_ue_first <= 1'b0;
+    rs_ue_src   <= '0;
+    rs_ue_dst   <= '0;
     @(posedge clk);
     if (ue_rs_done) fail("done longer than one cycle");
   endtask
