@@ -20,6 +20,7 @@ module dnb_rs_chk #(
     input logic             rs_hu_idle,
     input logic             rs_ue_req,
     input logic [      1:0] rs_ue_op,
+    input logic             rs_ue_first,
     input logic [      9:0] rs_ue_rule_id,
     input logic             rs_ue_version,
     input logic             rs_ue_phase,
@@ -77,9 +78,33 @@ module dnb_rs_chk #(
   a_ue_held :
   assert property (@(posedge clk) disable iff (!rst_n) rs_ue_req && !ue_rs_done |=>
       rs_ue_req && $stable(
-      {rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src, rs_ue_dst}
+      {rs_ue_op, rs_ue_first, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src, rs_ue_dst}
   ))
   else $error("engine operation dropped or changed before it was done");
+
+  // The first PLACE of a command, and only that one, is marked as first
+  logic placed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed <= 1'b0;
+    end else if (hu_rs_cmd_valid && rs_hu_cmd_ready) begin
+      placed <= 1'b0;
+    end else if (rs_ue_req && rs_ue_op == DNB_RS_OP_PLACE && ue_rs_done) begin
+      placed <= 1'b1;
+    end
+  end
+
+  a_ue_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_ue_first |->
+      rs_ue_req && rs_ue_op == DNB_RS_OP_PLACE)
+  else $error("first-operation flag without a PLACE request");
+
+  a_ue_first_place :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_ue_req && rs_ue_op == DNB_RS_OP_PLACE |->
+      rs_ue_first == !placed)
+  else $error("PLACE request with the first-operation flag %0d after %0s PLACE", rs_ue_first,
+              placed ? "an earlier" : "no");
 
   a_ue_done_requested :
   assert property (@(posedge clk) disable iff (!rst_n) ue_rs_done |-> rs_ue_req)
@@ -355,6 +380,7 @@ bind dnb_rs_seq dnb_rs_chk u_rs_chk (
     .rs_hu_idle       (rs_hu_idle),
     .rs_ue_req        (rs_ue_req),
     .rs_ue_op         (rs_ue_op),
+    .rs_ue_first      (rs_ue_first),
     .rs_ue_rule_id    (rs_ue_rule_id),
     .rs_ue_version    (rs_ue_version),
     .rs_ue_phase      (rs_ue_phase),

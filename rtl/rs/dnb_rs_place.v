@@ -21,6 +21,7 @@ module dnb_rs_place (
     rs_fin_moves,
     rs_fin_taken,
     rs_place_ue_req,
+    rs_place_first,
     rs_place_rule_id,
     rs_ue_src,
     rs_ue_dst,
@@ -140,6 +141,7 @@ module dnb_rs_place (
 
   // Engine PLACE operations
   output wire rs_place_ue_req;
+  output wire rs_place_first;
   output wire [DNB_RID_W-1:0] rs_place_rule_id;
   output wire [63:0] rs_ue_src;
   output wire [63:0] rs_ue_dst;
@@ -351,6 +353,7 @@ module dnb_rs_place (
   assign rs_rt_addr = rule_id;
 
   assign rs_place_ue_req = (state == ST_OP);
+  assign rs_place_first = (state == ST_OP) & (entry_num == {DNB_RE_LIST_LEN_W{1'b0}});
   assign rs_place_rule_id = rule_id;
   assign rs_ue_src = entry_src;
   assign rs_ue_dst = entry_dst;

@@ -22,6 +22,7 @@ module dnb_rs_seq (
     rs_hu_idle,
     rs_ue_req,
     rs_ue_op,
+    rs_ue_first,
     rs_ue_rule_id,
     rs_ue_version,
     rs_ue_phase,
@@ -116,6 +117,7 @@ module dnb_rs_seq (
   // Engine service operations
   output wire rs_ue_req;
   output wire [1:0] rs_ue_op;
+  output wire rs_ue_first;
   output wire [DNB_RID_W-1:0] rs_ue_rule_id;
   output wire rs_ue_version;
   output wire rs_ue_phase;
@@ -187,6 +189,7 @@ module dnb_rs_seq (
   wire rs_fin_taken;
   wire rs_fin_active;
   wire rs_place_ue_req;
+  wire rs_place_first;
   wire [DNB_RID_W-1:0] rs_place_rule_id;
   wire [DNB_RID_W-1:0] rs_vec_id;
   wire rs_vec_set_listed;
@@ -221,6 +224,7 @@ module dnb_rs_seq (
       .rs_fin_moves        (rs_fin_moves),
       .rs_fin_taken        (rs_fin_taken),
       .rs_place_ue_req     (rs_place_ue_req),
+      .rs_place_first      (rs_place_first),
       .rs_place_rule_id    (rs_place_rule_id),
       .rs_ue_src           (rs_ue_src),
       .rs_ue_dst           (rs_ue_dst),
@@ -328,6 +332,7 @@ module dnb_rs_seq (
   // PLACE runs before the hand-over and the passes after it, never together
   assign rs_ue_req     = rs_place_ue_req | rs_fin_ue_req;
   assign rs_ue_op      = rs_fin_active ? rs_fin_ue_op : DNB_RS_OP_PLACE;
+  assign rs_ue_first   = rs_place_first;
   assign rs_ue_rule_id = rs_fin_active ? rs_fin_rule_id : rs_place_rule_id;
   assign rs_ue_version = rs_fin_active & rs_fin_version;
   assign rs_ue_phase   = re_phase;

@@ -444,6 +444,7 @@ module dnb_acl_top #(
   wire [DNB_RID_W-1:0]               rs_rt_addr;
   wire                               rs_ue_req;
   wire [1:0]                         rs_ue_op;
+  wire                               rs_ue_first;
   wire [DNB_RID_W-1:0]               rs_ue_rule_id;
   wire                               rs_ue_version;
   wire                               rs_ue_phase;
@@ -1316,6 +1317,7 @@ module dnb_acl_top #(
       .rt_ue_uncorrectable  (rt_ue_uncorrectable),
       .rs_ue_req            (rs_ue_req),
       .rs_ue_op             (rs_ue_op),
+      .rs_ue_first          (rs_ue_first),
       .rs_ue_rule_id        (rs_ue_rule_id),
       .rs_ue_version        (rs_ue_version),
       .rs_ue_phase          (rs_ue_phase),
@@ -1428,7 +1430,7 @@ module dnb_acl_top #(
       .sc_ue_hard_fault    (sc_ue_hard_fault),
       .rs_ue_req           (rs_ue_req),
       .rs_ue_op            (rs_ue_op),
-      .rs_ue_first         (rs_ue_req && rs_ue_op == DNB_RS_OP_PLACE),
+      .rs_ue_first         (rs_ue_first),
       .rs_ue_rule_id       (rs_ue_rule_id),
       .rs_ue_version       (rs_ue_version),
       .rs_ue_phase         (rs_ue_phase),

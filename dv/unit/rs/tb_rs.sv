@@ -38,6 +38,7 @@ module tb_rs;
   logic          rs_hu_idle;
   logic          rs_ue_req;
   logic [   1:0] rs_ue_op;
+  logic          rs_ue_first;
   logic [   9:0] rs_ue_rule_id;
   logic          rs_ue_version;
   logic          rs_ue_phase;
@@ -107,6 +108,7 @@ module tb_rs;
       .rs_hu_idle          (rs_hu_idle),
       .rs_ue_req           (rs_ue_req),
       .rs_ue_op            (rs_ue_op),
+      .rs_ue_first         (rs_ue_first),
       .rs_ue_rule_id       (rs_ue_rule_id),
       .rs_ue_version       (rs_ue_version),
       .rs_ue_phase         (rs_ue_phase),
@@ -443,11 +445,14 @@ module tb_rs;
     endcase
   endfunction
 
+  // The first PLACE of a command is marked, since it starts the move budget
   function automatic string op_text(input logic [1:0] op, input int rule, input bit version,
                                     input bit phase, input logic [63:0] src,
-                                    input logic [63:0] dst);
+                                    input logic [63:0] dst, input bit first = 1'b0);
     case (op)
-      DNB_RS_OP_PLACE: return $sformatf("PLACE %0d phase %0d src %h dst %h", rule, phase, src, dst);
+      DNB_RS_OP_PLACE:
+      return $sformatf("PLACE %0d phase %0d src %h dst %h%s", rule, phase, src, dst,
+                       first ? " first" : "");
       DNB_RS_OP_SETTLE: return $sformatf("SETTLE %0d", rule);
       default: return $sformatf("%s %0d v%0d", op_name(op), rule, version);
     endcase
@@ -483,7 +488,8 @@ module tb_rs;
         eng_src     <= rs_ue_src;
         eng_dst     <= rs_ue_dst;
         oplog.push_back(op_text(
-                        rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src, rs_ue_dst));
+                        rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src, rs_ue_dst,
+                        rs_ue_first));
         if (rs_ue_op == DNB_RS_OP_PLACE && rs_ue_phase !== model_phase) begin
           fail($sformatf(
                "PLACE of rule %0d pins to phase %0d, active phase %0d",
@@ -1009,7 +1015,8 @@ module tb_rs;
       places++;
       placed[rule] = 1'b1;
       result.ops.push_back(op_text(
-                           DNB_RS_OP_PLACE, rule, 1'b0, model_phase, item[64+:64], item[128+:64]));
+                           DNB_RS_OP_PLACE, rule, 1'b0, model_phase, item[64+:64], item[128+:64],
+                           places == 1));
       result.moves += moves_of(rule);
       key = $sformatf("PLACE %0d", rule);
       status = op_fail.exists(key) ? op_fail[key] : DNB_CS_OK;

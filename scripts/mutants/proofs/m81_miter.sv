@@ -88,6 +88,7 @@ module m81_miter (
   wire [DNB_RID_W-1:0] gold_rs_fin_entries, gate_rs_fin_entries;
   wire [15:0] gold_rs_fin_moves, gate_rs_fin_moves;
   wire gold_rs_place_ue_req, gate_rs_place_ue_req;
+  wire gold_rs_place_first, gate_rs_place_first;
   wire [DNB_RID_W-1:0] gold_rs_place_rule_id, gate_rs_place_rule_id;
   wire [63:0] gold_rs_ue_src, gate_rs_ue_src;
   wire [63:0] gold_rs_ue_dst, gate_rs_ue_dst;
@@ -209,6 +210,7 @@ module m81_miter (
       .rs_fin_entries                  (gold_rs_fin_entries),
       .rs_fin_moves                    (gold_rs_fin_moves),
       .rs_place_ue_req                 (gold_rs_place_ue_req),
+      .rs_place_first                  (gold_rs_place_first),
       .rs_place_rule_id                (gold_rs_place_rule_id),
       .rs_ue_src                       (gold_rs_ue_src),
       .rs_ue_dst                       (gold_rs_ue_dst),
@@ -330,6 +332,7 @@ module m81_miter (
       .rs_fin_entries                  (gate_rs_fin_entries),
       .rs_fin_moves                    (gate_rs_fin_moves),
       .rs_place_ue_req                 (gate_rs_place_ue_req),
+      .rs_place_first                  (gate_rs_place_first),
       .rs_place_rule_id                (gate_rs_place_rule_id),
       .rs_ue_src                       (gate_rs_ue_src),
       .rs_ue_dst                       (gate_rs_ue_dst),
@@ -458,6 +461,7 @@ module m81_miter (
       && (gold_rs_fin_entries == gate_rs_fin_entries)
       && (gold_rs_fin_moves == gate_rs_fin_moves)
       && (gold_rs_place_ue_req == gate_rs_place_ue_req)
+      && (gold_rs_place_first == gate_rs_place_first)
       && (gold_rs_place_rule_id == gate_rs_place_rule_id)
       && (gold_rs_ue_src == gate_rs_ue_src)
       && (gold_rs_ue_dst == gate_rs_ue_dst)
