@@ -599,7 +599,7 @@ until the operation is done. The four operations are listed below.
 .. csv-table::
    :header: Operation, Steps, Status
 
-   PLACE, "Rule table word read. The rows of the live version are pinned to ``rs_ue_phase`` in place, and the first usable shadow word gives value, mask and priority, with every bit that the block fills in made don't-care. The new port fields are expanded and placed as for an INSERT, each entry pinned to the opposite phase, PENDING under the other version. The live action word is copied to the new version, the pending fields are written and the new version is committed", "OK with ENTRIES and MOVES. NO_SLOT or UNCORRECTABLE after a RETIRE of the new version, with the live rows left pinned"
+   PLACE, "Rule table word read. The rows of the live version are pinned to ``rs_ue_phase`` in place, and the first usable shadow word gives value, mask and priority, with every bit that the block fills in made don't-care. The new port fields are expanded and placed as for an INSERT, each entry pinned to the opposite phase, PENDING under the other version, under the move budget of the REENCODE (section 3.12.3). The live action word is copied to the new version, the pending fields are written and the new version is committed", "OK with ENTRIES and MOVES. NO_SLOT or UNCORRECTABLE after a RETIRE of the new version, with the live rows left pinned"
    RETIRE, "One RETIRE broadcast of ``rs_ue_rule_id`` and ``rs_ue_version``", "OK, or UNCORRECTABLE at a hard fault"
    UNPIN, "The rows of ``rs_ue_rule_id`` and ``rs_ue_version`` rewritten in place with the phase bit don't-care", "OK, or UNCORRECTABLE when a row's shadow word was unusable (that row is skipped) or at a hard fault"
    SETTLE, "Rule table word read and written back with the pending fields as live fields and the pending fields zero", "OK, or UNCORRECTABLE for an uncorrectable word, which is left as it is"
@@ -648,7 +648,7 @@ split into the modules below.
 .. csv-table::
    :header: Module, Contents
 
-   dnb_ue_sets, "The budget vector BV, MV, the rows of the command's own rule, the entry's P and F as moves change them, the rows written by the command, and the inputs of the boundary encoders"
+   dnb_ue_sets, "The budget vector BV and MV of the command, the rows of the placed rule, the entry's P and F as moves change them, the rows written by the placement, and the inputs of the boundary encoders"
    dnb_ue_bounds, "Overlap vectors less the own rule's rows, boundary encoders, rows counted for the rank, the encoders of ab and af, free positions of the window and of the profile"
    dnb_ue_rank, "Rank count, budget count, scale divider, rank position, the map between positions and rows, the target in the window and the chain side and limits"
    dnb_ue_near, "Two-stage encoder of the first one at or after a pivot, the last one at or before another, and the first and last ones of the vector"
@@ -750,6 +750,21 @@ the entry's search until its next search. A candidate's bound is taken at
 R + 1 only with the push flag set, so the read that starts there is the one
 that the decision at R + 4 uses.
 
+The budget belongs to the command. BV, MV and the command's move count M
+are cleared by ``pl_budget_clear``, which the engine raises at the take of a
+ring command and at the take of a PLACE with ``rs_ue_first``. The sequencer
+raises ``rs_ue_first`` with the first PLACE of a REENCODE only, so the
+listed rules share one BV and one M, across profiles too, and each PLACE
+after the first starts from the BV and M that the one before it left
+(Danube-ACL Rule Management Specification, section 4.4, rule 10). Every take
+raises ``pl_clear``, which clears the state of one placement: the own rule's
+rows, the written rows, the count of written entries that the rank adds, and
+``pl_moves``. The flags compare M with the count, and ``pl_moves`` only
+reports the moves of the placement, which the sequencer sums into its
+completion. M changes only with a move, so at the first decision of a PLACE
+it already holds every move of the earlier ones, and the count and both
+flags follow the entry's search with the timing above.
+
 A bound may be moved when its row holds no error (both rows for a pair), was
 not the destination of a move of the command (MV), and does not carry the
 command's own rule ID. The rows of the own rule are registered from the
@@ -772,11 +787,12 @@ The placement unit's ports towards the engine are listed below.
 .. csv-table::
    :header: Port, Dir, Width, Description
 
-   "pl_clear", in, 1, "Start of a command or service operation, clears BV, MV, the own rule's rows and the written rows"
+   "pl_clear", in, 1, "Start of a command or service operation, clears the own rule's rows, the written rows, the written count and pl_moves"
+   "pl_budget_clear", in, 1, "Start of a move budget, with pl_clear, clears BV, MV and M"
    "pl_place, pl_bcast, pl_purge", in, 1 each, "Place one entry, issue a broadcast, or free the written rows one by one"
    "pl_value, pl_mask, pl_priority, pl_rule_id, pl_version, pl_pair, pl_bank_en", in, "2 x KEY_W, 2 x KEY_W, 16, 10, 1, 1, BANKS", "Entry and profile"
    "pl_scale_start, pl_scale_entries, pl_scale_free", in, "1, 10, 11", "Pulse after the free-row check with E and the free positions of the profile (pairs for IPv6)"
-   "pl_done, pl_status, pl_moves, pl_idle", out, "1, 2, 16, 1", "Entry or broadcast finished (OK, NO_SLOT, bad shadow word, hard fault), moves of the command, ready for the next request"
+   "pl_done, pl_status, pl_moves, pl_idle", out, "1, 2, 16, 1", "Entry or broadcast finished (OK, NO_SLOT, bad shadow word, hard fault), moves since pl_clear, ready for the next request"
 
 The engine's ports are listed below. ENTRIES is BANKS x ROWS and AW is its
 address width. The engine has the parameters BANKS, ROWS, KEY_W and PORT_W,
@@ -795,6 +811,7 @@ interface specification, section 3.2.
    ue_hu_hard_fault, out, 1, "Pulse with an UNCORRECTABLE completion caused by a hard row fault"
    ue_hu_idle, out, 1, "No command or operation held"
    "rs_ue_req, rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase", in, "1, 2, 10, 1, 1", "Service operation (0 PLACE, 1 RETIRE, 2 UNPIN, 3 SETTLE), held until ue_rs_done. The version is that of RETIRE and UNPIN, the phase that of PLACE"
+   rs_ue_first, in, 1, "With a PLACE, the first of its REENCODE, which starts the move budget"
    "rs_ue_src, rs_ue_dst", in, "64 each", "New port fields of a PLACE, in the format of the interface specification, section 8.3, already checked"
    "ue_rs_done, ue_rs_status, ue_rs_hard_fault", out, "1, 4, 1", "Operation finished, its status (OK, NO_SLOT or UNCORRECTABLE) and hard fault, for one cycle"
    "ue_rs_entries, ue_rs_moves", out, "10, 16", "New entries (pairs for IPv6) and moves of a PLACE, with ue_rs_done"
@@ -898,6 +915,7 @@ The ports of the sequencer are listed below.
    "rs_re_flip_req, re_hu_flip_done, re_hu_flip_ok", "out, in, in", "1 each", "Idle bank check and flip"
    "rs_rt_req, rs_rt_addr", out, "1, 10", "Rule table read, answered on the engine's read port"
    "rs_ue_req, rs_ue_op, rs_ue_rule_id, rs_ue_version, rs_ue_phase, rs_ue_src, rs_ue_dst", out, "1, 2, 10, 1, 1, 64, 64", "Engine service operation, held until ue_rs_done"
+   rs_ue_first, out, 1, "High with the PLACE of the first list entry, held with it"
    "ue_rs_done, ue_rs_status, ue_rs_hard_fault, ue_rs_entries, ue_rs_moves", in, "1, 4, 1, 10, 16", "Operation result"
    "ue_rs_free_ipv4, ue_rs_free_ipv6, ue_rs_free_egress", in, 11 each, "Free rows (pairs for IPv6)"
    "ue_rs_rule_upd, ue_rs_rule_upd_id, ue_rs_rule_upd_coded", in, "1, 10, 1", "Rule table write of live fields, for the coded vector"
