@@ -43,16 +43,18 @@ static int      command_version;
 static int      command_priority;
 static int      command_written;
 static int      command_entries;
-static int      command_moves;
 static int      command_slots;
+static int      rule_moves;
+static int      command_moves;
 static uint64_t command_scale;
 static int      command_used;
 static unsigned char overlap_rows[DNB_PM_MAX_ROWS];
 static unsigned char moved_rows[DNB_PM_MAX_ROWS];
 
-/* Budget vector BV by position. A MOVE carries the bit, so an entry that
- * the command has moved is counted once. */
-static unsigned char budget_positions[DNB_PM_MAX_ROWS];
+/* Budget vector BV by array row, so that it is kept when the listed rules
+ * of a re-encode lie in different profiles. A MOVE carries the bit, so an
+ * entry that the command has moved is counted once. */
+static unsigned char budget_rows[DNB_PM_MAX_ROWS];
 
 /* Last entry of any rule that precedes the entry being placed, and first
  * that follows it, from the precedence output of its search */
@@ -220,7 +222,7 @@ static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int 
 
         if (mark) {
             overlap_rows[position_row[position]] = 1;
-            budget_positions[position] = 1;
+            budget_rows[position_row[position]] = 1;
             if (before) in_precede[position] = 1;
             else in_follow[position] = 1;
         }
@@ -252,9 +254,9 @@ static int movable(int position)
 
 static int budget(void)
 {
-    int position;
+    int row;
     int count = 0;
-    for (position = 0; position < profile_size; position++) count += budget_positions[position];
+    for (row = 0; row < bank_count * rows_per_bank; row++) count += budget_rows[row];
     return count;
 }
 
@@ -449,8 +451,8 @@ static void move_entry(int source, int destination)
     overlap_rows[source_row] = 0;
     moved_rows[source_row] = 0;
     moved_rows[destination_row] = 1;
-    budget_positions[destination] = budget_positions[source];
-    budget_positions[source] = 0;
+    budget_rows[destination_row] = budget_rows[source_row];
+    budget_rows[source_row] = 0;
     if (in_precede[source]) {
         in_precede[source] = 0;
         in_precede[destination] = 1;
@@ -459,6 +461,7 @@ static void move_entry(int source, int destination)
         in_follow[source] = 0;
         in_follow[destination] = 1;
     }
+    rule_moves++;
     command_moves++;
     command_slots++;
     TALLY(moves, 1);
@@ -558,6 +561,7 @@ void dnb_pm_init(int banks, int rows, int depth)
     if (bank_count * rows_per_bank > DNB_PM_MAX_ROWS) rows_per_bank = DNB_PM_MAX_ROWS / bank_count;
     chain_depth = depth < 1 ? 1 : depth;
     command_rule = NONE;
+    dnb_pm_command();
     profile_binding = DNB_PM_UNBOUND;
     profile_size = 0;
 }
@@ -570,6 +574,13 @@ void dnb_pm_bind(int bank, int binding)
 /* =============================================================================
  * Commands
  * ============================================================================= */
+void dnb_pm_command(void)
+{
+    command_moves = 0;
+    memset(moved_rows, 0, sizeof(moved_rows));
+    memset(budget_rows, 0, sizeof(budget_rows));
+}
+
 void dnb_pm_begin(int binding, int rule_id, int version, int priority, int entries)
 {
     uint64_t shares;
@@ -580,11 +591,9 @@ void dnb_pm_begin(int binding, int rule_id, int version, int priority, int entri
     command_priority = priority;
     command_written = 0;
     command_entries = entries < 1 ? 1 : entries;
-    command_moves = 0;
     command_slots = 0;
+    rule_moves = 0;
     memset(overlap_rows, 0, sizeof(overlap_rows));
-    memset(moved_rows, 0, sizeof(moved_rows));
-    memset(budget_positions, 0, sizeof(budget_positions));
 
     command_used = used_positions();
     shares = (uint64_t)command_used + (uint64_t)(entries < 1 ? 1 : entries);
@@ -637,7 +646,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
         if (destination != NONE) {
             row_write(position_row[destination], DNB_PM_PENDING, command_rule, command_version,
                       command_priority, entry_value, entry_mask);
-            budget_positions[destination] = 0;
+            budget_rows[position_row[destination]] = 0;
             command_written++;
             command_slots++;
             TALLY(writes, 1);
@@ -703,6 +712,11 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
 }
 
 int dnb_pm_moves(void)
+{
+    return rule_moves;
+}
+
+int dnb_pm_command_moves(void)
 {
     return command_moves;
 }

@@ -45,8 +45,13 @@ void dnb_pm_bind(int bank, int binding);
 /* -----------------------------------------------------------------------------
  * Commands
  * ----------------------------------------------------------------------------- */
+/* Starts a command: clears BV, the command's move count M and the entries
+ * moved. A re-encode calls it once before its first listed rule. */
+void dnb_pm_command(void);
+
 /* Starts the placement of a rule's entries under its new version. entries is
- * E of the rules (pairs for IPv6). The scale is fixed here. */
+ * E of the rules (pairs for IPv6). The scale is fixed here. BV and M are
+ * kept from the command. */
 void dnb_pm_begin(int binding, int rule_id, int version, int priority, int entries);
 
 /* Places one entry (value and mask of 320 bits, mask bit one is don't-care,
@@ -55,8 +60,9 @@ void dnb_pm_begin(int binding, int rule_id, int version, int priority, int entri
  * dnb_pm_retire of the new version. */
 int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask);
 
-/* Moves made since dnb_pm_begin */
+/* Moves made since dnb_pm_begin, and since dnb_pm_command (M) */
 int dnb_pm_moves(void);
+int dnb_pm_command_moves(void);
 
 /* Overlap searches, row writes and moves since dnb_pm_begin, failed chains
  * included */

@@ -711,6 +711,7 @@ static int rule_insert(rule_t *r, count_t *count)
         count->table_full++;
         return CMD_TABLE_FULL;
     }
+    dnb_pm_command();
     outcome = place_entries(r, command_entries, entries, -1);
     count->moves += dnb_pm_moves();
     if (outcome == CMD_NO_SLOT) {
@@ -1174,6 +1175,7 @@ static int reencode_apply(const plan_t *plan, reencode_t *result)
 
         dnb_pm_pin(old_rule->rule_id, old_rule->version, phase);
         placed++;
+        dnb_pm_command();
         outcome = place_entries(new_rule, command_entries, entries, 1 - phase);
         result->places++;
         result->moves += dnb_pm_moves();
@@ -1549,6 +1551,7 @@ static void small_load(int row, int rule_id, int priority, entry_t e)
 static int small_place(int binding, int rule_id, int version, int priority, const entry_t *e, int count)
 {
     int i;
+    dnb_pm_command();
     dnb_pm_begin(binding, rule_id, version, priority, count);
     for (i = 0; i < count; i++) {
         svBitVecVal value[WORDS];

@@ -90,10 +90,12 @@ package dnb_tb_pkg;
   // Placement model
   import "DPI-C" function void dnb_pm_init(input int banks, input int rows, input int chain_depth);
   import "DPI-C" function void dnb_pm_bind(input int bank, input int binding);
+  import "DPI-C" function void dnb_pm_command();
   import "DPI-C" function void dnb_pm_begin(input int binding, input int rule_id, input int version,
                                             input int prio, input int entries);
   import "DPI-C" function int dnb_pm_place(input bit [319:0] value, input bit [319:0] mask);
   import "DPI-C" function int dnb_pm_moves();
+  import "DPI-C" function int dnb_pm_command_moves();
   import "DPI-C" function int dnb_pm_slots();
   import "DPI-C" function void dnb_pm_commit(input int rule_id, input int version);
   import "DPI-C" function void dnb_pm_retire(input int rule_id, input int version);
@@ -1465,8 +1467,9 @@ package dnb_tb_pkg;
     // -------------------------------------------------------------------------
     // Commands
     // -------------------------------------------------------------------------
-    // Entries one at a time under the new version. A NO_SLOT is ended with
-    // the RETIRE of the new version and returns 0.
+    // Entries one at a time under the new version, within the budget of the
+    // command started by dnb_pm_command. A NO_SLOT is ended with the RETIRE
+    // of the new version and returns 0.
     function bit place(int profile, int rule_id, int version, int prio,
                        bit [319:0] values[$], bit [319:0] masks[$], output int moved);
       placements++;
@@ -1520,6 +1523,7 @@ package dnb_tb_pkg;
       record_entries(rec, rec[DNB_CMDF_SRC_FIELD+:64], rec[DNB_CMDF_DST_FIELD+:64], -1, values,
                      masks);
       placed = 1'b1;
+      dnb_pm_command();
       if (!place(int'(rec[DNB_CMDF_PROFILE+:2]), rule_id, 1 - version,
                  int'(rec[DNB_CMDF_PRIORITY+:16]), values, masks, moved)) begin
         no_slot = 1'b1;
@@ -1580,10 +1584,11 @@ package dnb_tb_pkg;
         end
       end
 
-      // PLACE of each listed rule
+      // PLACE of each listed rule, under one budget
       pinned = 0;
       committed = 0;
       failed = 1'b0;
+      dnb_pm_command();
       foreach (ids[i]) begin
         bit [319:0] values[$];
         bit [319:0] masks[$];

@@ -355,6 +355,7 @@ function automatic int place_model_play(dnb_rule_t order[$], bit [15:0] binding,
     rec = rule_record(DNB_CMD_INSERT, order[i]);
     dnb_place_mirror::record_entries(rec, rec[DNB_CMDF_SRC_FIELD+:64], rec[DNB_CMDF_DST_FIELD+:64],
                                      -1, values, masks);
+    dnb_pm_command();
     if (!ring.pm.place(order[i].profile, int'(order[i].rule_id), 1, int'(order[i].prio), values,
                        masks, moved)) begin
       moves += moved;

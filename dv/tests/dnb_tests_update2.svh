@@ -495,6 +495,7 @@ function automatic int chain_play(chain_case_t c, bit [15:0] binding, output bit
     rec = rule_record(DNB_CMD_INSERT, order[i]);
     dnb_place_mirror::record_entries(rec, rec[DNB_CMDF_SRC_FIELD+:64], rec[DNB_CMDF_DST_FIELD+:64],
                                      -1, values, masks);
+    dnb_pm_command();
     dnb_pm_begin(DNB_PROF_IPV4 + 1, int'(order[i].rule_id), 1, int'(order[i].prio), values.size());
     foreach (values[n]) if (dnb_pm_place(values[n], masks[n]) != 0) all_placed = 1'b0;
     moved = dnb_pm_moves();

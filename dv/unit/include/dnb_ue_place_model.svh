@@ -14,6 +14,7 @@ localparam int PM_VALID = 2;
 
 import "DPI-C" function void dnb_pm_init(input int banks, input int rows, input int chain_depth);
 import "DPI-C" function void dnb_pm_bind(input int bank, input int binding);
+import "DPI-C" function void dnb_pm_command();
 import "DPI-C" function void dnb_pm_begin(input int binding, input int rule_id, input int version,
                                           input int prio, input int entries);
 import "DPI-C" function int dnb_pm_place(input bit [VALUE_W-1:0] value, input bit [VALUE_W-1:0] mask);

@@ -1162,6 +1162,7 @@ module tb_ue;
     bit placed = 1'b1;
     field_prefixes(r.src, sv, sm);
     field_prefixes(r.dst, dv, dm);
+    dnb_pm_command();
     pm_begin(r, version, count);
     foreach (sv[i]) begin
       foreach (dv[j]) begin

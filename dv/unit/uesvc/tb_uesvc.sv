@@ -1129,11 +1129,14 @@ module tb_uesvc;
 
   // The entries of a rule placed one at a time under a new version, then
   // the COMMIT or SWAP, or the RETIRE after a NO_SLOT. Returns the status.
+  // Every PLACE of this bench is a re-encode of one rule, so each starts a
+  // command of its own.
   function automatic bit [3:0] pm_place(rule_t r, field_t s, field_t d, bit pin, bit phase, bit version,
                                         bit swap, output int moves);
     entry_t list[$];
     bit placed = 1'b1;
     entries_of(r, s, d, pin, phase, list);
+    dnb_pm_command();
     pm_begin(r, version, list.size());
     foreach (list[i]) begin
       if (placed) placed = (dnb_pm_place(list[i].value, list[i].mask) == PM_PLACED);
