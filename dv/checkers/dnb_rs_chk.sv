@@ -103,8 +103,8 @@ module dnb_rs_chk #(
   a_ue_first_place :
   assert property (@(posedge clk) disable iff (!rst_n) rs_ue_req && rs_ue_op == DNB_RS_OP_PLACE |->
       rs_ue_first == !placed)
-  else $error("PLACE request with the first-operation flag %0d after %0s PLACE", rs_ue_first,
-              placed ? "an earlier" : "no");
+  else $error("PLACE request with the first-operation flag %0d after %0s PLACE",
+              $sampled(rs_ue_first), $sampled(placed) ? "an earlier" : "no");
 
   a_ue_done_requested :
   assert property (@(posedge clk) disable iff (!rst_n) ue_rs_done |-> rs_ue_req)

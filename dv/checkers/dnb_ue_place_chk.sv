@@ -209,16 +209,18 @@ module dnb_ue_place_chk #(
   a_budget_vector :
   assert property (@(posedge clk) disable iff (!rst_n) decision |-> budget_vec == budget)
   else $error("budget vector of %0d positions, the command's searches and moves give %0d",
-              $countones(budget_vec), $countones(budget));
+              $countones($sampled(budget_vec)), $countones($sampled(budget)));
 
   a_command_moves :
   assert property (@(posedge clk) disable iff (!rst_n) decision |-> int'(command_moves) == moves)
-  else $error("move count %0d at a decision, the command has made %0d", command_moves, moves);
+  else $error("move count %0d at a decision, the command has made %0d", $sampled(command_moves),
+              $sampled(moves));
 
   a_moves_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
                    decision |-> int'(command_moves) <= int'(budget_count))
-  else $error("move count %0d over the budget of %0d at a decision", command_moves, budget_count);
+  else $error("move count %0d over the budget of %0d at a decision", $sampled(command_moves),
+              $sampled(budget_count));
 
   a_move_to_new_row :
   assert property (@(posedge clk) disable iff (!rst_n) move_granted |-> ue_ms_row != ue_ms_src_row)
