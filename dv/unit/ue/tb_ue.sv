@@ -568,6 +568,7 @@ module tb_ue;
       .sc_ue_hard_fault   (sc_ue_hard_fault),
       .rs_ue_req          (1'b0),
       .rs_ue_op           (2'd0),
+      .rs_ue_first        (1'b0),
       .rs_ue_rule_id      ('0),
       .rs_ue_version      (1'b0),
       .rs_ue_phase        (1'b0),
@@ -687,6 +688,7 @@ module tb_ue;
       .sc_ue_hard_fault   (1'b0),
       .rs_ue_req          (1'b0),
       .rs_ue_op           (2'd0),
+      .rs_ue_first        (1'b0),
       .rs_ue_rule_id      ('0),
       .rs_ue_version      (1'b0),
       .rs_ue_phase        (1'b0),
@@ -1162,6 +1164,7 @@ module tb_ue;
     bit placed = 1'b1;
     field_prefixes(r.src, sv, sm);
     field_prefixes(r.dst, dv, dm);
+    dnb_pm_command();
     pm_begin(r, version, count);
     foreach (sv[i]) begin
       foreach (dv[j]) begin
