@@ -86,11 +86,23 @@ class dnb_move_watch;
   int unsigned crossed;
   int unsigned errors;
 
+  // Order watch: precedence of the rules that a test gives, and the checks
+  // made after each operation that can make an entry VALID or change it
+  bit          order_on;
+  int          order_prio[int];
+  int unsigned order_checks;
+  int unsigned order_faults;
+  longint      order_first_fault;
+
   // The ring host is given once the testbench has made it. The watch is
   // made by the probe, so that the test thread draws no random seed for it.
   function new();
     ring = null;
     errors = 0;
+    order_on = 1'b0;
+    order_checks = 0;
+    order_faults = 0;
+    order_first_fault = -1;
     reset();
   endfunction
 
@@ -280,6 +292,60 @@ class dnb_move_watch;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Order of overlapping VALID entries
+  // ---------------------------------------------------------------------------
+  // A row that an operation has made VALID, or rewritten while VALID, is
+  // checked against every other VALID row of its profile. Rows of rules
+  // without a given precedence and poisoned rows are left out.
+  function bit order_precedes(int id_a, int id_b);
+    if (order_prio[id_a] != order_prio[id_b]) return order_prio[id_a] < order_prio[id_b];
+    return id_a < id_b;
+  endfunction
+
+  function void order_row(int row, longint cycle);
+    int bind_row;
+    int at;
+    bit pair;
+    bit [319:0] v;
+    bit [319:0] m;
+    if (state[row] != ROW_VALID || poison[row] || !order_prio.exists(int'(rule_id[row]))) return;
+    bind_row = binding_of(row);
+    at = position(row);
+    if (at < 0) return;
+    pair = bind_row == DNB_PROF_IPV6 + 1;
+    entry(row, pair, v, m);
+    for (int other = 0; other < DNB_ENTRIES; other++) begin
+      int there;
+      bit [319:0] ov;
+      bit [319:0] om;
+      if (other == row || state[other] != ROW_VALID || poison[other]) continue;
+      if (binding_of(other) != bind_row || rule_id[other] == rule_id[row]) continue;
+      if (!order_prio.exists(int'(rule_id[other]))) continue;
+      there = position(other);
+      if (there < 0) continue;
+      entry(other, pair, ov, om);
+      if (!entries_overlap(v, m, ov, om)) continue;
+      order_checks++;
+      if ((there < at) != order_precedes(int'(rule_id[other]), int'(rule_id[row]))) begin
+        order_faults++;
+        if (order_first_fault < 0) order_first_fault = cycle;
+        error($sformatf("edge %0d: VALID rows %0d (rule %0d, position %0d) and %0d (rule %0d, position %0d) overlap out of precedence order",
+                        cycle, row, rule_id[row], at, other, rule_id[other], there));
+      end
+    end
+  endfunction
+
+  function void order_after(dnb_ta_op_t o);
+    case (o.op)
+      TA_OP_WRITE, TA_OP_MOVE, TA_OP_STATE: order_row(o.row, o.cycle);
+      TA_OP_COMMIT, TA_OP_SWAP:
+      for (int row = 0; row < DNB_ENTRIES; row++)
+        if (rule_id[row] == o.rule_id && version[row] == o.version) order_row(row, o.cycle);
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Operations
   // ---------------------------------------------------------------------------
   function void op(dnb_ta_op_t o);
@@ -419,6 +485,7 @@ class dnb_move_watch;
 
       default: ;
     endcase
+    if (order_on) order_after(o);
   endfunction
 
   function void write_row(int row, bit [159:0] v, bit [159:0] m, dnb_ta_op_t o);
