@@ -1324,7 +1324,12 @@ package dnb_tb_pkg;
     // Outcome of the command last replayed
     bit          placed;
     bit          no_slot;
+    bit          rolled_back;
     int          moves;
+
+    // List entry of the next REENCODE before whose PLACE a test makes the
+    // command fail, for a buffer read error (-1 for none)
+    int          rollback_at;
 
     int unsigned commands;
     int unsigned placements;
@@ -1346,6 +1351,8 @@ package dnb_tb_pkg;
       live_record.delete();
       placed = 1'b0;
       no_slot = 1'b0;
+      rolled_back = 1'b0;
+      rollback_at = -1;
       moves = 0;
       commands = 0;
       placements = 0;
@@ -1499,6 +1506,7 @@ package dnb_tb_pkg;
 
       placed = 1'b0;
       no_slot = 1'b0;
+      rolled_back = 1'b0;
       moves = 0;
       if (!enabled) return;
       commands++;
@@ -1537,7 +1545,8 @@ package dnb_tb_pkg;
 
     // A REENCODE that passes the reference model's checks, one PLACE per
     // listed rule in list order, then the rollback or the two passes after
-    // the flip. phase is the active phase before the command.
+    // the flip. phase is the active phase before the command. With
+    // rollback_at set, the command is rolled back before that entry's PLACE.
     function void reencode(dnb_record_t rec, dnb_axi_store mem, int phase);
       bit [39:0] base;
       int list_len;
@@ -1550,11 +1559,15 @@ package dnb_tb_pkg;
       bit [63:0] dst[$];
       int pinned;
       int committed;
+      int stop_at;
       bit failed;
 
       placed = 1'b0;
       no_slot = 1'b0;
+      rolled_back = 1'b0;
       moves = 0;
+      stop_at = rollback_at;
+      rollback_at = -1;
       if (!enabled) return;
       commands++;
       status = dnb_model_reencode_check(rec, reason, entries);
@@ -1589,6 +1602,10 @@ package dnb_tb_pkg;
         bit [319:0] masks[$];
         dnb_record_t old_rec;
         int moved;
+        if (stop_at >= 0 && i >= stop_at) begin
+          rolled_back = 1'b1;
+          break;
+        end
         old_rec = live_record[ids[i]];
         dnb_pm_pin(ids[i], old_version[i], phase);
         pinned++;
@@ -1605,9 +1622,11 @@ package dnb_tb_pkg;
       end
 
       // Rollback before the flip, or retire and unpin after it
-      if (failed) begin
-        no_slot = 1'b1;
-        model_no_slot++;
+      if (failed || rolled_back) begin
+        if (failed) begin
+          no_slot = 1'b1;
+          model_no_slot++;
+        end
         for (int i = 0; i < committed; i++) dnb_pm_retire(ids[i], 1 - old_version[i]);
         for (int i = 0; i < pinned; i++) dnb_pm_unpin(ids[i], old_version[i]);
       end else begin
@@ -2250,7 +2269,8 @@ package dnb_tb_pkg;
       outcome = int'(c.status) | (flipped ? 32'h10 : 32'h0);
       overlap[cmd] = dnb_model_reencode_overlaps(rec);
       pm.reencode(rec, mem, int'(reencode_phase_before));
-      if (pm.placed) outcome = pm.no_slot ? int'(DNB_CS_NO_SLOT) : int'(DNB_CS_OK) | 32'h10;
+      if (pm.placed && !pm.rolled_back)
+        outcome = pm.no_slot ? int'(DNB_CS_NO_SLOT) : int'(DNB_CS_OK) | 32'h10;
       void'(dnb_model_reencode_apply(rec, outcome, status, reason, entries));
       model_flipped = 1'(dnb_model_phase()) != reencode_phase_before;
       reencodes++;
