@@ -24,6 +24,7 @@
 `include "dnb_tests_cover.svh"
 `include "dnb_tests_release.svh"
 `include "dnb_tests_chain.svh"
+`include "dnb_tests_reencode_order.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -52,6 +53,7 @@
 `define DNB_TESTS_COVER
 `define DNB_TESTS_RELEASE
 `define DNB_TESTS_CHAIN
+`define DNB_TESTS_REENCODE_ORDER
 `endif
 
 // Dispatch
@@ -180,6 +182,10 @@ task automatic run_test(string name, output bit found);
     "chain_r22":              test_chain_r22();
     "chain_bank":             test_chain_bank();
     "chain_upset":            test_chain_upset();
+`endif
+`ifdef DNB_TESTS_REENCODE_ORDER
+    "reencode_r28":           test_reencode_r28();
+    "reencode_r28_rollback":  test_reencode_r28_rollback();
 `endif
     default:        found = 1'b0;
   endcase
