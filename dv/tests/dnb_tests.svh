@@ -25,6 +25,7 @@
 `include "dnb_tests_release.svh"
 `include "dnb_tests_chain.svh"
 `include "dnb_tests_reencode_order.svh"
+`include "dnb_tests_reencode_scrub.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -54,6 +55,7 @@
 `define DNB_TESTS_RELEASE
 `define DNB_TESTS_CHAIN
 `define DNB_TESTS_REENCODE_ORDER
+`define DNB_TESTS_REENCODE_SCRUB
 `endif
 
 // Dispatch
@@ -186,6 +188,9 @@ task automatic run_test(string name, output bit found);
 `ifdef DNB_TESTS_REENCODE_ORDER
     "reencode_r28":           test_reencode_r28();
     "reencode_r28_rollback":  test_reencode_r28_rollback();
+`endif
+`ifdef DNB_TESTS_REENCODE_SCRUB
+    "reencode_r29":           test_reencode_r29();
 `endif
     default:        found = 1'b0;
   endcase
