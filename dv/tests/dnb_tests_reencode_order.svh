@@ -131,6 +131,7 @@ function automatic void ro_play(ro_case_t c, bit [15:0] binding, int phase, outp
     rec = rule_record(DNB_CMD_INSERT, fill[i]);
     dnb_place_mirror::record_entries(rec, rec[DNB_CMDF_SRC_FIELD+:64], rec[DNB_CMDF_DST_FIELD+:64],
                                      -1, values, masks);
+    dnb_pm_command();
     dnb_pm_begin(fill[i].profile + 1, int'(fill[i].rule_id), 1, int'(fill[i].prio), values.size());
     foreach (values[n]) void'(dnb_pm_place(values[n], masks[n]));
     dnb_pm_commit(int'(fill[i].rule_id), 1);
@@ -139,6 +140,7 @@ function automatic void ro_play(ro_case_t c, bit [15:0] binding, int phase, outp
 
   ro_list(c, list);
   moves = -1;
+  dnb_pm_command();
   for (int i = 0; i <= RO_C_INDEX; i++) begin
     bit [319:0] values[$];
     bit [319:0] masks[$];
