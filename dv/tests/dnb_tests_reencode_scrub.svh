@@ -103,6 +103,7 @@ task automatic test_reencode_r29();
   longint release_edge;
   longint repair_edge;
   longint freed_edge;
+  longint commit_edge;
   int restart_row;
   bit restart_write;
   int reads_between;
@@ -190,8 +191,12 @@ task automatic test_reencode_r29();
     ring.collect(cmd + 1, 200000);
     rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, $sformatf("REENCODE of R and W, attempt %0d", attempt));
     raced = r29_race_cycle >= 0;
-    $display("reencode_r29: attempt %0d: row %0d bits %0d and %0d held for %0d cycles from edge %0d, released on edge %0d, race %0s",
-             attempt, position, bit_a, bit_b, hold, upset_edge, release_edge,
+    commit_edge = -1;
+    for (int i = from; i < s2_ops.size(); i++)
+      if (s2_ops[i].op == DNB_OP_COMMIT && s2_ops[i].rule_id == int'(r.rule_id) && commit_edge < 0)
+        commit_edge = s2_ops[i].slot_edge;
+    $display("reencode_r29: attempt %0d: row %0d bits %0d and %0d held for %0d cycles from edge %0d, released on edge %0d, R's COMMIT on edge %0d, race %0s",
+             attempt, position, bit_a, bit_b, hold, upset_edge, release_edge, commit_edge,
              raced ? $sformatf("on edge %0d", r29_race_cycle) : "missed");
     if (!raced) begin
       hold = 2 * hold;
