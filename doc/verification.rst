@@ -226,7 +226,7 @@ replay of each kind of command is listed below.
    MODIFY, "The new entries in the same way, then SWAP"
    DELETE, "RETIRE of the live version"
    NO_SLOT of a placement, "RETIRE of the new version, the moves made being kept"
-   REENCODE, "For each listed rule in list order, the old entries pinned to the active phase and the new entries placed under the other version pinned to the opposite phase, then COMMIT. After a refused placement, the new version of every committed rule is retired and the old version of every rule placed so far unpinned. Otherwise the old versions are retired and then the new versions unpinned"
+   REENCODE, "For each listed rule in list order, the old entries pinned to the active phase and the new entries placed under the other version pinned to the opposite phase, then COMMIT. After a refused placement, the new version of every committed rule is retired and the old version of every rule placed so far unpinned, and a test can have the same rollback made before a list entry that it names, as the block makes it after a buffer read error. Otherwise the old versions are retired and then the new versions unpinned"
 
 Commands that the reference model refuses (MALFORMED, EXISTS, NOT_FOUND,
 TABLE_FULL) are not replayed. For every placed command the completion's
@@ -260,6 +260,7 @@ it. The checks are listed below.
    Order, "No PENDING or VALID entry of another rule that the moved entry overlaps lies between source and destination in position order"
    Chain link, "Between two overlap searches, each MOVE after the first takes the row that the MOVE before it freed, and its entry overlaps the entry that left that row"
    First candidate, "The last MOVE of a chain moved an entry that overlaps the next entry written into a free row, or, when the command ends first, the key of the last overlap search under the command's rule ID"
+   Precedence order, "In a test that gives the precedence of its rules, every row that a row write, state write, MOVE, COMMIT or SWAP leaves VALID is compared with every other VALID row of its profile that it overlaps, phase bit included, and the two must lie in precedence order. Rows of rules without a given precedence and poisoned rows are left out"
 
 For every INSERT and MODIFY the ring host also counts, from the records of
 the live rules as the host sent them, the entries of other rules of the
@@ -704,6 +705,71 @@ placement model's.
    chain_r22, "Position 0 free (a spacer deleted), e at 1, a filler m at 2, f at 3 and g at 4. X has entries x1 and x2 (source ports 01* and 10*), each overlapping e and f, and e overlaps f and g", "NO_SLOT with MOVES 1: e moves to position 0 for x1, and x2's chain f, g would take the moves to three against a budget of two entries"
    chain_bank, "IPv4 on banks 0 and 2 and egress on bank 1, whose four rules overlap every IPv4 row of the case as array rows. Fillers take positions 0 to 125, p 126, f 127 (the last row of bank 0) and g 128 (the first row of bank 2). X overlaps p and f only", "OK with MOVES 2, f moved into bank 2, X at position 127, every row of bank 1 unchanged in the row copy, and egress keys answered as before"
    chain_upset, "The case of chain_budget with a rule m at position 2 that differs from X in one cared fragment bit. That bit of m's mask is inverted in the slot of X's first overlap search, so m overlaps X in it. Lookups are stopped meanwhile", "NO_SLOT with MOVES 0, X searched at least twice, a corrected ARRAY record for m's row and m read back by READ_ROW as written"
+
+2.9 Re-encode order and cancelled corrections
+---------------------------------------------
+
+These tests build the cases of findings R28 and R29 of the Danube-ACL Design
+Review through the rings while a key is offered in every cycle. Each builds
+its case whatever the seed and fails with a message when the case was not
+built.
+
+In R28 a chain of a later listed rule moves an old entry of an earlier
+listed rule, pinned to the active phase, past the new entry of another
+listed rule, which is pinned to the opposite phase and which it therefore
+does not overlap. Once the new entry is unpinned the two overlap, and they
+are out of precedence order while the old entry is still VALID. The
+Danube-ACL Rule Management Specification, section 4.4, rules 5 and 6,
+therefore has step 6 retire every old entry before it unpins any new one,
+and the rollback retire every new entry before it unpins any old one. The
+order check of dnb_rules_chk runs only for entries that become VALID by
+COMMIT, SWAP or MOVE, and an UNPIN rewrites a VALID row in place, so these
+tests check the order with the precedence order check of the move watch
+(section 1.7) after every operation of the array.
+
+The case lies in one IPv4 bank, full but for three free positions
+h1 < h2 < h3, with the group rules of section 2.8 in precedence order A, X,
+B, U and C and fillers that overlap nothing between A and B. A is at
+position 0, X right after h2, B at 125, U at 126 and C at 127, and the
+positions of the holes are drawn from the seed. A overlaps X and B, B
+overlaps U and C, and U overlaps C. The list is A, B, E, C, D, where E and
+D are egress rules of bank 1, so that C is the last entry of the first list
+record. A's PLACE puts a' at h2 and B's PLACE b' at h3. C's window holds no
+free position, and the up chain from U reaches b, whose window runs down to
+a, so b moves to h1, ahead of a'. Each test plays the case into the
+placement model alone first and requires this outcome of C's PLACE, and
+then requires the same MOVE of b at the array between the COMMITs of E and
+C, with a' written to the row that the model gives.
+
+.. csv-table::
+   :header: Test, Checks
+   :widths: 16, 84
+
+   reencode_r28, "(R28) The REENCODE of the case must complete OK with a flip, MOVES 2 and ENTRIES 5, as the placement model gives, with b moved ahead of a' in C's PLACE. At the array every RETIRE of an old version must come before the first UNPIN write of a new version, an UNPIN of every listed rule must be seen, and the precedence order check must hold after every operation and check some overlapping pair. Every rule must then hold its entries in one version with the phase bit don't-care, the rows must equal the placement model's, and keys of every rule of the case must be answered as the model gives, which is as before because no field changes."
+   reencode_r28_rollback, "(R28) The same case, with an error response on the second read of the second list record, which follows C's PLACE. The rings must halt with CHANNEL 2, the command's index and the burst address, STATUS.PHASE must stay, and after RESTART the completion must be BUS_ERROR with ENTRIES 0 and MOVES 2, as the placement model gives when it rolls the command back before D's PLACE. D must not be placed, every RETIRE of a new version must come before the first UNPIN write of an old one, and the order check must hold as in reencode_r28. Every listed rule must then have its version and entry count of before the command in the model, every rule its entries in one version with the phase bit don't-care, and keys of every rule answered as before the command."
+   reencode_r29, "(R29) The list is a single-entry rule R and a 30-entry rule W, so that W's PLACE follows R's COMMIT. Once R's new entry is written, R's pinned old row is held in error as in scrub_races, and at the scrubber's read after the hold a second don't-care bit is inverted, so that R's COMMIT lands between that read and its correction. ``race_now`` of dnb_scrub_race_chk must be seen with R's COMMIT of its new version on that row, otherwise the attempt is repeated with twice the hold, at most four times. The scrubber must not write the row after the COMMIT before it has read it again, its first row read after the COMMIT must be of that row, and the row must then hold again what it held before the first upset, within 128,000 cycles (2 ms) of that upset and before step 6 retires it. Only corrected ARRAY records of the held rows may be logged, and every rule must end in one version, unpinned."
+
+The runs of ``make test-one TEST=NAME`` (seed 1) and ``make test-long
+TEST=NAME`` (seed 2) gave the results below.
+
+.. csv-table::
+   :header: Test, Seed, Result
+   :widths: 18, 8, 74
+
+   reencode_r28, 1, "Passed. Holes at 32, 72 and 104, a' at row 72, b moved from row 125 to row 32 with MOVES 2, the first of 5 UNPIN writes 24 cycles after the last RETIRE, 27 overlapping pairs checked during the REENCODE, 1,848 keys with no mismatch"
+   reencode_r28, 2, "Passed. Holes at 11, 55 and 110, a' at row 55, b moved from row 125 to row 11, otherwise as seed 1, 1,848 keys with no mismatch"
+   reencode_r28_rollback, 1, "Passed. The case of seed 1 above, BUS_ERROR with MOVES 2, the first of 4 UNPIN writes 24 cycles after the last RETIRE, 27 overlapping pairs checked, 1,592 keys with no mismatch"
+   reencode_r28_rollback, 2, "Passed. The case of seed 2 above, otherwise as seed 1"
+   reencode_r29, 1, "Passed. The first attempt missed: R's COMMIT came 15 cycles after the release and was not counted as a race. In the second, with a hold of 1,200 cycles, the COMMIT came 7 cycles after the release, the row was read again first and repaired 17 cycles after the COMMIT and 1,240 cycles after the first upset"
+   reencode_r29, 2, "Passed. The first attempt raced, and the row was repaired 17 cycles after the COMMIT and 640 cycles after the first upset"
+
+To show that the order check sees the case, each R28 test was run on seed 1
+in a copy of the tree whose testbench unpinned a' (reencode_r28) or b
+(reencode_r28_rollback) in the move watch's row copy on the edge after C's
+COMMIT, as a block that unpinned too early would. Both runs failed with the
+two rows reported out of precedence order. The RTL was not changed, and no
+copy of the block whose scrubber waits for the next pass after a cancelled
+correction was run against reencode_r29.
 
 3 Cover Points
 ==============
@@ -1999,7 +2065,7 @@ and what each test compares with the model.
    "Bank binding and order", "Eight banks of 128 rows bound at run time, precedence by bank then row", "bank_order, regs, formats", "Results where only bank order picks the winner. BANK_BIND refusals against the register model"
    "Range-to-prefix conversion", "[1, 6] gives 001, 01*, 10*, 110, the worst 16-bit range 30 prefixes, a two-range rule 900", "range_prefix, range_expand, table_full", "Rows read back against an independent cover check, results against the model"
    "Layered range codes", "Two port fields, two layers, up to 64 disjoint ranges per layer, MSIS layering from the model", "range_coded, flip_traffic, rules_random, upsets_more", "Results of keys on and next to every bound, code tables loaded from the model's layering"
-   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model. reencode_random fails on seeds 1 and 5 and reencode_flip_full on seed 1 (known issues)"
+   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable, reencode_r28, reencode_r28_rollback", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model. reencode_r28 and reencode_r28_rollback also check the order of overlapping VALID rows after every array operation of step 6 and of the rollback (section 2.9). reencode_random fails on seeds 1 and 5 and reencode_flip_full on seed 1 (known issues)"
    "Hitless rule updates", "INSERT, DELETE, MODIFY with up to two range fields under full traffic, every result the old or the new table, a lookup never sees a half-committed rule", "rules_random, delete_counters, traffic_target, modify_counters", "Every result against the model's tables of the commands in flight (section 1.5), completions against the model"
    "Location-boundary placement", "A new entry between its overlapping neighbours, every moved entry overlapping the entry whose room it makes, never more moves than entries it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random, chain_smallest, chain_budget, chain_budget_ipv6, chain_r22, chain_bank, chain_upset", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES and against the testbench's own count of overlapped entries, every MOVE against the testbench's row copy (section 1.7). place_fill fails in reverse order (known issue)"
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
@@ -2010,7 +2076,7 @@ and what each test compares with the model.
    "Fail-safe verdict per profile", "Each profile has its own fail-safe action, deny, permit or punt", "failsafe_profiles, upsets, upsets_more", "Before this release flagged results were compared with a random FAILSAFE value, one per run, for IPv4 and IPv6 keys only (upsets, upsets_more). Flagged egress results were compared only in scrub_load, with the verdict read from the block at its reset value, which is the same for every profile. failsafe_profiles gives the three profiles three different verdicts in each of three rounds, and flags every profile by a poisoned winner, an uncorrectable action word and a code table entry bad in both copies"
    "SECDED stores", "Shadow store, action store, rule table, counters and code table backing copy", "upsets, upsets_more, scrub_sram, errq, counters_upset, reencode_code_copy", "Read-back values, ECC outcomes and error queue records against the upset that the test forced"
    "Scrub period", "Every entry checked once per 2 ms at full load, a single-bit upset corrected within 2 ms", "scrub_target, scrub_load, scrub_rows, upsets", "Time from upset to repair and between two scrubber reads of a row against 128,000 cycles. scrub_load measured at most 32,048 cycles between reads and 61,046 cycles to repair (section 2.4). The engine took about 71% of the slots there, so the pass at the scrubber's guaranteed share alone is measured by unit/sc only"
-   "Scrub races", "A delete on a row under correction wins, a scrub write-back never overwrites a newer word", "scrub_races, broadcast_slot, shadow_store_race, action_store_race, scrub_shadow_race", "Rows, shadow words and action words after the race against the testbench's images. scrub_shadow_race fails on both seeds (known issue)"
+   "Scrub races", "A delete on a row under correction wins, a scrub write-back never overwrites a newer word", "scrub_races, broadcast_slot, shadow_store_race, action_store_race, scrub_shadow_race, reencode_r29", "Rows, shadow words and action words after the race against the testbench's images. reencode_r29 measures the time from upset to repair of a row whose correction a COMMIT of a re-encode cancelled, against 128,000 cycles (section 2.9). scrub_shadow_race fails on both seeds (known issue)"
    "Error queue", "32 records, repeat memory, overflow, drop count", "errq, regs, upsets, upsets_more, hard_fault_lookup", "Records against the upsets forced, counts and flags against the test's expectation"
    "Hit counters", "1,024 packet and byte counters, one update per cycle with forwarding, read-and-clear with no lost increment", "counters_random, counters_clear, counters_upset, delete_counters, counters_profiles", "Counts against a ledger of the model's answers. Before this release only IPv4 hits were counted against the model. counters_profiles counts IPv4, IPv6 and egress hits, with flagged results of a poisoned IPv6 pair and of an uncorrectable egress action word left uncounted"
    "Counters across rule commands", "DELETE keeps the counts, a refused INSERT leaves them, an INSERT with OK starts from zero, MODIFY and REENCODE keep them", "delete_counters, modify_counters, reencode_counters, noslot_counters, reencode_random", "Ledger of the model's answers. MODIFY, REENCODE and INSERTs refused with TABLE_FULL or NO_SLOT were not compared with the model before this release (reencode_random compares the block's counts before and after a quiet REENCODE)"
