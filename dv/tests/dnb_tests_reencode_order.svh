@@ -161,10 +161,6 @@ endfunction
 // =============================================================================
 // Common steps
 // =============================================================================
-function automatic bit ro_overlap_unpinned(dnb_rule_t p, dnb_rule_t q);
-  return chain_overlap(p, q);
-endfunction
-
 // The fill on the block, a few commands in flight, then the spacers deleted.
 // Returns 0 when the rows are not those of the case.
 task automatic ro_fill(ro_case_t c, string name, output bit ok);
@@ -211,8 +207,8 @@ task automatic ro_fill(ro_case_t c, string name, output bit ok);
   ok = 1'b1;
 endtask
 
-// Rules and overlaps of the case, the fill on the block, and the model's
-// forecast of C's PLACE
+// Rules and overlaps of the case, the model's forecast of C's PLACE, and the
+// fill on the block
 task automatic ro_start(dnb_stimulus stim, string name, output ro_case_t c, output bit ok,
                         output int forecast_b, output int forecast_a, output int forecast_moves);
   bit [31:0] status;
@@ -311,14 +307,14 @@ function automatic void ro_case_built(ro_case_t c, int versions_new[int], int fo
     return;
   end
   check(b_to == forecast_b, $sformatf("%s: b moved to row %0d, the placement model %0d", name, b_to, forecast_b));
-  check(ro_overlap_unpinned(c.a, c.b) && precedes(c.a, c.b) && a_row >= 0 && b_to < a_row,
+  check(chain_overlap(c.a, c.b) && precedes(c.a, c.b) && a_row >= 0 && b_to < a_row,
         $sformatf("%s: b moved to row %0d, which is not ahead of a' at row %0d, so the case was not built",
                   name, b_to, a_row));
 endfunction
 
-// Every RETIRE of the first pass before the first UNPIN of the second: the
-// last RETIRE of retired (rule and version) and the first row write of
-// unpinned after the given edge, which may not carry PENDING
+// Every RETIRE of the first pass must come before the first UNPIN of the
+// second. retired and unpinned give the version of each rule, and only the
+// operations after the given edge count.
 function automatic void ro_passes(int retired[int], int unpinned[int], longint from, string what);
   longint last_retire;
   longint first_unpin;
