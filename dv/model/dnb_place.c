@@ -185,11 +185,16 @@ typedef struct {
     int next_after;    /* the overlapped position after first_after */
 } search_t;
 
+/* Kinds of overlap search */
+#define SEARCH_CANDIDATE  0     /* sets nothing */
+#define SEARCH_ENTRY      1     /* step 1, sets OV, BV, P and F */
+#define SEARCH_SCAN       2     /* search pass of the sweep, sets BV alone */
+
 /* Overlap search of one entry over the profile, leaving out the rows of
  * rule_id. around is the position whose neighbours are wanted. Only the
- * searches of the rule's own entries (mark set) fill OV, BV, P and F. A
- * candidate's search adds nothing to them, because the budget must count
- * only entries that overlap the rule. */
+ * searches of the rule's own entries fill OV, BV, P and F. A candidate's
+ * search adds nothing to them, because the budget must count only entries
+ * that overlap the rule. */
 static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int priority,
                                int rule_id, int mark, int around)
 {
@@ -201,7 +206,7 @@ static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int 
     result.first_after = profile_size;
     result.next_before = NONE;
     result.next_after = profile_size;
-    if (mark) {
+    if (mark == SEARCH_ENTRY) {
         memset(in_precede, 0, sizeof(in_precede));
         memset(in_follow, 0, sizeof(in_follow));
         any_before = NONE;
@@ -216,13 +221,13 @@ static search_t overlap_search(const uint32_t *value, const uint32_t *mask, int 
         if (position_free(position) || row->rule_id == rule_id) continue;
         before = precedes(row->priority, row->rule_id, priority, rule_id);
         if (before) result.rank++;
-        if (mark && before) any_before = position;
-        if (mark && !before && any_after == profile_size) any_after = position;
+        if (mark == SEARCH_ENTRY && before) any_before = position;
+        if (mark == SEARCH_ENTRY && !before && any_after == profile_size) any_after = position;
         if (!entries_overlap(value, mask, row->value, row->mask)) continue;
 
-        if (mark) {
+        if (mark != SEARCH_CANDIDATE) budget_rows[position_row[position]] = 1;
+        if (mark == SEARCH_ENTRY) {
             overlap_rows[position_row[position]] = 1;
-            budget_rows[position_row[position]] = 1;
             if (before) in_precede[position] = 1;
             else in_follow[position] = 1;
         }
@@ -486,7 +491,8 @@ static int run_chain(int down, int start, int inner)
         int can_push;
         int position;
 
-        found = overlap_search(row->value, row->mask, row->priority, row->rule_id, 0, candidate);
+        found = overlap_search(row->value, row->mask, row->priority, row->rule_id, SEARCH_CANDIDATE,
+                               candidate);
         depth++;
         bound = down ? found.first_after : found.last_before;
         next = down ? found.next_after : found.next_before;
@@ -614,7 +620,7 @@ int dnb_pm_place(const svBitVecVal *value, const svBitVecVal *mask)
     }
     if (profile_size == 0) return DNB_PM_NO_SLOT;
 
-    found = overlap_search(entry_value, entry_mask, command_priority, command_rule, 1, NONE);
+    found = overlap_search(entry_value, entry_mask, command_priority, command_rule, SEARCH_ENTRY, NONE);
     moved = 0;
 
     /* A chain that found room can still leave the window without a free
@@ -831,6 +837,22 @@ int dnb_pm_free(int binding)
 void dnb_pm_policy(const dnb_pm_policy_t *chosen)
 {
     policy = chosen ? *chosen : policy_default;
+}
+
+/* The model knows no row errors, so every search is clean and sets BV */
+int dnb_pm_scan(const svBitVecVal *value, const svBitVecVal *mask)
+{
+    uint32_t entry_value[DNB_PM_ENTRY_WORDS];
+    uint32_t entry_mask[DNB_PM_ENTRY_WORDS];
+    int word;
+
+    for (word = 0; word < DNB_PM_ENTRY_WORDS; word++) {
+        entry_value[word] = (uint32_t)value[word];
+        entry_mask[word] = (uint32_t)mask[word];
+    }
+    if (profile_size > 0)
+        overlap_search(entry_value, entry_mask, command_priority, command_rule, SEARCH_SCAN, NONE);
+    return DNB_PM_PLACED;
 }
 
 int dnb_pm_entry(int row, uint32_t *value, uint32_t *mask, int *priority)

@@ -163,6 +163,11 @@ typedef struct {
 void dnb_pm_policy(const dnb_pm_policy_t *chosen);
 void dnb_pm_tally(dnb_pm_tally_t *out, int clear);
 
+/* Search pass of a re-encode, which the engine does not make: one overlap
+ * search of a new entry, after dnb_pm_begin of its rule, that sets BV and
+ * places nothing. Returns 0. */
+int dnb_pm_scan(const svBitVecVal *value, const svBitVecVal *mask);
+
 /* Direct row write and read, the whole pair at an even row */
 void dnb_pm_load(int row, int state, int rule_id, int version, int priority, const uint32_t *value,
                  const uint32_t *mask);

@@ -668,13 +668,15 @@ static int window_has_free(const rule_t *r, const entry_t *e)
 }
 
 /* Places the entries of a rule under its version. phase below zero leaves
- * the phase bit as built, otherwise the entries are pinned to it. */
-static int place_entries(const rule_t *r, const entry_t *entries, int count, int phase)
+ * the phase bit as built, otherwise the entries are pinned to it.
+ * overlapped gathers the entries that the command's rules overlapped when
+ * they were searched, which bounds M. */
+static int place_entries(const rule_t *r, const entry_t *entries, int count, int phase, int *overlapped)
 {
     int i;
     int binding = binding_of(r->profile);
-    int overlapped = overlapped_entries(r, entries, count);
 
+    *overlapped += overlapped_entries(r, entries, count);
     dnb_pm_begin(binding, r->rule_id, r->version, r->priority, count);
     for (i = 0; i < count; i++) {
         entry_t e = entries[i];
@@ -689,14 +691,31 @@ static int place_entries(const rule_t *r, const entry_t *entries, int count, int
               "rule %d entry %d had a free position in its window but was %s", r->rule_id, i,
               placed ? "placed with moves" : "refused");
         if (!placed) {
-            CHECK(dnb_pm_moves() <= overlapped, "rule %d made %d moves over %d overlapped entries",
-                  r->rule_id, dnb_pm_moves(), overlapped);
+            CHECK(dnb_pm_command_moves() <= *overlapped,
+                  "rule %d: the command made %d moves over %d overlapped entries", r->rule_id,
+                  dnb_pm_command_moves(), *overlapped);
             return CMD_NO_SLOT;
         }
     }
-    CHECK(dnb_pm_moves() <= overlapped, "rule %d made %d moves over %d overlapped entries", r->rule_id,
-          dnb_pm_moves(), overlapped);
+    CHECK(dnb_pm_command_moves() <= *overlapped, "rule %d: the command made %d moves over %d overlapped entries",
+          r->rule_id, dnb_pm_command_moves(), *overlapped);
     return CMD_OK;
+}
+
+/* Search pass of a re-encode over the new entries of one listed rule,
+ * pinned to phase like the placements that follow */
+static void scan_entries(const rule_t *r, const entry_t *entries, int count, int phase, int *overlapped)
+{
+    int i;
+
+    *overlapped += overlapped_entries(r, entries, count);
+    dnb_pm_begin(binding_of(r->profile), r->rule_id, r->version, r->priority, count);
+    for (i = 0; i < count; i++) {
+        entry_t e = entries[i];
+        put_bits(e.value, 0, 1, (uint32_t)phase);
+        put_bits(e.mask, 0, 1, 0);
+        dnb_pm_scan(e.value, e.mask);
+    }
 }
 
 static int rule_insert(rule_t *r, count_t *count)
@@ -705,6 +724,7 @@ static int rule_insert(rule_t *r, count_t *count)
     int outcome;
     int rows_left;
     int row;
+    int overlapped = 0;
 
     count->inserts++;
     if (entries > dnb_pm_free(binding_of(r->profile))) {
@@ -712,7 +732,7 @@ static int rule_insert(rule_t *r, count_t *count)
         return CMD_TABLE_FULL;
     }
     dnb_pm_command();
-    outcome = place_entries(r, command_entries, entries, -1);
+    outcome = place_entries(r, command_entries, entries, -1, &overlapped);
     count->moves += dnb_pm_moves();
     if (outcome == CMD_NO_SLOT) {
         dnb_pm_retire(r->rule_id, r->version);
@@ -921,6 +941,15 @@ typedef struct {
     layer_t layer[2][2];
 } tables_t;
 
+/* Budget of a REENCODE */
+#define BUDGET_RULE    0     /* cleared at every PLACE */
+#define BUDGET_LIST    1     /* one budget, set in list order */
+#define BUDGET_SCAN    2     /* one budget, set by a search pass first */
+#define BUDGETS        3
+
+static int reencode_budget = BUDGET_LIST;
+static const char *budget_names[BUDGETS] = {"per rule", "list", "search"};
+
 typedef struct {
     int     commands;
     int     ok;
@@ -931,6 +960,10 @@ typedef struct {
     int     listed;
     int     failed_by_profile[3];
     int     sparse;             /* dense rounds that began below the least share */
+    int     short_lists;        /* rounds without a list of the size asked that fits */
+    int     below;              /* commands that began 2 points or more below the occupancy asked */
+    int64_t used;               /* positions in use and in all at the start of each command */
+    int64_t positions;
     count_t inserts;
     count_t place_count;
     int64_t moves;
@@ -1160,12 +1193,22 @@ static int plan_fits(const plan_t *plan)
 }
 
 /* PLACE of every listed rule, then the flip and both passes, or the
- * rollback of a failed PLACE */
+ * rollback of a failed PLACE. The search pass runs before any listed rule
+ * is pinned, so it sees the old entries of every listed rule with the
+ * phase bit don't-care and no new entry. */
 static int reencode_apply(const plan_t *plan, reencode_t *result)
 {
     int placed = 0;
     int committed = 0;
+    int overlapped = 0;
     int i;
+
+    if (reencode_budget != BUDGET_RULE) dnb_pm_command();
+    if (reencode_budget == BUDGET_SCAN)
+        for (i = 0; i < plan->count; i++) {
+            int entries = rule_entries(&plan->next[i], command_entries);
+            scan_entries(&plan->next[i], command_entries, entries, 1 - phase, &overlapped);
+        }
 
     for (i = 0; i < plan->count; i++) {
         const rule_t *old_rule = &live_rules[plan->id[i]];
@@ -1175,8 +1218,11 @@ static int reencode_apply(const plan_t *plan, reencode_t *result)
 
         dnb_pm_pin(old_rule->rule_id, old_rule->version, phase);
         placed++;
-        dnb_pm_command();
-        outcome = place_entries(new_rule, command_entries, entries, 1 - phase);
+        if (reencode_budget == BUDGET_RULE) {
+            dnb_pm_command();
+            overlapped = 0;
+        }
+        outcome = place_entries(new_rule, command_entries, entries, 1 - phase, &overlapped);
         result->places++;
         result->moves += dnb_pm_moves();
         if (outcome != CMD_OK) {
@@ -1353,6 +1399,87 @@ static void dense_run(int seed, int rounds, reencode_t *result)
         dense_fill(DENSE_PERCENT, result);
     }
     table_check("dense end");
+}
+
+/* =============================================================================
+ * Workload: completion rate
+ * ============================================================================= */
+#define OCCUPANCIES  4
+#define LIST_SIZES   3
+
+static const int occupancy_percent[OCCUPANCIES] = {70, 80, 85, 90};
+static const int list_size[LIST_SIZES] = {4, 12, 36};
+
+/* size live rules drawn at random, each kept only while the new entries
+ * of its profile still fit the free positions. Returns 0 when fewer fit. */
+static int sized_plan(plan_t *plan, int size)
+{
+    int sum[3] = {0, 0, 0};
+    int ids[ID_SPACE];
+    int count = 0;
+    int id;
+    int i;
+
+    plan->tables = active_tables;
+    for (id = 0; id < ID_SPACE; id++)
+        if (live[id]) ids[count++] = id;
+    for (i = count - 1; i > 0; i--) {
+        int j = pick(i + 1);
+        int swap = ids[i];
+        ids[i] = ids[j];
+        ids[j] = swap;
+    }
+    plan->count = 0;
+    for (i = 0; i < count && plan->count < size; i++) {
+        rule_t next = reencode_recode(&plan->tables, &live_rules[ids[i]], 8);
+        int need = rule_expansion(&next);
+        if (sum[next.profile] + need > dnb_pm_free(binding_of(next.profile))) continue;
+        sum[next.profile] += need;
+        next.version = 1 - live_rules[ids[i]].version;
+        plan->id[plan->count] = ids[i];
+        plan->next[plan->count] = next;
+        plan->count++;
+    }
+    return plan->count == size;
+}
+
+static void completion_run(int seed, int rounds, int percent, int size, reencode_t *result)
+{
+    static int ranges[2][24][2];
+    static plan_t plan;
+    int round;
+
+    reencode_start((uint64_t)seed + 500000, ranges);
+    dense_fill(percent, result);
+    table_check("completion inserts");
+
+    for (round = 0; round < rounds; round++) {
+        int profile;
+        int low = 0;
+        int used_all = 0;
+        int size_all = 0;
+        for (profile = 0; profile < 3; profile++) {
+            int size_of = profile_size_of(profile);
+            int used = size_of - dnb_pm_free(binding_of(profile));
+            if (used * 100 < size_of * (percent - 2)) low = 1;
+            used_all += used;
+            size_all += size_of;
+        }
+        if (!sized_plan(&plan, size)) {
+            result->short_lists++;
+            continue;
+        }
+        result->below += low;
+        result->used += used_all;
+        result->positions += size_all;
+        result->commands++;
+        result->listed += plan.count;
+        if (reencode_apply(&plan, result) == CMD_OK) result->ok++;
+        else result->no_slot++;
+        table_check("completion round");
+        dense_fill(percent, result);
+    }
+    table_check("completion end");
 }
 
 /* =============================================================================
@@ -1754,6 +1881,207 @@ static void bound_checks(void)
     dnb_pm_policy(NULL);
 }
 
+/* =============================================================================
+ * Self-checks: re-encode budget
+ * ============================================================================= */
+typedef struct {
+    int     binding;
+    int     rule_id;
+    int     priority;
+    entry_t entry;      /* the new entry, pinned to phase 1 */
+} listed_t;
+
+typedef struct {
+    int      state[64];
+    int      rule_id[64];
+    int      version[64];
+    int      priority[64];
+    uint32_t value[64][WORDS];
+    uint32_t mask[64][WORDS];
+} snapshot_t;
+
+static void snapshot_take(snapshot_t *snap, int rows)
+{
+    int row;
+    for (row = 0; row < rows; row++) {
+        snap->state[row] = dnb_pm_entry(row, snap->value[row], snap->mask[row], &snap->priority[row]);
+        dnb_pm_row(row, &snap->rule_id[row], &snap->version[row]);
+    }
+}
+
+static int snapshot_same(const snapshot_t *before, int rows)
+{
+    static snapshot_t now;
+    int row;
+    snapshot_take(&now, rows);
+    for (row = 0; row < rows; row++) {
+        if (now.state[row] != before->state[row]) return 0;
+        if (now.state[row] == DNB_PM_FREE) continue;
+        if (now.rule_id[row] != before->rule_id[row] || now.version[row] != before->version[row] ||
+            now.priority[row] != before->priority[row] ||
+            memcmp(now.value[row], before->value[row], sizeof(now.value[row])) != 0 ||
+            memcmp(now.mask[row], before->mask[row], sizeof(now.mask[row])) != 0)
+            return 0;
+    }
+    return 1;
+}
+
+/* A REENCODE of listed rules with one new entry each, from version 0 to 1
+ * with phase 0 active: the search pass, the pin and placement of each rule
+ * in list order, then the rollback of a NO_SLOT or the two passes after
+ * the flip. moves returns every move of the command. */
+static int small_reencode(int budget, const listed_t *list, int count, int *moves)
+{
+    int placed;
+    int i;
+
+    *moves = 0;
+    if (budget != BUDGET_RULE) dnb_pm_command();
+    if (budget == BUDGET_SCAN)
+        for (i = 0; i < count; i++) {
+            dnb_pm_begin(list[i].binding, list[i].rule_id, 1, list[i].priority, 1);
+            dnb_pm_scan(list[i].entry.value, list[i].entry.mask);
+        }
+
+    for (placed = 0; placed < count; placed++) {
+        const listed_t *l = &list[placed];
+        int outcome;
+        dnb_pm_pin(l->rule_id, 0, 0);
+        if (budget == BUDGET_RULE) dnb_pm_command();
+        dnb_pm_begin(l->binding, l->rule_id, 1, l->priority, 1);
+        outcome = dnb_pm_place(l->entry.value, l->entry.mask);
+        *moves += dnb_pm_moves();
+        if (outcome != DNB_PM_PLACED) {
+            for (i = 0; i <= placed; i++) dnb_pm_retire(list[i].rule_id, 1);
+            for (i = 0; i <= placed; i++) dnb_pm_unpin(list[i].rule_id, 0);
+            return CMD_NO_SLOT;
+        }
+        dnb_pm_commit(l->rule_id, 1);
+    }
+
+    for (i = 0; i < count; i++) dnb_pm_retire(list[i].rule_id, 0);
+    for (i = 0; i < count; i++) dnb_pm_unpin(list[i].rule_id, 1);
+    return CMD_OK;
+}
+
+/* R26 of the Danube-ACL Design Review in bank 0: entries that X does not
+ * overlap at 0 to 3, X's old entry at 4, f at 5, g overlapping f at 6 and
+ * 7 onwards free. Bank 1 is an egress bank with h at row 19 and the old
+ * entry of Y at row 24. */
+static void layout_r26(int egress)
+{
+    static const int binding[2] = {DNB_PM_IPV4, DNB_PM_EGRESS};
+    int i;
+    table_init(egress ? 2 : 1, 16, 32, binding);
+    for (i = 0; i < 4; i++) small_load(i, 60 + i, 1 + i, small_entry(0x30, 0x30, 0));
+    small_load(4, 9, 30, small_entry(0x4, 0x3c, 0));
+    small_load(5, 3, 40, small_entry(0, 0, 0));
+    small_load(6, 4, 50, small_entry(0x8, 0x8, 0));
+    if (egress) {
+        small_load(19, 20, 10, small_entry(0, 0, 0));
+        small_load(24, 11, 30, small_entry(0x4, 0x4, 0));
+    }
+}
+
+static void reencode_checks(void)
+{
+    static snapshot_t before;
+    listed_t x;
+    listed_t y;
+    listed_t list[2];
+    int budget;
+    int moves;
+    int outcome;
+
+    dnb_pm_policy(NULL);
+    x.binding = DNB_PM_IPV4;
+    x.rule_id = 9;
+    x.priority = 30;
+    x.entry = small_entry(0x5, 0x3d, 0);
+    y.binding = DNB_PM_EGRESS;
+    y.rule_id = 11;
+    y.priority = 30;
+    y.entry = small_entry(0x5, 0x5, 0);
+
+    /* X alone: B = 1 under every budget, so NO_SLOT without a move and the
+     * rows as they were, X's old entry unpinned again */
+    for (budget = 0; budget < BUDGETS; budget++) {
+        layout_r26(0);
+        snapshot_take(&before, 16);
+        outcome = small_reencode(budget, &x, 1, &moves);
+        SELF(outcome == CMD_NO_SLOT && moves == 0, "R26, %s budget: X alone gave %d with %d moves",
+             budget_names[budget], outcome, moves);
+        SELF(snapshot_same(&before, 16), "R26, %s budget: the refusal of X left the rows changed",
+             budget_names[budget]);
+    }
+
+    /* Y in the egress profile, then X. Y overlaps h and is placed at 20
+     * without a move. One budget for the command gives X B = 2 across the
+     * profiles, so g moves to 15 and f to 6, and X takes 5. */
+    list[0] = y;
+    list[1] = x;
+    for (budget = 0; budget < BUDGETS; budget++) {
+        layout_r26(1);
+        snapshot_take(&before, 32);
+        outcome = small_reencode(budget, list, 2, &moves);
+        if (budget == BUDGET_RULE) {
+            SELF(outcome == CMD_NO_SLOT && moves == 0 && snapshot_same(&before, 32),
+                 "R26 after Y, per rule budget: gave %d with %d moves, or left the rows changed", outcome, moves);
+            continue;
+        }
+        SELF(outcome == CMD_OK && moves == 2, "R26 after Y, %s budget: gave %d with %d moves",
+             budget_names[budget], outcome, moves);
+        SELF(row_rule(5) == 9 && row_rule(6) == 3 && row_rule(15) == 4 && row_state(4) == DNB_PM_FREE &&
+             row_rule(20) == 11 && row_state(24) == DNB_PM_FREE && row_rule(19) == 20,
+             "R26 after Y, %s budget: rows 4, 5, 6, 15, 20 and 24 hold %d %d %d %d %d %d", budget_names[budget],
+             row_rule(4), row_rule(5), row_rule(6), row_rule(15), row_rule(20), row_rule(24));
+    }
+
+    /* X ahead of Y: only the search pass gives X the bit of h */
+    list[0] = x;
+    list[1] = y;
+    for (budget = 0; budget < BUDGETS; budget++) {
+        layout_r26(1);
+        snapshot_take(&before, 32);
+        outcome = small_reencode(budget, list, 2, &moves);
+        if (budget == BUDGET_SCAN)
+            SELF(outcome == CMD_OK && moves == 2 && row_rule(5) == 9 && row_rule(6) == 3 && row_rule(15) == 4,
+                 "R26 ahead of Y, search pass: gave %d with %d moves", outcome, moves);
+        else
+            SELF(outcome == CMD_NO_SLOT && moves == 0 && snapshot_same(&before, 32),
+                 "R26 ahead of Y, %s budget: gave %d with %d moves, or left the rows changed",
+                 budget_names[budget], outcome, moves);
+    }
+
+    /* A listed rule A whose old entry is g: A is placed at 7 after f, which
+     * sets the bits of 0 to 3 and f. X's chain then moves A's old entry,
+     * VALID and pinned to phase 0, to 15 and f to 6. A budget per rule
+     * refuses X. */
+    for (budget = 0; budget < BUDGETS; budget++) {
+        listed_t a;
+        a.binding = DNB_PM_IPV4;
+        a.rule_id = 4;
+        a.priority = 50;
+        a.entry = small_entry(0x9, 0x9, 0);
+        list[0] = a;
+        list[1] = x;
+        layout_r26(0);
+        snapshot_take(&before, 16);
+        outcome = small_reencode(budget, list, 2, &moves);
+        if (budget == BUDGET_RULE) {
+            SELF(outcome == CMD_NO_SLOT && moves == 0 && snapshot_same(&before, 16),
+                 "pinned entry, per rule budget: gave %d with %d moves, or left the rows changed", outcome, moves);
+            continue;
+        }
+        SELF(outcome == CMD_OK && moves == 2 && row_rule(5) == 9 && row_rule(6) == 3 && row_rule(7) == 4 &&
+             row_state(15) == DNB_PM_FREE && row_state(4) == DNB_PM_FREE,
+             "pinned entry moved, %s budget: gave %d with %d moves, rows 4 to 7 and 15 hold %d %d %d %d %d",
+             budget_names[budget], outcome, moves, row_rule(4), row_rule(5), row_rule(6), row_rule(7),
+             row_rule(15));
+    }
+    dnb_pm_policy(NULL);
+}
+
 static void self_check(void)
 {
     static const policy_t rules = {"rules", T_RANK, M_RANK, U_FREED, 0, 32, C_OV, 0};
@@ -2042,6 +2370,7 @@ static void self_check(void)
     policy_apply(&rules);
 
     bound_checks();
+    reencode_checks();
 
     /* Earlier rules: the first free position when there is no neighbour */
     policy_apply(&earlier);
@@ -2060,18 +2389,36 @@ static double ratio(int64_t part, int64_t whole)
     return whole > 0 ? (double)part / (double)whole : 0.0;
 }
 
+/* Slots per completed command, or a dash without one */
+static const char *per_ok(char *text, size_t size, int64_t slots, int ok)
+{
+    if (ok > 0) snprintf(text, size, "%.1f", ratio(slots, ok));
+    else snprintf(text, size, "-");
+    return text;
+}
+
 static const char *set_names[SETS] = {"random, as drawn", "random, one entry", "random, <= 8 entries",
                                       "all overlapping", "none overlapping"};
 
 typedef struct {
     traffic_t  traffic;
-    reencode_t reencode;
-    reencode_t dense;
+    reencode_t reencode[BUDGETS];
+    reencode_t dense[BUDGETS];
     fill_t     fill[SETS][2][2];    /* set, 1 or 8 banks, forward or reverse */
     limit_t    limit[2];            /* test rules, all overlapping */
 } outcome_t;
 
-static outcome_t outcomes[POLICIES];
+static outcome_t  outcomes[POLICIES];
+static reencode_t completion[BUDGETS][OCCUPANCIES][LIST_SIZES];
+
+/* The chains and targets that the model follows by default */
+static int default_policy(void)
+{
+    int p;
+    for (p = 0; p < POLICIES; p++)
+        if (strcmp(policies[p].name, "F2 bound again") == 0) return p;
+    return -1;
+}
 
 static int fill_meets(const fill_t *f)
 {
@@ -2086,7 +2433,11 @@ int main(int argc, char **argv)
     int dense_seeds = 30;
     int limit_seeds = 100;
     int fill_seeds = 10;
+    int completion_seeds = 20;
     int only = -1;
+    int chosen = default_policy();
+    int budget_chosen = reencode_budget;
+    int budget;
     int p;
     int seed;
     int i;
@@ -2099,6 +2450,7 @@ int main(int argc, char **argv)
             dense_seeds = 10;
             limit_seeds = 10;
             fill_seeds = 2;
+            completion_seeds = 4;
         } else if (strcmp(argv[i], "large") == 0) {
             traffic_seeds = 25;
             traffic_rounds = 200;
@@ -2106,6 +2458,7 @@ int main(int argc, char **argv)
             dense_seeds = 300;
             limit_seeds = 500;
             fill_seeds = 20;
+            completion_seeds = 100;
         } else if (strncmp(argv[i], "policy=", 7) == 0) {
             only = atoi(argv[i] + 7);
         }
@@ -2114,6 +2467,10 @@ int main(int argc, char **argv)
     self_check();
     printf("Self-checks: %s\n\n", self_failures ? "FAILED" : "passed");
     if (self_failures) return 1;
+    if (chosen < 0) {
+        printf("The default policy is missing from the sweep\n");
+        return 1;
+    }
 
     for (p = 0; p < POLICIES; p++) {
         outcome_t *o = &outcomes[p];
@@ -2125,8 +2482,12 @@ int main(int argc, char **argv)
         memset(o, 0, sizeof(*o));
         policy_apply(&policies[p]);
         for (seed = 1; seed <= traffic_seeds; seed++) traffic_run(seed, traffic_rounds, &o->traffic);
-        for (seed = 1; seed <= reencode_seeds; seed++) reencode_run(seed, 5, 36, &o->reencode);
-        for (seed = 1; seed <= dense_seeds; seed++) dense_run(seed, 5, &o->dense);
+        for (budget = 0; budget < BUDGETS; budget++) {
+            reencode_budget = budget;
+            for (seed = 1; seed <= reencode_seeds; seed++) reencode_run(seed, 5, 36, &o->reencode[budget]);
+            for (seed = 1; seed <= dense_seeds; seed++) dense_run(seed, 5, &o->dense[budget]);
+        }
+        reencode_budget = budget_chosen;
         for (set = 0; set < SETS; set++)
             for (size = 0; size < 2; size++)
                 for (order = 0; order < 2; order++) {
@@ -2136,6 +2497,22 @@ int main(int argc, char **argv)
                 }
         for (all = 0; all < 2; all++)
             for (seed = 1; seed <= limit_seeds; seed++) limit_run(seed, all, &o->limit[all]);
+    }
+
+    if (only < 0 || only == chosen) {
+        int occupancy;
+        int size;
+        policy_apply(&policies[chosen]);
+        memset(completion, 0, sizeof(completion));
+        for (budget = 0; budget < BUDGETS; budget++) {
+            reencode_budget = budget;
+            for (occupancy = 0; occupancy < OCCUPANCIES; occupancy++)
+                for (size = 0; size < LIST_SIZES; size++)
+                    for (seed = 1; seed <= completion_seeds; seed++)
+                        completion_run(seed, 5, occupancy_percent[occupancy], list_size[size],
+                                       &completion[budget][occupancy][size]);
+        }
+        reencode_budget = budget_chosen;
     }
 
     /* Traffic */
@@ -2159,7 +2536,8 @@ int main(int argc, char **argv)
     printf("\nFailed chains by cause (bound past the end, bound may not move, bound not beyond the\n"
            "inner limit, CHAIN_DEPTH, budget), decisions in which no chain could start or none for\n"
            "the budget, and windows full with hi after lo or again after a chain, in the traffic\n"
-           "rounds and the PLACEs of both re-encode loads. Refused: NO_SLOT and TABLE_FULL of the fill.\n\n");
+           "rounds and the PLACEs of both re-encode loads under the %s budget. Refused: NO_SLOT and\n"
+           "TABLE_FULL of the fill.\n\n", budget_names[budget_chosen]);
     printf("%-18s %-8s %6s %8s %6s %6s %7s %8s %7s %8s %10s %8s\n", "Policy", "Load", "End", "Blocked", "Inner",
            "Depth", "Budget", "No start", "No B", "Crossed", "Full again", "Refused");
     for (p = 0; p < POLICIES; p++) {
@@ -2168,7 +2546,8 @@ int main(int argc, char **argv)
         for (load = 0; load < 3; load++) {
             static const char *loads[3] = {"traffic", "sparse", "dense"};
             const count_t *c = load == 0 ? &outcomes[p].traffic.count
-                               : load == 1 ? &outcomes[p].reencode.place_count : &outcomes[p].dense.place_count;
+                               : load == 1 ? &outcomes[p].reencode[budget_chosen].place_count
+                                           : &outcomes[p].dense[budget_chosen].place_count;
             printf("%-18s %-8s %6" PRId64 " %8" PRId64 " %6" PRId64 " %6" PRId64 " %7" PRId64 " %8" PRId64 " %7" PRId64
                    " %8" PRId64 " %10" PRId64, load ? "" : policies[p].name, loads[load], c->failed_end,
                    c->failed_blocked, c->failed_inner, c->failed_depth, c->failed_budget, c->no_start,
@@ -2180,21 +2559,61 @@ int main(int argc, char **argv)
 
     /* Re-encode */
     printf("\nRe-encode: 36 rules of the three profiles and 5 REENCODE rounds, %d seeds (sparse), and\n"
-           "the profiles at %d%% or more with 5 rounds whose listed rules fit, %d seeds (dense).\n\n",
+           "the profiles at %d%% or more with 5 rounds whose listed rules fit, %d seeds (dense), under\n"
+           "a budget per listed rule, one budget set in list order, and one set by a search pass\n"
+           "first. Slots: placement slots (searches, row writes and moves) of every command, refused\n"
+           "ones included, per completed REENCODE. IPv4 to Egress: failed PLACEs by profile.\n\n",
            reencode_seeds, DENSE_LEAST, dense_seeds);
-    printf("%-18s %-7s %8s %6s %8s %10s %7s %7s %6s %6s %6s %9s\n", "Policy", "Load", "Commands", "OK",
-           "NO_SLOT", "TABLE_FULL", "PLACEs", "Moves", "IPv4", "IPv6", "Egress", "INS fail");
+    printf("%-18s %-7s %-8s %8s %6s %8s %10s %7s %7s %7s %6s %6s %6s %9s\n", "Policy", "Load", "Budget",
+           "Commands", "OK", "NO_SLOT", "TABLE_FULL", "PLACEs", "Moves", "Slots", "IPv4", "IPv6", "Egress",
+           "INS fail");
     for (p = 0; p < POLICIES; p++) {
         int dense;
         if (only >= 0 && p != only) continue;
-        for (dense = 0; dense < 2; dense++) {
-            const reencode_t *r = dense ? &outcomes[p].dense : &outcomes[p].reencode;
-            printf("%-18s %-7s %8d %6d %8d %10d %7d %7" PRId64 " %6d %6d %6d %4" PRId64 "/%" PRId64 "\n",
-                   dense ? "" : policies[p].name, dense ? "dense" : "sparse", r->commands, r->ok, r->no_slot,
-                   r->table_full, r->places, r->moves, r->failed_by_profile[0], r->failed_by_profile[1],
-                   r->failed_by_profile[2], r->inserts.no_slot, r->inserts.inserts);
-            if (dense && r->sparse) printf("%-18s   %d rounds began below %d%%\n", "", r->sparse, DENSE_LEAST);
-        }
+        for (dense = 0; dense < 2; dense++)
+            for (budget = 0; budget < BUDGETS; budget++) {
+                const reencode_t *r = dense ? &outcomes[p].dense[budget] : &outcomes[p].reencode[budget];
+                char slots[16];
+                printf("%-18s %-7s %-8s %8d %6d %8d %10d %7d %7" PRId64 " %7s %6d %6d %6d %4" PRId64 "/%" PRId64
+                       "\n", dense || budget ? "" : policies[p].name, budget ? "" : dense ? "dense" : "sparse",
+                       budget_names[budget], r->commands, r->ok, r->no_slot, r->table_full, r->places, r->moves,
+                       per_ok(slots, sizeof(slots), r->place_count.slots, r->ok), r->failed_by_profile[0],
+                       r->failed_by_profile[1],
+                       r->failed_by_profile[2], r->inserts.no_slot, r->inserts.inserts);
+                if (dense && r->sparse)
+                    printf("%-18s   %d rounds began below %d%%\n", "", r->sparse, DENSE_LEAST);
+            }
+    }
+
+    /* Completion rate */
+    if (only < 0 || only == chosen) {
+        int occupancy;
+        int size;
+        printf("\nCompletion: the profiles filled to each occupancy, then 5 REENCODE rounds of a list of\n"
+               "4, 12 or 36 live rules drawn at random, each kept only while its profile's new entries\n"
+               "fit, %d seeds, policy %s. Rate: OK of the commands issued. Slots: placement slots of\n"
+               "every command per completed REENCODE. Moves: per command. Short: rounds without a list\n"
+               "of the size that fits. Used: mean occupancy at the start of the commands.\n\n",
+               completion_seeds, policies[chosen].name);
+        printf("%-9s %-5s %-8s %8s %6s %8s %7s %7s %6s %6s %6s\n", "Occupancy", "List", "Budget", "Commands",
+               "OK", "NO_SLOT", "Rate", "Slots", "Moves", "Short", "Used");
+        for (occupancy = 0; occupancy < OCCUPANCIES; occupancy++)
+            for (size = 0; size < LIST_SIZES; size++)
+                for (budget = 0; budget < BUDGETS; budget++) {
+                    const reencode_t *r = &completion[budget][occupancy][size];
+                    char percent[8];
+                    char listed[8];
+                    char slots[16];
+                    snprintf(percent, sizeof(percent), "%d%%", occupancy_percent[occupancy]);
+                    snprintf(listed, sizeof(listed), "%d", list_size[size]);
+                    printf("%-9s %-5s %-8s %8d %6d %8d %6.1f%% %7s %6.1f %6d %5.1f%%\n",
+                           size || budget ? "" : percent, budget ? "" : listed, budget_names[budget],
+                           r->commands, r->ok, r->no_slot, 100.0 * ratio(r->ok, r->commands),
+                           per_ok(slots, sizeof(slots), r->place_count.slots, r->ok), ratio(r->moves, r->commands),
+                           r->short_lists,
+                           100.0 * ratio(r->used, r->positions));
+                    if (r->below) printf("%-24s %d commands began 2 points or more below\n", "", r->below);
+                }
     }
 
     /* Fill */
@@ -2237,7 +2656,8 @@ int main(int argc, char **argv)
 
     /* Summary */
     printf("\nSummary. G3: fill cells (rule set x 1 or 8 banks x order) whose first refusal was never\n"
-           "NO_SLOT, of 20. RE: NO_SLOT of REENCODE commands. ML: 30-entry rule placed. TR: traffic.\n\n");
+           "NO_SLOT, of 20. RE: NO_SLOT of REENCODE commands under the %s budget. ML: 30-entry rule\n"
+           "placed. TR: traffic.\n\n", budget_names[budget_chosen]);
     printf("%-18s %5s %12s %12s %10s %10s %8s %6s %6s\n", "Policy", "G3", "RE sparse", "RE dense", "ML test",
            "ML all", "TR rate", "Moves", "Slots");
     for (p = 0; p < POLICIES; p++) {
@@ -2251,7 +2671,8 @@ int main(int argc, char **argv)
             for (size = 0; size < 2; size++)
                 for (order = 0; order < 2; order++) cells += fill_meets(&o->fill[set][size][order]);
         printf("%-18s %2d/20 %5d/%-6d %5d/%-6d %4d/%-5d %4d/%-5d %7.2f%% %6.2f %6.1f\n", policies[p].name, cells,
-               o->reencode.no_slot, o->reencode.commands, o->dense.no_slot, o->dense.commands, o->limit[0].ok,
+               o->reencode[budget_chosen].no_slot, o->reencode[budget_chosen].commands,
+               o->dense[budget_chosen].no_slot, o->dense[budget_chosen].commands, o->limit[0].ok,
                o->limit[0].runs, o->limit[1].ok, o->limit[1].runs,
                100.0 * ratio(o->traffic.count.no_slot, o->traffic.count.inserts),
                ratio(o->traffic.count.moves, o->traffic.count.ok), ratio(o->traffic.count.slots, o->traffic.count.ok));
