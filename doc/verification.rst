@@ -268,6 +268,33 @@ count must equal the model's, which counts the same entries in C, and for a
 MODIFY it may be smaller, because the model also counts the rule's own old
 entries. A completion's MOVES above this count fails the test.
 
+A REENCODE keeps one move budget over the whole command, so its MOVES must
+not exceed the number of distinct entries that the new entries of its listed
+rules overlap. The ring host counts them at every REENCODE completion, in
+every test, from its own records of the rules in use (the records that the
+host sent, with the new port fields of every re-encoded rule once the phase
+has flipped) and the list in the buffer. It takes the PLACEs as step 4 runs
+them, from the list as read the second time and up to an entry whose rule
+the checks did not list or an earlier entry named. The new entries of the
+rule of each PLACE are pinned to the new phase and meet the entries of its
+profile as they stand when the earlier rules have been committed and its own
+old entries pinned to the active phase. These are the entries of unlisted
+rules, the new entries and pinned old entries of earlier listed rules and
+the unpinned old entries of later ones, and never the rule's own. An entry
+is named by its rule, old or new version and expansion index, so an entry
+that is moved or found again is counted once. The count covers every listed
+rule, also after a refusal that stopped at an earlier one, so it bounds the
+moves of a refused command from above. A list that the checks of the first
+read refuse for an unknown or repeated rule or a refused field ends the
+command before its first PLACE, and its count is zero. MOVES above the count
+fails the test. Each test that posts a REENCODE prints how many completions
+were checked, and fails when none was. A completion is left unchecked, with
+its reason printed, where a field was changed after the checks into one that
+checks 7 and 8 of the Danube-ACL Interface Specification, section 8.7,
+refuse, because the entries that the engine makes of it are not specified,
+or where the model holds rules written by direct access, which the records
+lack. No test runs a REENCODE beside such rules.
+
 2 Tests of This Release
 =======================
 

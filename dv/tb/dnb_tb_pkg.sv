@@ -1724,6 +1724,8 @@ package dnb_tb_pkg;
   // ===========================================================================
   // Ring host
   // ===========================================================================
+  localparam int RULE_IDS = 1024;
+
   // Plays the host software: rings over APB, records into the memory model,
   // completions found by their phase tag, each checked against the model
   class dnb_ring_host;
@@ -1787,6 +1789,17 @@ package dnb_tb_pkg;
     int          phase_at_post[$];
     bit          phase_tracked;
 
+    // Records of the rules in use as the host sent them, a re-encoded rule
+    // with its new port fields, and the move limit of every REENCODE. The
+    // counts of the move limit are kept over a reset of the block.
+    dnb_record_t held[int];
+    int unsigned reencodes_posted;
+    int unsigned reencode_limits;
+    int unsigned reencode_limit_moves;
+    int unsigned reencode_limit_entries;
+    int unsigned reencode_limit_tight;
+    int unsigned reencode_limits_skipped;
+
     function new(virtual dnb_axi_mem bus, dnb_axi_store mem, dnb_apb_requester apb,
                  dnb_scoreboard sb);
       this.bus = bus;
@@ -1794,6 +1807,12 @@ package dnb_tb_pkg;
       this.apb = apb;
       this.sb = sb;
       check_moves = 1'b0;
+      reencodes_posted = 0;
+      reencode_limits = 0;
+      reencode_limit_moves = 0;
+      reencode_limit_entries = 0;
+      reencode_limit_tight = 0;
+      reencode_limits_skipped = 0;
       auto_consume = 1'b1;
       pm = new();
       reset_state();
@@ -1844,6 +1863,7 @@ package dnb_tb_pkg;
       reencode_flips = 0;
       phase_at_post.delete();
       phase_tracked = 1'b0;
+      held.delete();
       pm.reset();
     endfunction
 
@@ -1941,6 +1961,7 @@ package dnb_tb_pkg;
       own_overlap.push_back(-1);
       phase_at_post.push_back(-1);
       slot_cmd[cmd_prod] = cmd;
+      if (rec[DNB_CMDF_OPCODE+:4] == DNB_CMD_REENCODE) reencodes_posted++;
       sb.add_command();
       next_tag++;
       addr = cmd_base + 40'(DNB_CMD_BYTES * cmd_prod);
@@ -2142,6 +2163,10 @@ package dnb_tb_pkg;
         pm.rule_command(rec);
         void'(dnb_model_cmd_apply(rec, pm.enabled ? pm.no_slot : c.status == DNB_CS_NO_SLOT,
                                   status, reason, entries));
+        if (status == DNB_CS_OK && (opcode == DNB_CMD_INSERT || opcode == DNB_CMD_MODIFY))
+          held[int'(rec[DNB_CMDF_RULE_ID+:10])] = rec;
+        else if (status == DNB_CS_OK && opcode == DNB_CMD_DELETE)
+          held.delete(int'(rec[DNB_CMDF_RULE_ID+:10]));
       end
       model_status[cmd] = status;
       result[cmd] = c;
@@ -2185,9 +2210,12 @@ package dnb_tb_pkg;
           error($sformatf("%s: ENTRIES %0d MOVES %0d, both must be zero", who, c.entries, c.moves));
         end
       end
-      if (own_overlap[cmd] >= 0 && int'(c.moves) > own_overlap[cmd])
+      if (opcode == DNB_CMD_REENCODE) begin
+        reencode_limit(cmd, c, who);
+      end else if (own_overlap[cmd] >= 0 && int'(c.moves) > own_overlap[cmd]) begin
         error($sformatf("%s: status %0d with %0d moves, the testbench counts %0d overlapped entries",
                         who, c.status, c.moves, own_overlap[cmd]));
+      end
       status_count[c.status[2:0]]++;
       if (c.status == DNB_CS_OK) ok_by_opcode[opcode[2:0]]++;
       moves_total += c.moves;
@@ -2249,10 +2277,18 @@ package dnb_tb_pkg;
       end
       outcome = int'(c.status) | (flipped ? 32'h10 : 32'h0);
       overlap[cmd] = dnb_model_reencode_overlaps(rec);
+      begin
+        string why;
+        own_overlap[cmd] = reencode_overlaps(rec, int'(reencode_phase_before), why);
+        if (own_overlap[cmd] < 0)
+          $display("ring host: command %0d (REENCODE, tag 0x%04h): move limit not checked, %s", cmd,
+                   tag[cmd], why);
+      end
       pm.reencode(rec, mem, int'(reencode_phase_before));
       if (pm.placed) outcome = pm.no_slot ? int'(DNB_CS_NO_SLOT) : int'(DNB_CS_OK) | 32'h10;
       void'(dnb_model_reencode_apply(rec, outcome, status, reason, entries));
       model_flipped = 1'(dnb_model_phase()) != reencode_phase_before;
+      if (model_flipped) hold_reencoded(rec);
       reencodes++;
       if (flipped) reencode_flips++;
       if (phase_known && flipped != model_flipped)
@@ -2263,6 +2299,222 @@ package dnb_tb_pkg;
         error($sformatf("command %0d (REENCODE, tag 0x%04h): STATUS.PHASE %0b after the completion, model phase %0d",
                         cmd, tag[cmd], data[DNB_STATUS_PHASE], dnb_model_phase()));
     endtask
+
+    // -------------------------------------------------------------------------
+    // Re-encode move limit
+    // -------------------------------------------------------------------------
+    // Entries of the held record of a rule, unpinned, kept until the record
+    // changes
+    dnb_record_t entry_record[int];
+    bit [319:0]  entry_values[int][$];
+    bit [319:0]  entry_masks[int][$];
+
+    function void held_entries(int id, ref bit [319:0] values[$], ref bit [319:0] masks[$]);
+      if (!entry_record.exists(id) || entry_record[id] != held[id]) begin
+        bit [319:0] v[$];
+        bit [319:0] m[$];
+        dnb_place_mirror::record_entries(held[id], held[id][DNB_CMDF_SRC_FIELD+:64],
+                                         held[id][DNB_CMDF_DST_FIELD+:64], -1, v, m);
+        entry_record[id] = held[id];
+        entry_values[id] = v;
+        entry_masks[id] = m;
+      end
+      values = entry_values[id];
+      masks = entry_masks[id];
+    endfunction
+
+    // A port field whose entries the specification gives: the list as read
+    // the second time is placed without checks 7 and 8
+    static function bit field_defined(bit [63:0] field, int profile);
+      bit [1:0] mode;
+      mode = field[DNB_PF_MODE+:2];
+      if (mode == DNB_PM_ANY) return 1'b1;
+      if (mode == DNB_PM_BAD || field[DNB_PF_LO+:16] > field[DNB_PF_HI+:16]) return 1'b0;
+      if (mode == DNB_PM_CODED &&
+          (field[DNB_PF_CODE+:7] == 7'd0 || field[DNB_PF_CODE+:7] > 7'd64 ||
+           (profile == DNB_PROF_IPV6 && field[DNB_PF_LAYER])))
+        return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Marks every entry of a queue that some fresh entry overlaps, entry k
+    // under the name first + k
+    static function void mark_overlaps(bit [319:0] fresh_values[$], bit [319:0] fresh_masks[$],
+                                       bit [319:0] values[$], bit [319:0] masks[$], int first,
+                                       ref bit marked[int]);
+      foreach (values[k])
+        foreach (fresh_values[j])
+          if (((values[k] ^ fresh_values[j]) & ~masks[k] & ~fresh_masks[j]) == '0) begin
+            marked[first+k] = 1'b1;
+            break;
+          end
+    endfunction
+
+    // Entries that the new entries of a REENCODE overlap, each counted once
+    // over the command, from the held records and the buffer in memory, on
+    // the table before the command. The PLACEs are those of step 4: the list
+    // as read the second time, in list order, up to an entry whose rule the
+    // checks did not list or an earlier entry named. The new entries of the
+    // rule of PLACE i, pinned to the new phase, are searched once the rules
+    // before it are committed and its own old entries are pinned to the
+    // active phase. They meet the entries of unlisted rules, the new and the
+    // pinned old entries of earlier rules and the unpinned old entries of
+    // later ones, in the rule's profile. An entry is named by its rule, its
+    // version (old or new) and its expansion index, so a moved entry is the
+    // same one. Returns -1, with the reason, where no count can be made.
+    function int reencode_overlaps(dnb_record_t rec, int phase, output string why);
+      bit [39:0] base;
+      int list_len;
+      bit in_use[int];
+      bit listed[int];
+      int place_at[int];
+      int order[$];
+      bit [63:0] new_src[$];
+      bit [63:0] new_dst[$];
+      bit [319:0] fresh_values[int][$];
+      bit [319:0] fresh_masks[int][$];
+      bit marked[int];
+
+      why = "";
+      base = rec[DNB_CMDF_RE_BUF+:DNB_RE_BUF_W];
+      list_len = int'(rec[DNB_CMDF_RE_LIST_LEN+:DNB_RE_LIST_LEN_W]);
+
+      // Refused by check 1 before any PLACE
+      if (list_len > RULE_IDS) return 0;
+      if (dnb_model_rule_count() > 0) begin
+        why = "the model holds rules written by direct access, which the held records lack";
+        return -1;
+      end
+
+      // Rules in use, each with its held record
+      for (int id = 0; id < RULE_IDS; id++) begin
+        int profile;
+        int version;
+        int entries;
+        if (dnb_model_rule_state(id, profile, version, entries) == 0) continue;
+        if (!held.exists(id) || int'(held[id][DNB_CMDF_PROFILE+:2]) != profile) begin
+          error($sformatf("rule %0d of profile %0d is in use in the model, and no record of it in that profile is held",
+                          id, profile));
+          why = $sformatf("no record of rule %0d is held", id);
+          return -1;
+        end
+        in_use[id] = 1'b1;
+      end
+
+      // Rules listed by the checks, as the first read gave them. An unknown
+      // or repeated rule or a refused field ends the command before step 4.
+      for (int i = 0; i < list_len; i++) begin
+        bit [63:0] word[3];
+        int id;
+        for (int w = 0; w < 3; w++) begin
+          bit [39:0] addr;
+          addr = base + 40'(1024 + 32 * i + 8 * w);
+          word[w] = mem.first_word.exists(addr) ? mem.first_word[addr] : mem.read_word(addr);
+        end
+        id = int'(word[0][9:0]);
+        if (!in_use.exists(id) || listed.exists(id)) return 0;
+        if (!field_defined(word[1], int'(held[id][DNB_CMDF_PROFILE+:2])) ||
+            !field_defined(word[2], int'(held[id][DNB_CMDF_PROFILE+:2])))
+          return 0;
+        listed[id] = 1'b1;
+      end
+
+      // PLACEs of step 4, from the second read
+      for (int i = 0; i < list_len; i++) begin
+        int id;
+        bit [63:0] word;
+        bit [63:0] src;
+        bit [63:0] dst;
+        word = mem.read_word(base + 40'(1024 + 32 * i));
+        id = int'(word[9:0]);
+        if (!listed.exists(id) || place_at.exists(id)) break;
+        src = mem.read_word(base + 40'(1024 + 32 * i + 8));
+        dst = mem.read_word(base + 40'(1024 + 32 * i + 16));
+        if (!field_defined(src, int'(held[id][DNB_CMDF_PROFILE+:2])) ||
+            !field_defined(dst, int'(held[id][DNB_CMDF_PROFILE+:2]))) begin
+          why = $sformatf("list entry %0d of rule %0d was changed after the checks into a field that they refuse",
+                          i, id);
+          return -1;
+        end
+        place_at[id] = order.size();
+        order.push_back(id);
+        new_src.push_back(src);
+        new_dst.push_back(dst);
+      end
+      foreach (order[i]) begin
+        bit [319:0] v[$];
+        bit [319:0] m[$];
+        dnb_place_mirror::record_entries(held[order[i]], new_src[i], new_dst[i], 1 - phase, v, m);
+        fresh_values[i] = v;
+        fresh_masks[i] = m;
+      end
+
+      // Searches of each PLACE
+      foreach (order[i]) begin
+        int profile;
+        profile = int'(held[order[i]][DNB_CMDF_PROFILE+:2]);
+        foreach (in_use[other]) begin
+          bit [319:0] values[$];
+          bit [319:0] masks[$];
+          int old_name;
+          int new_name;
+          if (other == order[i] || int'(held[other][DNB_CMDF_PROFILE+:2]) != profile) continue;
+          old_name = other << 12;
+          new_name = (other << 12) | (1 << 11);
+          held_entries(other, values, masks);
+          if (place_at.exists(other) && place_at[other] < i) begin
+            foreach (values[k]) begin
+              values[k][0] = 1'(phase);
+              masks[k][0] = 1'b0;
+            end
+            mark_overlaps(fresh_values[i], fresh_masks[i], values, masks, old_name, marked);
+            mark_overlaps(fresh_values[i], fresh_masks[i], fresh_values[place_at[other]],
+                          fresh_masks[place_at[other]], new_name, marked);
+          end else begin
+            mark_overlaps(fresh_values[i], fresh_masks[i], values, masks, old_name, marked);
+          end
+        end
+      end
+      return marked.size();
+    endfunction
+
+    // The new port fields of every listed rule once the phase has flipped
+    function void hold_reencoded(dnb_record_t rec);
+      bit [39:0] base;
+      int list_len;
+      base = rec[DNB_CMDF_RE_BUF+:DNB_RE_BUF_W];
+      list_len = int'(rec[DNB_CMDF_RE_LIST_LEN+:DNB_RE_LIST_LEN_W]);
+      for (int i = 0; i < list_len && i < RULE_IDS; i++) begin
+        bit [63:0] word;
+        int id;
+        word = mem.read_word(base + 40'(1024 + 32 * i));
+        id = int'(word[9:0]);
+        if (!held.exists(id)) continue;
+        held[id][DNB_CMDF_SRC_FIELD+:64] = mem.read_word(base + 40'(1024 + 32 * i + 8));
+        held[id][DNB_CMDF_DST_FIELD+:64] = mem.read_word(base + 40'(1024 + 32 * i + 16));
+      end
+    endfunction
+
+    // MOVES of a REENCODE against the count above
+    function void reencode_limit(int cmd, dnb_cpl_t c, string who);
+      if (own_overlap[cmd] < 0) begin
+        reencode_limits_skipped++;
+        return;
+      end
+      reencode_limits++;
+      reencode_limit_moves += c.moves;
+      reencode_limit_entries += own_overlap[cmd];
+      if (c.moves > 0 && int'(c.moves) == own_overlap[cmd]) reencode_limit_tight++;
+      if (int'(c.moves) > own_overlap[cmd])
+        error($sformatf("%s: REENCODE status %0d with %0d moves, its new entries overlap %0d entries as the testbench counts them",
+                        who, c.status, c.moves, own_overlap[cmd]));
+    endfunction
+
+    function void report_reencode_limit(string name);
+      $display("%s: REENCODE move limit: %0d of %0d posted REENCODE completions checked against the entries that their new entries overlap, %0d moves against %0d entries in all, %0d with moves equal to the count, %0d not checked",
+               name, reencode_limits, reencodes_posted, reencode_limit_moves,
+               reencode_limit_entries, reencode_limit_tight, reencode_limits_skipped);
+    endfunction
 
     // Take completions until the given number of commands have completed.
     // A command that makes no progress for max_cycles ends the run, since

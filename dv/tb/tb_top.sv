@@ -303,6 +303,14 @@ module tb_top;
     check(!mon.axi_idle || mon.axi_violations == 0, "AXI port stayed idle");
     check(ring.errors == 0, $sformatf("%0d ring or completion errors", ring.errors));
     check(ring.pm.errors == 0, $sformatf("%0d disagreements with the placement model", ring.pm.errors));
+
+    // A test that posts a REENCODE must reach its move limit
+    if (ring.reencodes_posted > 0) begin
+      ring.report_reencode_limit(test_name);
+      check(ring.reencode_limits > 0,
+            $sformatf("%0d REENCODE commands posted and no completion checked against its move limit",
+                      ring.reencodes_posted));
+    end
     if (move_watch != null) begin
       move_watch.report(test_name);
       check(move_watch.errors == 0, $sformatf("%0d faults of MOVE operations", move_watch.errors));
