@@ -180,6 +180,7 @@ task automatic run_test(string name, output bit found);
     "chain_r22":              test_chain_r22();
     "chain_bank":             test_chain_bank();
     "chain_upset":            test_chain_upset();
+    "reencode_r26":           test_reencode_r26();
 `endif
     default:        found = 1'b0;
   endcase

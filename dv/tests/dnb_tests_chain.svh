@@ -676,3 +676,285 @@ task automatic test_chain_upset();
   $display("chain_upset: m's mask bit %0d upset on edge %0d in the slot of X's search, %0d searches of X",
            DNB_K4_FRAG, upset_edge, move_watch.searches(cmd, int'(x.rule_id)));
 endtask
+
+// =============================================================================
+// reencode_r26, reencode_r26_shared
+// =============================================================================
+// The listed rules of these REENCODE cases code their source port on one
+// range, code 1 of source layer 0 before the command. The new tables put a
+// range ahead of it, so its code changes and each coded rule must be listed.
+// The other rules have ANY ports, so a coded rule overlaps them through its
+// other fields alone, in either encoding.
+localparam bit [15:0] R26_LO = 16'd1000;
+localparam bit [15:0] R26_HI = 16'd1999;
+
+// Active tables with the coded range, then traffic
+task automatic r26_start(dnb_stimulus stim, int profile, output int code);
+  dnb_reencode_plan plan;
+  int lo[2][$];
+  int hi[2][$];
+  int layer;
+  shuffle_rule_ids();
+  re_clear_counts();
+  rules_setup(16'h0001);
+  rules_place_check();
+  ring.check_moves = 1'b1;
+  plan = new();
+  lo[0] = '{int'(R26_LO)};
+  hi[0] = '{int'(R26_HI)};
+  re_layering(plan, lo, hi);
+  re_direct_tables(plan);
+  if (!re_active.find(0, R26_LO, R26_HI, re_max_layer(profile), layer, code) || layer != 0)
+    code = 0;
+  rules_traffic_start(stim);
+endtask
+
+function automatic dnb_rule_t r26_coded(dnb_rule_t r, int code);
+  return re_put(r, 0, R26_LO, R26_HI, 0, code);
+endfunction
+
+// New tables with a range ahead of the coded one, and every listed rule
+// coded on it again, in list order
+function automatic dnb_reencode_plan r26_plan(dnb_rule_t listed[$], ref dnb_rule_t next[$]);
+  dnb_reencode_plan plan;
+  int lo[2][$];
+  int hi[2][$];
+  int layer;
+  int code;
+  plan = new();
+  lo[0] = '{100, int'(R26_LO)};
+  hi[0] = '{199, int'(R26_HI)};
+  re_layering(plan, lo, hi);
+  if (!plan.find(0, R26_LO, R26_HI, 0, layer, code)) code = 0;
+  next.delete();
+  foreach (listed[i]) begin
+    dnb_rule_t r;
+    r = re_put(listed[i], 0, R26_LO, R26_HI, layer, code);
+    plan.add(int'(r.rule_id), rule_port_field(r.src_lo, r.src_hi, r.src_layer, r.src_code),
+             rule_port_field(r.dst_lo, r.dst_hi, r.dst_layer, r.dst_code));
+    next.push_back(r);
+  end
+  plan.buf_addr = re_buffer_address(plan.bytes());
+  return plan;
+endfunction
+
+// Whether two rules share a key, each entry's phase bit pinned to the given
+// phase, or don't-care for -1
+function automatic bit r26_overlap(dnb_rule_t a, int phase_a, dnb_rule_t b, int phase_b);
+  dnb_record_t rec_a;
+  dnb_record_t rec_b;
+  bit [319:0] values_a[$];
+  bit [319:0] masks_a[$];
+  bit [319:0] values_b[$];
+  bit [319:0] masks_b[$];
+  rec_a = rule_record(DNB_CMD_INSERT, a);
+  rec_b = rule_record(DNB_CMD_INSERT, b);
+  dnb_place_mirror::record_entries(rec_a, rec_a[DNB_CMDF_SRC_FIELD+:64],
+                                   rec_a[DNB_CMDF_DST_FIELD+:64], phase_a, values_a, masks_a);
+  dnb_place_mirror::record_entries(rec_b, rec_b[DNB_CMDF_SRC_FIELD+:64],
+                                   rec_b[DNB_CMDF_DST_FIELD+:64], phase_b, values_b, masks_b);
+  foreach (values_a[i])
+    foreach (values_b[j])
+      if (dnb_move_watch::entries_overlap(values_a[i], masks_a[i], values_b[j], masks_b[j]))
+        return 1'b1;
+  return 1'b0;
+endfunction
+
+// Owner of each position of bank 0 in the row copy, -1 where free
+function automatic void r26_row_owners(ref int owners[$]);
+  owners.delete();
+  for (int row = 0; row < DNB_ROWS; row++)
+    owners.push_back(move_watch.live(row) ? int'(move_watch.rule_id[row]) : -1);
+endfunction
+
+// The rules at the given positions of bank 0, the rest free, in both the
+// placement model and the row copy
+function automatic bit r26_layout(dnb_rule_t rules[$], int at[$], string what);
+  int model[$];
+  int copy[$];
+  int want[$];
+  bit ok;
+  place_owners(DNB_PROF_IPV4, model);
+  r26_row_owners(copy);
+  for (int p = 0; p < DNB_ROWS; p++) want.push_back(-1);
+  foreach (rules[i]) want[at[i]] = int'(rules[i].rule_id);
+  ok = 1'b1;
+  for (int p = 0; p < DNB_ROWS; p++)
+    if (model[p] != want[p] || copy[p] != want[p]) begin
+      check(0, $sformatf("%s: position %0d holds rule %0d in the placement model and %0d in the row copy, the case %0d",
+                         what, p, model[p], copy[p], want[p]));
+      ok = 1'b0;
+    end
+  return ok;
+endfunction
+
+// =============================================================================
+// reencode_r26
+// =============================================================================
+// The smallest case of design review finding R26 as a REENCODE of one rule.
+// Fillers n1 to n3 take positions 0 to 2 and X's old entry 3, f 4 and g 5,
+// and the rest is free. X's new entry overlaps only f and precedes it, so
+// its window holds positions 0 to 3, every one taken. No chain starts above
+// it, and the chain f, g needs two moves against a budget of the one entry
+// that X's new entry overlaps. The REENCODE ends in NO_SLOT with no move and
+// is rolled back: every row as before, X's old entry unpinned and no row of
+// its new version, the phase unchanged and every lookup as before.
+task automatic test_reencode_r26();
+  dnb_stimulus stim;
+  dnb_reencode_plan plan;
+  dnb_rule_t fill[$];
+  dnb_rule_t x;
+  dnb_rule_t f;
+  dnb_rule_t g;
+  dnb_rule_t all[$];
+  dnb_rule_t next[$];
+  dnb_packet_t keys[$];
+  int answers[$];
+  bit [159:0] before_value[$];
+  bit [159:0] before_mask[$];
+  bit [9:0] before_rule[$];
+  bit before_version[$];
+  bit [2:0] before_state[$];
+  bit [31:0] status;
+  bit phase_before;
+  int version_before;
+  int version_after;
+  int profile;
+  int entries;
+  int code;
+  int cmd;
+  int status_model;
+  int reason;
+  int changed;
+  int active;
+
+  stim = new();
+  r26_start(stim, DNB_PROF_IPV4, code);
+  if (code == 0) begin
+    check(0, "reencode_r26: the active tables do not code the range in source layer 0, so there is no case to check");
+    return;
+  end
+  for (int i = 0; i < 3; i++) fill.push_back(chain_filler(DNB_PROF_IPV4, 10 + i, i));
+  x = r26_coded(chain_rule(DNB_PROF_IPV4, 30, 1, CHAIN_ANY, 0), code);
+  f = chain_rule(DNB_PROF_IPV4, 40, 1, 1, CHAIN_ANY);
+  g = chain_rule(DNB_PROF_IPV4, 50, 1, 1, 1);
+  all = fill;
+  all.push_back(x);
+  all.push_back(f);
+  all.push_back(g);
+  if (!chain_graph(all, '{"n1", "n2", "n3", "X", "f", "g"}, '{"X-f", "f-g"}, "reencode_r26")) return;
+
+  // In precedence order each rule is packed after the one before
+  foreach (fill[i]) chain_insert(fill[i], DNB_CS_OK, 0, $sformatf("INSERT n%0d", i + 1), cmd);
+  chain_insert(x, DNB_CS_OK, 0, "INSERT X", cmd);
+  chain_insert(f, DNB_CS_OK, 0, "INSERT f", cmd);
+  chain_insert(g, DNB_CS_OK, 0, "INSERT g", cmd);
+  if (!r26_layout(all, '{0, 1, 2, 3, 4, 5}, "reencode_r26 before the REENCODE")) begin
+    check(0, "reencode_r26: n1, n2, n3, X, f and g are not in positions 0 to 5 with the rest free, so there is no case to check");
+    return;
+  end
+
+  // X's new entry against every entry that its search meets
+  plan = r26_plan('{x}, next);
+  status_model = re_model_status(plan, reason);
+  if (status_model != DNB_CS_OK || next[0].src_code == code) begin
+    check(0, $sformatf("reencode_r26: the model gives status %0d reason %0d for the REENCODE of X, whose code goes from %0d to %0d, so there is no case to check",
+                       status_model, reason, code, next[0].src_code));
+    return;
+  end
+  active = dnb_model_phase();
+  foreach (all[i]) begin
+    bit want;
+    bit seen;
+    if (all[i].rule_id == x.rule_id) continue;
+    want = all[i].rule_id == f.rule_id;
+    seen = r26_overlap(next[0], 1 - active, all[i], -1);
+    check(seen == want, $sformatf("reencode_r26: X's new entry %0s rule %0d, the case has it overlap f alone",
+                                  seen ? "overlaps" : "does not overlap", all[i].rule_id));
+  end
+  check(rule_expansion(next[0]) == 1, $sformatf("reencode_r26: X has %0d new entries, the case one",
+                                                rule_expansion(next[0])));
+
+  // Rows, lookups, phase and X's version before
+  chain_keys(stim, all, 8, keys, answers);
+  for (int row = 0; row < DNB_ROWS; row++) begin
+    before_value.push_back(move_watch.value[row]);
+    before_mask.push_back(move_watch.mask[row]);
+    before_rule.push_back(move_watch.rule_id[row]);
+    before_version.push_back(move_watch.version[row]);
+    before_state.push_back(move_watch.state[row]);
+  end
+  apb.read_ok(DNB_REG_STATUS, status);
+  phase_before = status[DNB_STATUS_PHASE];
+  void'(dnb_model_rule_state(int'(x.rule_id), profile, version_before, entries));
+
+  // The REENCODE of X under traffic
+  ring.post_reencode(plan, cmd);
+  ring.collect(cmd + 1);
+  rules_expect(cmd, DNB_CS_NO_SLOT, DNB_CR_NONE, "REENCODE of X");
+  chain_model_agrees(cmd, DNB_CS_NO_SLOT, 0, "REENCODE of X");
+  check(int'(ring.result[cmd].moves) == ring.pm.moves && ring.result[cmd].moves == 0,
+        $sformatf("REENCODE of X: MOVES %0d, the placement model %0d and the case 0",
+                  ring.result[cmd].moves, ring.pm.moves));
+  check(ring.result[cmd].entries == 0, $sformatf("REENCODE of X: ENTRIES %0d after NO_SLOT",
+                                                 ring.result[cmd].entries));
+  check(ring.own_overlap[cmd] == 1,
+        $sformatf("REENCODE of X: the testbench counts %0d entries that the new entries overlap, the case 1 (f)",
+                  ring.own_overlap[cmd]));
+  rules_traffic_stop();
+  sb.settle();
+
+  // No partial state: rows in the row copy and read back, the version, the
+  // phase and the lookups
+  changed = 0;
+  for (int row = 0; row < DNB_ROWS; row++)
+    if (move_watch.value[row] != before_value[row] || move_watch.mask[row] != before_mask[row] ||
+        move_watch.rule_id[row] != before_rule[row] ||
+        move_watch.version[row] != before_version[row] ||
+        move_watch.state[row] != before_state[row]) begin
+      changed++;
+      if (changed <= 4)
+        $display("reencode_r26: row %0d holds rule %0d version %0d state %03b, before rule %0d version %0d state %03b",
+                 row, move_watch.rule_id[row], move_watch.version[row], move_watch.state[row],
+                 before_rule[row], before_version[row], before_state[row]);
+    end
+  check(changed == 0, $sformatf("reencode_r26: %0d rows of the row copy changed by the refused REENCODE",
+                                changed));
+  check(r26_layout(all, '{0, 1, 2, 3, 4, 5}, "reencode_r26 after the REENCODE"),
+        "reencode_r26: every rule in its position after the REENCODE");
+  ring.pause();
+  changed = 0;
+  for (int row = 0; row < 8; row++) begin
+    bit [159:0] v;
+    bit [159:0] m;
+    bit [31:0] meta;
+    bit [31:0] row_status;
+    writer.read_row(0, row, v, m, meta, row_status);
+    if (row_status[DNB_ESTAT_PARITY_ERR] || row_status[DNB_ESTAT_STATE_CODE+:3] != before_state[row] ||
+        (before_state[row] != ROW_FREE &&
+         (v != before_value[row] || m != before_mask[row] ||
+          meta[DNB_META_RULE_ID+:10] != before_rule[row] ||
+          meta[DNB_META_VERSION] != before_version[row]))) begin
+      changed++;
+      check(0, $sformatf("reencode_r26: row %0d reads rule %0d version %0d state %03b parity error %0b, before rule %0d version %0d state %03b",
+                         row, meta[DNB_META_RULE_ID+:10], meta[DNB_META_VERSION],
+                         row_status[DNB_ESTAT_STATE_CODE+:3], row_status[DNB_ESTAT_PARITY_ERR],
+                         before_rule[row], before_version[row], before_state[row]));
+    end
+  end
+  ring.resume();
+  void'(dnb_model_rule_state(int'(x.rule_id), profile, version_after, entries));
+  check(version_after == version_before,
+        $sformatf("reencode_r26: X at version %0d after the REENCODE, %0d before", version_after,
+                  version_before));
+  check(move_watch.rows_of(int'(x.rule_id)) == 1 && move_watch.rule_id[3] == x.rule_id &&
+        move_watch.version[3] == 1'(version_before),
+        $sformatf("reencode_r26: %0d rows of X, the case leaves its old entry alone in row 3",
+                  move_watch.rows_of(int'(x.rule_id))));
+  apb.read_ok(DNB_REG_STATUS, status);
+  check(status[DNB_STATUS_PHASE] == phase_before && int'(status[DNB_STATUS_PHASE]) == dnb_model_phase(),
+        $sformatf("reencode_r26: STATUS.PHASE %0b after the REENCODE, %0b before, model phase %0d",
+                  status[DNB_STATUS_PHASE], phase_before, dnb_model_phase()));
+  chain_keys_unchanged(keys, answers, "after the NO_SLOT of the REENCODE");
+  chain_finish("reencode_r26");
+endtask
