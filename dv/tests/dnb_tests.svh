@@ -181,6 +181,7 @@ task automatic run_test(string name, output bit found);
     "chain_bank":             test_chain_bank();
     "chain_upset":            test_chain_upset();
     "reencode_r26":           test_reencode_r26();
+    "reencode_r26_shared":    test_reencode_r26_shared();
 `endif
     default:        found = 1'b0;
   endcase

@@ -958,3 +958,112 @@ task automatic test_reencode_r26();
   chain_keys_unchanged(keys, answers, "after the NO_SLOT of the REENCODE");
   chain_finish("reencode_r26");
 endtask
+
+// =============================================================================
+// reencode_r26_shared
+// =============================================================================
+// X of reencode_r26 placed with two moves because an earlier listed rule
+// has set the budget. A spacer s at position 0 is deleted, n1 takes 1, A's
+// old entry 2, X's old entry 3, f 4 and g 5, and the rest is free. The list
+// is A, X. A's new entry overlaps f and g and precedes them, and neither
+// entry of X, so its window holds position 0 alone, free: it is placed there
+// without a move, and its search leaves the positions of f and g in the
+// budget. X's new entry overlaps only f, its window 0 to 3 is full, and the
+// chain f, g takes two moves within the budget of two entries: g to the last
+// position, then f to 5, and X's new entry to 4.
+task automatic test_reencode_r26_shared();
+  dnb_stimulus stim;
+  dnb_reencode_plan plan;
+  dnb_rule_t s;
+  dnb_rule_t n1;
+  dnb_rule_t a;
+  dnb_rule_t x;
+  dnb_rule_t f;
+  dnb_rule_t g;
+  dnb_rule_t all[$];
+  dnb_rule_t next[$];
+  string names[$];
+  dnb_packet_t keys[$];
+  int answers[$];
+  int code;
+  int cmd;
+  int status_model;
+  int reason;
+  int active;
+  int last;
+
+  stim = new();
+  r26_start(stim, DNB_PROF_IPV4, code);
+  if (code == 0) begin
+    check(0, "reencode_r26_shared: the active tables do not code the range in source layer 0, so there is no case to check");
+    return;
+  end
+  s = chain_filler(DNB_PROF_IPV4, 5, 0);
+  n1 = chain_filler(DNB_PROF_IPV4, 10, 1);
+  a = r26_coded(chain_rule(DNB_PROF_IPV4, 15, CHAIN_ANY, CHAIN_ANY, 1), code);
+  x = r26_coded(chain_rule(DNB_PROF_IPV4, 30, 1, CHAIN_ANY, 0), code);
+  f = chain_rule(DNB_PROF_IPV4, 40, 1, 1, CHAIN_ANY);
+  g = chain_rule(DNB_PROF_IPV4, 50, 1, 1, 1);
+  if (!chain_graph('{s, n1, a, x, f, g}, '{"s", "n1", "A", "X", "f", "g"},
+                   '{"A-f", "A-g", "X-f", "f-g"}, "reencode_r26_shared")) return;
+  all = '{n1, a, x, f, g};
+  names = '{"n1", "A", "X", "f", "g"};
+
+  chain_insert(s, DNB_CS_OK, 0, "INSERT s", cmd);
+  foreach (all[i]) chain_insert(all[i], DNB_CS_OK, 0, {"INSERT ", names[i]}, cmd);
+  rules_command(DNB_CMD_DELETE, s, cmd);
+  rules_known.delete(int'(s.rule_id));
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "DELETE s");
+  if (!r26_layout(all, '{1, 2, 3, 4, 5}, "reencode_r26_shared before the REENCODE")) begin
+    check(0, "reencode_r26_shared: position 0 is not free with n1, A, X, f and g in positions 1 to 5 and the rest free, so there is no case to check");
+    return;
+  end
+
+  // The new entries against every entry that their searches meet: A's
+  // before any PLACE, X's after A's
+  plan = r26_plan('{a, x}, next);
+  status_model = re_model_status(plan, reason);
+  if (status_model != DNB_CS_OK || next[1].src_code == code) begin
+    check(0, $sformatf("reencode_r26_shared: the model gives status %0d reason %0d for the REENCODE of A and X, whose code goes from %0d to %0d, so there is no case to check",
+                       status_model, reason, code, next[1].src_code));
+    return;
+  end
+  active = dnb_model_phase();
+  check(r26_overlap(next[0], 1 - active, g, -1) && r26_overlap(next[0], 1 - active, f, -1) &&
+        !r26_overlap(next[0], 1 - active, n1, -1) && !r26_overlap(next[0], 1 - active, x, -1),
+        "reencode_r26_shared: A's new entry overlaps f and g, and neither n1 nor X's old entry");
+  check(r26_overlap(next[1], 1 - active, f, -1) && !r26_overlap(next[1], 1 - active, g, -1) &&
+        !r26_overlap(next[1], 1 - active, n1, -1) && !r26_overlap(next[1], 1 - active, next[0], 1 - active) &&
+        !r26_overlap(next[1], 1 - active, a, active),
+        "reencode_r26_shared: X's new entry overlaps f, and not g, n1, A's new entry or A's pinned old entry");
+  check(rule_expansion(next[0]) == 1 && rule_expansion(next[1]) == 1,
+        "reencode_r26_shared: A and X have one new entry each");
+
+  // The REENCODE of A and X under traffic
+  chain_keys(stim, all, 8, keys, answers);
+  ring.post_reencode(plan, cmd);
+  ring.collect(cmd + 1);
+  rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, "REENCODE of A and X");
+  chain_model_agrees(cmd, DNB_CS_OK, 2, "REENCODE of A and X");
+  check(ring.result[cmd].moves == 2 && ring.result[cmd].entries == 2,
+        $sformatf("REENCODE of A and X: MOVES %0d ENTRIES %0d, the case 2 and 2",
+                  ring.result[cmd].moves, ring.result[cmd].entries));
+  check(ring.own_overlap[cmd] == 2,
+        $sformatf("REENCODE of A and X: the testbench counts %0d entries that the new entries overlap, the case 2 (f and g)",
+                  ring.own_overlap[cmd]));
+  if (ring.result[cmd].status == DNB_CS_OK) begin
+    rules_known[int'(a.rule_id)] = next[0];
+    rules_known[int'(x.rule_id)] = next[1];
+    re_active = plan;
+  end
+
+  // A at 0 without a move, X at 4 and only f and g moved
+  last = rules_profile_size(DNB_PROF_IPV4) - 1;
+  void'(r26_layout('{next[0], n1, next[1], f, g}, '{0, 1, 4, 5, last},
+                   "reencode_r26_shared after the REENCODE"));
+  check(move_watch.rows_of(int'(a.rule_id)) == 1 && move_watch.rows_of(int'(x.rule_id)) == 1,
+        $sformatf("reencode_r26_shared: %0d rows of A and %0d of X after the REENCODE, one each",
+                  move_watch.rows_of(int'(a.rule_id)), move_watch.rows_of(int'(x.rule_id))));
+  chain_keys_unchanged(keys, answers, "after the REENCODE of A and X");
+  chain_finish("reencode_r26_shared");
+endtask
