@@ -243,7 +243,7 @@ gives, and a row that is not FREE its rule ID and version as well. The
 status carried at the sampled handoff must equal the completion's, which
 keeps the samples in step with the commands. The comparison runs in
 rules_random, move_limit, move_chain_bank, traffic_target, reencode_random,
-reencode_flip_full and the tests of sections 2.6 and 2.7. It cannot run on
+reencode_flip_full and the tests of sections 2.6 and 2.8. It cannot run on
 the gate-level netlist.
 
 In the same tests the testbench keeps its own copy of every array row, built
@@ -721,6 +721,15 @@ that the case needs, and fails with a message otherwise. The expected
 status and MOVES of the new rule come from the case and must also be the
 placement model's.
 
+reencode_r26 and reencode_r26_shared build the case of design review
+finding R26 in a REENCODE. Their listed rules code the source port on
+[1000, 1999], which takes another code when the new tables put [100, 199]
+ahead of it, so each must be listed, and the other rules have ANY ports.
+Each test checks the overlaps of the new entries, pinned to the new phase,
+against the entries that their searches meet, the positions in both the
+placement model and the row copy, and the ring host's count of the entries
+that the new entries overlap (section 1.7).
+
 .. csv-table::
    :header: Test, Case, Expected
    :widths: 16, 54, 30
@@ -731,6 +740,8 @@ placement model's.
    chain_r22, "Position 0 free (a spacer deleted), e at 1, a filler m at 2, f at 3 and g at 4. X has entries x1 and x2 (source ports 01* and 10*), each overlapping e and f, and e overlaps f and g", "NO_SLOT with MOVES 1: e moves to position 0 for x1, and x2's chain f, g would take the moves to three against a budget of two entries"
    chain_bank, "IPv4 on banks 0 and 2 and egress on bank 1, whose four rules overlap every IPv4 row of the case as array rows. Fillers take positions 0 to 125, p 126, f 127 (the last row of bank 0) and g 128 (the first row of bank 2). X overlaps p and f only", "OK with MOVES 2, f moved into bank 2, X at position 127, every row of bank 1 unchanged in the row copy, and egress keys answered as before"
    chain_upset, "The case of chain_budget with a rule m at position 2 that differs from X in one cared fragment bit. That bit of m's mask is inverted in the slot of X's first overlap search, so m overlaps X in it. Lookups are stopped meanwhile", "NO_SLOT with MOVES 0, X searched at least twice, a corrected ARRAY record for m's row and m read back by READ_ROW as written"
+   reencode_r26, "Fillers n1 to n3 in positions 0 to 2, X's old entry at 3, f at 4 and g at 5, the rest free. X is listed alone, and its new entry overlaps only f and precedes it", "NO_SLOT with MOVES 0 and ENTRIES 0, a count of one overlapped entry, every row of the bank unchanged in the row copy and rows 0 to 7 read back by READ_ROW as before, X at its old version with no row of the new one, STATUS.PHASE unchanged and the keys of every rule answered as before"
+   reencode_r26_shared, "Position 0 free (a spacer deleted), n1 at 1, A's old entry at 2, X's old entry at 3, f at 4 and g at 5. The list is A, X. A's new entry overlaps f and g and precedes them, X's new entry only f", "OK with MOVES 2 and ENTRIES 2, a count of two overlapped entries (f and g), A's new entry at 0 without a move, X's at 4, f at 5 and g at the last position, keys answered as before"
 
 3 Cover Points
 ==============
@@ -2026,9 +2037,9 @@ and what each test compares with the model.
    "Bank binding and order", "Eight banks of 128 rows bound at run time, precedence by bank then row", "bank_order, regs, formats", "Results where only bank order picks the winner. BANK_BIND refusals against the register model"
    "Range-to-prefix conversion", "[1, 6] gives 001, 01*, 10*, 110, the worst 16-bit range 30 prefixes, a two-range rule 900", "range_prefix, range_expand, table_full", "Rows read back against an independent cover check, results against the model"
    "Layered range codes", "Two port fields, two layers, up to 64 disjoint ranges per layer, MSIS layering from the model", "range_coded, flip_traffic, rules_random, upsets_more", "Results of keys on and next to every bound, code tables loaded from the model's layering"
-   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model. reencode_random fails on seeds 1 and 5 and reencode_flip_full on seed 1 (known issues)"
+   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable, reencode_r26, reencode_r26_shared", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model, and MOVES of every REENCODE against the testbench's count of the entries that its new entries overlap (section 1.7). reencode_random fails on seeds 1 and 5 and reencode_flip_full on seed 1 (known issues)"
    "Hitless rule updates", "INSERT, DELETE, MODIFY with up to two range fields under full traffic, every result the old or the new table, a lookup never sees a half-committed rule", "rules_random, delete_counters, traffic_target, modify_counters", "Every result against the model's tables of the commands in flight (section 1.5), completions against the model"
-   "Location-boundary placement", "A new entry between its overlapping neighbours, every moved entry overlapping the entry whose room it makes, never more moves than entries it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random, chain_smallest, chain_budget, chain_budget_ipv6, chain_r22, chain_bank, chain_upset", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES and against the testbench's own count of overlapped entries, every MOVE against the testbench's row copy (section 1.7). place_fill fails in reverse order (known issue)"
+   "Location-boundary placement", "A new entry between its overlapping neighbours, every moved entry overlapping the entry whose room it makes, never more moves than entries it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random, chain_smallest, chain_budget, chain_budget_ipv6, chain_r22, chain_bank, chain_upset, reencode_r26, reencode_r26_shared", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES and against the testbench's own count of overlapped entries, every MOVE against the testbench's row copy (section 1.7). place_fill fails in reverse order (known issue)"
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
    "Command checks", "MALFORMED reasons in order, EXISTS, NOT_FOUND, UNCORRECTABLE", "cmd_checks, review_r6, reencode_malformed, reencode_uncorrectable, cmd_uncorrectable", "Status and reason against the model and the test's own expectation. UNCORRECTABLE of INSERT, DELETE and MODIFY was not run before this release, and cmd_uncorrectable now runs it"
    "Hard faults", "A row still in error after it was poisoned is a hard fault, flags every key that it wins, and a command that needs a broadcast then ends in UNCORRECTABLE and halts the rings", "hard_fault_cmd, hard_fault_lookup", "Flagged results against the model's answer for a faulty rule, error queue records against the specification and its repeat memory, status, RING_ERR_INFO and RING_ERR_ADDR against the specification. Not run at the top level before this release"
