@@ -184,6 +184,8 @@ task automatic run_test(string name, output bit found);
     "chain_r22":              test_chain_r22();
     "chain_bank":             test_chain_bank();
     "chain_upset":            test_chain_upset();
+    "reencode_r26":           test_reencode_r26();
+    "reencode_r26_shared":    test_reencode_r26_shared();
 `endif
 `ifdef DNB_TESTS_REENCODE_ORDER
     "reencode_r28":           test_reencode_r28();
