@@ -1647,9 +1647,11 @@ int dnb_model_re_layering(int field, int extra, const int *extra_lo, const int *
 
 /* Entries of other rules in the profile of a listed rule that share a
  * point with one of the new entries of the listed rules, each counted
- * once. Old entries of listed rules are pinned to the old phase and new
- * entries to the new one, so they never overlap. This bounds the moves of
- * an OK REENCODE. */
+ * once. The PLACEs pin the old entries of the listed rules one rule at a
+ * time in list order, so a new entry can still meet the unpinned old
+ * entries of the rules listed after it. Those are counted as well, in
+ * whatever order they are listed, which makes the count an upper bound of
+ * the moves of a REENCODE under its command budget. */
 static int re_overlaps(const dnb_table_t *t, const dnb_re_plan_t *plan)
 {
     static uint32_t fresh_value[DNB_MODEL_RULE_IDS][DNB_MODEL_KEY_WORDS];
@@ -1677,27 +1679,30 @@ static int re_overlaps(const dnb_table_t *t, const dnb_re_plan_t *plan)
         }
     }
 
-    /* Entries of other rules, the new ones of a listed rule */
+    /* Entries of other rules, both versions of a listed rule */
     for (id = 0; id < DNB_MODEL_RULE_IDS; id++) {
-        dnb_cmd_rule_t other;
-        int held;
-        int i;
-        int j;
+        int version;
         if (!t->rule[id].in_use)
             continue;
-        other = t->rule[id];
-        if (plan->listed[id]) {
-            other.port[0] = plan->field[id][0];
-            other.port[1] = plan->field[id][1];
-        }
-        held = rule_entries(&other, old_value, old_mask);
-        for (i = 0; i < held; i++) {
-            for (j = 0; j < fresh; j++) {
-                if (fresh_owner[j] == id || t->rule[fresh_owner[j]].profile != other.profile)
-                    continue;
-                if (entries_overlap(old_value[i], old_mask[i], fresh_value[j], fresh_mask[j])) {
-                    total++;
-                    break;
+        for (version = 0; version < (plan->listed[id] ? 2 : 1); version++) {
+            dnb_cmd_rule_t other;
+            int held;
+            int i;
+            int j;
+            other = t->rule[id];
+            if (version == 1) {
+                other.port[0] = plan->field[id][0];
+                other.port[1] = plan->field[id][1];
+            }
+            held = rule_entries(&other, old_value, old_mask);
+            for (i = 0; i < held; i++) {
+                for (j = 0; j < fresh; j++) {
+                    if (fresh_owner[j] == id || t->rule[fresh_owner[j]].profile != other.profile)
+                        continue;
+                    if (entries_overlap(old_value[i], old_mask[i], fresh_value[j], fresh_mask[j])) {
+                        total++;
+                        break;
+                    }
                 }
             }
         }
