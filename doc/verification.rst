@@ -831,7 +831,10 @@ run for seconds, so their C++ is compiled at -O0 as ``VL_GROUPS`` files.
 ``dv/coverage/runs.txt`` holds the runs of section 5.4. Its plusargs cut
 the key traffic of formats, range_coded, cover_pair0 and flip_traffic to
 between 600 and 1,500 keys and the counter reads of counters_clear to 150,
-and every check of these tests is kept. ``COV_RUNS=`` takes every run of
+and every check of these tests is kept. bank_order and ring_errors run on
+both seeds of ``tests.list`` with its plusargs. They reach nothing that the
+other runs miss, and they run because they once failed in this simulator's
+builds (section 5.4). ``COV_RUNS=`` takes every run of
 ``tests.list`` except those that need a random start state, which is an
 option of the main simulator only (random_init seeds 1 and 2, sweep_check
 seed 3).
@@ -847,7 +850,7 @@ The unit testbenches that are not built are listed below with the reason.
    "unit/expand, unit/pr, unit/rulechk, unit/secded, unit/ta", "They reached no line, branch or cover point that the other runs missed"
    "unit/errq, unit/hc, unit/rebacking, unit/srscrub", "The figures and the required cover points of section 5.4 are reached without them. Their builds and runs took 135 s of processor time"
    "unit/rs, unit/uesvc", "The same, and their builds took 505 s and 624 s of processor time when last measured"
-   unit/rank, "Added after the figures of section 5.4 were measured, and not yet run in a coverage build"
+   unit/rank, "Not yet run in a coverage build"
 
 The engine's logic is reached through the top-level rule tests, and the
 scrubber's through the top-level scrub tests.
@@ -907,30 +910,27 @@ target, but one that has moved onto other code does not.
 --------------------
 
 The figures below were measured by ``make coverage`` with ``COV_JOBS=2
-COV_BUILD_JOBS=1 VL_JOBS=2`` on two cores of a host shared with other work,
-on the tree of this release. The target made the top-level build and was
-stopped once the build had ended. It was then run with ``COV_KEEP=1``,
-which reused that build, built the unit testbenches errq, hc, rebacking,
-ring, rtab and srscrub and ran them with the 21 top-level runs of
-``dv/coverage/runs.txt``. It was run once more in the same way with the
-default ``COV_UNITS`` (ring and rtab), and printed the figures below. Every
-run passed in both. The processor time of each step is given below.
+VL_JOBS=2 COV_BUILD_JOBS=1 COV_BUILD_MEM=7``, on two jobs of a host shared
+with other work, on the tree of this release. The target built the
+top-level testbench with 12 test groups and the unit testbenches ring and
+rtab, and ran them with the 25 top-level runs of ``dv/coverage/runs.txt``.
+Every run passed. It took 1,492 s of wall time, of which the top-level
+build took 1,014 s. The processor time of each step is given below.
 
 .. csv-table::
    :header: Step, Processor time, Peak memory
    :widths: 50, 25, 25
 
-   "Front end of the top-level build (12 test groups)", "636 s", "1.5 GB"
-   "C++ of the top-level build, two compiler processes", "1,091 s", "6.4 GB"
-   "Builds of unit/ring and unit/rtab", "73 s", "0.3 GB"
-   "21 top-level runs and the runs of unit/ring and unit/rtab", "784 s", "0.1 GB each"
-   "Total", "2,585 s", ""
+   "Front end of the top-level build (12 test groups)", "538 s", "1.5 GB"
+   "C++ of the top-level build, two compiler processes", "941 s", "6.3 GB"
+   "Builds of unit/ring and unit/rtab", "85 s", "0.3 GB"
+   "25 top-level runs and the runs of unit/ring and unit/rtab", "846 s", "0.1 GB each"
+   "Total", "2,411 s", ""
 
-The four other unit testbenches took 106 s in their builds and 29 s in
-their runs. The build took 24 minutes of wall time and the runs 7 minutes,
-on cores that other jobs shared. The largest compiler process compiles the file that holds the test
-coroutines, at -O0. The data of these runs gives the figures below. The
-files below 90% of lines or of branches are listed as well.
+The peak memory of all jobs together was 6.6 GB. The largest compiler
+process compiles the file that holds the test coroutines, at -O0. The data
+of these runs gives the figures below. The files below 90% of lines or of
+branches are listed as well.
 
 .. csv-table::
    :header: File, Lines, Branches
@@ -944,72 +944,80 @@ files below 90% of lines or of branches are listed as well.
    dnb_rs_check.v, "9 of 11 (81.8%)", "no branch"
    dnb_rs_finish.v, "98 of 108 (90.7%)", "27 of 32 (84.4%)"
    dnb_ue_pin.v, "84 of 104 (80.8%)", "24 of 36 (66.7%)"
-   dnb_ue_place.v, "216 of 260 (83.1%)", "72 of 80 (90.0%)"
+   dnb_ue_place.v, "223 of 267 (83.5%)", "74 of 82 (90.2%)"
    dnb_ue_control.v, "258 of 297 (86.9%)", "61 of 76 (80.3%)"
-   dnb_ue_sets.v, "35 of 39 (89.7%)", "2 of 4 (50.0%)"
-   Total of ``rtl/``, "3,602 of 3,887 (92.7%)", "1,254 of 1,342 (93.4%)"
-
-With the four other unit testbenches the totals were 3,630 lines (93.4%) and
-1,261 branches (94.0%).
+   dnb_ue_sets.v, "39 of 44 (88.6%)", "3 of 6 (50.0%)"
+   Total of ``rtl/``, "3,638 of 3,924 (92.7%)", "1,265 of 1,354 (93.4%)"
 
 Every required cover point of the test plan was hit, and 125 of the 174
 other cover points of the checkers. The scrubber's rare paths and the
 engine's placement faults stay uncovered, as the unit testbenches sc, rs
 and uesvc that reach them are not built (section 5.2).
 
+In an earlier measurement, on a tree whose RTL gave 3,887 lines and 1,342
+branches, the four unit testbenches errq, hc, rebacking and srscrub took
+106 s in their builds and 29 s in their runs, and raised the totals to
+3,630 lines (93.4%) and 1,261 branches (94.0%). They have not been run in
+a coverage build of this tree.
+
 The runs were chosen from the 26 of the earlier list, all measured on a
 build of the same command. ``scripts/coverage/unique.py`` gave for each run what no other
 run reached, and the merged figures were checked again without the runs
 left out. The runs kept and the required cover points that need them are
-listed below, with the processor time of each.
+listed below, with the processor time of each in the measurement above.
 
 .. csv-table::
    :header: Run, Processor time, Needed for
    :widths: 28, 14, 58
 
-   reencode_list_changed, 146 s, "c_list_changed"
-   counters_clear seed 2, 99 s, "c_clear_meets_count"
-   reencode_axi_error, 86 s, "c_fetch_error, c_cpl_write_error"
-   errq, 74 s, "c_errq_drop"
-   scrub_races, 55 s, "c_retire_under_correction and the other scrub races"
-   upsets, 51 s, "c_all_dont_care_wins_flagged"
-   table_full, 24 s, "c_table_full_900"
-   direct, 38 s, "c_direct_write_in_flight"
-   range_coded, 27 s, "c_win_pair3"
-   cover_pair0, 28 s, "c_win_pair0"
-   formats, 19 s, "c_win_pair1"
-   sweep_access, 23 s, "c_write_held_in_sweep"
-   ring_wrap, 11 s, "c_cpl_wait, c_win_bank7"
-   review_r3, 13 s, "Lines of the engine's read check"
-   move_limit, 19 s, "Lines of the move limit"
-   cmd_checks, 5 s, "The ten MALFORMED reasons"
-   cover_reset_wait, 8 s, "c_reset_while_waiting"
+   reencode_list_changed, 132 s, "c_list_changed"
+   counters_clear seed 2, 84 s, "c_clear_meets_count"
+   reencode_axi_error, 68 s, "c_fetch_error, c_cpl_write_error"
+   errq, 78 s, "c_errq_drop"
+   scrub_races, 61 s, "c_retire_under_correction and the other scrub races"
+   upsets, 49 s, "c_all_dont_care_wins_flagged"
+   table_full, 27 s, "c_table_full_900"
+   direct, 34 s, "c_direct_write_in_flight"
+   range_coded, 29 s, "c_win_pair3"
+   cover_pair0, 25 s, "c_win_pair0"
+   formats, 22 s, "c_win_pair1, which bank_order now reaches as well"
+   sweep_access, 22 s, "c_write_held_in_sweep"
+   ring_wrap, 13 s, "c_cpl_wait, c_win_bank7"
+   review_r3, 14 s, "Lines of the engine's read check"
+   move_limit, 29 s, "Lines of the move limit"
+   cmd_checks, 6 s, "The ten MALFORMED reasons"
+   cover_reset_wait, 9 s, "c_reset_while_waiting"
    review_r6, 4 s, "Lines of the re-encode checks"
-   "regs, move_chain_bank, flip_traffic", "10 s, 30 s, 14 s", "Nothing that the others miss. They keep their test groups in the build"
+   "regs, move_chain_bank, flip_traffic", "11 s, 22 s, 14 s", "Nothing that the others miss. They keep their test groups in the build"
+   "bank_order seeds 1 and 2", "34 s, 35 s", "Nothing that the others miss. They run because they once failed in this build"
+   "ring_errors seeds 1 and 2", "9 s, 10 s", "The same"
 
 The runs left out reached no point that the runs above missed (rand_ipv4,
 reset_mid), or lines and branches that the figures do not need (upsets_more
 seed 2 with 21 lines and 6 branches, scrub_rows with 17 lines and 8
 branches, 147 s together in the first measurement). With them and the six
-unit testbenches the figures were 94.4% of lines and 95.0% of branches.
+unit testbenches the figures were 94.4% of lines and 95.0% of branches on
+the earlier tree.
 
-Runs that fail in this build of the open simulator are listed below. They
-are not runs of the target, and each is a run of ``make test`` in the main
-simulator.
+bank_order and ring_errors once failed in a build of this simulator,
+because their cases followed random draws, which differ between builds of
+other test groups and from the main simulator's. ring_errors seeds 1 and 2
+ended a rule posted before the errors in NO_SLOT where the test requires
+OK, and on bank_order seed 1 egress bank 5 won no key. Both tests were then
+changed to build their cases on every seed (section 2). On this tree
+``make test-vl TEST=bank_order`` and ``make test-vl TEST=ring_errors``, with
+the job counts given above, passed both seeds of each. That target builds
+four shares of the test groups and makes only the shares that a run needs.
+bank_order ran in the build of the groups COVER, RACES, RACES2,
+STRESS and UPDATE2 (33 s and 31 s of processor time) and ring_errors in
+that of COUNTERS, DIRECTED, NETLIST, REENCODE_ERR, RING and TOP (7 s and
+9 s). Both seeds of each passed again in the single build of ``make
+coverage`` above. In each of these runs the first draw of bank_order gave
+eight keys to every IPv4 and egress bank, and all seven INSERT commands of
+ring_errors ended OK, equal to the placement model.
 
-.. csv-table::
-   :header: Run, Outcome
-   :widths: 25, 75
-
-   "ring_errors seeds 1 and 2", "A rule posted before the errors ends in NO_SLOT (status 2), where the test requires OK. The rule and its profile are drawn at random, and the cause of the refusal has not been analysed. reencode_axi_error reaches the two ring error points instead"
-   "bank_order seed 1", "Egress bank 5 wins no key, at 1,500 and at 4,000 keys, where the test requires every egress bank to win some"
-
-Both failures follow the random draws of the test, which differ between
-builds of other test groups. In the CI run of this release the four share
-builds passed ring_errors seed 2 and bank_order seed 1. A test must build
-the case that it checks on every seed, so both are faults of the tests.
-Both tests have since been changed to build their case whatever the draws
-(section 2), and neither has been run again in this build.
+The CI runs of section 5.5 were made before these four runs joined the
+target, and CI has not been run since.
 
 5.5 Continuous integration
 --------------------------
