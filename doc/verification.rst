@@ -1969,6 +1969,8 @@ given a run of their own.
    M102, "1 +ONLY=random", 4.4 s, not run
    M103, "1 +ONLY=random", 11.9 s, not run
    M104, "1 +ONLY=random", 11.3 s, not run
+   M107, "1 +ONLY=random", 7.1 s, 45.0 s
+   M108, "reencode_r26_shared 1 +CYCLES=600000", 10.7 s, "survives, 80.1 s"
 
 The store mutants that unit/srscrub kills no longer need sweep_check, whose
 unmodified run took 74.6 s for M02 alone, and sweep_check with 60 keys in
@@ -1992,6 +1994,47 @@ M102 in 21.3 s and M103 in 35.0 s, the chains scenario kills M102 in
 M99, M100 and M101 survive every scenario and the whole bench, so they
 keep the whole bench. M99 is proved equivalent before any run (below), so
 its run is taken only if the proof fails.
+
+M105 to M108 were drawn by ``CHANGED_SINCE=f0bc079 UNITS="ue rs"
+scripts/mutants/draw.sh 6``, on the lines that the command move budget and
+the first-PLACE flag changed, with the default seed of the earlier draws,
+and were committed before any run. The changed lines gave four of the six
+rows asked for. The re-encode sequencer has one changed line that an
+operator of the list fits (the first-PLACE flag in dnb_rs_place), and a draw
+does not pass the shortfall of one unit to another. The other changed lines
+are declarations, port connections, reset values of datapath registers and
+lines that no operator fits, and the top level is no unit of a draw. The
+table now holds 72 rows, 37 of them in control logic.
+
+Each new row was run on its test's first line, the unit/ue rows also on the
+random, chains, budget and errors scenarios, and a survivor of unit/ue on
+the top-level re-encode tests. M105 marks every PLACE as the first, and also
+the sequencer outside a PLACE while its entry count is zero, and
+``dnb_rs_chk`` reports the flag without a PLACE request just after reset
+(0.1 to 0.2 s on the first line of unit/rs). M106 takes the placement clear
+in every cycle, which clears the rule's own and written rows and blocks
+every search and move update, and ``dnb_ue_place_chk`` finds the budget
+vector short at the first decision of the whole bench (2.7 to 4.6 s in four
+runs). The errors scenario took 4.0 to 7.4 s in three runs, so M106 keeps
+the whole bench. M107 never clears the move count of a command, and
+``dnb_ue_chk`` finds a command started with the moves of earlier ones. The
+chains scenario kills it in 14.8 s, and the budget and errors scenarios do
+not.
+
+M108 sets the rule's own rows to all ones at the take of every service
+operation but the first PLACE of a REENCODE. The boundary encoders take the
+movable flag of a bound in the cycle of the entry's search response, before
+the own rows are loaded, so, as read from the RTL, the first entry of any
+later PLACE cannot start a chain, and a REENCODE whose later rule needs one
+is refused. No unit bench reaches it, because unit/ue ties the first-PLACE
+flag low and sends no service operation, and unit/uesvc marks every PLACE as
+the first. It survived unit/uesvc (8.6 s), the random scenario of unit/ue
+(16.9 s) and reencode_r26 (9.5 s), whose REENCODE lists one rule.
+reencode_r26_shared kills it when the phase does not flip after the REENCODE
+of A and X, which the model completes, and reencode_flip_full seed 1
+(15.7 s) and reencode_random seed 2 (25.8 s) kill it in the same way. These
+times were measured one row at a time with the command of ``make mutants``
+at a load average of 5 to 10 on 8 cores.
 
 The processor time of each part of ``make mutants`` is listed below, from a
 run of every row with the test's first line and the runs above measured
@@ -2017,7 +2060,11 @@ run varied by up to a third between repeats.
    "unit/ue, +ONLY=random, measured apart", "M102, M103, M104", 17.0 s, 4.4 to 11.9 s
    "unit/ue, +ONLY=errors", "M97, M98", 5.6 s, 4.6 to 19.5 s
    "Eight other unit benches, -", "24 mutants", 10.6 s in all, 0.0 to 1.7 s
-   "Proofs, by prove.sh", "M05, M27, M35, M44, M81, M99", "", "1.7, 3.1, 81.7, 32.3, 103.3 and 15.6 s (M99 in the last run below)"
+   "unit/rs, -, the last run below", M105, 1.1 s, 0.1 s
+   "unit/ue, -, the last run below", M106, 82.7 s, 2.7 s
+   "unit/ue, +ONLY=random, the last run below", M107, 18.3 s, 7.4 s
+   "reencode_r26_shared, 1 +CYCLES=600000, the last run below", M108, 14.4 s, 12.3 s
+   "Proofs, by prove.sh", "M05, M27, M35, M44, M81, M99", "", "1.7, 3.1, 81.7, 32.3, 103.3 and 15.6 s (M99 in the fourth run below)"
 
 These parts add up to about 1,020 s of processor time, and the whole
 target measured 1,176 s (below), because the unmodified runs took 435 s
@@ -2062,8 +2109,8 @@ longer run, remain to be tried, so the waivers stand.
 
 The runs of ``make mutants`` on this release are listed below, two
 mutants at a time (``MUTANT_JOBS=2``) on the shared host at a load average
-of 25 to 39 (15 to 20 for the third, 8 to 14 for the last), not bound to two
-cores.
+of 25 to 39 (15 to 20 for the third, 8 to 14 for the fourth and 5 to 10
+for the last), not bound to two cores.
 
 .. csv-table::
    :header: Run, Result, "Wall time (processor time)"
@@ -2072,15 +2119,18 @@ cores.
    "make mutants with the table as it stands, the proofs first", "57 killed, M05, M27, M35, M44 and M81 proved equivalent. None survived, none waived", "922 s (1,176 s: 435 s in the 19 unmodified runs, 497 s in the mutant runs, 222 s in the proofs and 22 s in build checks, copies and scripts)"
    "make mutants with M99 to M104 added and M100 and M101 waived", "60 killed, M05, M27, M35, M44 and M81 proved equivalent, M100 and M101 waived. M99 survived, so the run failed", "1,035 s (1,409 s: 356 s in the 19 unmodified runs, 700 s in the mutant runs, 325 s in the proofs and 28 s in build checks, copies and scripts)"
    "make mutants with M99 proved equivalent", "60 killed, M05, M27, M35, M44, M81 and M99 proved equivalent, M100 and M101 waived. None survived, and the run passed", "366 s (1,165 s: 343 s in the 19 unmodified runs, 554 s in the mutant runs, 243 s in the proofs and 25 s in build checks, copies and scripts)"
+   "make mutants with M105 to M108 added", "64 killed, M05, M27, M35, M44, M81 and M99 proved equivalent, M100 and M101 waived. None survived, and the run passed", "512 s (1,435 s: 412 s in the 20 unmodified runs, 755 s in the mutant runs, 238 s in the proofs and 31 s in build checks, copies and scripts)"
 
 A time-out is not a kill and not a proof, so the limit of a proof was
-raised to 1,800 s of wall time. The last run took 233 s more processor
-time than the run before. The three survivors of the whole unit/ue bench
+raised to 1,800 s of wall time. The third run took 233 s more processor
+time than the second. The three survivors of the whole unit/ue bench
 took 184 s of it (64.6 s for M99, 65.7 s for M100 and 53.9 s for M101), and
-the proofs took 103 s more than in the run before. In the last run M99's
+the proofs took 103 s more than in the second. In the fourth run M99's
 proof took 15.6 s of processor time in place of its run of the whole unit/ue
 bench, and the run passed, so ``make mutants`` is no longer listed in
-``dv/tests/known_issues.txt``.
+``dv/tests/known_issues.txt``. The last run added M105 to M108 and the
+unmodified run of reencode_r26_shared, and it passed with the same proofs
+and waivers.
 
 9 Features and Their Tests
 ==========================
