@@ -1758,7 +1758,7 @@ The five units with a ``ROWS`` parameter (``dnb_ta_array``,
 size that was tried. Every other unit is at full size, so the 14 SRAM macros
 are all laid out, in the five units that hold them, with the macro power grid
 of ``pnr/pdn.tcl``. Two units stay above 40,000 cells and are laid out
-whole: the re-encode sequencer ``dnb_rs_seq`` (47,738 cells) and the
+whole: the re-encode sequencer ``dnb_rs_seq`` (47,651 cells) and the
 re-encoder ``dnb_re_encoder``, whose code tables have no size parameter. The
 array at 2 rows fell from 41,453 to 31,404 cells with the row clock gates,
 which replace the hold multiplexers. The top level holds no logic of its own apart from the two-flop
@@ -1809,15 +1809,18 @@ fails if any unit failed.
 7.4 Results
 -----------
 
-Every unit of section 7.1 passed all four steps of section 7.3 in its last
-layout, and the RTL of each layout is given after the table. The table below
+Every unit of section 7.1 but the update engine passed all four steps of
+section 7.3 in its last layout. The engine's layout on the final RTL of this
+release failed in detailed routing, as given after the table with the RTL of
+each layout. The table below
 gives, for each unit, the rows per bank, the cells after synthesis, the SRAM
 macros, the die edge, the flow's closing core utilization, the worst slack at
 the slow and fast corners (reset recovery and removal included), the router's
 DRC count, the routed nets, and the wall time of the layout and of the
 equivalence proof. The layouts ran on two cores each of a shared machine, two
-at a time, except those of ``dnb_top_arb`` and ``dnb_ta_array``, which ran one
-at a time on three cores beside other jobs, so the times are not repeatable.
+at a time, except those of ``dnb_top_arb``, ``dnb_ta_array``, ``dnb_rs_seq`` and
+``dnb_ue_engine``, which ran one at a time on three cores beside other jobs, so
+the times are not repeatable.
 Setup, hold, DRC and net figures are from ``make pnr-check``, cells from
 ``make pnr-synth``, and the proof times from ``make lec``, all with
 ``PNR_UNIT`` set to the unit.
@@ -1838,31 +1841,48 @@ Setup, hold, DRC and net figures are from ``make pnr-check``, cells from
    ``dnb_ss_store``, full, "7,747", 7, "2404 x 2404", 36%, "+1.532 / +2.443", "+0.471 / +0.198", 0, "15,737", "359", "10"
    ``dnb_ue_rtab``, full, "7,784", 2, "1412 x 1412", 36%, "+2.504 / +2.865", "+0.270 / +0.116", 0, "11,232", "211", "7"
    ``dnb_sc_errq``, full, "10,272", 0, "778 x 778", 37%, "+1.498 / +2.442", "+0.449 / +0.189", 0, "12,051", "129", "6"
-   ``dnb_ue_engine``, 2, "26,372", 0, "1145 x 1145", 43%, "+0.579 / +2.049", "+0.423 / +0.177", 0, "37,763", "94", "10"
+   ``dnb_ue_engine``, 2, "26,735", 0, "1152 x 1152", not reached, not reached, not reached, "1,292", "37,541", failed, "7"
    ``dnb_ta_array``, 2, "31,404", 0, "1311 x 1311", 42%, "+2.378 / +6.554", "+0.468 / +0.198", 0, "43,514", "91", "5"
-   ``dnb_rs_seq``, full, "47,738", 0, "1518 x 1518", 40%, "+0.472 / +2.002", "+0.459 / +0.192", 0, "62,976", "264", "49"
+   ``dnb_rs_seq``, full, "47,651", 0, "1518 x 1518", 40%, "+0.368 / +1.979", "+0.466 / +0.194", 0, "62,116", "92", "15"
    ``dnb_re_encoder``, full, "129,386", 1, "2492 x 2492", 37%, "+1.107 / +6.037", "+0.188 / +0.103", 0, "143,446", "352", "694"
 
-Each row gives the last layout of its unit. Ten rows are from the first
+Each row gives the last layout of its unit. Nine rows are from the first
 layout by unit. ``dnb_ms_sched`` and ``dnb_re_encoder`` were laid out again
-after the registered overlap key and flip check, ``dnb_hu_ring`` after the
-clock gates of the array rows and ring fetch buffers were added, and
-``dnb_ue_engine`` after the late candidate choice of the placement.
+after the registered overlap key and flip check, and ``dnb_hu_ring`` after the
+clock gates of the array rows and ring fetch buffers were added.
 ``dnb_top_arb`` and ``dnb_ta_array`` were laid out again on the RTL of this
 release as a check of the flow, and gave the same cells, die, utilization,
 slack, DRC count and routed nets as their earlier layouts. The array at 2
-rows holds 32 clock gates and the ring unit 32.
+rows holds 32 clock gates and the ring unit 32. The sources of these 14
+units (their own files, the include files and the shared modules that they
+instantiate) are the same in this release as in their layouts.
 
-The sources of every unit but the engine (its own files, the include files
-and the shared modules that it instantiates) are the same in this release
-as in its layout. The engine has changed since its layout, in
+``dnb_rs_seq`` and ``dnb_ue_engine`` were laid out on the final RTL of this
+release, which keeps one move budget over every placement of a command and
+marks the first PLACE of a re-encode. The sequencer passed all four steps.
+Synthesized alone, it misses the clock before repair by 0.252 ns on its
+expansion path (``u_place.u_list.u_expand``, ``state`` to ``dst_mask``, 61
+levels) and by 0.006 ns by the synthesizer's layout estimate. ``make
+pnr-synth`` passes such a unit on to the layout, whose timing met the clock.
+
+The engine's layout failed. Detailed routing ended with 1,292 violations
+(1,115 spacing and 141 shorts on Metal2, and 12 each of spacing, minimum area
+and NS metal on Metal3), all of them between the bottom edge of the die and
+the core, among the pins of the engine's ports. The pin placer put 1,214 of
+the 3,411 pins on that edge. The flow's final report then stopped, because
+extraction found 216 nets touching the metal of other nets and kept no
+parasitics, so ``make pnr-check`` found no sign-off report and failed. The
+make call of the layout ended after 612 s. A second run gave the same
+database after every stage and the same violations. The engine's row gives
+the cells from ``make pnr-synth`` (+0.097 ns before repair), the die from
+the floorplan, the DRC count from the router's report and the routed nets
+from the route metrics. The netlist that the failed flow wrote was proved
+equal to the RTL by ``make lec`` in 7 s, which does not make the layout pass.
+The engine's earlier layout, made before the changes of this release to
 ``dnb_ue_chain.v``, ``dnb_ue_bounds.v``, ``dnb_ue_place.v``,
-``dnb_ue_rank.v``, ``dnb_ue_sets.v`` and ``dnb_place_defs.vh``. Chains now
-pass through any movable bound within the move budget, a moved entry can
-move again, the bank of the rank position is looked up beside its clamp, and
-the rank product keeps no bit above the range of the scale. The engine's
-row is therefore from the earlier layout, and the four steps have not been
-run on its present RTL.
+``dnb_ue_rank.v``, ``dnb_ue_sets.v``, ``dnb_ue_engine.v`` and
+``dnb_place_defs.vh``, had passed all four steps. The engine therefore has no
+passing layout of its present RTL.
 
 The arbiter's closing utilization of 91% comes from the 460 buffers that
 timing repair placed at its 575 ports, which fill most of its 92 um core.
@@ -1873,9 +1893,9 @@ target that measured it.
    :header: Target, Result
    :widths: 16, 84
 
-   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``), synthesized by make gls on the RTL of this release: 289,259 cells, 49,746 registers and 64 clock gates, worst slack +0.208 ns before repair (``apb_penable`` to the error queue's dropped count) and +0.09 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``), on the earlier RTL without the row clock gates: 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
+   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``), synthesized by make gls on the final RTL of this release: 289,664 cells, 49,763 registers and 64 clock gates, worst slack +0.311 ns before repair (``apb_pwrite`` to ``apb_prdata``, 13 levels) and +0.04 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``), on the earlier RTL without the row clock gates: 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
    make pnr, "With ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, the aggregate target ran the four steps of the three units and passed in 556 s. That run came before the merge of the one-cycle rank product, after which ``dnb_ue_engine`` was run again one target at a time, as were the other units"
-   make gls, "On the whole block at 2 rows per bank, on the RTL of this release, reset_known passed in 2 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 3 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch). The target took 38 s with the synthesis of the netlist on three cores"
+   make gls, "On the whole block at 2 rows per bank, on the final RTL of this release, reset_known passed in 2 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 2 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch). The target took 51 s with the synthesis of the netlist on three cores"
 
 Only the router's own DRC is checked. KLayout's DRC and LVS of the merged GDS
 are not run, and the units are not assembled into one layout, so the paths
