@@ -57,7 +57,8 @@ module dnb_rules_chk #(
   localparam int K_COUNT = 1;
   localparam int K_FREE = 2;
   localparam int K_HALF = 3;
-  localparam int KINDS = 4;
+  localparam int K_REWRITE = 4;
+  localparam int KINDS = 5;
 
   int fails [KINDS];
   int checks[KINDS];
@@ -79,12 +80,13 @@ module dnb_rules_chk #(
   // ===========================================================================
   // Row contents, copied after every operation that writes them
   // ===========================================================================
-  logic [ KEY_W-1:0] row_value     [ENTRIES];
-  logic [ KEY_W-1:0] row_mask      [ENTRIES];
-  logic [      15:0] row_priority  [ENTRIES];
+  logic [ KEY_W-1:0] row_value      [ENTRIES];
+  logic [ KEY_W-1:0] row_mask       [ENTRIES];
+  logic [      15:0] row_priority   [ENTRIES];
   logic              content_op_q;
   logic [ROW_AW-1:0] content_row_q;
   logic              copy_all;
+  bit                content_changed[  BANKS];
 
   initial copy_all = 1'b1;
 
@@ -99,9 +101,11 @@ module dnb_rules_chk #(
   end
 
   // A write or move reaches the same row of every bank it touches, so the
-  // row of that number is copied from each bank.
+  // row of that number is copied from each bank, and each bank notes whether
+  // the copy changed.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_copy
     always @(negedge clk) begin
+      content_changed[bank] = 1'b0;
       if (copy_all) begin
         for (int row = 0; row < ROWS; row++) begin
           row_value[bank*ROWS+row]    = `DNB_RULES_TA.g_bank[bank].u_bank.ta_value_q[row];
@@ -109,6 +113,13 @@ module dnb_rules_chk #(
           row_priority[bank*ROWS+row] = `DNB_RULES_TA.g_bank[bank].u_bank.ta_priority_q[row];
         end
       end else if (content_op_q) begin
+        content_changed[bank] =
+            row_value[bank*ROWS+content_row_q] !==
+            `DNB_RULES_TA.g_bank[bank].u_bank.ta_value_q[content_row_q] ||
+            row_mask[bank*ROWS+content_row_q] !==
+            `DNB_RULES_TA.g_bank[bank].u_bank.ta_mask_q[content_row_q] ||
+            row_priority[bank*ROWS+content_row_q] !==
+            `DNB_RULES_TA.g_bank[bank].u_bank.ta_priority_q[content_row_q];
         row_value[bank*ROWS+content_row_q] =
             `DNB_RULES_TA.g_bank[bank].u_bank.ta_value_q[content_row_q];
         row_mask[bank*ROWS+content_row_q] =
@@ -174,8 +185,8 @@ module dnb_rules_chk #(
   // Overlapping VALID entries sit in precedence order
   // ===========================================================================
   // Checked for every entry that became VALID by COMMIT, SWAP or MOVE, against
-  // every other VALID entry of its profile. Direct row writes are software's
-  // placement and are not checked.
+  // every other VALID entry of its profile. A direct row write into a row
+  // that was not VALID is software's placement and is not checked.
   logic [          3:0] op_q;
   logic [ENTRIES*3-1:0] state_q;
   logic [          9:0] tag_rule_q;
@@ -223,6 +234,99 @@ module dnb_rules_chk #(
       end
     end
   end
+
+  // ===========================================================================
+  // Overlapping VALID entries stay in order across in-place rewrites
+  // ===========================================================================
+  // A WRITE that finds a row VALID and leaves it VALID with another value,
+  // mask or priority (the phase pin and unpin of a re-encode, a scrub
+  // correction, a direct row write) can make it overlap entries that it did
+  // not overlap before. The rewritten entry is compared with every other
+  // VALID entry of its profile on the edge after the write, and the result
+  // is asserted on the edge after that.
+  logic [9:0] write_row_q;
+  logic       rewrite_q;
+  logic       rewrite_bad_q;
+  int         rewrite_entry_q;
+  int         rewrite_other_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_row_q <= '0;
+    else write_row_q <= ms_ta_row;
+  end
+
+  // The entry of a written row, the even row where the bank is half of a pair
+  function automatic int written_entry(input logic [9:0] row);
+    int entry;
+    entry = int'(row);
+    if (is_pair(entry) && (entry / ROWS) % 2 == 1) entry -= ROWS;
+    return entry;
+  endfunction
+
+  function automatic bit rewritten(input int entry);
+    bit changed;
+    bit valid;
+    changed = content_changed[entry/ROWS];
+    valid   = state_of(entry) == DNB_ST_VALID && state_q[entry*3+:3] == DNB_ST_VALID;
+    if (is_pair(entry)) begin
+      changed |= content_changed[entry/ROWS+1];
+      valid &= state_of(entry + ROWS) == DNB_ST_VALID && state_q[(entry+ROWS)*3+:3] == DNB_ST_VALID;
+    end
+    return changed && valid && is_entry(entry) && !has_error(entry);
+  endfunction
+
+  // First VALID entry of the profile that overlaps the given one out of
+  // order, or -1
+  function automatic int out_of_order(input int entry);
+    logic [25:0] key;
+    key = {row_priority[entry], rule_of(entry)};
+    for (int other = 0; other < ENTRIES; other++) begin
+      logic [25:0] other_key;
+      if (other == entry || !is_entry(other) || state_of(other) != DNB_ST_VALID) continue;
+      if (bind_of(other) != bind_of(entry) || has_error(other)) continue;
+      if (rule_of(other) == rule_of(entry)) continue;
+      if (!overlaps(entry, other)) continue;
+      other_key = {row_priority[other], rule_of(other)};
+      if ((other < entry) != (other_key < key)) return other;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_q       <= 1'b0;
+      rewrite_bad_q   <= 1'b0;
+      rewrite_entry_q <= 0;
+      rewrite_other_q <= -1;
+    end else begin
+      int entry;
+      int other;
+      bit rewrite;
+      entry   = written_entry(write_row_q);
+      rewrite = op_q == DNB_OP_WRITE && rewritten(entry);
+      other   = -1;
+      if (rewrite) begin
+        checks[K_REWRITE]++;
+        other = out_of_order(entry);
+      end
+      rewrite_q       <= rewrite;
+      rewrite_bad_q   <= other >= 0;
+      rewrite_entry_q <= entry;
+      rewrite_other_q <= other;
+    end
+  end
+
+  task automatic report_rewrite();
+    int entry;
+    int other;
+    entry = $sampled(rewrite_entry_q);
+    other = $sampled(rewrite_other_q);
+    report(K_REWRITE, $sformatf("row %0d rewritten out of order with row %0d", entry, other));
+  endtask
+
+  a_order_rewrite :
+  assert property (@(posedge clk) disable iff (!rst_n) rewrite_q |-> !rewrite_bad_q)
+  else report_rewrite();
 
   // ===========================================================================
   // No rule half committed

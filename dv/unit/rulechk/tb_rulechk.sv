@@ -290,8 +290,8 @@ module tb_rulechk;
   `include "dnb_cmd_defs.vh"
 
   localparam int ROWS = 128;
-  localparam int KINDS = 4;
-  localparam string KIND_NAME[KINDS] = '{"order", "count", "free", "half commit"};
+  localparam int KINDS = 5;
+  localparam string KIND_NAME[KINDS] = '{"order", "count", "free", "half commit", "rewrite order"};
 
   logic         clk;
   logic         rst_n;
@@ -520,6 +520,7 @@ module tb_rulechk;
   localparam int COUNT = 1;
   localparam int FREE = 2;
   localparam int HALF = 3;
+  localparam int REWRITE = 4;
 
   initial begin
     errors         = 0;
@@ -609,6 +610,37 @@ module tb_rulechk;
     commit(71);
     expect_case("planted: IPv6 pair out of order", ORDER, 1);
 
+    // In-place rewrites of VALID rows, as a phase unpin makes them
+    write_entry(ROWS + 40, 16'h0A00, 16'hFFFF, 5, 90, DNB_ST_PENDING);
+    commit(90);
+    write_entry(ROWS + 50, 16'h0A01, 16'hFFFF, 3, 91, DNB_ST_PENDING);
+    commit(91);
+    write_entry(ROWS + 60, 16'h0B00, 16'hFFFF, 7, 92, DNB_ST_PENDING);
+    commit(92);
+    write_entry(ROWS + 70, 16'h0B01, 16'hFFFF, 8, 93, DNB_ST_PENDING);
+    commit(93);
+    expect_case("disjoint rules committed");
+    write_entry(ROWS + 70, 16'h0B00, 16'hFFFE, 8, 93, DNB_ST_VALID);
+    expect_case("rewrite to overlap a rule ahead of it in order", -1, 0, REWRITE);
+    write_entry(ROWS + 70, 16'h0B00, 16'hFFFE, 8, 93, DNB_ST_VALID);
+    expect_case("rewrite with the same contents");
+    write_entry(ROWS + 50, 16'h0A00, 16'hFFFE, 3, 91, DNB_ST_VALID);
+    expect_case("planted: rewrite to overlap a lower priority rule ahead of it", REWRITE, 1);
+    write_entry(ROWS + 50, 16'h0A01, 16'hFFFF, 3, 91, DNB_ST_VALID);
+    expect_case("rewrite back", -1, 0, REWRITE);
+    write_entry(ROWS + 80, 16'h0A00, 16'hFFFE, 3, 94, DNB_ST_PENDING);
+    write_entry(ROWS + 80, 16'h0A00, 16'hFFFE, 4, 94, DNB_ST_PENDING);
+    expect_case("PENDING row out of order rewritten");
+    write_entry(ROWS + 80, 16'h0000, 16'h0000, 0, 0, DNB_ST_FREE);
+
+    write_entry(4 * ROWS + 50, 16'h0702, 16'hFFFF, 0, 76, DNB_ST_PENDING, 1'b0, 1'b1, 16'h0095,
+                16'h00FF);
+    commit(76);
+    expect_case("IPv6 pair committed apart from the others");
+    write_entry(5 * ROWS + 50, 16'h0075, 16'h00F0, 0, 76, DNB_ST_VALID);
+    expect_case("planted: high half of an IPv6 pair rewritten out of order", REWRITE, 1);
+    write_entry(4 * ROWS + 50, 16'h0000, 16'h0000, 0, 0, DNB_ST_FREE, 1'b0, 1'b1);
+
     place_random_rules();
     expect_case("random rules placed in precedence order", -1, 0, ORDER);
 
@@ -677,9 +709,10 @@ module tb_rulechk;
     engine_done();
     expect_case("planted: rule entries under the other version", COUNT, 2);
 
-    $display("rulechk: order %0d, count %0d, free %0d, half commit %0d checks",
+    $display("rulechk: order %0d, count %0d, free %0d, half commit %0d, rewrite %0d checks",
              u_dut.u_rules_chk.checks[ORDER], u_dut.u_rules_chk.checks[COUNT],
-             u_dut.u_rules_chk.checks[FREE], u_dut.u_rules_chk.checks[HALF]);
+             u_dut.u_rules_chk.checks[FREE], u_dut.u_rules_chk.checks[HALF],
+             u_dut.u_rules_chk.checks[REWRITE]);
     if (errors != 0) begin
       $error("rulechk test FAILED");
     end else begin
