@@ -344,11 +344,21 @@ function automatic void ro_passes(int retired[int], int unpinned[int], longint f
                   first_unpin, last_retire));
 endfunction
 
-function automatic void ro_order_report(string name, int unsigned checks_before);
+// Rewrites of VALID rows that the bound rule checker has compared with the
+// rows around them, its check kind 4
+function automatic int ro_rewrites();
+  return dut.u_rules_chk.checks[4];
+endfunction
+
+function automatic void ro_order_report(string name, int unsigned checks_before, int rewrites_before);
   $display("%s: order watch: %0d overlapping VALID pairs checked during the REENCODE, %0d out of order in all",
            name, move_watch.order_checks - checks_before, move_watch.order_faults);
+  $display("%s: rule checker: %0d rewrites of VALID rows checked during the REENCODE", name,
+           ro_rewrites() - rewrites_before);
   check(move_watch.order_checks > checks_before,
         $sformatf("%s: the order watch checked no overlapping pair during the REENCODE", name));
+  check(ro_rewrites() > rewrites_before,
+        $sformatf("%s: the rule checker checked no rewrite of a VALID row during the REENCODE", name));
 endfunction
 
 // =============================================================================
@@ -374,6 +384,7 @@ task automatic test_reencode_r28();
   int reason;
   int cmd;
   int unsigned checks_before;
+  int rewrites_before;
   longint last_place;
   bit ok;
 
@@ -399,6 +410,7 @@ task automatic test_reencode_r28();
   check(status == DNB_CS_OK, $sformatf("reencode_r28: the model accepts the REENCODE (status %0d reason %0d)",
                                        status, reason));
   checks_before = move_watch.order_checks;
+  rewrites_before = ro_rewrites();
   ro_ops.delete();
   ro_recording = 1'b1;
   rules_traffic_start(stim);
@@ -417,7 +429,7 @@ task automatic test_reencode_r28();
                        1'b1);
   check(last_place >= 0, "reencode_r28: the COMMIT of D, the last PLACE, was seen");
   ro_passes(versions_old, versions_new, last_place, "reencode_r28 step 6");
-  ro_order_report("reencode_r28", checks_before);
+  ro_order_report("reencode_r28", checks_before, rewrites_before);
 
   // Every rule in one version, unpinned, and every key answered as before
   rules_traffic_stop();
@@ -454,6 +466,7 @@ task automatic test_reencode_r28_rollback();
   int reason;
   int cmd;
   int unsigned checks_before;
+  int rewrites_before;
   longint c_commit;
   bit [39:0] fail_addr;
   bit phase_before;
@@ -492,6 +505,7 @@ task automatic test_reencode_r28_rollback();
   rve_fault_nth_read(fail_addr, 2, RVE_RESP_SLVERR);
   rve_phase(phase_before);
   checks_before = move_watch.order_checks;
+  rewrites_before = ro_rewrites();
   ro_ops.delete();
   ro_recording = 1'b1;
   rules_traffic_start(stim);
@@ -520,7 +534,7 @@ task automatic test_reencode_r28_rollback();
   check(ro_edge(DNB_OP_COMMIT, int'(c.egress[1].rule_id), versions_new[int'(c.egress[1].rule_id)], 1'b0) < 0,
         "reencode_r28_rollback: no PLACE of D");
   ro_passes(placed_new, placed_old, c_commit, "reencode_r28_rollback rollback");
-  ro_order_report("reencode_r28_rollback", checks_before);
+  ro_order_report("reencode_r28_rollback", checks_before, rewrites_before);
 
   // The table as before: rules, versions, rows unpinned and every key
   rules_traffic_stop();
