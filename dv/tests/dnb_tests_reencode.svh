@@ -473,24 +473,54 @@ function automatic void re_clear_counts();
   re_reranged = 0;
 endfunction
 
-// Each profile filled to the given occupancy with rules of one entry whose
-// port fields are ANY, so that no new table requires them to be listed and
-// they add no range to the tables
+// Each profile brought to the given occupancy, the smallest count of
+// positions at or above it. Fillers are rules of one entry whose port fields
+// are ANY, so that no new table requires them to be listed and they add no
+// range to the tables. A profile above the count loses fillers, and one
+// below it gains new ones.
+int re_fillers[int];
+
 task automatic re_fill_profiles(dnb_stimulus stim, int occupancy, int max_entries);
   for (int profile = 0; profile < 3; profile++) begin
     int size;
     int attempts;
+    int added;
+    int removed;
+    int ids[$];
     size = rules_profile_size(profile);
     attempts = 0;
+    added = 0;
+    removed = 0;
+
+    // Trim
+    foreach (re_fillers[id]) if (re_fillers[id] == profile && re_live(id)) ids.push_back(id);
+    ids.shuffle();
+    foreach (ids[i]) begin
+      dnb_rule_t r;
+      int cmd;
+      if (100 * (size - dnb_model_free_rows(profile) - 1) < occupancy * size) break;
+      r = rule_any(profile, 0, ids[i], 1'b0, 32'h0);
+      rules_command(DNB_CMD_DELETE, r, cmd);
+      rules_expect(cmd, DNB_CS_OK, DNB_CR_NONE, $sformatf("DELETE of filler %0d", ids[i]));
+      rules_known.delete(ids[i]);
+      re_fillers.delete(ids[i]);
+      removed++;
+    end
+
+    // Fill
     while (100 * (size - dnb_model_free_rows(profile)) < occupancy * size && attempts < 4 * size) begin
       dnb_rule_t r;
       r = re_random_rule(stim, profile, take_rule_id(), max_entries, 0);
       r = re_put(re_put(r, 0, 16'h0000, 16'hffff, -1, 0), 1, 16'h0000, 16'hffff, -1, 0);
       attempts++;
       re_insert(r);
+      if (re_live(int'(r.rule_id))) begin
+        re_fillers[int'(r.rule_id)] = profile;
+        added++;
+      end
     end
-    $display("reencode_random: profile %0d at %0d of %0d positions", profile,
-             size - dnb_model_free_rows(profile), size);
+    $display("reencode_random: profile %0d at %0d of %0d positions, %0d fillers added and %0d deleted",
+             profile, size - dnb_model_free_rows(profile), size, added, removed);
   end
 endtask
 
@@ -550,7 +580,7 @@ task automatic test_reencode_random();
     re_insert(re_random_rule(stim, profile, take_rule_id(), max_entries));
   end
   check(rules_known.size() >= rules / 2, $sformatf("%0d of %0d rules inserted", rules_known.size(), rules));
-  if (occupancy > 0) re_fill_profiles(stim, occupancy, max_entries);
+  re_fillers.delete();
 
   ok_rounds = 0;
   no_slot_rounds = 0;
@@ -563,6 +593,11 @@ task automatic test_reencode_random();
     bit quiet;
     quiet = round == rounds - 1;
     attempts = 0;
+
+    // Every round at the occupancy, since an OK REENCODE retires old entries
+    // for new ones of another count and the command behind it may add a rule
+    if (occupancy > 0) re_fill_profiles(stim, occupancy, max_entries);
+
     // At occupancy, after 20 plans that do not fit, the active ranges are
     // laid out again with one new range in each field, and in the last 4 with
     // none, so that fewer rules must be listed
