@@ -77,6 +77,14 @@ module dnb_rules_chk #(
     else $display("%t rules check (planted): %s", $time, what);
   endfunction
 
+  final begin
+    int failures;
+    failures = 0;
+    foreach (fails[kind]) failures += fails[kind];
+    $display("rules check: %0d order pairs, %0d rewrites, %0d commits checked, %0d failures",
+             checks[K_ORDER], checks[K_REWRITE], checks[K_HALF], failures);
+  end
+
   // ===========================================================================
   // Row contents, copied after every operation that writes them
   // ===========================================================================
