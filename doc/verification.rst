@@ -96,6 +96,7 @@ The checkers of this release are listed below.
    dnb_ms_chk, "Slot vector one-hot and advancing one stage per cycle with period 8, at most one grant and only in the slot, none before the sweep ends, grants only on request, responses one cycle after grants, host progress, the scrubber's share, every row swept before INIT_DONE"
    dnb_fifo_chk, "No push when full, no pop when empty, count bounds and flags"
    dnb_scrub_race_chk, "No COMMIT, RETIRE or SWAP granted while ta_err_any is high, no shadow write-back of the array scrubber after the engine or direct access wrote the word since the scrubber read it, and the counts that the tests of sections 2.4 and 2.5 read: broadcasts landing between a scrubber read and its correction, engine shadow writes and direct shadow writes, each counted apart, landing between a scrubber read that found a single-bit error and its write-back, broadcasts followed by ta_err_any, counter scrubs meeting an increment and slots by requester"
+   dnb_rules_chk, "Overlapping VALID entries of a profile in precedence order, checked for every entry that a COMMIT, SWAP or MOVE makes VALID and, by ``a_order_rewrite``, for every entry that a WRITE finds VALID and leaves VALID with another value, mask or priority (the phase pin and unpin of a REENCODE, a scrub correction, a direct row write), each rule holding exactly its expansion count of entries whenever the engine or the sequencer ends a command, the engine's free counts equal to the FREE rows of each profile, and no row of a tag left PENDING after its COMMIT or SWAP, or made VALID by one held by ``ta_err_any``. A direct row write into a row that was not VALID is software's placement and is not checked. The counts of checks and failures are printed at the end of every run"
    dnb_move_probe, "Bound to the array. Passes every operation of the maintenance port in its slot to the move watch of the testbench (section 1.7), which makes the checks"
    dnb_sram_scrub_chk, "Bound to each SRAM scrub. Requests held until granted, no grant without a request or in a cycle that another port writes, the wait bounded by the claim, a write-back only of a corrected word and never after another port wrote the word since the read, and the count that the tests of section 2.5 read: writes of another port landing between a scrub read that found a single-bit error and its write-back"
 
@@ -452,7 +453,7 @@ reference as in scrub_sram. Every test below passes on its seed in
    reencode_axi_error, "(R3, R12) An error response on the second read of the second list record, while entries are written: the rings halt with RING_ERR_INFO CHANNEL 2, the command's index and the burst address, the phase is unchanged, nothing completes while halted, and after RESTART the completion is BUS_ERROR with every rule in its old rows, unpinned. An error response on the completion write of the next REENCODE: the rings halt with CHANNEL 1, STATUS.PHASE has toggled, no buffer read follows the first STATUS poll that shows the flip, and after RESTART the completion is written with OK. A DELETE of each listed rule then leaves no row. A buffer read issued between the flip and the poll that sees it is not caught."
    reencode_uncorrectable, "A double-bit upset of the rule table word of a listed rule before the command gives UNCORRECTABLE from check 4 with nothing changed. The same upset forced at the second read of the first list record, with the rule last in the list, gives UNCORRECTABLE from check 14 with the earlier rules rolled back and the phase unchanged. Once the word is restored the command is accepted. The test assumes that the sequencer reads the word again in step 4."
    reencode_reset, "Reset at a random time after the first buffer read of a REENCODE with a 30-entry rule, under traffic. Outputs stay quiet, a STATUS read started in the first cycle after the reset reads phase 0, a key held through the sweep is accepted on the first edge of key_ready, an ID read in the first cycle after the sweep completes in two cycles, and both code banks read invalid. The rule and the same REENCODE then succeed."
-   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. Every command, each PLACE of a REENCODE included, is compared with the placement model, and a NO_SLOT passes only where the placement model gives it. At least half of the accepted plans must complete OK. Seeds 1 to 4 run as drawn. Seed 5 (+OCCUPANCY=85) first fills every profile to at least 85% with one-entry rules whose port fields are ANY, draws fewer new ranges and lists about 2% of the rules besides those that must be listed, keeps each profile at 85% or more at every REENCODE, and requires every REENCODE to complete OK. A drawn plan whose new entries exceed the free positions of a profile is cut down from the expansions of the new forms: listed rules of that profile take their smallest new form one at a time, then rules listed by choice are left out. After 20 plans that do not fit, the ranges of the active tables are laid out again with one new range in each field, and in the last 4 of 40 plans with none, so that fewer codes change. The test fails when no plan of the 40 fits and is accepted by the model."
+   reencode_random, "(R3, R4, R9) Random coded and prefix rules in the IPv4, IPv6 and egress profiles, then rounds of REENCODE commands whose tables come from the model's MSIS layering, some fields moving between CODED and RANGE, with refused variants (a repeated rule, an omitted rule, too few free rows) taking turns, while a key is offered in every cycle. Completions are checked against the model, results against the old or the new table, and counters are unchanged in the last round. Every command, each PLACE of a REENCODE included, is compared with the placement model, and a NO_SLOT passes only where the placement model gives it. At least half of the accepted plans must complete OK. Seeds 1 to 4 run as drawn. Seed 5 (+OCCUPANCY=85) brings every profile to 85%, the smallest count of positions at or above it, before each round's plan, because an OK REENCODE retires old entries for new ones of another count and the INSERT behind it adds a rule. It inserts one-entry rules whose port fields are ANY where a profile is below that count, and deletes such rules that it inserted where a profile is above it. It draws fewer new ranges, lists about 2% of the rules besides those that must be listed, requires each profile to be at 85% or more at every REENCODE, and requires every REENCODE to complete OK. A drawn plan whose new entries exceed the free positions of a profile is cut down from the expansions of the new forms: listed rules of that profile take their smallest new form one at a time, then rules listed by choice are left out. After 20 plans that do not fit, the ranges of the active tables are laid out again with one new range in each field, and in the last 4 of 40 plans with none, so that fewer codes change. The test fails when no plan of the 40 fits and is accepted by the model."
    reencode_flip_full, "Phase flips of REENCODE commands with at least four keys of the old phase in flight at each flip, every result checked against the old or the new table, and every command compared with the placement model."
    review_r4, "(R4) A REENCODE of two coded rules whose other action version holds a stale word left by an earlier MODIFY. Every hit after the flip must return the rule's own action, and the action word of the new version must read back as the rule's action."
    reencode_list_changed, "(Interface Specification, section 8.7, check 15) Five listed rules in two list records, and a sixth rule that is never listed. The memory rewrites one list word right after the checks have read its record: the destination field of the second entry turned RANGE, which the CRC finds after the last PLACE, the last entry renamed to the unlisted rule and the first entry renamed to the second entry's rule, both found before the PLACE of the entry, and the destination field of the second entry turned into a RANGE with LO above HI, which the engine places unchecked before the CRC compare. Each must end in MALFORMED LIST_CHANGED with ENTRIES 0, MOVES within the model's bound, STATUS.PHASE unchanged, the new tables in the idle bank, every result equal to the old table and every rule in its old rows, unpinned. The unchanged command is then accepted, and so are a command whose word is rewritten with its own value and one whose entry past LIST_LEN is rewritten. An INSERT of a listed rule ID is EXISTS, and a DELETE of every rule and an INSERT then complete as the model gives."
@@ -721,11 +722,11 @@ does not overlap. Once the new entry is unpinned the two overlap, and they
 are out of precedence order while the old entry is still VALID. The
 Danube-ACL Rule Management Specification, section 4.4, rules 5 and 6,
 therefore has step 6 retire every old entry before it unpins any new one,
-and the rollback retire every new entry before it unpins any old one. The
-order check of dnb_rules_chk runs only for entries that become VALID by
-COMMIT, SWAP or MOVE, and an UNPIN rewrites a VALID row in place, so these
-tests check the order with the precedence order check of the move watch
-(section 1.7) after every operation of the array.
+and the rollback retire every new entry before it unpins any old one. An
+UNPIN rewrites a VALID row in place. dnb_rules_chk checks the order after
+every such rewrite in every test (section 1.3), and these tests check it
+also with the precedence order check of the move watch (section 1.7) after
+every operation of the array.
 
 The case lies in one IPv4 bank, full but for three free positions
 h1 < h2 < h3, with the group rules of section 2.8 in precedence order A, X,
@@ -745,7 +746,7 @@ C, with a' written to the row that the model gives.
    :header: Test, Checks
    :widths: 16, 84
 
-   reencode_r28, "(R28) The REENCODE of the case must complete OK with a flip, MOVES 2 and ENTRIES 5, as the placement model gives, with b moved ahead of a' in C's PLACE. At the array every RETIRE of an old version must come before the first UNPIN write of a new version, an UNPIN of every listed rule must be seen, and the precedence order check must hold after every operation and check some overlapping pair. Every rule must then hold its entries in one version with the phase bit don't-care, the rows must equal the placement model's, and keys of every rule of the case must be answered as the model gives, which is as before because no field changes."
+   reencode_r28, "(R28) The REENCODE of the case must complete OK with a flip, MOVES 2 and ENTRIES 5, as the placement model gives, with b moved ahead of a' in C's PLACE. At the array every RETIRE of an old version must come before the first UNPIN write of a new version, an UNPIN of every listed rule must be seen, the precedence order check must hold after every operation and check some overlapping pair, and dnb_rules_chk must check some rewrite of a VALID row during the command. Every rule must then hold its entries in one version with the phase bit don't-care, the rows must equal the placement model's, and keys of every rule of the case must be answered as the model gives, which is as before because no field changes."
    reencode_r28_rollback, "(R28) The same case, with an error response on the second read of the second list record, which follows C's PLACE. The rings must halt with CHANNEL 2, the command's index and the burst address, STATUS.PHASE must stay, and after RESTART the completion must be BUS_ERROR with ENTRIES 0 and MOVES 2, as the placement model gives when it rolls the command back before D's PLACE. D must not be placed, every RETIRE of a new version must come before the first UNPIN write of an old one, and the order check must hold as in reencode_r28. Every listed rule must then have its version and entry count of before the command in the model, every rule its entries in one version with the phase bit don't-care, and keys of every rule answered as before the command."
    reencode_r29, "(R29) The list is a single-entry rule R and a 30-entry rule W, so that W's PLACE follows R's COMMIT. Once R's new entry is written, R's pinned old row is held in error as in scrub_races, and at the scrubber's read after the hold a second don't-care bit is inverted, so that R's COMMIT lands between that read and its correction. ``race_now`` of dnb_scrub_race_chk must be seen with R's COMMIT of its new version on that row, otherwise the attempt is repeated with twice the hold, at most four times. The scrubber must not write the row after the COMMIT before it has read it again, its first row read after the COMMIT must be of that row, and the row must then hold again what it held before the first upset, within 128,000 cycles (2 ms) of that upset and before step 6 retires it. Only corrected ARRAY records of the held rows may be logged, and every rule must end in one version, unpinned."
 
@@ -756,9 +757,9 @@ TEST=NAME`` (seed 2) gave the results below.
    :header: Test, Seed, Result
    :widths: 18, 8, 74
 
-   reencode_r28, 1, "Passed. Holes at 32, 72 and 104, a' at row 72, b moved from row 125 to row 32 with MOVES 2, the first of 5 UNPIN writes 24 cycles after the last RETIRE, 27 overlapping pairs checked during the REENCODE, 1,848 keys with no mismatch"
+   reencode_r28, 1, "Passed. Holes at 32, 72 and 104, a' at row 72, b moved from row 125 to row 32 with MOVES 2, the first of 5 UNPIN writes 24 cycles after the last RETIRE, 27 overlapping pairs checked during the REENCODE, 10 rewrites of VALID rows (5 pins and 5 unpins) checked by dnb_rules_chk, 1,848 keys with no mismatch"
    reencode_r28, 2, "Passed. Holes at 11, 55 and 110, a' at row 55, b moved from row 125 to row 11, otherwise as seed 1, 1,848 keys with no mismatch"
-   reencode_r28_rollback, 1, "Passed. The case of seed 1 above, BUS_ERROR with MOVES 2, the first of 4 UNPIN writes 24 cycles after the last RETIRE, 27 overlapping pairs checked, 1,592 keys with no mismatch"
+   reencode_r28_rollback, 1, "Passed. The case of seed 1 above, BUS_ERROR with MOVES 2, the first of 4 UNPIN writes 24 cycles after the last RETIRE, 27 overlapping pairs checked, 8 rewrites of VALID rows checked by dnb_rules_chk, 1,592 keys with no mismatch"
    reencode_r28_rollback, 2, "Passed. The case of seed 2 above, otherwise as seed 1"
    reencode_r29, 1, "Passed. The first attempt missed: R's COMMIT came 15 cycles after the release and was not counted as a race. In the second, with a hold of 1,200 cycles, the COMMIT came 7 cycles after the release, the row was read again first and repaired 17 cycles after the COMMIT and 1,240 cycles after the first upset"
    reencode_r29, 2, "Passed. The first attempt raced, and the row was repaired 17 cycles after the COMMIT and 640 cycles after the first upset"
@@ -2083,7 +2084,7 @@ and what each test compares with the model.
    "Bank binding and order", "Eight banks of 128 rows bound at run time, precedence by bank then row", "bank_order, regs, formats", "Results where only bank order picks the winner. BANK_BIND refusals against the register model"
    "Range-to-prefix conversion", "[1, 6] gives 001, 01*, 10*, 110, the worst 16-bit range 30 prefixes, a two-range rule 900", "range_prefix, range_expand, table_full", "Rows read back against an independent cover check, results against the model"
    "Layered range codes", "Two port fields, two layers, up to 64 disjoint ranges per layer, MSIS layering from the model", "range_coded, flip_traffic, rules_random, upsets_more", "Results of keys on and next to every bound, code tables loaded from the model's layering"
-   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable, reencode_r28, reencode_r28_rollback", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model. reencode_r28 and reencode_r28_rollback also check the order of overlapping VALID rows after every array operation of step 6 and of the rollback (section 2.9). reencode_random fails on seeds 1 and 5 and reencode_flip_full on seed 1 (known issues)"
+   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable, reencode_r28, reencode_r28_rollback", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model. dnb_rules_chk checks the order of overlapping VALID rows after every in-place rewrite of a VALID row, the UNPIN writes of step 6 and of the rollback included, in every test, and reencode_r28 and reencode_r28_rollback also check it after every array operation (section 2.9). reencode_random fails on seed 5 (known issue)"
    "Hitless rule updates", "INSERT, DELETE, MODIFY with up to two range fields under full traffic, every result the old or the new table, a lookup never sees a half-committed rule", "rules_random, delete_counters, traffic_target, modify_counters", "Every result against the model's tables of the commands in flight (section 1.5), completions against the model"
    "Location-boundary placement", "A new entry between its overlapping neighbours, every moved entry overlapping the entry whose room it makes, never more moves than entries it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random, chain_smallest, chain_budget, chain_budget_ipv6, chain_r22, chain_bank, chain_upset", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES and against the testbench's own count of overlapped entries, every MOVE against the testbench's row copy (section 1.7). place_fill fails in reverse order (known issue)"
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
