@@ -61,8 +61,15 @@ export MACRO_PLACE_HALO = 30 30
 export PDN_TCL          = $(PNR_DIR)/pdn.tcl
 export PLACE_DENSITY    = 0.60
 
-# The arbiter has 575 ports on a die of 132 um, so pins take every track.
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+# The arbiter has 575 ports on a die of 132 um, so its pins take every
+# track. Every other unit keeps a free track between pins, because the
+# engine's pins one track apart crowded one edge of its die and left Metal2
+# and Metal3 violations that detailed routing could not clear.
+ifeq ($(DNB_PNR_TOP),dnb_top_arb)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+else
+  export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
 
 # -----------------------------------------------------------------------------
 # Timing repair
