@@ -150,8 +150,10 @@ positions, so a bank that belongs to another profile lies between two
 neighbouring positions without adding to their distance.
 
 The moves of a command are limited by its budget vector BV, which holds one
-bit per position of the profile (the even row for an IPv6 pair) and is
-cleared when the command starts. The rules below set and move its bits.
+bit per row of the array. A position's bit is that of its row (the even row
+for an IPv6 pair). BV is cleared when an INSERT, a MODIFY or a REENCODE
+starts, and the PLACEs of a REENCODE share it (section 4.4, rule 10). The
+rules below set and move its bits.
 
 * A step 1 search that reported no row in error sets the bit of every
   position that it reported, in P and in F alike. No other search sets a
@@ -160,16 +162,18 @@ cleared when the command starts. The rules below set and move its bits.
   position and clears the bit of the source.
 * A row write of the rule's own entry clears the bit of its position.
 
-The budget B is the population count of BV. A moved entry carries its bit,
-so B counts every entry once, however often it is reported or moved, and B
-never exceeds the number of entries of other rules in the profile that the
-rule overlaps. M is the number of MOVE operations that the command has made.
+The budget B is the population count of BV over the whole array. A moved
+entry carries its bit, so B counts every entry once, however often it is
+reported or moved, and B never exceeds the number of entries of other rules
+that the command's entries overlap. M is the number of MOVE operations that
+the command has made.
 
 An entry may be moved when all of the conditions below hold.
 
-* Its position is not free, and its rule ID differs from the command's own.
-  The rule's PENDING entries, and during a MODIFY or a PLACE the rows of its
-  other version, therefore never move.
+* Its position is not free, and its rule ID differs from that of the rule
+  being placed. The rule's PENDING entries, and during a MODIFY or a PLACE
+  the rows of its other version, therefore never move. The pinned old
+  entries of the other rules of a REENCODE are VALID and may move.
 * Its row has no parity error, no illegal state and no poison, and for IPv6
   neither row of its pair has.
 
@@ -321,8 +325,9 @@ The chain parameters and slot costs are listed below.
 A chain of k candidates that finds room makes k moves, and it was started
 or grown only while M + k <= B, so M never exceeds B at any point of the
 command, however deep its chains are or how often an entry moves. B never
-exceeds the number of entries of other rules that the rule overlaps, so
-neither does M. The first candidate of a chain overlaps the entry being
+exceeds the number of entries of other rules that the command's entries
+overlap (for a REENCODE, the new entries of every listed rule), so neither
+does M. The first candidate of a chain overlaps the entry being
 placed, and each later candidate is the bound of the one before, which
 overlaps it. Every moved entry therefore overlaps the entry whose row it
 frees. A NO_SLOT completion reports ENTRIES as zero and MOVES as the moves
@@ -364,9 +369,13 @@ written from this section and runs alone under ``make place-model``. The
 target makes its self-checks first, among them the smallest refusal of
 section 3.2 in an IPv4 and an IPv6 profile, the case refused by the earlier
 rules and now placed with two moves, the R22 case of the Danube-ACL Design
-Review, a chain across an egress bank and an entry moved twice. The figures
-below were measured by ``make place-model PLACE_ARGS=large`` over the loads
-listed below.
+Review, a chain across an egress bank and an entry moved twice. For
+re-encoding it checks the R26 case of the same review as a single listed
+rule, which is refused with NO_SLOT and leaves every row as it was, the
+same rule placed with two moves after an earlier listed rule of the egress
+profile has added to the command's budget, and the pinned old entry of one
+listed rule moved by the chain of the next. The figures below were measured
+by ``make place-model PLACE_ARGS=large`` over the loads listed below.
 
 .. csv-table::
    :header: Load, Contents
@@ -374,6 +383,7 @@ listed below.
    Fill, "Rules inserted in precedence order and in reverse order into an empty profile of one bank and of eight banks until the first refusal, for five rule sets (random rules as the testbench draws them, the same with at most eight entries and with one entry, rules that all overlap one another and rules that overlap nothing), 20 seeds. The figure is the number of the 20 cases whose first refusal is TABLE_FULL in every seed"
    Re-encode, "5,000 REENCODE commands, five on each of 1,000 seeds, on 36 rules spread over the three profiles"
    Dense re-encode, "1,500 REENCODE commands, five on each of 300 seeds, with every profile filled to 85% to 88% before each and only rules listed whose new entries fit"
+   Completion, "For each occupancy of 70%, 80%, 85% and 90% and each list of 4, 12 and 36 rules, 500 REENCODE commands, five on each of 100 seeds. Every profile is filled to the occupancy with rules of at most eight entries before each command. The listed rules are drawn at random from the live rules and recoded against the active tables, as in the dense load, and a rule is kept only while the new entries of its profile fit the free positions"
    Traffic, "5,000 rounds, 200 on each of 25 seeds, of one DELETE and single-range INSERTs back to 90% occupancy of eight banks"
    Move, "A 30-entry rule inserted ahead of 90 rules in one bank, 500 seeds with the testbench's rules and 500 with rules that all overlap"
 
@@ -381,6 +391,10 @@ Slots per insert counts every slot of the traffic rounds, the DELETE, the
 refused INSERTs and the searches of failed chains included, and divides it
 by the INSERTs that completed OK. It is held against the budget of about
 146 slots of section 3.1. Moves per insert is taken over the same INSERTs.
+Every re-encode load was run under three budgets (per listed rule, one
+budget in list order and one budget with a search pass), which are compared
+further below. Each re-encode figure of the first two tables gives the
+three in that order.
 
 The chain rules were compared with the targets of section 3.2, as listed
 below. The move load gives the rules placed with the testbench's rules and
@@ -389,21 +403,27 @@ with rules that all overlap.
 .. csv-table::
    :header: Chains, Fills to TABLE_FULL, Re-encode NO_SLOT, Dense re-encode NO_SLOT, Traffic NO_SLOT, Moves per insert, Slots per insert, Move load placed
 
-   "Earlier rules, only entries that the rule's searches reported, each once", 17 of 20, "2,175", "1,500", 18.1%, 1.39, 22.7, 6 and 0
-   "Through each bound under the budget, each entry once", 17 of 20, "1,776", "1,479", 14.3%, 1.98, 23.5, 6 and 0
-   "Through each bound under the budget, moved again (chosen)", 17 of 20, "1,150", 904, 9.5%, 2.60, 24.2, 25 and 11
-   "The same with CHAIN_DEPTH 64", 17 of 20, "1,150", 855, 9.5%, 2.60, 24.2, 23 and 8
+   "Earlier rules, only entries that the rule's searches reported, each once", 17 of 20, "2,175, 2,359, 2,359", "1,500, 1,500, 1,500", 18.1%, 1.39, 22.7, 6 and 0
+   "Through each bound under the budget, each entry once", 17 of 20, "1,776, 2,047, 2,039", "1,479, 1,496, 1,496", 14.3%, 1.98, 23.5, 6 and 0
+   "Through each bound under the budget, moved again (chosen)", 17 of 20, "1,150, 349, 259", "904, 268, 197", 9.5%, 2.60, 24.2, 25 and 11
+   "The same with CHAIN_DEPTH 64", 17 of 20, "1,150, 349, 259", "855, 147, 64", 9.5%, 2.60, 24.2, 23 and 8
 
 An entry that the command has moved may move again, with every move
 counted in M. When one move per entry is allowed, a chain that leaves the
 window full has to start again from the entry that it has just moved,
-which may not move again, so the entry is refused. Allowing the second move saves 626 of the 1,776
-re-encode refusals and 575 of the 1,479 dense re-encode refusals, lowers
-the traffic NO_SLOT rate from 14.3% to 9.5% and places 19 and 11 more
-rules of the move load. It costs 0.6 moves and 0.7 slots per insert. The
-limit of section 3.1 holds in either case, because every move counts
-against the budget. A CHAIN_DEPTH of 64 saves only 49 dense re-encode
-refusals, so the chain stack keeps 32 candidates.
+which may not move again, so the entry is refused. Under the budget of
+each listed rule, allowing the second move saves 626 of the 1,776
+re-encode refusals and 575 of the 1,479 dense re-encode refusals. Under
+the budget of the whole command, which also keeps the moved entries of
+every listed rule from moving again, it saves 1,698 of 2,047 and 1,228 of
+1,496. It also lowers the traffic NO_SLOT rate from 14.3% to 9.5% and
+places 19 and 11 more rules of the move load, at a cost of 0.6 moves and
+0.7 slots per insert. The limit of section 3.1 holds in either case,
+because every move counts against the budget. A CHAIN_DEPTH of 64 saves
+49 dense re-encode refusals under the budget of each listed rule and 121
+of 268 under the budget of the command, but no refusal of the re-encode
+or traffic loads, and it places fewer rules of the move load. The chain
+stack keeps 32 candidates.
 
 The targets chosen with the earlier rules were measured again under the
 chosen chains, as listed below.
@@ -411,23 +431,96 @@ chosen chains, as listed below.
 .. csv-table::
    :header: Targets, Fills to TABLE_FULL, Re-encode NO_SLOT, Dense re-encode NO_SLOT, Traffic NO_SLOT, Moves per insert, Slots per insert, Move load placed
 
-   "Rank targets, candidates to their rank position", 4 of 20, 645, 862, 8.5%, 3.05, 24.9, 0 and 0
-   "Targets by window shape, candidates to their rank position", 14 of 20, "2,557", 820, 17.7%, 3.64, 28.1, 39 and 0
-   "Rank targets, candidates to the farthest position", 4 of 20, 608, 869, 10.3%, 2.83, 25.0, 19 and 9
-   "Targets by window shape, candidates to the farthest position", 15 of 20, "2,701", 867, 19.0%, 3.52, 28.1, 44 and 11
-   "Rank targets skewed towards an open side", 17 of 20, "2,085", 839, 10.9%, 2.97, 25.6, 37 and 0
-   "Ends packed, candidates to their rank position", 17 of 20, "1,135", 840, 9.0%, 2.74, 24.4, 13 and 0
-   "Ends packed, candidates to the farthest position (chosen)", 17 of 20, "1,150", 904, 9.5%, 2.60, 24.2, 25 and 11
-   "Ends packed, rank position for the first rule of a profile", 4 of 20, 674, 962, 9.8%, 2.71, 24.5, 22 and 6
-   "Middle of the window, CHAIN_DEPTH 8", 4 of 20, 834, "1,491", 18.7%, 3.87, 28.9, 144 and 89
+   "Rank targets, candidates to their rank position", 4 of 20, "645, 145, 86", "862, 296, 226", 8.5%, 3.05, 24.9, 0 and 0
+   "Targets by window shape, candidates to their rank position", 14 of 20, "2,557, 992, 671", "820, 254, 194", 17.7%, 3.64, 28.1, 39 and 0
+   "Rank targets, candidates to the farthest position", 4 of 20, "608, 124, 81", "869, 306, 249", 10.3%, 2.83, 25.0, 19 and 9
+   "Targets by window shape, candidates to the farthest position", 15 of 20, "2,701, 1,085, 748", "867, 301, 242", 19.0%, 3.52, 28.1, 44 and 11
+   "Rank targets skewed towards an open side", 17 of 20, "2,085, 721, 448", "839, 244, 188", 10.9%, 2.97, 25.6, 37 and 0
+   "Ends packed, candidates to their rank position", 17 of 20, "1,135, 355, 258", "840, 199, 134", 9.0%, 2.74, 24.4, 13 and 0
+   "Ends packed, candidates to the farthest position (chosen)", 17 of 20, "1,150, 349, 259", "904, 268, 197", 9.5%, 2.60, 24.2, 25 and 11
+   "Ends packed, rank position for the first rule of a profile", 4 of 20, "674, 178, 124", "962, 406, 337", 9.8%, 2.71, 24.5, 22 and 6
+   "Middle of the window, CHAIN_DEPTH 8", 4 of 20, "834, 264, 167", "1,491, 1,486, 1,486", 18.7%, 3.87, 28.9, 144 and 89
 
-The targets are kept. Rank targets halve the re-encode refusals but give up
-13 of the fill cases, because rules loaded in precedence order crowd the
+The targets are kept. Rank targets refuse fewer sparse re-encodes but give
+up 13 of the fill cases, because rules loaded in precedence order crowd the
 end of the profile (finding R21 of the Danube-ACL Design Review). Ends
 packed with candidates at their rank position refuses slightly fewer
-commands of the re-encode and traffic loads but places fewer rules of the
-move load. Candidates keep the farthest position, which needs no rank for
-their searches.
+commands of the traffic load and 199 against 268 dense re-encodes under
+the command budget, but places fewer rules of the move load. Candidates
+keep the farthest position, which needs no rank for their searches.
+
+The budget of a REENCODE was then chosen under the chosen chains and
+targets. Under a budget per listed rule, as before, BV and M are cleared
+at every PLACE, and the refusals of the listed rules compound over the
+list. The other two budgets keep BV and M over the whole command (section
+4.4, rule 10). In list order each PLACE sets the bits of its own new
+entries, so a listed rule may spend the bits of the rules ahead of it but
+not of those behind it. A search pass would instead search every new entry
+of every listed rule once before the first PLACE, at one slot each, and set
+BV from every clean search. The pass runs before any listed rule is pinned.
+Its search of a new entry, pinned to the opposite phase, leaves out the
+rows of the entry's own rule and sees every other entry as it is then, the
+old entries of the other listed rules unpinned and no new entry of any
+rule. It therefore counts the old entries of the other listed rules that
+the entry overlaps but for the phase bit, as the step 1 searches of a
+listed rule do for the rules behind it. The model has no row errors, so
+every search of the pass is clean.
+
+The three budgets are compared below. Slots per completed REENCODE counts
+the searches, row writes and moves of every command of the load, refused
+commands included, and divides them by the commands that completed OK. The
+pins, broadcasts and list reads are the same under every budget and are
+left out.
+
+.. csv-table::
+   :header: Budget, Re-encode NO_SLOT, Slots per completed re-encode, Dense re-encode NO_SLOT, Slots per completed dense re-encode
+
+   "Each listed rule, cleared at every PLACE", "1,150 of 5,000", 262.9, "904 of 1,500", 576.7
+   "The command, set in list order (chosen)", "349 of 5,000", 242.7, "268 of 1,500", 416.4
+   "The command, set by a search pass first", "259 of 5,000", 361.5, "197 of 1,500", 460.3
+
+The completion rate, the share of the REENCODE commands of the completion
+load that ended OK, is listed below with the slots per completed REENCODE.
+Each cell gives the budget of each listed rule, the command's budget in
+list order and the command's budget with a search pass, in that order.
+
+.. csv-table::
+   :header: Occupancy, Listed rules, Completion rate, Slots per completed REENCODE
+
+   70%, 4, "92.4%, 97.8%, 99.4%", "65.0, 66.8, 77.6"
+   70%, 12, "78.2%, 93.8%, 96.2%", "211.0, 199.8, 231.3"
+   70%, 36, "42.8%, 87.6%, 88.8%", "910.9, 605.3, 715.9"
+   80%, 4, "86.2%, 94.6%, 98.0%", "85.2, 84.7, 97.6"
+   80%, 12, "65.2%, 91.0%, 95.2%", "290.6, 258.1, 284.6"
+   80%, 36, "24.8%, 82.4%, 83.8%", "1,638.6, 816.4, 927.7"
+   85%, 4, "83.4%, 93.4%, 96.6%", "103.9, 101.2, 111.9"
+   85%, 12, "59.4%, 87.6%, 90.8%", "362.6, 296.9, 330.6"
+   85%, 36, "14.6%, 65.5%, 67.9%", "2,738.1, 1,170.5, 1,320.0"
+   90%, 4, "75.6%, 90.2%, 95.0%", "131.9, 126.1, 139.6"
+   90%, 12, "45.8%, 82.2%, 86.6%", "486.1, 376.1, 411.0"
+   90%, 36, "7.5%, 35.9%, 37.0%", "5,363.1, 2,211.8, 2,484.4"
+
+At 90% occupancy a list of 36 rules whose new entries fit could not be
+drawn in 165, 216 and 219 of the 500 rounds, so that row covers 335, 284
+and 281 commands. At 85% the same happened in 1, 7 and 8 rounds.
+
+The budget of the command in list order is chosen. Against a budget per
+listed rule it removes 801 of the 1,150 re-encode refusals and 636 of the
+904 dense ones, raises the completion rate in every cell of the completion
+load, for a list of 36 rules at 85% from 14.6% to 65.5%, and spends fewer
+slots per completed REENCODE in both re-encode loads and in every cell of
+the completion load but one (70% and four rules, 66.8 against 65.0). The
+search pass saves a further 90 re-encode and 71 dense re-encode refusals and
+raises the completion rate by 1.1 to 4.8 points, but its searches cost more
+than the refused commands that it saves. It spends 361.5 against 242.7 slots
+per completed re-encode, 460.3 against 416.4 per completed dense re-encode,
+and more in every cell of the completion load. Each refusal that it saves
+costs about 6,400 extra slots in the re-encode load and 1,200 in the dense
+load, where a completed command takes 243 and 416. A REENCODE holds off
+every other rule command while it runs (section 4.1), so these slots are
+time in which no insert is served. The pass would also need the sequencer to
+expand and search every new entry before step 4. The engine therefore places
+the listed rules in list order under one budget, with no search pass.
 
 The chosen rules place every rule before TABLE_FULL in both orders for
 single-entry rules, for rules that all overlap one another and for rules
@@ -444,10 +537,12 @@ on refused INSERTs and failed chains. The refusals below remain.
   budget of one, which is the smallest refusal of section 3.2. Placing the
   first rule at its rank position does not remove these refusals and loses
   the fills in precedence order.
-* 1,150 of 5,000 re-encodes and 904 of 1,500 dense re-encodes end in
-  NO_SLOT. In the dense load 1,028 of the 1,484 failed chains stop at the
-  budget, where reaching a free position would take more candidates than
-  the listed rule, of at most eight entries, overlaps entries.
+* 349 of 5,000 re-encodes and 268 of 1,500 dense re-encodes end in
+  NO_SLOT. In the dense load the 491 failed chains end 152 times at the end
+  of the profile, 140 times at CHAIN_DEPTH, 130 times at the budget and 69
+  times at a bound that does not lie beyond the inner limit. No completion
+  of a REENCODE is promised, and the rate falls with occupancy and list
+  length to 35.9% for 36 rules at 90%.
 * 9.5% of traffic INSERTs end in NO_SLOT. The host refills the profile with
   further rules, and 90% occupancy is held at every round end.
 * Only 25 and 11 of the 500 runs of each move load place the 30-entry
@@ -563,8 +658,12 @@ listed below.
    entry was placed while it was pinned to the opposite phase, where it
    overlaps no pinned old entry of another listed rule, so its position
    says nothing of its order against those entries. Once unpinned, it would
-   overlap them, possibly in the wrong order. Retiring all old entries in
-   pass A leaves none of them when pass B starts.
+   overlap them, possibly in the wrong order. This holds also for an old
+   entry that a chain has moved. With the list A, B, C, a chain of C can
+   move b, an old entry of B, past a', a new entry of A that b does not
+   overlap while a' is pinned. Were a' unpinned before B's old version is
+   retired, a' and b would overlap out of priority order. Retiring all old
+   entries in pass A leaves none of them when pass B starts.
 6. A failure before the flip rolls back in two passes for the same reason.
    Pass A retires the new version of every rule in ``committed``. Pass B
    then unpins the old version of every rule in ``placed``, because a PLACE
@@ -594,12 +693,26 @@ listed below.
    would make them visible. The CRC compare after the last PLACE then finds
    every other change within 32 consecutive bits, and a rule placed from a
    changed field is removed by the same rollback.
-10. Each PLACE is placed under the rules of section 3.2 as a command of its
-    own. BV and M are cleared when the PLACE starts, BV is set only by the
-    searches of that rule's new entries, and the chains of the PLACE are
-    limited by that budget alone. The old entries of the rule, pinned to
-    the active phase under its live version, carry its rule ID and never
-    move. MOVES of the completion is the sum of the moves of every PLACE.
+10. Every PLACE is placed under the rules of section 3.2, and the PLACEs of
+    one REENCODE share a single budget. BV and M are cleared when the
+    REENCODE starts and never between listed rules. BV is set by the clean
+    step 1 searches of the new entries of every listed rule placed so far
+    and carried by every MOVE, and M counts every MOVE of the command, so a
+    chain of a later rule may spend the bits set by an earlier one, also
+    when the two rules lie in different profiles. The command therefore
+    moves no more entries than the distinct entries that its new entries
+    overlap. No search pass sets BV ahead of the first PLACE (section 3.3).
+    The rows of the rule being placed, its PENDING new entries and its old
+    entries pinned to the active phase under its live version, carry its
+    rule ID and never move. A pinned old entry of another listed rule is
+    VALID in the active phase and may be moved like any VALID entry. MOVES
+    of the completion is M, the sum of the moves of every PLACE.
+11. CHAIN_DEPTH bounds every chain of a PLACE, as for an INSERT. A REENCODE
+    whose new entries pass the free-row check of step 3 can still end in
+    NO_SLOT, because the old entries keep their rows until step 6 and the
+    last new entries of a long list meet a nearly full profile. No
+    completion is promised, and the completion rate against occupancy and
+    list size is given in section 3.3.
 
 5 Counters of a Deleted Rule
 ============================
