@@ -82,7 +82,10 @@ review worked cases through the rank placement rules and gave findings R16
 to R21, and it also lists R15, the placement fault of the plan that those
 rules replaced. A fourth review worked cases through the change that lets a
 chain continue through entries that the rule does not overlap, under a move
-budget, and gave findings R22 to R25 before the change was designed.
+budget, and gave findings R22 to R25 before the change was designed. A
+fifth review worked cases through the placement of re-encoded entries and
+the passes after the flip, and gave findings R26 to R29 before the change to
+a budget over the whole REENCODE was designed.
 
 Findings R10 to R13 are settled as rules in the Danube-ACL Rule Management
 Specification, which binds the rule-management units. Finding R14 is settled
@@ -183,3 +186,23 @@ review worked. The findings are listed below.
    R23, High, "A chain candidate c in the IPv4 profile (banks 0 and 2) is searched over every bank. Its bound is an egress entry d in bank 1, which may now move because OV no longer guards it. d moves into bank 2 and c into bank 1, so IPv4 lookups lose c and egress lookups lose d.", "A candidate is searched with the profile's banks and pair flag, as the rule's own entries are, and a bound that is not a position of the profile ends the chain.", "chain_bank runs a chain through an entry that the rule does not overlap from bank 0 into bank 2 with an egress bank between them and requires every egress row to stay in place. make place-model checks the same chain in the placement model."
    R24, Medium, "An IPv6 rule that overlaps only f counts both rows of f's pair, so the designed refusal (two moves against one overlapped entry) completes in an IPv6 profile.", "BV holds one bit per position, the even row of a pair.", "chain_budget for the IPv4 refusal and chain_budget_ipv6 for the same layout in an IPv6 profile, each requiring NO_SLOT with no partial state. make place-model checks both in the placement model."
    R25, Medium, "X overlaps only f, and an upset makes m overlap X. The search that reported the row in error is repeated after the repair, but a budget fed by every search reads 2 and lets the chain f, g run.", "BV takes positions only from step 1 searches that reported no row in error, as OV did.", "chain_upset forces the upset during the search of X, has the row repaired and requires the outcome that the budget of the clean search gives. The placement model has no row errors, so make place-model does not check it."
+
+7 Findings on Re-encode Placement
+=================================
+
+The new entries of a REENCODE are placed by one PLACE of the update engine
+per listed rule. A budget of each listed rule's own makes the refusals of the
+rules compound over the list, so the budget is now kept over the whole
+command (Rule Management Specification, section 4.4, rule 10). The order of
+a pinned entry against a new one, the rollback, IPv6 pairs, the counters and
+action words of moved entries, lookups at the flip and the scrub pass time
+held in every case that the review worked. The findings are listed below.
+
+.. csv-table::
+   :header: No., Severity, Failing case, Fix, Covered by
+   :widths: 5, 8, 32, 32, 23
+
+   R26, High, "The new entries are placed without a budget. A listed rule X has one new entry, which overlaps only f. Every position between X's upper bound and f holds an entry that X does not overlap, g overlaps f in the next position and the position after g is free. The REENCODE moves g and f, two moves for one overlapped entry, where an INSERT of the same rule ends in NO_SLOT. A listed rule of 30 entries could make 30 chains of full depth.", "A REENCODE keeps one budget over the whole command. BV and M are cleared when the command starts and never between listed rules, BV is set by the clean step 1 searches of every new entry and carried by every MOVE, and BV holds one bit per row of the array, so it serves listed rules of every profile. The command moves no more entries than the distinct entries that its new entries overlap. A search pass over every new entry before the first placement was measured and not taken (Rule Management Specification, section 3.3).", "Planned in reencode_r26, which lists X alone and requires NO_SLOT with no partial state, and reencode_r26_shared, which lists a rule ahead of X whose search adds budget and requires X to be placed with two moves. make place-model checks both cases in the placement model, the second with the earlier rule in another profile, and a pinned old entry of a listed rule moved by the chain of a later one."
+   R27, Medium, "The chain depth that bounds a chain of a re-encode was not named, and the plan claimed that a REENCODE whose new entries fit the free rows would complete. The old entries stay until step 6, so a list that nearly fills the free rows leaves the last new entries with long chains.", "CHAIN_DEPTH, the engine's candidate store, bounds every chain of a PLACE. No completion is promised. The completion rate of REENCODE against occupancy and list size is measured with the placement model and published in the Rule Management Specification, section 3.3.", "make place-model, whose completion table (occupancy 70% to 90%, lists of 4, 12 and 36 rules) gives the published rates with ``PLACE_ARGS=large``."
+   R28, Medium, "The list is A, B, C. A chain of C moves b, B's old entry pinned to phase 0, past a', A's new entry, which b does not overlap while a' is pinned. If step 6 retired A's old version and unpinned a' while b is still VALID, a' and b would overlap out of priority order until B is retired. No lookup is wrong, but the order assertion and the proof fail. The rollback has the same order.", "Step 6 retires the old version of every listed rule before it unpins any new entry, and the rollback retires every new version before it unpins any old entry (Rule Management Specification, section 4.4, rules 5 and 6). The passes of section 4.2 of that specification already run in this order.", "Planned in reencode_r28, which builds the case and asserts the order of overlapping VALID entries in every cycle of step 6, and reencode_r28_rollback, which builds it for the rollback after an AXI error on a read of the buffer."
+   R29, Medium, "A COMMIT of the new version of a listed rule R cancels a scrub correction pending on R's pinned old entry, which the COMMIT does not change. If the row waited for the next scrub pass, the upset would be corrected about 3.1 ms after it occurred, beyond the required 2 ms.", "The scrubber restarts a cancelled check at once from new reads of the same row, so the correction is delayed by a few slots and not by a pass.", "Planned in reencode_r29, which cancels a correction of a pinned old entry by the COMMIT of the rule's new version and requires the upset to be repaired within 2 ms."
