@@ -1058,6 +1058,16 @@ lookup can see changes.
 Checks 7 to 9 are those of INSERT in section 8.4 and give the same reasons in
 the same order.
 
+The new entries are placed rule by rule in list order, with the moves of
+section 8.5 under one limit for the whole command. A REENCODE makes no more
+moves than the number of distinct existing entries that the new entries of
+its listed rules overlap. A new entry is compared with the table as it is
+when its rule is placed, so the entries counted are those of unlisted
+rules, the new entries of the rules listed before it and the old entries of
+the rules listed after it, all in its own profile. A command that passes
+check 11 can still end with NO_SLOT, and the share of such commands grows
+with occupancy and with the length of the list.
+
 Checks 9 and 10 read code table entries. Check 9 reads the entry of each
 CODED field of the list entry in the idle bank. Check 10 reads the rule
 table word of each unlisted rule that has a CODED field, and then for each
