@@ -719,9 +719,10 @@ keeps no bit at QUOT_W + RANK_W (bit 38 at full size), because SCALE is at
 most PSIZE x 65,536 and 2r + 1 is below 2^(RANK_W + 1), which shortens the
 carry of the multiply. The rank checker asserts that the bit left out is
 zero. With both changes the full-size synthesis (``make synth``) meets the
-clock before repair with 1.34 ns on the product and with the pivot paths
-outside the 200 worst endpoints, where the two had missed it by 0.11 ns and
-0.06 ns in the runs before each change.
+clock before repair with the product and the pivot paths outside the 200
+worst endpoints (above 0.68 ns of slack on the RTL of release 1.0), where
+the two had missed it by 0.11 ns and 0.06 ns in the runs before each
+change.
 
 The nearer chain side of an entry is chosen at R + 2, because the boundary
 encoders, the side encoders behind them and the distance compare did not fit
