@@ -214,18 +214,28 @@ module dnb_rules_chk #(
     end
   end
 
-  task automatic check_order(input int entry);
+  // Another rule's VALID entry of the same profile that overlaps the entry
+  function automatic bit order_pair(input int entry, input int other);
+    if (other == entry || !is_entry(other) || state_of(other) != DNB_ST_VALID) return 1'b0;
+    if (bind_of(other) != bind_of(entry) || has_error(other)) return 1'b0;
+    if (rule_of(other) == rule_of(entry)) return 1'b0;
+    return overlaps(entry, other);
+  endfunction
+
+  // Position order against precedence (priority, then rule ID)
+  function automatic bit in_order(input int entry, input int other);
     logic [25:0] key;
+    logic [25:0] other_key;
     key = {row_priority[entry], rule_of(entry)};
+    other_key = {row_priority[other], rule_of(other)};
+    return (other < entry) == (other_key < key);
+  endfunction
+
+  task automatic check_order(input int entry);
     for (int other = 0; other < ENTRIES; other++) begin
-      logic [25:0] other_key;
-      if (other == entry || !is_entry(other) || state_of(other) != DNB_ST_VALID) continue;
-      if (bind_of(other) != bind_of(entry) || has_error(other)) continue;
-      if (rule_of(other) == rule_of(entry)) continue;
-      if (!overlaps(entry, other)) continue;
+      if (!order_pair(entry, other)) continue;
       checks[K_ORDER]++;
-      other_key = {row_priority[other], rule_of(other)};
-      if ((other < entry) != (other_key < key)) begin
+      if (!in_order(entry, other)) begin
         report(K_ORDER, $sformatf("rows %0d and %0d overlap out of order", entry, other));
       end
     end
@@ -286,16 +296,8 @@ module dnb_rules_chk #(
   // First VALID entry of the profile that overlaps the given one out of
   // order, or -1
   function automatic int out_of_order(input int entry);
-    logic [25:0] key;
-    key = {row_priority[entry], rule_of(entry)};
     for (int other = 0; other < ENTRIES; other++) begin
-      logic [25:0] other_key;
-      if (other == entry || !is_entry(other) || state_of(other) != DNB_ST_VALID) continue;
-      if (bind_of(other) != bind_of(entry) || has_error(other)) continue;
-      if (rule_of(other) == rule_of(entry)) continue;
-      if (!overlaps(entry, other)) continue;
-      other_key = {row_priority[other], rule_of(other)};
-      if ((other < entry) != (other_key < key)) return other;
+      if (order_pair(entry, other) && !in_order(entry, other)) return other;
     end
     return -1;
   endfunction
