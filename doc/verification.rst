@@ -1826,6 +1826,17 @@ of ports differ, as the table below gives.
 ``dnb_top_arb`` has no register and no clock port, so its ports are timed
 against a virtual clock of 15.625 ns.
 
+The port pins of every unit but the arbiter are placed two tracks apart,
+which leaves a free track between neighbours (``PLACE_PINS_ARGS`` in
+``pnr/config.mk``). The spacing was one track until the engine's layout on
+the final RTL failed in detailed routing. Its pin placer had put 1,214 of the
+3,411 pins on the bottom edge of the die, and the router left 1,292
+violations among them (1,115 spacing and 141 shorts on Metal2, and 12 each
+of spacing, minimum area and NS metal on Metal3). The arbiter keeps one
+track, because its 575 ports fill its 132 um die. At two tracks the dies of
+``dnb_hu_regs`` and ``dnb_ms_sched`` hold fewer pin positions than the units
+have pins, and both layouts fail (section 7.4).
+
 7.2 Gate-level tests
 --------------------
 
@@ -1856,80 +1867,78 @@ fails if any unit failed.
 7.4 Results
 -----------
 
-Every unit of section 7.1 but the update engine passed all four steps of
-section 7.3 in its last layout. The engine's layout on the final RTL of this
-release failed in detailed routing, as given after the table with the RTL of
-each layout. The table below
-gives, for each unit, the rows per bank, the cells after synthesis, the SRAM
-macros, the die edge, the flow's closing core utilization, the worst slack at
-the slow and fast corners (reset recovery and removal included), the router's
-DRC count, the routed nets, and the wall time of the layout and of the
-equivalence proof. The layouts ran on two cores each of a shared machine, two
-at a time, except those of ``dnb_top_arb``, ``dnb_ta_array``, ``dnb_rs_seq`` and
-``dnb_ue_engine``, which ran one at a time on three cores beside other jobs, so
-the times are not repeatable.
-Setup, hold, DRC and net figures are from ``make pnr-check``, cells from
-``make pnr-synth``, and the proof times from ``make lec``, all with
-``PNR_UNIT`` set to the unit.
+Every unit of section 7.1 but the arbiter was laid out again on the final
+RTL of this release with the pin spacing of section 7.1. Thirteen of these
+15 units passed all four steps of section 7.3, and ``dnb_hu_regs`` and
+``dnb_ms_sched`` failed in pin placement. The table below gives, for each
+unit, the rows per bank, the cells after synthesis, the SRAM macros, the die
+edge, the flow's closing core utilization, the worst slack at the slow and
+fast corners (reset recovery and removal included), the router's DRC count,
+the routed nets, and the wall time of the layout and of the equivalence
+proof. Cells are from ``make pnr-synth``, setup, hold and DRC from ``make
+pnr-check`` and the proof times from ``make lec``. The die (from the
+floorplan log), the utilization (from the final report) and the routed nets
+(from the router's metrics) were written by ``make pnr-layout``. Each unit
+ran the four targets one per make call, with ``PNR_UNIT`` set to the unit,
+``PNR_CORES=2`` and ``SYNTH_THREADS=2``, two units side by side on a shared
+host of 8 cores at a load average of up to about 14, so the times are not
+repeatable.
 
 .. csv-table::
    :header: Unit, Rows, Cells, Macros, Die (um), Utilization, "Setup slack, slow / fast (ns)", "Hold slack, slow / fast (ns)", DRC, Routed nets, Layout (s), Proof (s)
    :widths: 14, 5, 8, 6, 9, 7, 11, 11, 5, 8, 7, 7
 
    ``dnb_top_arb``, full, "373", 0, "132 x 132", 91%, "+1.716 / +2.535", "+0.476 / +0.203", 0, "1,057", "40", "1"
-   ``dnb_pr_resolver``, 2, "812", 0, "301 x 301", 51%, "+7.512 / +8.581", "+0.448 / +0.187", 0, "2,025", "150", "2"
-   ``dnb_as_store``, full, "1,435", 1, "1257 x 1257", 36%, "+4.433 / +7.307", "+0.369 / +0.185", 0, "2,943", "294", "2"
-   ``dnb_hc_counters``, full, "2,897", 3, "1594 x 1594", 36%, "+0.857 / +2.166", "+0.151 / +0.054", 0, "4,845", "393", "5"
-   ``dnb_kb_builder``, full, "3,693", 0, "616 x 616", 47%, "+2.561 / +2.885", "+0.466 / +0.194", 0, "7,841", "172", "4"
-   ``dnb_hu_regs``, full, "4,421", 0, "470 x 470", 48%, "+1.121 / +2.284", "+0.449 / +0.187", 0, "7,854", "199", "7"
-   ``dnb_hu_ring``, full, "4,766", 0, "683 x 683", 46%, "+0.286 / +1.947", "+0.467 / +0.195", 0, "9,172", "68", "2"
-   ``dnb_ms_sched``, 2, "6,077", 0, "597 x 597", 51%, "+2.248 / +2.751", "+0.391 / +0.147", 0, "13,783", "91", "4"
-   ``dnb_sc_scrub``, 2, "6,642", 0, "565 x 565", 49%, "+6.223 / +8.077", "+0.475 / +0.191", 0, "11,507", "214", "5"
-   ``dnb_ss_store``, full, "7,747", 7, "2404 x 2404", 36%, "+1.532 / +2.443", "+0.471 / +0.198", 0, "15,737", "359", "10"
-   ``dnb_ue_rtab``, full, "7,784", 2, "1412 x 1412", 36%, "+2.504 / +2.865", "+0.270 / +0.116", 0, "11,232", "211", "7"
-   ``dnb_sc_errq``, full, "10,272", 0, "778 x 778", 37%, "+1.498 / +2.442", "+0.449 / +0.189", 0, "12,051", "129", "6"
-   ``dnb_ue_engine``, 2, "26,735", 0, "1152 x 1152", not reached, not reached, not reached, "1,292", "37,541", failed, "7"
-   ``dnb_ta_array``, 2, "31,404", 0, "1311 x 1311", 42%, "+2.378 / +6.554", "+0.468 / +0.198", 0, "43,514", "91", "5"
-   ``dnb_rs_seq``, full, "47,651", 0, "1518 x 1518", 40%, "+0.368 / +1.979", "+0.466 / +0.194", 0, "62,116", "92", "15"
-   ``dnb_re_encoder``, full, "129,386", 1, "2492 x 2492", 37%, "+1.107 / +6.037", "+0.188 / +0.103", 0, "143,446", "352", "694"
+   ``dnb_pr_resolver``, 2, "812", 0, "301 x 301", 51%, "+7.347 / +8.533", "+0.472 / +0.197", 0, "1,989", "49", "under 1"
+   ``dnb_as_store``, full, "1,435", 1, "1257 x 1257", 36%, "+4.548 / +7.362", "+0.382 / +0.194", 0, "2,938", "57", "under 1"
+   ``dnb_hc_counters``, full, "2,897", 3, "1594 x 1594", 36%, "+1.183 / +2.314", "+0.163 / +0.118", 0, "4,867", "71", "1"
+   ``dnb_kb_builder``, full, "3,693", 0, "616 x 616", 47%, "+2.538 / +2.876", "+0.467 / +0.190", 0, "7,842", "50", "1"
+   ``dnb_hu_regs``, full, "4,421", 0, "470 x 470", not reached, not reached, not reached, not reached, not reached, failed, no netlist
+   ``dnb_hu_ring``, full, "4,766", 0, "683 x 683", 46%, "+0.265 / +1.936", "+0.445 / +0.191", 0, "9,261", "46", "1"
+   ``dnb_ms_sched``, 2, "6,077", 0, "597 x 597", not reached, not reached, not reached, not reached, not reached, failed, no netlist
+   ``dnb_sc_scrub``, 2, "6,642", 0, "565 x 565", 49%, "+6.288 / +8.116", "+0.477 / +0.200", 0, "11,536", "59", "1"
+   ``dnb_ss_store``, full, "7,747", 7, "2404 x 2404", 36%, "+1.258 / +2.406", "+0.449 / +0.185", 0, "15,968", "84", "2"
+   ``dnb_ue_rtab``, full, "7,784", 2, "1412 x 1412", 36%, "+1.700 / +2.514", "+0.337 / +0.141", 0, "11,180", "67", "2"
+   ``dnb_sc_errq``, full, "10,272", 0, "778 x 778", 37%, "+1.502 / +2.448", "+0.468 / +0.197", 0, "12,085", "57", "1"
+   ``dnb_ue_engine``, 2, "26,735", 0, "1152 x 1152", 43%, "+0.501 / +2.012", "+0.468 / +0.197", 0, "38,091", "90", "8"
+   ``dnb_ta_array``, 2, "31,404", 0, "1311 x 1311", 42%, "+1.877 / +6.348", "+0.473 / +0.199", 0, "44,034", "78", "6"
+   ``dnb_rs_seq``, full, "47,651", 0, "1518 x 1518", 40%, "+0.332 / +1.965", "+0.466 / +0.196", 0, "62,283", "109", "15"
+   ``dnb_re_encoder``, full, "129,386", 1, "2492 x 2492", 37%, "+1.167 / +6.062", "+0.324 / +0.147", 0, "144,001", "218", "419"
 
-Each row gives the last layout of its unit. Nine rows are from the first
-layout by unit. ``dnb_ms_sched`` and ``dnb_re_encoder`` were laid out again
-after the registered overlap key and flip check, and ``dnb_hu_ring`` after the
-clock gates of the array rows and ring fetch buffers were added.
-``dnb_top_arb`` and ``dnb_ta_array`` were laid out again on the RTL of this
-release as a check of the flow, and gave the same cells, die, utilization,
-slack, DRC count and routed nets as their earlier layouts. The array at 2
-rows holds 32 clock gates and the ring unit 32. The sources of these 14
-units (their own files, the include files and the shared modules that they
-instantiate) are the same in this release as in their layouts.
+The arbiter's row is from its layout on the RTL of this release, with the
+one-track spacing that it keeps, on three cores beside other jobs. Its
+sources (``dnb_top_arb.v`` and the two include files that it reads) and its
+settings are unchanged since, so it was not laid out again. Every other row
+is from the runs above. The array at 2 rows holds 32 clock gates and the
+ring unit 32.
 
-``dnb_rs_seq`` and ``dnb_ue_engine`` were laid out on the final RTL of this
-release, which keeps one move budget over every placement of a command and
-marks the first PLACE of a re-encode. The sequencer passed all four steps.
-Synthesized alone, it misses the clock before repair by 0.252 ns on its
-expansion path (``u_place.u_list.u_expand``, ``state`` to ``dst_mask``, 61
-levels) and by 0.006 ns by the synthesizer's layout estimate. ``make
-pnr-synth`` passes such a unit on to the layout, whose timing met the clock.
+``dnb_hu_regs`` and ``dnb_ms_sched`` failed in ``make pnr-layout`` at pin
+placement, the step after global placement. At two tracks the die of
+``dnb_hu_regs`` (470 um, 1,878 um of perimeter) offers 2,084 pin positions
+for its 2,319 pins, and the pin placer asked for 2,226 um of perimeter. The
+die of ``dnb_ms_sched`` (597 um, 2,388 um) offers 2,654 positions for 3,490
+pins, and the placer asked for 3,350 um. The flow stopped there, after 22 s and
+19 s, so ``make pnr-check`` found no sign-off report and ``make lec`` found no
+routed netlist, and both failed as well. Their rows give the cells from
+``make pnr-synth`` and the die from the floorplan. Both units had passed all
+four steps with pins one track apart, on the same sources and cell counts, so
+neither has a passing layout with the present settings.
 
-The engine's layout failed. Detailed routing ended with 1,292 violations
-(1,115 spacing and 141 shorts on Metal2, and 12 each of spacing, minimum area
-and NS metal on Metal3), all of them between the bottom edge of the die and
-the core, among the pins of the engine's ports. The pin placer put 1,214 of
-the 3,411 pins on that edge. The flow's final report then stopped, because
-extraction found 216 nets touching the metal of other nets and kept no
-parasitics, so ``make pnr-check`` found no sign-off report and failed. The
-make call of the layout ended after 612 s. A second run gave the same
-database after every stage and the same violations. The engine's row gives
-the cells from ``make pnr-synth`` (+0.097 ns before repair), the die from
-the floorplan, the DRC count from the router's report and the routed nets
-from the route metrics. The netlist that the failed flow wrote was proved
-equal to the RTL by ``make lec`` in 7 s, which does not make the layout pass.
-The engine's earlier layout, made before the changes of this release to
-``dnb_ue_chain.v``, ``dnb_ue_bounds.v``, ``dnb_ue_place.v``,
-``dnb_ue_rank.v``, ``dnb_ue_sets.v``, ``dnb_ue_engine.v`` and
-``dnb_place_defs.vh``, had passed all four steps. The engine therefore has no
-passing layout of its present RTL.
+The engine passed with the wider spacing. Its cells, DRC count and slack
+equal those of an earlier run of the same four targets on three cores, which
+took 67 s for the layout and 7 s for the proof. Against their earlier
+layouts with pins one track apart, the twelve units that passed both times
+have the same cells, macros and die, and their setup slack at the slow
+corner moved by -0.804 ns (``dnb_ue_rtab``) to +0.326 ns
+(``dnb_hc_counters``). The re-encoder's proof took 419 s, against 694 s
+before.
+
+Synthesized alone, the sequencer misses the clock before repair by 0.252 ns
+on its expansion path (``u_place.u_list.u_expand``, ``state`` to
+``dst_mask``, 61 levels) and by 0.006 ns by the synthesizer's layout
+estimate. ``make pnr-synth`` passes such a unit on to the layout, whose
+timing met the clock with 0.332 ns. The engine meets the clock before repair
+with 0.097 ns.
 
 The arbiter's closing utilization of 91% comes from the 460 buffers that
 timing repair placed at its 575 ports, which fill most of its 92 um core.
@@ -1941,7 +1950,7 @@ target that measured it.
    :widths: 16, 84
 
    make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``), synthesized by make gls on the final RTL of this release: 289,664 cells, 49,763 registers and 64 clock gates, worst slack +0.311 ns before repair (``apb_pwrite`` to ``apb_prdata``, 13 levels) and +0.04 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``), on the earlier RTL without the row clock gates: 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
-   make pnr, "With ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, the aggregate target ran the four steps of the three units and passed in 556 s. That run came before the merge of the one-cycle rank product, after which ``dnb_ue_engine`` was run again one target at a time, as were the other units"
+   make pnr, "Not run as one target on the final RTL. Its four steps (``make pnr-synth``, ``make pnr-layout``, ``make pnr-check`` and ``make lec``) were run one target per make call for each of the 15 units but the arbiter, two units side by side with ``PNR_CORES=2 SYNTH_THREADS=2``, and took 812 s of wall time in all. Thirteen units passed, and ``dnb_hu_regs`` and ``dnb_ms_sched`` failed in ``make pnr-layout``. The aggregate target fails when any unit fails. On earlier RTL, with pins one track apart and ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, it ran the four steps of the three units and passed in 556 s"
    make gls, "On the whole block at 2 rows per bank, on the final RTL of this release, reset_known passed in 2 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 2 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch). The target took 51 s with the synthesis of the netlist on three cores"
 
 Only the router's own DRC is checked. KLayout's DRC and LVS of the merged GDS
