@@ -61,11 +61,13 @@ export MACRO_PLACE_HALO = 30 30
 export PDN_TCL          = $(PNR_DIR)/pdn.tcl
 export PLACE_DENSITY    = 0.60
 
-# The arbiter has 575 ports on a die of 132 um, so its pins take every
-# track. Every other unit keeps a free track between pins, because the
-# engine's pins one track apart crowded one edge of its die and left Metal2
-# and Metal3 violations that detailed routing could not clear.
-ifeq ($(DNB_PNR_TOP),dnb_top_arb)
+# Pins keep a free track between them, because the engine's pins one track
+# apart crowded one edge of its die and left Metal2 and Metal3 violations
+# that detailed routing could not clear. The arbiter (575 ports on a die of
+# 132 um), the register unit and the scheduler have more ports than their
+# dies hold at that spacing, so their pins take every track.
+DENSE_PIN_UNITS := dnb_top_arb dnb_hu_regs dnb_ms_sched
+ifneq ($(filter $(DNB_PNR_TOP),$(DENSE_PIN_UNITS)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else
   export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
