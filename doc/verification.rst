@@ -1826,16 +1826,17 @@ of ports differ, as the table below gives.
 ``dnb_top_arb`` has no register and no clock port, so its ports are timed
 against a virtual clock of 15.625 ns.
 
-The port pins of every unit but the arbiter are placed two tracks apart,
-which leaves a free track between neighbours (``PLACE_PINS_ARGS`` in
-``pnr/config.mk``). The spacing was one track until the engine's layout on
-the final RTL failed in detailed routing. Its pin placer had put 1,214 of the
-3,411 pins on the bottom edge of the die, and the router left 1,292
-violations among them (1,115 spacing and 141 shorts on Metal2, and 12 each
-of spacing, minimum area and NS metal on Metal3). The arbiter keeps one
-track, because its 575 ports fill its 132 um die. At two tracks the dies of
-``dnb_hu_regs`` and ``dnb_ms_sched`` hold fewer pin positions than the units
-have pins, and both layouts fail (section 7.4).
+The port pins of a unit are placed two tracks apart, which leaves a free
+track between neighbours (``PLACE_PINS_ARGS`` in ``pnr/config.mk``). The
+spacing was one track until the engine's layout on the final RTL failed in
+detailed routing. Its pin placer had put 1,214 of the 3,411 pins on the
+bottom edge of the die, and the router left 1,292 violations among them
+(1,115 spacing and 141 shorts on Metal2, and 12 each of spacing, minimum
+area and NS metal on Metal3). Three units keep one track, because their
+dies hold fewer pin positions at two tracks than they have pins: the
+arbiter (575 ports on a 132 um die), ``dnb_hu_regs`` (2,084 positions for
+2,319 pins) and ``dnb_ms_sched`` (2,654 positions for 3,490 pins). The two
+latter failed at pin placement when they were first run with two tracks.
 
 7.2 Gate-level tests
 --------------------
@@ -1868,9 +1869,8 @@ fails if any unit failed.
 -----------
 
 Every unit of section 7.1 but the arbiter was laid out again on the final
-RTL of this release with the pin spacing of section 7.1. Thirteen of these
-15 units passed all four steps of section 7.3, and ``dnb_hu_regs`` and
-``dnb_ms_sched`` failed in pin placement. The table below gives, for each
+RTL of this release with the pin spacing of section 7.1, and every unit
+passed all four steps of section 7.3. The table below gives, for each
 unit, the rows per bank, the cells after synthesis, the SRAM macros, the die
 edge, the flow's closing core utilization, the worst slack at the slow and
 fast corners (reset recovery and removal included), the router's DRC count,
@@ -1893,9 +1893,9 @@ repeatable.
    ``dnb_as_store``, full, "1,435", 1, "1257 x 1257", 36%, "+4.548 / +7.362", "+0.382 / +0.194", 0, "2,938", "57", "under 1"
    ``dnb_hc_counters``, full, "2,897", 3, "1594 x 1594", 36%, "+1.183 / +2.314", "+0.163 / +0.118", 0, "4,867", "71", "1"
    ``dnb_kb_builder``, full, "3,693", 0, "616 x 616", 47%, "+2.538 / +2.876", "+0.467 / +0.190", 0, "7,842", "50", "1"
-   ``dnb_hu_regs``, full, "4,421", 0, "470 x 470", not reached, not reached, not reached, not reached, not reached, failed, no netlist
+   ``dnb_hu_regs``, full, "4,421", 0, "470 x 470", 48%, "+1.121 / +2.284", "+0.449 / +0.187", 0, "7,854", "51", "2"
    ``dnb_hu_ring``, full, "4,766", 0, "683 x 683", 46%, "+0.265 / +1.936", "+0.445 / +0.191", 0, "9,261", "46", "1"
-   ``dnb_ms_sched``, 2, "6,077", 0, "597 x 597", not reached, not reached, not reached, not reached, not reached, failed, no netlist
+   ``dnb_ms_sched``, 2, "6,077", 0, "597 x 597", 51%, "+2.248 / +2.751", "+0.391 / +0.147", 0, "13,783", "52", "1"
    ``dnb_sc_scrub``, 2, "6,642", 0, "565 x 565", 49%, "+6.288 / +8.116", "+0.477 / +0.200", 0, "11,536", "59", "1"
    ``dnb_ss_store``, full, "7,747", 7, "2404 x 2404", 36%, "+1.258 / +2.406", "+0.449 / +0.185", 0, "15,968", "84", "2"
    ``dnb_ue_rtab``, full, "7,784", 2, "1412 x 1412", 36%, "+1.700 / +2.514", "+0.337 / +0.141", 0, "11,180", "67", "2"
@@ -1908,21 +1908,17 @@ repeatable.
 The arbiter's row is from its layout on the RTL of this release, with the
 one-track spacing that it keeps, on three cores beside other jobs. Its
 sources (``dnb_top_arb.v`` and the two include files that it reads) and its
-settings are unchanged since, so it was not laid out again. Every other row
-is from the runs above. The array at 2 rows holds 32 clock gates and the
+settings are unchanged since, so it was not laid out again. The rows of
+``dnb_hu_regs`` and ``dnb_ms_sched`` are from their second runs with one
+track, after their first runs with two tracks had failed, one unit at a time
+on two cores. Every other row is from the runs above. The array at 2 rows holds 32 clock gates and the
 ring unit 32.
 
-``dnb_hu_regs`` and ``dnb_ms_sched`` failed in ``make pnr-layout`` at pin
-placement, the step after global placement. At two tracks the die of
-``dnb_hu_regs`` (470 um, 1,878 um of perimeter) offers 2,084 pin positions
-for its 2,319 pins, and the pin placer asked for 2,226 um of perimeter. The
-die of ``dnb_ms_sched`` (597 um, 2,388 um) offers 2,654 positions for 3,490
-pins, and the placer asked for 3,350 um. The flow stopped there, after 22 s and
-19 s, so ``make pnr-check`` found no sign-off report and ``make lec`` found no
-routed netlist, and both failed as well. Their rows give the cells from
-``make pnr-synth`` and the die from the floorplan. Both units had passed all
-four steps with pins one track apart, on the same sources and cell counts, so
-neither has a passing layout with the present settings.
+``dnb_hu_regs`` and ``dnb_ms_sched`` first failed in ``make pnr-layout`` at
+pin placement with two tracks, after 22 s and 19 s, because the pin placer
+asked for 2,226 um and 3,350 um of die perimeter where their dies have
+1,878 um and 2,388 um. Their figures with one track equal those of their
+earlier layouts on the same sources.
 
 The engine passed with the wider spacing. Its cells, DRC count and slack
 equal those of an earlier run of the same four targets on three cores, which
@@ -1950,7 +1946,7 @@ target that measured it.
    :widths: 16, 84
 
    make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``), synthesized by make gls on the final RTL of this release: 289,664 cells, 49,763 registers and 64 clock gates, worst slack +0.311 ns before repair (``apb_pwrite`` to ``apb_prdata``, 13 levels) and +0.04 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``), on the earlier RTL without the row clock gates: 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
-   make pnr, "Not run as one target on the final RTL. Its four steps (``make pnr-synth``, ``make pnr-layout``, ``make pnr-check`` and ``make lec``) were run one target per make call for each of the 15 units but the arbiter, two units side by side with ``PNR_CORES=2 SYNTH_THREADS=2``, and took 812 s of wall time in all. Thirteen units passed, and ``dnb_hu_regs`` and ``dnb_ms_sched`` failed in ``make pnr-layout``. The aggregate target fails when any unit fails. On earlier RTL, with pins one track apart and ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, it ran the four steps of the three units and passed in 556 s"
+   make pnr, "Not run as one target on the final RTL. Its four steps (``make pnr-synth``, ``make pnr-layout``, ``make pnr-check`` and ``make lec``) were run one target per make call for each of the 15 units but the arbiter, two units side by side with ``PNR_CORES=2 SYNTH_THREADS=2``, and took 812 s of wall time in all. Thirteen units passed, and ``dnb_hu_regs`` and ``dnb_ms_sched`` failed in ``make pnr-layout`` with two tracks between pins and passed with one, run again on two cores. The aggregate target fails when any unit fails. On earlier RTL, with pins one track apart and ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, it ran the four steps of the three units and passed in 556 s"
    make gls, "On the whole block at 2 rows per bank, on the final RTL of this release, reset_known passed in 2 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 2 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch). The target took 51 s with the synthesis of the netlist on three cores"
 
 Only the router's own DRC is checked. KLayout's DRC and LVS of the merged GDS
