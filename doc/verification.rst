@@ -375,12 +375,18 @@ count equalled the placement model's for the same commands.
 .. csv-table::
    :header: Seed, Lookups, Inserts OK, Moves per insert, NO_SLOT, Lowest occupancy, Engine slots, Slots per insert
 
-   1, 56.00 M/s, "186,832/s (477 of 535)", 3.25, "58 (10.8%)", 90.0%, "12,598", 26.4
-   2, 56.00 M/s, "190,998/s (471 of 539)", 3.14, "68 (12.6%)", 90.0%, "11,957", 25.4
-   3, 56.00 M/s, "192,220/s (462 of 520)", 3.00, "58 (11.2%)", 90.0%, "11,650", 25.2
+   1, 56.00 M/s, "194,669/s (461 of 514)", 2.86, "53 (10.3%)", 90.0%, "11,402", 24.7
+   2, 56.00 M/s, "174,438/s (479 of 547)", 4.24, "68 (12.4%)", 90.0%, "13,939", 29.1
+   3, 56.00 M/s, "192,168/s (476 of 529)", 3.06, "53 (10.0%)", 90.0%, "12,135", 25.5
 
-The engine's slots of seed 1 split into 5,914 overlap searches, 4,099 row
-writes, 1,550 moves and 1,035 broadcasts. The slots per insert lie close to
+The 500-round run of seed 3 was made with the simulator command that
+``make test-long`` gives it, because the 100-round row of the same seed
+writes the same log file. The draws of the test differ from those of the
+earlier release, whose testbench consumed its random numbers in another
+order. The testbench of the earlier release, run for 100 rounds on seeds
+1 and 2 against the RTL of this release, gives the same figures as against
+the earlier RTL, with every command equal to the placement model. The engine's slots of seed 1 split into 5,313 overlap searches,
+3,757 row writes, 1,318 moves and 1,014 broadcasts. The slots per insert lie close to
 the 24.2 of the placement model's own traffic load in the Danube-ACL Rule
 Management Specification, section 3.3, and far below the budget of about
 146.
