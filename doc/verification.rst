@@ -1173,7 +1173,7 @@ of the list runs in CI on at least one seed.
    delete_counters, "Seeds 1 and 2", "Seeds 3 and 4"
    reencode_flip_full, "Seeds 1 and 2", "Seeds 3 and 4"
    sweep_check, "Seeds 1 and 3", "Seed 2"
-   "37 other tests, the six chain tests and the three of section 2.9 among them", "Seed 1", "Seed 2"
+   "38 other tests, the six chain tests, reencode_r26, reencode_r26_shared and the three of section 2.9 among them", "Seed 1", "Seed 2"
 
 Every run of CI builds and checks its whole scenario. traffic_target still
 measures and checks lookups per second, inserts completed with OK per second
