@@ -96,7 +96,7 @@ The checkers of this release are listed below.
    dnb_ms_chk, "Slot vector one-hot and advancing one stage per cycle with period 8, at most one grant and only in the slot, none before the sweep ends, grants only on request, responses one cycle after grants, host progress, the scrubber's share, every row swept before INIT_DONE"
    dnb_fifo_chk, "No push when full, no pop when empty, count bounds and flags"
    dnb_scrub_race_chk, "No COMMIT, RETIRE or SWAP granted while ta_err_any is high, no shadow write-back of the array scrubber after the engine or direct access wrote the word since the scrubber read it, and the counts that the tests of sections 2.4 and 2.5 read: broadcasts landing between a scrubber read and its correction, engine shadow writes and direct shadow writes, each counted apart, landing between a scrubber read that found a single-bit error and its write-back, broadcasts followed by ta_err_any, counter scrubs meeting an increment and slots by requester"
-   dnb_rules_chk, "Overlapping VALID entries of a profile in precedence order, checked for every entry that a COMMIT, SWAP or MOVE makes VALID and, by ``a_order_rewrite``, for every entry that a WRITE finds VALID and leaves VALID with another value, mask or priority (the phase pin and unpin of a REENCODE, a scrub correction, a direct row write), each rule holding exactly its expansion count of entries whenever the engine or the sequencer ends a command, the engine's free counts equal to the FREE rows of each profile, and no row of a tag left PENDING after its COMMIT or SWAP, or made VALID by one held by ``ta_err_any``. A direct row write into a row that was not VALID is software's placement and is not checked. The counts of checks and failures are printed at the end of every run"
+   dnb_rules_chk, "Overlapping VALID entries of a profile in precedence order, checked for every entry that a COMMIT, SWAP or MOVE makes VALID and, by ``a_order_rewrite``, for every entry that a WRITE of the engine finds VALID and leaves VALID with another value, mask or priority (the phase pin and unpin of a REENCODE), each rule holding exactly its expansion count of entries whenever the engine or the sequencer ends a command, the engine's free counts equal to the FREE rows of each profile, and no row of a tag left PENDING after its COMMIT or SWAP, or made VALID by one held by ``ta_err_any``. A direct row write is software's placement and is not checked, and neither is a scrub correction, which puts back the contents last written. The rewrite check first also took scrub corrections, and it then failed scrub_target, whose egress rows are written directly out of precedence order across their banks. The counts of checks and failures are printed at the end of every run"
    dnb_move_probe, "Bound to the array. Passes every operation of the maintenance port in its slot to the move watch of the testbench (section 1.7), which makes the checks"
    dnb_sram_scrub_chk, "Bound to each SRAM scrub. Requests held until granted, no grant without a request or in a cycle that another port writes, the wait bounded by the claim, a write-back only of a corrected word and never after another port wrote the word since the read, and the count that the tests of section 2.5 read: writes of another port landing between a scrub read that found a single-bit error and its write-back"
 
@@ -768,7 +768,7 @@ Danube-ACL Rule Management Specification, section 4.4, rules 5 and 6,
 therefore has step 6 retire every old entry before it unpins any new one,
 and the rollback retire every new entry before it unpins any old one. An
 UNPIN rewrites a VALID row in place. dnb_rules_chk checks the order after
-every such rewrite in every test (section 1.3), and these tests check it
+every such rewrite of the engine in every test (section 1.3), and these tests check it
 also with the precedence order check of the move watch (section 1.7) after
 every operation of the array.
 
@@ -2211,7 +2211,7 @@ and what each test compares with the model.
    "Bank binding and order", "Eight banks of 128 rows bound at run time, precedence by bank then row", "bank_order, regs, formats", "Results where only bank order picks the winner. BANK_BIND refusals against the register model"
    "Range-to-prefix conversion", "[1, 6] gives 001, 01*, 10*, 110, the worst 16-bit range 30 prefixes, a two-range rule 900", "range_prefix, range_expand, table_full", "Rows read back against an independent cover check, results against the model"
    "Layered range codes", "Two port fields, two layers, up to 64 disjoint ranges per layer, MSIS layering from the model", "range_coded, flip_traffic, rules_random, upsets_more", "Results of keys on and next to every bound, code tables loaded from the model's layering"
-   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable, reencode_r26, reencode_r26_shared, reencode_r28, reencode_r28_rollback", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model, and MOVES of every REENCODE against the testbench's count of the entries that its new entries overlap (section 1.7). dnb_rules_chk checks the order of overlapping VALID rows after every in-place rewrite of a VALID row, the UNPIN writes of step 6 and of the rollback included, in every test, and reencode_r28 and reencode_r28_rollback also check it after every array operation (section 2.9). reencode_random fails on seed 5 (known issue)"
+   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable, reencode_r26, reencode_r26_shared, reencode_r28, reencode_r28_rollback", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model, and MOVES of every REENCODE against the testbench's count of the entries that its new entries overlap (section 1.7). dnb_rules_chk checks the order of overlapping VALID rows after every in-place rewrite of a VALID row by the engine, the UNPIN writes of step 6 and of the rollback included, in every test, and reencode_r28 and reencode_r28_rollback also check it after every array operation (section 2.9). reencode_random fails on seed 5 (known issue)"
    "Hitless rule updates", "INSERT, DELETE, MODIFY with up to two range fields under full traffic, every result the old or the new table, a lookup never sees a half-committed rule", "rules_random, delete_counters, traffic_target, modify_counters", "Every result against the model's tables of the commands in flight (section 1.5), completions against the model"
    "Location-boundary placement", "A new entry between its overlapping neighbours, every moved entry overlapping the entry whose room it makes, never more moves than entries it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random, chain_smallest, chain_budget, chain_budget_ipv6, chain_r22, chain_bank, chain_upset, reencode_r26, reencode_r26_shared", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES and against the testbench's own count of overlapped entries, every MOVE against the testbench's row copy (section 1.7). place_fill fails in reverse order (known issue)"
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"

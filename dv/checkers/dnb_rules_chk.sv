@@ -36,6 +36,7 @@ module dnb_rules_chk #(
     input logic [              9:0] ms_ta_row,
     input logic [              9:0] ms_ta_rule_id,
     input logic                     ms_ta_version,
+    input logic                     ms_ue_gnt,
     input logic                     ue_hu_idle
 );
 
@@ -256,21 +257,32 @@ module dnb_rules_chk #(
   // ===========================================================================
   // Overlapping VALID entries stay in order across in-place rewrites
   // ===========================================================================
-  // A WRITE that finds a row VALID and leaves it VALID with another value,
-  // mask or priority (the phase pin and unpin of a re-encode, a scrub
-  // correction, a direct row write) can make it overlap entries that it did
-  // not overlap before. The rewritten entry is compared with every other
-  // VALID entry of its profile on the edge after the write, and the result
-  // is asserted on the edge after that.
+  // An engine WRITE that finds a row VALID and leaves it VALID with another
+  // value, mask or priority (the phase pin and unpin of a re-encode) can make
+  // it overlap entries that it did not overlap before. The rewritten entry is
+  // compared with every other VALID entry of its profile on the edge after
+  // the write, and the result is asserted on the edge after that. A direct
+  // row write is software's placement, and a scrub correction puts back the
+  // contents last written, so neither is checked here.
   logic [9:0] write_row_q;
+  logic       engine_slot_q;
+  logic       engine_op_q;
   logic       rewrite_q;
   logic       rewrite_bad_q;
   int         rewrite_entry_q;
   int         rewrite_other_q;
 
+  // The grant comes one cycle ahead of the operation at the array
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) write_row_q <= '0;
-    else write_row_q <= ms_ta_row;
+    if (!rst_n) begin
+      write_row_q   <= '0;
+      engine_slot_q <= 1'b0;
+      engine_op_q   <= 1'b0;
+    end else begin
+      write_row_q   <= ms_ta_row;
+      engine_slot_q <= ms_ue_gnt;
+      engine_op_q   <= engine_slot_q;
+    end
   end
 
   // The entry of a written row, the even row where the bank is half of a pair
@@ -313,7 +325,7 @@ module dnb_rules_chk #(
       int other;
       bit rewrite;
       entry   = written_entry(write_row_q);
-      rewrite = op_q == DNB_OP_WRITE && rewritten(entry);
+      rewrite = op_q == DNB_OP_WRITE && engine_op_q && rewritten(entry);
       other   = -1;
       if (rewrite) begin
         checks[K_REWRITE]++;
@@ -653,6 +665,7 @@ bind dnb_acl_top dnb_rules_chk #(
     .ms_ta_row     (ms_ta_row),
     .ms_ta_rule_id (ms_ta_rule_id),
     .ms_ta_version (ms_ta_version),
+    .ms_ue_gnt     (ms_ue_gnt),
 `ifdef DNB_RULES_NO_ENGINE
     .ue_hu_idle    (1'b1)
 `else

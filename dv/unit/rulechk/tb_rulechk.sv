@@ -45,6 +45,7 @@ module tb_rulechk_dut (
     input  logic         hu_ms_poison,
     input  logic [  2:0] hu_ms_state,
     input  logic         hu_ms_pair,
+    input  logic         engine_port,
     output logic         ms_hu_gnt,
     output logic         ms_init_done,
     input  logic         ue_rt_req,
@@ -83,6 +84,12 @@ module tb_rulechk_dut (
   logic [   ENTRIES-1:0] ta_row_fault;
   logic [   ENTRIES-1:0] ta_row_free;
   logic [ ENTRIES*3-1:0] ta_row_state;
+  logic                  ms_ue_gnt;
+  logic                  ms_host_gnt;
+
+  // The bench's operations reach the scheduler as the host's or, with
+  // engine_port set, as the engine's
+  assign ms_hu_gnt = ms_host_gnt | ms_ue_gnt;
   logic [     BANKS-1:0] ta_bank_empty;
   logic                  ta_err_any;
   logic                  ta_rsp_valid;
@@ -109,20 +116,20 @@ module tb_rulechk_dut (
   ) u_ms (
       .clk            (clk),
       .rst_n          (rst_n),
-      .ue_ms_req      (1'b0),
-      .ue_ms_op       (4'd0),
-      .ue_ms_row      (10'd0),
-      .ue_ms_src_row  (10'd0),
-      .ue_ms_value    ('0),
-      .ue_ms_mask     ('0),
-      .ue_ms_priority (16'd0),
-      .ue_ms_rule_id  (10'd0),
-      .ue_ms_version  (1'b0),
-      .ue_ms_poison   (1'b0),
-      .ue_ms_state    (3'd0),
-      .ue_ms_bank_en  ('0),
-      .ue_ms_pair     (1'b0),
-      .ms_ue_gnt      (),
+      .ue_ms_req      (hu_ms_req & engine_port),
+      .ue_ms_op       (hu_ms_op),
+      .ue_ms_row      (hu_ms_row),
+      .ue_ms_src_row  (hu_ms_src_row),
+      .ue_ms_value    (hu_ms_value),
+      .ue_ms_mask     (hu_ms_mask),
+      .ue_ms_priority (hu_ms_priority),
+      .ue_ms_rule_id  (hu_ms_rule_id),
+      .ue_ms_version  (hu_ms_version),
+      .ue_ms_poison   (hu_ms_poison),
+      .ue_ms_state    (hu_ms_state),
+      .ue_ms_bank_en  ('1),
+      .ue_ms_pair     (hu_ms_pair),
+      .ms_ue_gnt      (ms_ue_gnt),
       .ms_ue_rsp_valid(),
       .sc_ms_req      (1'b0),
       .sc_ms_op       (4'd0),
@@ -139,7 +146,7 @@ module tb_rulechk_dut (
       .sc_ms_pair     (1'b0),
       .ms_sc_gnt      (),
       .ms_sc_rsp_valid(),
-      .hu_ms_req      (hu_ms_req),
+      .hu_ms_req      (hu_ms_req & ~engine_port),
       .hu_ms_op       (hu_ms_op),
       .hu_ms_row      (hu_ms_row),
       .hu_ms_src_row  (hu_ms_src_row),
@@ -152,7 +159,7 @@ module tb_rulechk_dut (
       .hu_ms_state    (hu_ms_state),
       .hu_ms_bank_en  ('1),
       .hu_ms_pair     (hu_ms_pair),
-      .ms_hu_gnt      (ms_hu_gnt),
+      .ms_hu_gnt      (ms_host_gnt),
       .ms_hu_rsp_valid(),
       .ms_ta_op       (ms_ta_op),
       .ms_ta_row      (ms_ta_row),
@@ -278,6 +285,7 @@ bind tb_rulechk_dut dnb_rules_chk #(
     .ms_ta_row     (ms_ta_row),
     .ms_ta_rule_id (ms_ta_rule_id),
     .ms_ta_version (ms_ta_version),
+    .ms_ue_gnt     (ms_ue_gnt),
     .ue_hu_idle    (ue_hu_idle)
 );
 
@@ -308,6 +316,7 @@ module tb_rulechk;
   logic         hu_ms_poison;
   logic [  2:0] hu_ms_state;
   logic         hu_ms_pair;
+  logic         engine_port;
   logic         ms_hu_gnt;
   logic         ms_init_done;
   logic         ue_rt_req;
@@ -524,6 +533,7 @@ module tb_rulechk;
 
   initial begin
     errors         = 0;
+    engine_port    = 1'b0;
     hu_ms_req      = 1'b0;
     hu_ms_op       = '0;
     hu_ms_row      = '0;
@@ -620,6 +630,7 @@ module tb_rulechk;
     write_entry(ROWS + 70, 16'h0B01, 16'hFFFF, 8, 93, DNB_ST_PENDING);
     commit(93);
     expect_case("disjoint rules committed");
+    engine_port = 1'b1;
     write_entry(ROWS + 70, 16'h0B00, 16'hFFFE, 8, 93, DNB_ST_VALID);
     expect_case("rewrite to overlap a rule ahead of it in order", -1, 0, REWRITE);
     write_entry(ROWS + 70, 16'h0B00, 16'hFFFE, 8, 93, DNB_ST_VALID);
@@ -628,6 +639,11 @@ module tb_rulechk;
     expect_case("planted: rewrite to overlap a lower priority rule ahead of it", REWRITE, 1);
     write_entry(ROWS + 50, 16'h0A01, 16'hFFFF, 3, 91, DNB_ST_VALID);
     expect_case("rewrite back", -1, 0, REWRITE);
+    engine_port = 1'b0;
+    write_entry(ROWS + 50, 16'h0A00, 16'hFFFE, 3, 91, DNB_ST_VALID);
+    expect_case("host rewrite out of order, which is software's placement");
+    write_entry(ROWS + 50, 16'h0A01, 16'hFFFF, 3, 91, DNB_ST_VALID);
+    expect_case("host rewrite back");
     write_entry(ROWS + 80, 16'h0A00, 16'hFFFE, 3, 94, DNB_ST_PENDING);
     write_entry(ROWS + 80, 16'h0A00, 16'hFFFE, 4, 94, DNB_ST_PENDING);
     expect_case("PENDING row out of order rewritten");
@@ -637,8 +653,10 @@ module tb_rulechk;
                 16'h00FF);
     commit(76);
     expect_case("IPv6 pair committed apart from the others");
+    engine_port = 1'b1;
     write_entry(5 * ROWS + 50, 16'h0075, 16'h00F0, 0, 76, DNB_ST_VALID);
     expect_case("planted: high half of an IPv6 pair rewritten out of order", REWRITE, 1);
+    engine_port = 1'b0;
     write_entry(4 * ROWS + 50, 16'h0000, 16'h0000, 0, 0, DNB_ST_FREE, 1'b0, 1'b1);
 
     place_random_rules();
