@@ -204,5 +204,5 @@ held in every case that the review worked. The findings are listed below.
 
    R26, High, "The new entries are placed without a budget. A listed rule X has one new entry, which overlaps only f. Every position between X's upper bound and f holds an entry that X does not overlap, g overlaps f in the next position and the position after g is free. The REENCODE moves g and f, two moves for one overlapped entry, where an INSERT of the same rule ends in NO_SLOT. A listed rule of 30 entries could make 30 chains of full depth.", "A REENCODE keeps one budget over the whole command. BV and M are cleared when the command starts and never between listed rules, BV is set by the clean step 1 searches of every new entry and carried by every MOVE, and BV holds one bit per row of the array, so it serves listed rules of every profile. The command moves no more entries than the distinct entries that its new entries overlap. A search pass over every new entry before the first placement was measured and not taken (Rule Management Specification, section 3.3).", "reencode_r26 lists X alone and requires NO_SLOT with no partial state, and reencode_r26_shared lists a rule ahead of X whose search adds budget and requires X to be placed with two moves. Every test that runs a REENCODE checks its MOVES against the testbench's count of the entries that its new entries overlap. make place-model checks both cases in the placement model, the second with the earlier rule in another profile, and a pinned old entry of a listed rule moved by the chain of a later one."
    R27, Medium, "The chain depth that bounds a chain of a re-encode was not named, and the plan claimed that a REENCODE whose new entries fit the free rows would complete. The old entries stay until step 6, so a list that nearly fills the free rows leaves the last new entries with long chains.", "CHAIN_DEPTH, the engine's candidate store, bounds every chain of a PLACE. No completion is promised. The completion rate of REENCODE against occupancy and list size is measured with the placement model and published in the Rule Management Specification, section 3.3.", "make place-model, whose completion table (occupancy 70% to 90%, lists of 4, 12 and 36 rules) gives the published rates with ``PLACE_ARGS=large``."
-   R28, Medium, "The list is A, B, C. A chain of C moves b, B's old entry pinned to phase 0, past a', A's new entry, which b does not overlap while a' is pinned. If step 6 retired A's old version and unpinned a' while b is still VALID, a' and b would overlap out of priority order until B is retired. No lookup is wrong, but the order assertion and the proof fail. The rollback has the same order.", "Step 6 retires the old version of every listed rule before it unpins any new entry, and the rollback retires every new version before it unpins any old entry (Rule Management Specification, section 4.4, rules 5 and 6). The passes of section 4.2 of that specification already run in this order.", "reencode_r28 builds the case and checks the order of overlapping VALID entries after every array operation of step 6, and reencode_r28_rollback builds it for the rollback after an AXI error on a read of the buffer. dnb_rules_chk checks the same order at every in-place rewrite of a VALID row, the UNPIN writes included, in every test."
+   R28, Medium, "The list is A, B, C. A chain of C moves b, B's old entry pinned to phase 0, past a', A's new entry, which b does not overlap while a' is pinned. If step 6 retired A's old version and unpinned a' while b is still VALID, a' and b would overlap out of priority order until B is retired. No lookup is wrong, but the order assertion and the proof fail. The rollback has the same order.", "Step 6 retires the old version of every listed rule before it unpins any new entry, and the rollback retires every new version before it unpins any old entry (Rule Management Specification, section 4.4, rules 5 and 6). The passes of section 4.2 of that specification already run in this order.", "reencode_r28 builds the case and checks the order of overlapping VALID entries after every array operation of step 6, and reencode_r28_rollback builds it for the rollback after an AXI error on a read of the buffer. dnb_rules_chk checks the same order at every in-place rewrite of a VALID row by the engine, the UNPIN writes included, in every test."
    R29, Medium, "A COMMIT of the new version of a listed rule R cancels a scrub correction pending on R's pinned old entry, which the COMMIT does not change. If the row waited for the next scrub pass, the upset would be corrected about 3.1 ms after it occurred, beyond the required 2 ms.", "The scrubber restarts a cancelled check at once from new reads of the same row, so the correction is delayed by a few slots and not by a pass.", "reencode_r29 cancels a correction of a pinned old entry by the COMMIT of the rule's new version, requires the scrubber's next read to be that row and the upset to be repaired within 2 ms."
