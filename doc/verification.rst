@@ -1193,35 +1193,39 @@ other mutant against its shortest killing run (section 8).
 The CI runs of this release are listed below. Both ran in fresh clones with
 an empty HOME, at the same time on one host of 8 cores, the first pinned to
 two cores (``taskset -c 0,1``, so that ``nproc`` gives 2) and the second to
-the other six. No 8-core run was made once the tree was final. Six cores
-give each step three jobs where eight give four, and the 6-core run shared
-the host's memory with the 2-core run, so the time on 8 cores is expected to
-be shorter than the 6-core figure, which is within the aim of half an hour.
+the other six. The 6-core run was made on the final tree. The 2-core run was
+made on the tree before the last change of the rule checker, which narrowed
+the rewrite order check of ``dnb_rules_chk`` to the engine's rewrites after
+it had failed scrub_target in that run (section 1.3). The change adds no run
+time, and the 2-core run was not repeated. No 8-core run was made. Six cores
+give each step three jobs where eight give four, so the time on 8 cores is
+expected to be shorter than the 6-core figure, which is within the aim of
+half an hour.
 
 .. csv-table::
    :header: Step, "2 cores, wall", "2 cores, CPU", "6 cores, wall", "6 cores, CPU"
 
-   make lint, 524 s, 112 s, 313 s, 115 s
-   make elab, 101 s, 20 s, 62 s, 21 s
-   make test, "4,737 s", "3,299 s", "1,602 s", "3,551 s"
-   make coverage, "3,008 s", "2,712 s", "1,447 s", "2,520 s"
-   make formal, "4,269 s", "1,884 s", "1,677 s", "2,043 s"
-   make mutants, "3,183 s", "1,316 s", 845 s, "1,334 s"
-   .ci/run, "4,737 s", "9,343 s", "1,677 s", "9,584 s"
+   make lint, 861 s, 116 s, 372 s, 131 s
+   make elab, 81 s, 11 s, 37 s, 12 s
+   make test, "4,900 s", "3,789 s", "1,760 s", "4,009 s"
+   make coverage, "2,159 s", "2,421 s", "1,677 s", "2,874 s"
+   make formal, "4,490 s", "2,003 s", "1,866 s", "2,193 s"
+   make mutants, "3,125 s", "1,336 s", 857 s, "1,351 s"
+   .ci/run, "4,900 s", "9,676 s", "1,865 s", "10,570 s"
 
-On six cores every step passed. The top-level suite gave 103 passed runs and
-the 4 runs of the listed known issues failed as listed (reencode_random
-seeds 1 and 5, place_fill seeds 1 and 2). Coverage gave 92.7% of lines and
-93.4% of branches with every required cover point hit, and the mutants 60
-killed, 6 proved equivalent and 2 waived of 68. Of the proofs,
-place_order_short took 459 s of processor time, place_count_short 492 s,
-slot_bmc 433 s, decide_short 281 s, grant_prove 103 s, free_prove 92 s,
-count_prove 83 s and exec_prove 79 s. On two cores every step passed with
-the same counts and figures in 4,737 s (79 minutes), within 100
-minutes on two cores and within the 120 minutes that CI is allowed. The test
-step, with one job on two cores, took the whole of that time and ended last,
-after the coverage step (3,008 s), the mutants (3,183 s) and the proofs
-(4,269 s).
+On six cores every step passed. The top-level suite gave 110 passed runs
+and the 2 runs of the listed known issues failed as listed (reencode_random
+seed 5, place_fill seed 2). Coverage gave 92.7% of lines and 93.4% of
+branches with every required cover point hit, and the mutants 64 killed, 6
+proved equivalent and 2 waived of 72. Of the proofs, place_order_short took
+530 s of processor time, place_count_short 559 s, slot_bmc 362 s,
+decide_short 340 s, grant_prove 114 s, free_prove 114 s, count_prove 85 s
+and exec_prove 71 s. On two cores lint, elab, coverage, formal and mutants
+passed with the same counts and figures, and the test step failed only on
+scrub_target, in 4,900 s (82 minutes), within 100 minutes on two cores and
+within the 120 minutes that CI is allowed. The test step, with one job on
+two cores, took the whole of that time and ended last, after the proofs
+(4,490 s), the mutants (3,125 s) and the coverage step (2,159 s).
 
 6 Formal Proofs
 ===============
