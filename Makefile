@@ -40,6 +40,7 @@ UNIT_BENCHES := $(patsubst dv/unit/%/,%,$(dir $(UNIT_LISTS)))
 MUTANT_UNITS ?= kb re ta pr as ss ms hu ue hc sc rs
 
 export SIM
+export SIM_FAILURE
 export TEST_JOBS
 export SIM_RANDOM_START_FORMAT := $(call SIM_RANDOM_START,%s,%s)
 
@@ -121,8 +122,9 @@ $(addprefix unit-,$(UNIT_BENCHES)): unit-%:
 	  tail -n 20 $(BUILD)/test/unit/$*.log; echo "unit $*: FAILED"; exit 1; \
 	fi
 
-# The closing line of the suite is "N passed, N failed", and failures of
-# listed known issues are counted apart above it. A missing closing line, a
+# The closing line of the suite is "N passed, N failed". Runs that failed
+# as dv/tests/known_issues.txt lists them are counted apart above it, and a
+# listed run that passed is counted as failed. A missing closing line, a
 # failed test or a suite that ran nothing fails the target.
 test-top:
 	@mkdir -p $(BUILD)/test
@@ -135,7 +137,7 @@ test-top:
 	  echo "top-level tests: no closing line"; exit 1; \
 	fi; \
 	passed=$${BASH_REMATCH[1]}; failed=$${BASH_REMATCH[2]}; \
-	known=$$(sed -n 's/^known issues: \([0-9][0-9]*\) runs failed$$/\1/p' $(BUILD)/test/top.log); \
+	known=$$(sed -n 's/^known issues: \([0-9][0-9]*\) runs failed as listed$$/\1/p' $(BUILD)/test/top.log); \
 	if (( rc != 0 || failed != 0 || passed + $${known:-0} == 0 )); then \
 	  echo "top-level tests: FAILED (exit $$rc)"; exit 1; \
 	fi; \
@@ -169,7 +171,7 @@ test-long:
 	  echo "long runs: no closing line"; exit 1; \
 	fi; \
 	passed=$${BASH_REMATCH[1]}; failed=$${BASH_REMATCH[2]}; \
-	known=$$(sed -n 's/^known issues: \([0-9][0-9]*\) runs failed$$/\1/p' $(BUILD)/test/long.log); \
+	known=$$(sed -n 's/^known issues: \([0-9][0-9]*\) runs failed as listed$$/\1/p' $(BUILD)/test/long.log); \
 	if (( rc != 0 || failed != 0 || passed + $${known:-0} == 0 )); then \
 	  echo "long runs: FAILED (exit $$rc)"; exit 1; \
 	fi; \
@@ -183,8 +185,8 @@ test-long:
 # and each run runs on the build of its group. Fails below the
 # specification's 90% of lines or of branches, on a missed cover point of the
 # test plan, or on any failed build or run, unless the miss is listed in
-# dv/coverage/known_misses.txt with its figure and reason. Failed runs of the
-# known issues of dv/tests/known_issues.txt are reported and not merged.
+# dv/coverage/known_misses.txt with its figure and reason. A run that fails
+# as its row of dv/tests/known_issues.txt gives is reported and not merged.
 # test-vl runs the tests of tests.list on TEST_VL_BUILDS shares of every
 # group without the figures (TEST=NAME for one test), reusing the builds of
 # its last run that were made by the same command.
