@@ -74,12 +74,17 @@ def read_groups(path):
     return order, groups
 
 
-def read_runs(path):
+def read_runs(path, long_rows=False):
+    """Runs of tests.list, with those of its "#long" rows if asked."""
     runs = []
     with open(path, encoding="utf-8") as handle:
         for text in handle:
-            words = text.split()
-            if not words or words[0].startswith("#"):
+            if text.startswith("#long"):
+                if not long_rows:
+                    continue
+                text = text[len("#long"):]
+            words = text.split("#")[0].split()
+            if not words:
                 continue
             name, seeds, plusargs = words[0], words[1], words[2:]
             for seed in seeds.split(","):
@@ -155,19 +160,72 @@ def read_unit_fails(path):
     return fails
 
 
-def read_known_runs():
-    """Tests whose failed runs do not fail the target, with the reason.
+KNOWN_ROW = re.compile(r"(\S+)\s+(\d+)\s+(\S+)\s+/((?:\\.|[^/\\])*)/\s+(.*\S)\s*$")
 
-    These are the known issues of the suite, and the runs listed in the known
-    misses of coverage because they fail in the open simulator only.
+# Failure reports of the open simulator, $error, $fatal and assertions
+FAILURE = re.compile(r"%(Error|Fatal)")
+
+
+def key_matches(row, name, seed, plusargs):
+    """Whether a row of the known issues names this run."""
+    if row["name"] != name or row["seed"] != seed:
+        return False
+    return row["key"] == "-" or all(word in plusargs for word in row["key"].split(","))
+
+
+def read_known_issues(list_runs):
+    """Rows of the known issues, each naming exactly one run of tests.list."""
+    rows = []
+    if not os.path.exists(KNOWN_ISSUES):
+        return rows
+    with open(KNOWN_ISSUES, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            where = f"{KNOWN_ISSUES}:{number}"
+            match = KNOWN_ROW.match(text)
+            if not match:
+                sys.exit(f"{where}: needs a test, a seed, plusargs or -, a /pattern/ and a reason")
+            name, seed, key, pattern, reason = match.groups()
+            try:
+                pattern = re.compile(pattern.replace("\\/", "/"))
+            except re.error:
+                sys.exit(f"{where}: the pattern is not a valid regular expression")
+            row = {"name": name, "seed": int(seed), "key": key, "pattern": pattern,
+                   "reason": reason, "where": where}
+            count = sum(1 for run in list_runs
+                        if key_matches(row, run["name"], run["seed"], run["plusargs"]))
+            if count == 0:
+                sys.exit(f"{where}: {name} seed {seed} is no run of {TESTS_LIST}")
+            if count > 1:
+                sys.exit(f"{where}: {name} seed {seed} names {count} runs of {TESTS_LIST}, "
+                         "give plusargs that tell them apart")
+            rows.append(row)
+    return rows
+
+
+def known_mismatch(row, name, code, text):
+    """Why a failed run is not its listed failure, or None if it is.
+
+    Only exit codes 0 and 1 end a run normally. The time-out of a run is 124.
     """
+    if code not in (0, 1):
+        return f"the run did not end normally (exit {code})"
+    if not re.search(rf"^TEST FAILED: {name} \(\d+ errors\)$", text, re.MULTILINE):
+        return "the testbench's closing line is missing"
+    reports = [line for line in text.splitlines() if FAILURE.search(line)]
+    if not reports:
+        return "the log holds no failure report"
+    wrong = [line for line in reports if not row["pattern"].search(line)]
+    if wrong:
+        return f"{len(wrong)} of {len(reports)} failure reports are not the expected failure"
+    return None
+
+
+def read_miss_runs():
+    """Runs listed in the known misses because they fail in this simulator only."""
     known = {}
-    if os.path.exists(KNOWN_ISSUES):
-        with open(KNOWN_ISSUES, encoding="utf-8") as handle:
-            for text in handle:
-                parts = text.split(None, 1)
-                if parts and not parts[0].startswith("#"):
-                    known[parts[0]] = "known issue: " + (parts[1].strip() if len(parts) > 1 else "")
     if os.path.exists(KNOWN_MISSES):
         with open(KNOWN_MISSES, encoding="utf-8") as handle:
             for text in handle:
@@ -345,6 +403,7 @@ def main():
     order, groups = read_groups(TESTS_FILE)
     group_of = {test: group for group in order for test in groups[group]}
     runs = read_runs(TESTS_LIST)
+    known_rows = read_known_issues(read_runs(TESTS_LIST, long_rows=True))
     status = 0
 
     # Top-level runs and the groups they need
@@ -499,9 +558,11 @@ def main():
         slots.take("run", 1, run["rank"])
         try:
             data = f"{out}/runs/{run['id']}.dat"
+            # A top-level run goes on past a failed check, as in the main
+            # simulator, so that a listed run reaches the closing line.
             if run["kind"] == "top":
                 command = [f"{out}/build/{run['build']}/Vtb_top", f"+verilator+seed+{run['seed']}",
-                           f"+TEST={run['name']}"] + run["plusargs"]
+                           "+verilator+error+limit+100000", f"+TEST={run['name']}"] + run["plusargs"]
             else:
                 command = [f"{out}/build/{run['build']}/Vtb_{run['name']}",
                            f"+verilator+seed+{run['seed']}"]
@@ -630,38 +691,69 @@ def main():
                 errors = [text.rstrip() for text in handle if "%Error" in text or "error:" in text]
             for text in errors[:5]:
                 print(f"  {text}")
-    known_runs = read_known_runs()
+    miss_runs = read_miss_runs()
     run_cpu = 0.0
     passed = 0
     failed = 0
     known_failed = 0
+    listed_passed = 0
     data = []
     named = []
     for run in all_runs:
         ok, code, seconds = done[run["id"]]
         label = f"{run['kind']} {run['name']} seed {run['seed']}"
+        log = f"{out}/runs/{run['id']}.log"
         used = usage(f"{out}/runs/{run['id']}.time")
         run_cpu += used.get("cpu", 0)
-        if ok:
+        row = None
+        if run["kind"] == "top":
+            row = next((row for row in known_rows
+                        if key_matches(row, run["name"], run["seed"], run["plusargs"])), None)
+        text = ""
+        if os.path.exists(log):
+            with open(log, encoding="utf-8", errors="replace") as handle:
+                text = handle.read()
+
+        if ok and row is None:
             passed += 1
             data.append(f"{out}/runs/{run['id']}.dat")
             named.append(f"{run['name']} {out}/runs/{run['id']}.dat")
             print(f"{label}: passed in {seconds:.0f} s, {used.get('cpu', 0):.0f} s of CPU")
-        elif run["kind"] == "top" and run["name"] in known_runs:
+        elif ok:
+            listed_passed += 1
+            failed += 1
+            status = 1
+            print(f"{label}: passed in {seconds:.0f} s, {used.get('cpu', 0):.0f} s of CPU")
+            print(f"listed but passed: {run['name']} seed {run['seed']} — correct "
+                  f"{KNOWN_ISSUES} ({row['where']})")
+        elif row is not None:
+            why = known_mismatch(row, run["name"], code, text) if code != "build" else \
+                "its build failed"
+            if why is None:
+                known_failed += 1
+                print(f"{label}: FAILED in {seconds:.0f} s, exit {code}, known issue: "
+                      f"{row['reason']} ({log})")
+            else:
+                failed += 1
+                status = 1
+                print(f"{label}: FAILED in {seconds:.0f} s, exit {code}, listed in "
+                      f"{row['where']} but {why} ({log})")
+                wrong = [line for line in text.splitlines()
+                         if FAILURE.search(line) and not row["pattern"].search(line)]
+                for line in wrong[:5]:
+                    print(f"  {line}")
+        elif run["kind"] == "top" and run["name"] in miss_runs:
             known_failed += 1
-            print(f"{label}: FAILED in {seconds:.0f} s, exit {code}, {known_runs[run['name']]} "
-                  f"({out}/runs/{run['id']}.log)")
+            print(f"{label}: FAILED in {seconds:.0f} s, exit {code}, {miss_runs[run['name']]} "
+                  f"({log})")
         else:
             failed += 1
             status = 1
-            print(f"{label}: FAILED in {seconds:.0f} s, exit {code} ({out}/runs/{run['id']}.log)")
-            log = f"{out}/runs/{run['id']}.log"
-            if os.path.exists(log):
-                with open(log, encoding="utf-8", errors="replace") as handle:
-                    lines = [text.rstrip() for text in handle
-                             if re.search(r"%Error|check failed|watchdog|limit of", text)]
-                for text in lines[:3]:
-                    print(f"  {text}")
+            print(f"{label}: FAILED in {seconds:.0f} s, exit {code} ({log})")
+            lines = [line for line in text.splitlines()
+                     if re.search(r"%Error|check failed|watchdog|limit of", line)]
+            for line in lines[:3]:
+                print(f"  {line}")
     if skipped:
         print(f"skipped: {skipped} runs that need a random start state")
     build_cpu = sum(build_usage(name).get("cpu", 0) for name, _, _, _ in jobs)
@@ -669,7 +761,9 @@ def main():
     print(f"wall time {time.time() - begin:.0f} s, CPU {build_cpu:.0f} s in builds "
           f"and {run_cpu:.0f} s in runs, peak memory of all jobs {sampler.peak:.1f} GB")
     if known_failed:
-        print(f"known issues: {known_failed} runs failed, their data is not merged")
+        print(f"known issues: {known_failed} runs failed as listed, their data is not merged")
+    if listed_passed:
+        print(f"listed but passed: {listed_passed} runs, counted as failed")
     print(f"{passed} passed, {failed} failed")
     if not data:
         print("no coverage data")
