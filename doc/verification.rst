@@ -966,9 +966,12 @@ The unit testbenches that are not built are listed below with the reason.
 The engine's logic is reached through the top-level rule tests, and the
 scrubber's through the top-level scrub tests.
 
-Only the data of passing runs is merged. A failed run of a test listed in
-``dv/tests/known_issues.txt`` is reported with its reason and is not merged.
-The target fails on a failed build or run, on a test of ``tests.list`` that
+Only the data of passing runs is merged. A run that fails as its row of
+``dv/tests/known_issues.txt`` gives is reported with its reason and is not
+merged (section 5.6). A top-level run goes on past a failed check, as in the
+main simulator, because this simulator otherwise stops at the first one and
+a listed run would never reach the closing line of the testbench. The
+target fails on a failed build or run, on a test of ``tests.list`` that
 no group dispatches, on an exclusion that matches no point, below 90% of the
 lines or of the branches of ``rtl/``, and on a missed required cover point. A
 figure below 90% or a missed cover point passes only while it is listed in
@@ -1160,7 +1163,9 @@ Several runs are shorter in CI than at their full length, or run on fewer
 seeds. The full lengths and the further seeds stay in the list as
 ``#long`` rows, each with its reason, and run by name only with ``make
 test-long`` (``TEST=NAME`` for one test). A figure taken from such a run
-names that target. The main ones are given in the table below. Every test
+names that target. Where a test and seed stand on two rows, as
+traffic_target seed 3 does among the ``#long`` rows, the run of the later
+row has the row's line number in the name of its log. The main ones are given in the table below. Every test
 of the list runs in CI on at least one seed.
 
 .. csv-table::
@@ -1226,6 +1231,70 @@ scrub_target, in 4,900 s (82 minutes), within 100 minutes on two cores and
 within the 120 minutes that CI is allowed. The test step, with one job on
 two cores, took the whole of that time and ended last, after the proofs
 (4,490 s), the mutants (3,125 s) and the coverage step (2,159 s).
+
+5.6 Known issues
+----------------
+
+Runs that fail for a known reason stay in ``tests.list`` and are listed in
+``dv/tests/known_issues.txt``, one row each. A row names exactly one run of
+``tests.list``, ``#long`` rows included, and gives the failure that the run
+is expected to report. Its columns are listed below.
+
+.. csv-table::
+   :header: Column, Content
+   :widths: 18, 82
+
+   test, "Test name as in ``tests.list``"
+   seed, "One seed"
+   plusargs, "Plusargs words of the run's row, separated by commas, that must all be among the run's plusargs, or ``-`` for none. They are needed where a test and seed stand on more than one row"
+   expected failure, "An extended regular expression between slashes (``\/`` for a slash) that every failure report of the run must contain. It names the test's own check messages and the completion status, and leaves the figures of the draw as ``[0-9]+``"
+   reason, "The cause of the failure and how it was found, to the end of the line"
+
+A failure report is a line of the log that matches ``SIM_FAILURE`` of the
+tool include, that is, the simulator's report of a failed check, a failed
+assertion or a fatal error. In the coverage runs it is a ``%Error`` or
+``%Fatal`` line of the open simulator. A failed run counts as its known
+issue only if all of the following hold:
+
+* The run ended with exit code 0 or 1. The wall-clock limit (124), a kill
+  and a crash of the simulator therefore never match.
+* The log holds the closing line of the testbench, ``TEST FAILED: NAME (N
+  errors)``. The cycle watchdog ends a run without it.
+* The log holds at least one failure report, and every failure report
+  contains the expected failure.
+
+A listed run that fails in any other way fails the suite. Its line gives the
+row and the reason for the mismatch, followed by up to five failure reports
+that are not the expected failure. A listed run that passes is printed as
+``listed but passed: NAME seed N — correct dv/tests/known_issues.txt`` and
+is counted as failed, so the suite fails until the row is removed. This is
+chosen because a test that has passed must keep passing, and a row left in
+the list would let the same failure come back unnoticed. Above the closing
+line ``N passed, N failed``, the summary gives ``known issues: N runs failed
+as listed`` and ``listed but passed: N runs, counted as failed``. A row that
+cannot be read, or that names no run or more than one run of ``tests.list``,
+fails the suite before any run starts. ``make coverage`` and ``make
+test-vl`` judge their top-level runs by the same rules.
+
+The listed runs are given below.
+
+.. csv-table::
+   :header: Test, Seed, Plusargs, Expected failure
+   :widths: 16, 6, 16, 62
+
+   reencode_random, 5, +OCCUPANCY=85, "Each REENCODE at 85% occupancy ends in NO_SLOT (status 3), and fewer than half of the REENCODE commands complete with OK"
+   place_fill, 2, ``-``, "In reverse order, in one bank and in eight banks, the placement model and the block first refuse a rule with NO_SLOT (status 3) where TABLE_FULL is required"
+
+The reencode_random run on seed 5 also fails the checks that some field
+changed between CODED and RANGE and that some CODED field took another code.
+With every REENCODE refused these checks find nothing to check, which is a
+fault of the test and not part of the known issue. They are left out of the
+expected failure, so the run fails the suite until the test builds those
+cases on that seed. On the final tree the suite run by name
+(``dv/run_tests.sh reencode_random``) passed seeds 1 to 4 and failed seed 5
+on these two reports. ``make test-one TEST=place_fill`` passed seed 1 and
+counted seed 2 as its known issue. That target itself fails, because it
+requires every run of the test to pass.
 
 6 Formal Proofs
 ===============
