@@ -524,8 +524,8 @@ The tests are listed below.
    scrub_races, "(R1, R7) Two IPv4 banks with a rule of 30 entries on a protocol of its own and six other rules. The COMMIT of its INSERT, held on a PENDING row, the SWAP of its MODIFY, held on a VALID row of the old version, and the RETIRE of its DELETE, held on a VALID row, must each land between a scrubber read of the held row and its correction. The rule must then hold 30 VALID rows of one version after the COMMIT and after the SWAP and none after the RETIRE, the held row must be VALID with the contents that the engine wrote after the COMMIT and FREE after the SWAP and the RETIRE, every result must pass the update scoreboard, with flagged results of the rule allowed while its row is in error, and the error queue may hold only corrected ARRAY records of the held rows. The live rule whose counter word the counter scrub reaches next, found from the scrub's address in the counter pipeline, is then hit by a key in every accepted cycle until the scrub has passed that word. The word must read the model's count exactly, and the scrub must have met an increment of the word in the pipeline."
    broadcast_slot, "(R10) The same table. In the slot cycle of the COMMIT of an INSERT of the 30-entry rule, of the SWAP of its MODIFY and of the RETIRE of its DELETE, found as the engine's operation on ms_ta_op, one rule ID bit of a row of the rule is inverted: a PENDING row for the COMMIT and a VALID row of the old version for the SWAP and the RETIRE. ta_err_any must be high in the cycle after the slot and the broadcast must be issued again. The rule must then hold 30 VALID rows after the COMMIT, all of the new version after the SWAP with the upset row FREE, and none after the RETIRE, and the error queue may hold only corrected ARRAY records of the upset rows."
    scrub_load, "The scrub target under load. IPv4 on banks 0 to 3 is filled to 90% with single-range rules, trying further rules after a NO_SLOT up to 64 refusals, and the fill must reach 90%. Egress takes banks 4 to 7. DELETE and INSERT commands then follow each other with up to eight outstanding while a key is offered in every cycle, for at least 130,000 cycles. Rules that upsets hit have protocols that no other rule uses, so no MOVE carries them. In the first 40,000 cycles 48 upsets are forced at random times: 16 two-bit upsets of value or priority bits of egress rows, which only the pass finds, a single-bit upset of each kind of row bit in an egress row and in an IPv4 row that keys win, and single-bit upsets of four action words, shadow words, rule table words, counter words and idle code table entries. Each upset row is probed by four keys that the model gives to its rule, offered ahead of the traffic from the cycle after the upset. The row is compared with its saved contents in every cycle for 64 cycles after its upset and once a frame afterwards. A probe accepted at least 4 cycles before the last edge on which its row was seen corrupt must come back flagged with the fail-safe action and the rule ID as stored where the upset shows in parity or state, and must equal the model's answer where two bits keep parity good. Every upset row needs at least one such probe. Each upset is polled in its storage once a frame, and the time to repair must not exceed 128,000 cycles. The scrubber's reads of each row are timed at the scheduler, and the longest time between two reads of one row must not exceed 128,000 cycles, nor may a row go unread in the last 128,000 cycles. Flagged results naming an upset row's rule are taken only while that row is in error, and at least one must be seen. Keys, inserts and deletes must complete under load, and the share of the maintenance slots taken by the engine and by the scrubber is reported."
-   reencode_code_copy, "(Interface Specification, section 8.7, check 10) A rule coded on source layer 1 slot 2, whose range the new tables keep, and a rule coded on destination layer 1 slot 1, which they narrow. Bit 0 of LO in the first rule's active entry is inverted just after the compare with the backing copy has read the entry, and a REENCODE that lists only the second rule is posted. The entry must still be in error when the completion is written, and the completion must be OK with a flip, because the check takes the value of the backing copy. Within one compare pass the entry must be rewritten and logged once as a corrected CODE_TABLE record. Listed as a known issue, because the block ends the command in LIST_MISSING."
-   reencode_code_uncorrectable, "(section 8.7, check 10) The same rules. The parity bit of the first rule's active entry and two bits of its backing copy are inverted, and the model is told that the entry cannot be read. The REENCODE must end in UNCORRECTABLE without a flip, with both copies unchanged and the active entry still reading a parity error. Within one compare pass the entry must be logged once as an uncorrectable CODE_TABLE record and left as it is. Once the testbench has restored both copies, the same command must complete OK and every rule must hold its entries. Listed as a known issue, because the block completes the command with OK."
+   reencode_code_copy, "(Interface Specification, section 8.7, check 10) A rule coded on source layer 1 slot 2, whose range the new tables keep, and a rule coded on destination layer 1 slot 1, which they narrow. Bit 0 of LO in the first rule's active entry is inverted just after the compare with the backing copy has read the entry, and a REENCODE that lists only the second rule is posted. The entry must still be in error when the completion is written, and the completion must be OK with a flip, because the check takes the value of the backing copy. Within one compare pass the entry must be rewritten and logged once as a corrected CODE_TABLE record."
+   reencode_code_uncorrectable, "(section 8.7, check 10) The same rules. The parity bit of the first rule's active entry and two bits of its backing copy are inverted, and the model is told that the entry cannot be read. The REENCODE must end in UNCORRECTABLE without a flip, with both copies unchanged and the active entry still reading a parity error. Within one compare pass the entry must be logged once as an uncorrectable CODE_TABLE record and left as it is. Once the testbench has restored both copies, the same command must complete OK and every rule must hold its entries."
 
 The figures below were measured in 64 MHz cycles of simulation on seed 1
 by ``make test-one TEST=scrub_load`` and on seeds 2 to 4 by ``make test-long
@@ -2284,7 +2284,7 @@ and what each test compares with the model.
    "Bank binding and order", "Eight banks of 128 rows bound at run time, precedence by bank then row", "bank_order, regs, formats", "Results where only bank order picks the winner. BANK_BIND refusals against the register model"
    "Range-to-prefix conversion", "[1, 6] gives 001, 01*, 10*, 110, the worst 16-bit range 30 prefixes, a two-range rule 900", "range_prefix, range_expand, table_full", "Rows read back against an independent cover check, results against the model"
    "Layered range codes", "Two port fields, two layers, up to 64 disjoint ranges per layer, MSIS layering from the model", "range_coded, flip_traffic, rules_random, upsets_more", "Results of keys on and next to every bound, code tables loaded from the model's layering"
-   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable, reencode_r26, reencode_r26_shared, reencode_r28, reencode_r28_rollback", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model, and MOVES of every REENCODE against the testbench's count of the entries that its new entries overlap (section 1.7). dnb_rules_chk checks the order of overlapping VALID rows after every in-place rewrite of a VALID row by the engine, the UNPIN writes of step 6 and of the rollback included, in every test, and reencode_r28 and reencode_r28_rollback also check it after every array operation (section 2.9). reencode_random fails on seed 5 (known issue)"
+   "Phase re-encoding", "REENCODE loads the idle bank, rewrites changed rules in the opposite phase, flips, retires", "reencode_random, reencode_flip_full, review_r3, review_r4, review_r9, reencode_malformed, reencode_axi_error, reencode_uncorrectable, reencode_reset, reencode_exclusion, reencode_list_changed, reencode_check_order, reencode_code_copy, reencode_code_uncorrectable, reencode_r26, reencode_r26_shared, reencode_r28, reencode_r28_rollback", "Completion status and reason against the model, every result against the old or the new table, placement against the placement model, and MOVES of every REENCODE against the testbench's count of the entries that its new entries overlap (section 1.7). dnb_rules_chk checks the order of overlapping VALID rows after every in-place rewrite of a VALID row by the engine, the UNPIN writes of step 6 and of the rollback included, in every test, and reencode_r28 and reencode_r28_rollback also check it after every array operation (section 2.9). reencode_random fails on seed 5 at 85% occupancy (known issue)"
    "Hitless rule updates", "INSERT, DELETE, MODIFY with up to two range fields under full traffic, every result the old or the new table, a lookup never sees a half-committed rule", "rules_random, delete_counters, traffic_target, modify_counters", "Every result against the model's tables of the commands in flight (section 1.5), completions against the model"
    "Location-boundary placement", "A new entry between its overlapping neighbours, every moved entry overlapping the entry whose room it makes, never more moves than entries it overlaps, chains across banks", "move_limit, move_chain_bank, place_window, place_no_overlap, place_fill, rules_random, chain_smallest, chain_budget, chain_budget_ipv6, chain_r22, chain_bank, chain_upset, reencode_r26, reencode_r26_shared", "Status, MOVES and every row against the placement model, MOVE operations on ms_ta_op against MOVES and against the testbench's own count of overlapped entries, every MOVE against the testbench's row copy (section 1.7). place_fill fails in reverse order (known issue)"
    "Refusal with no partial state", "A rule that does not fit is rejected with TABLE_FULL or NO_SLOT and leaves nothing", "table_full, review_r8, place_fill, traffic_target, modify_counters", "Status against the model, results unchanged, rows against the placement model"
@@ -2295,7 +2295,7 @@ and what each test compares with the model.
    "Fail-safe verdict per profile", "Each profile has its own fail-safe action, deny, permit or punt", "failsafe_profiles, upsets, upsets_more", "Before this release flagged results were compared with a random FAILSAFE value, one per run, for IPv4 and IPv6 keys only (upsets, upsets_more). Flagged egress results were compared only in scrub_load, with the verdict read from the block at its reset value, which is the same for every profile. failsafe_profiles gives the three profiles three different verdicts in each of three rounds, and flags every profile by a poisoned winner, an uncorrectable action word and a code table entry bad in both copies"
    "SECDED stores", "Shadow store, action store, rule table, counters and code table backing copy", "upsets, upsets_more, scrub_sram, errq, counters_upset, reencode_code_copy", "Read-back values, ECC outcomes and error queue records against the upset that the test forced"
    "Scrub period", "Every entry checked once per 2 ms at full load, a single-bit upset corrected within 2 ms", "scrub_target, scrub_load, scrub_rows, upsets", "Time from upset to repair and between two scrubber reads of a row against 128,000 cycles. scrub_load measured at most 32,048 cycles between reads and 61,046 cycles to repair (section 2.4). The engine took about 71% of the slots there, so the pass at the scrubber's guaranteed share alone is measured by unit/sc only"
-   "Scrub races", "A delete on a row under correction wins, a scrub write-back never overwrites a newer word", "scrub_races, broadcast_slot, shadow_store_race, action_store_race, scrub_shadow_race, reencode_r29", "Rows, shadow words and action words after the race against the testbench's images. reencode_r29 measures the time from upset to repair of a row whose correction a COMMIT of a re-encode cancelled, against 128,000 cycles (section 2.9). scrub_shadow_race fails on both seeds (known issue)"
+   "Scrub races", "A delete on a row under correction wins, a scrub write-back never overwrites a newer word", "scrub_races, broadcast_slot, shadow_store_race, action_store_race, scrub_shadow_race, reencode_r29", "Rows, shadow words and action words after the race against the testbench's images. reencode_r29 measures the time from upset to repair of a row whose correction a COMMIT of a re-encode cancelled, against 128,000 cycles (section 2.9)"
    "Error queue", "32 records, repeat memory, overflow, drop count", "errq, regs, upsets, upsets_more, hard_fault_lookup", "Records against the upsets forced, counts and flags against the test's expectation"
    "Hit counters", "1,024 packet and byte counters, one update per cycle with forwarding, read-and-clear with no lost increment", "counters_random, counters_clear, counters_upset, delete_counters, counters_profiles", "Counts against a ledger of the model's answers. Before this release only IPv4 hits were counted against the model. counters_profiles counts IPv4, IPv6 and egress hits, with flagged results of a poisoned IPv6 pair and of an uncorrectable egress action word left uncounted"
    "Counters across rule commands", "DELETE keeps the counts, a refused INSERT leaves them, an INSERT with OK starts from zero, MODIFY and REENCODE keep them", "delete_counters, modify_counters, reencode_counters, noslot_counters, reencode_random", "Ledger of the model's answers. MODIFY, REENCODE and INSERTs refused with TABLE_FULL or NO_SLOT were not compared with the model before this release (reencode_random compares the block's counts before and after a quiet REENCODE)"
