@@ -83,6 +83,18 @@ module dnb_hu_ring (
   localparam [1:0] CHANNEL_CPL = 2'd1;
   localparam [1:0] CHANNEL_BUFFER = 2'd2;
 
+  // Held completion, fields from bit 0 up
+  localparam HELD_COUNT_W = 2;
+  localparam HELD_TAG = 0;
+  localparam HELD_INDEX = HELD_TAG + DNB_TAG_W;
+  localparam HELD_STATUS = HELD_INDEX + IDX_W;
+  localparam HELD_REASON = HELD_STATUS + STATUS_W;
+  localparam HELD_RULE_ID = HELD_REASON + REASON_W;
+  localparam HELD_ENTRIES = HELD_RULE_ID + DNB_RID_W;
+  localparam HELD_MOVES = HELD_ENTRIES + DNB_ENTRY_AW;
+  localparam HELD_FAULT = HELD_MOVES + MOVES_W;
+  localparam HELD_W = HELD_FAULT + 1;
+
   input wire clk;
   input wire rst_n;
 
@@ -207,7 +219,8 @@ module dnb_hu_ring (
   reg [IDX_W-1:0] cpl_cons;
 
   reg halted;
-  reg resume_cpl;
+  reg [HELD_COUNT_W-1:0] resume_count;
+  wire resume_cpl = (resume_count != {HELD_COUNT_W{1'b0}});
   reg cpl_wait;
   reg [1:0] err_channel;
   reg [1:0] err_resp;
@@ -396,7 +409,15 @@ module dnb_hu_ring (
   reg exec_busy;
   reg [DNB_TAG_W-1:0] exec_tag;
   reg [IDX_W-1:0] exec_index;
+
+  // Up to two completions are held. The one at the head is written next, and
+  // the one behind it can only be there while the head waits or is written.
   reg cpl_pending;
+  reg cpl_behind;
+  reg [HELD_W-1:0] pending_fields;
+  reg [HELD_W-1:0] behind_fields;
+
+  wire [HELD_COUNT_W-1:0] held_count = {1'b0, cpl_pending} + {1'b0, cpl_behind};
 
   // Distance from CPL_PROD to CPL_CONS, the whole ring when they are equal.
   // The slot before CPL_CONS is never written, so a span of n frees n - 1.
@@ -404,12 +425,13 @@ module dnb_hu_ring (
                              : cpl_size + {1'b0, cpl_cons} - {1'b0, cpl_prod};
   wire cpl_ring_on = (cpl_size != {SIZE_W{1'b0}});
   wire slot_free = cpl_ring_on && (cpl_span > 1);
-  wire slot_guaranteed = cpl_ring_on && (cpl_span > {{(SIZE_W - 1) {1'b0}}, 1'b1} + cpl_pending);
+  wire slot_guaranteed = cpl_ring_on
+                      && (cpl_span > {{(SIZE_W - HELD_COUNT_W) {1'b0}}, held_count} + 1'b1);
 
-  wire offer_open = !hu_pause && !halted && !resume_cpl && !exec_busy;
+  wire offer_open = !hu_pause && !halted && !resume_cpl && !exec_busy && !cpl_behind;
 
   assign hu_ue_cmd_valid = buffer_valid && offer_open && slot_guaranteed;
-  assign hu_ue_cpl_ready = exec_busy && !cpl_pending;
+  assign hu_ue_cpl_ready = exec_busy && !cpl_behind;
 
   wire cmd_taken = hu_ue_cmd_valid && ue_hu_cmd_ready;
   wire cpl_taken = ue_hu_cpl_valid && hu_ue_cpl_ready;
@@ -418,14 +440,14 @@ module dnb_hu_ring (
   // Completion write
   // ===========================================================================
 
-  reg [DNB_TAG_W-1:0] cpl_tag;
-  reg [IDX_W-1:0] cpl_index;
-  reg [STATUS_W-1:0] cpl_status;
-  reg [REASON_W-1:0] cpl_reason;
-  reg [DNB_RID_W-1:0] cpl_rule_id;
-  reg [DNB_ENTRY_AW-1:0] cpl_entries;
-  reg [MOVES_W-1:0] cpl_moves;
-  reg cpl_hard_fault;
+  wire [DNB_TAG_W-1:0] cpl_tag = pending_fields[HELD_TAG+:DNB_TAG_W];
+  wire [IDX_W-1:0] cpl_index = pending_fields[HELD_INDEX+:IDX_W];
+  wire [STATUS_W-1:0] cpl_status = pending_fields[HELD_STATUS+:STATUS_W];
+  wire [REASON_W-1:0] cpl_reason = pending_fields[HELD_REASON+:REASON_W];
+  wire [DNB_RID_W-1:0] cpl_rule_id = pending_fields[HELD_RULE_ID+:DNB_RID_W];
+  wire [DNB_ENTRY_AW-1:0] cpl_entries = pending_fields[HELD_ENTRIES+:DNB_ENTRY_AW];
+  wire [MOVES_W-1:0] cpl_moves = pending_fields[HELD_MOVES+:MOVES_W];
+  wire cpl_hard_fault = pending_fields[HELD_FAULT];
 
   reg [DNB_CPL_W-1:0] cpl_record;
   always @(*) begin
@@ -524,42 +546,56 @@ module dnb_hu_ring (
   // Command in execution and its completion
   // ===========================================================================
 
+  wire [HELD_W-1:0] taken_fields = {
+    ue_hu_hard_fault,
+    ue_hu_cpl_moves,
+    ue_hu_cpl_entries,
+    ue_hu_cpl_rule_id,
+    ue_hu_cpl_reason,
+    ue_hu_cpl_status,
+    exec_index,
+    exec_tag
+  };
+
+  // A completion taken on the edge that writes the head takes its place
+  wire take_behind = cpl_pending && !cpl_ok;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_busy      <= 1'b0;
       exec_tag       <= {DNB_TAG_W{1'b0}};
       exec_index     <= {IDX_W{1'b0}};
       cpl_pending    <= 1'b0;
-      cpl_tag        <= {DNB_TAG_W{1'b0}};
-      cpl_index      <= {IDX_W{1'b0}};
-      cpl_status     <= {STATUS_W{1'b0}};
-      cpl_reason     <= {REASON_W{1'b0}};
-      cpl_rule_id    <= {DNB_RID_W{1'b0}};
-      cpl_entries    <= {DNB_ENTRY_AW{1'b0}};
-      cpl_moves      <= {MOVES_W{1'b0}};
-      cpl_hard_fault <= 1'b0;
+      cpl_behind     <= 1'b0;
+      pending_fields <= {HELD_W{1'b0}};
+      behind_fields  <= {HELD_W{1'b0}};
     end else begin
       if (cmd_taken) begin
         exec_busy  <= 1'b1;
         exec_tag   <= hu_ue_cmd[DNB_CMDF_TAG+:DNB_TAG_W];
         exec_index <= buffer_index;
       end
-      if (cpl_taken) begin
-        exec_busy      <= 1'b0;
-        cpl_pending    <= 1'b1;
-        cpl_tag        <= exec_tag;
-        cpl_index      <= exec_index;
-        cpl_status     <= ue_hu_cpl_status;
-        cpl_reason     <= ue_hu_cpl_reason;
-        cpl_rule_id    <= ue_hu_cpl_rule_id;
-        cpl_entries    <= ue_hu_cpl_entries;
-        cpl_moves      <= ue_hu_cpl_moves;
-        cpl_hard_fault <= ue_hu_hard_fault;
-      end
-      if (cpl_ok) cpl_pending <= 1'b0;
 
-      // A completion held by a halt goes with the ring it was meant for
-      if (cpl_ring_reset) cpl_pending <= 1'b0;
+      // Shift on an OKAY write
+      if (cpl_ok) {cpl_pending, cpl_behind} <= {cpl_behind, 1'b0};
+      if (cpl_ok && cpl_behind) pending_fields <= behind_fields;
+
+      if (cpl_taken) begin
+        exec_busy <= 1'b0;
+        if (take_behind) begin
+          cpl_behind    <= 1'b1;
+          behind_fields <= taken_fields;
+        end else begin
+          cpl_pending    <= 1'b1;
+          pending_fields <= taken_fields;
+        end
+      end
+
+      // Completions held by a halt go with the ring they were meant for
+      if (cpl_ring_reset) begin
+        cpl_pending <= 1'b0;
+        cpl_behind  <= 1'b0;
+      end
     end
   end
 
@@ -603,7 +639,7 @@ module dnb_hu_ring (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halted         <= 1'b0;
-      resume_cpl     <= 1'b0;
+      resume_count   <= {HELD_COUNT_W{1'b0}};
       cpl_wait       <= 1'b0;
       err_channel    <= CHANNEL_FETCH;
       err_resp       <= 2'b00;
@@ -618,44 +654,45 @@ module dnb_hu_ring (
                                               && !slot_guaranteed)
                                              || (cpl_pending && !cpl_busy && !slot_free));
 
-      // A completion held by the halt is written before fetching resumes
+      // Completions held by the halt are written before fetching resumes
       if (restart) begin
-        halted     <= 1'b0;
-        resume_cpl <= cpl_pending;
+        halted       <= 1'b0;
+        resume_count <= held_count - {{(HELD_COUNT_W - 1) {1'b0}}, cpl_ok};
       end
-      if (cpl_ok || cpl_ring_reset) resume_cpl <= 1'b0;
+      if (cpl_ok && resume_cpl) resume_count <= resume_count - 1'b1;
+      if (cpl_ring_reset) resume_count <= {HELD_COUNT_W{1'b0}};
 
       if (fetch_beat_error) begin
-        halted      <= 1'b1;
-        resume_cpl  <= 1'b0;
-        err_channel <= CHANNEL_FETCH;
-        err_resp    <= axi_rresp;
-        err_index   <= cmd_cons;
-        err_addr    <= axi_araddr;
+        halted       <= 1'b1;
+        resume_count <= {HELD_COUNT_W{1'b0}};
+        err_channel  <= CHANNEL_FETCH;
+        err_resp     <= axi_rresp;
+        err_index    <= cmd_cons;
+        err_addr     <= axi_araddr;
       end
       if (reencode_beat_error) begin
-        halted      <= 1'b1;
-        resume_cpl  <= 1'b0;
-        err_channel <= CHANNEL_BUFFER;
-        err_resp    <= axi_rresp;
-        err_index   <= exec_index;
-        err_addr    <= axi_araddr;
+        halted       <= 1'b1;
+        resume_count <= {HELD_COUNT_W{1'b0}};
+        err_channel  <= CHANNEL_BUFFER;
+        err_resp     <= axi_rresp;
+        err_index    <= exec_index;
+        err_addr     <= axi_araddr;
       end
       if (cpl_failed) begin
-        halted      <= 1'b1;
-        resume_cpl  <= 1'b0;
-        err_channel <= CHANNEL_CPL;
-        err_resp    <= cpl_resp;
-        err_index   <= cpl_prod;
-        err_addr    <= axi_awaddr;
+        halted       <= 1'b1;
+        resume_count <= {HELD_COUNT_W{1'b0}};
+        err_channel  <= CHANNEL_CPL;
+        err_resp     <= cpl_resp;
+        err_index    <= cpl_prod;
+        err_addr     <= axi_awaddr;
       end
       if (fault_halt) begin
-        halted      <= 1'b1;
-        resume_cpl  <= 1'b0;
-        err_channel <= CHANNEL_FETCH;
-        err_resp    <= 2'b00;
-        err_index   <= cpl_index;
-        err_addr    <= {fault_record_base, {DNB_CMD_BASE_LO_LSB{1'b0}}};
+        halted       <= 1'b1;
+        resume_count <= {HELD_COUNT_W{1'b0}};
+        err_channel  <= CHANNEL_FETCH;
+        err_resp     <= 2'b00;
+        err_index    <= cpl_index;
+        err_addr     <= {fault_record_base, {DNB_CMD_BASE_LO_LSB{1'b0}}};
       end
     end
   end
