@@ -47,6 +47,7 @@ module dnb_ring_chk (
     input logic        halted,
     input logic        exec_busy,
     input logic        cpl_pending,
+    input logic        cpl_behind,
     input logic        cpl_wait,
     input logic        cmd_ring_reset,
     input logic        cpl_ring_reset,
@@ -375,12 +376,42 @@ module dnb_ring_chk (
   a_slot_guaranteed :
   assert property (@(posedge clk) disable iff (!rst_n) hu_ue_cmd_valid |-> free_slots(
       cpl_prod, cpl_cons, cpl_size
-  ) >= 1 + int'(cpl_pending) && !exec_busy && !hu_pause && !halted)
+  ) >= 1 + int'(cpl_pending) + int'(cpl_behind) && !exec_busy && !hu_pause && !halted)
   else $error("command offered without a guaranteed completion slot");
 
   a_engine_one :
   assert property (@(posedge clk) disable iff (!rst_n) ue_hu_cpl_valid |-> exec_busy)
   else $error("completion posted with no command in execution");
+
+  // ===========================================================================
+  // Held completions
+  // ===========================================================================
+
+  // Cycles that a posted completion may wait for ready while fewer than two
+  // are held
+  localparam int CPL_READY_WAIT = 0;
+
+  a_behind_needs_head :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_behind |-> cpl_pending)
+  else $error("second held completion without the first");
+
+  a_held_at_most_two :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_behind |-> !hu_ue_cpl_ready)
+  else $error("completion port ready with two completions held");
+
+  a_no_offer_two_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_behind |-> !hu_ue_cmd_valid)
+  else $error("command offered with two completions held");
+
+  a_cpl_ready_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_hu_cpl_valid && !cpl_behind |->
+      ##[0:CPL_READY_WAIT] hu_ue_cpl_ready)
+  else $error("posted completion not taken with fewer than two held");
+
+  a_ring_reset_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_ring_reset |=>
+      !cpl_pending && !cpl_behind)
+  else $error("completion still held after a completion ring register write");
 
   a_no_write_halted :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(axi_awvalid) |-> !$past(halted))
@@ -414,6 +445,14 @@ module dnb_ring_chk (
   cover property (@(posedge clk) disable iff (!rst_n) hu_rs_rd_done && hu_rs_rd_err && buffer_issued);
   c_buffer_refused :
   cover property (@(posedge clk) disable iff (!rst_n) hu_rs_rd_done && !buffer_issued);
+  c_two_held_halted :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_behind && halted);
+  c_two_held_running :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_behind && !halted && axi_bready);
+  c_two_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_ring_reset && cpl_behind);
+  c_restart_two :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(halted) && cpl_behind);
   c_buffer_behind_fetch :
   cover property (@(posedge clk) disable iff (!rst_n) buffer_waiting && axi_rready && !buffer_burst_q);
 
@@ -464,6 +503,7 @@ bind dnb_hu_ring dnb_ring_chk u_ring_chk (
     .halted         (halted),
     .exec_busy      (exec_busy),
     .cpl_pending    (cpl_pending),
+    .cpl_behind     (cpl_behind),
     .cpl_wait       (cpl_wait),
     .cmd_ring_reset (cmd_ring_reset),
     .cpl_ring_reset (cpl_ring_reset),
