@@ -10,6 +10,9 @@ module tb_ring;
   localparam int MAX_REPORT = 40;
   localparam int STALL_LIMIT = 20_000;
 
+  // Cycles that a posted completion may wait while fewer than two are held
+  localparam int CPL_TAKE_LIMIT = 4;
+
   // Ring registers, offsets of the interface specification
   localparam bit [11:0] CMD_BASE_LO = 12'h200;
   localparam bit [11:0] CMD_BASE_HI = 12'h204;
@@ -283,6 +286,12 @@ module tb_ring;
   int pause_checks = 0;
   bit cpl_first_due = 1'b0;
 
+  // Completions held at the last RESTART and not yet written, and the slot
+  // and tag of every completion written
+  int held_to_write = 0;
+  int unsigned landed_slot[$];
+  logic [15:0] landed_tag[$];
+
   // Expected error record, the latest error first
   bit bench_halted = 1'b0;
   bit [1:0] expect_channel;
@@ -474,6 +483,7 @@ module tb_ring;
   bit [1:0] write_resp;
   bit [39:0] bvalid_addr;
   logic [127:0] bvalid_data;
+  bit b_hold = 1'b0;
 
   task automatic completion_landed(bit [39:0] addr, logic [127:0] data);
     int unsigned slot;
@@ -491,6 +501,7 @@ module tb_ring;
     end else begin
       automatic completion_t c = expect_cpl.pop_front();
       automatic logic [127:0] want = cpl_record(c, model_phase);
+      landed_tag.push_back(c.tag);
       check(data === want, $sformatf("completion record 0x%032h, expected 0x%032h", data, want));
       if (c.hard_fault) begin
         hard_faults++;
@@ -500,9 +511,11 @@ module tb_ring;
     mem[addr[39:3]]   = data[63:0];
     mem[addr[39:3]+1] = data[127:64];
     written_slots.push_back(slot);
+    landed_slot.push_back(slot);
     if (model_cpl_prod + 1 == cpl_size) model_phase = !model_phase;
     model_cpl_prod = ring_next(model_cpl_prod, cpl_size);
-    cpl_first_due  = 1'b0;
+    if (held_to_write > 0) held_to_write--;
+    cpl_first_due = held_to_write > 0;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -551,7 +564,8 @@ module tb_ring;
           write_errors++;
           expect_halt(CHANNEL_CPL, axi_bresp, (bvalid_addr - cpl_base) / 16, bvalid_addr);
         end
-      end else if (!axi_bvalid && write_addr_q.size() > 0 && write_data_q.size() > 0) begin
+      end else if (!axi_bvalid && !b_hold && write_addr_q.size() > 0 && write_data_q.size() > 0)
+          begin
         if (bdelay == 0) begin
           bdelay = $urandom_range(bdelay_max);
         end else if (bdelay == 1) begin
@@ -574,6 +588,23 @@ module tb_ring;
   bit engine_busy = 1'b0;
   int engine_wait = 0;
   bit engine_hard = 1'b0;
+  int cpl_refused = 0;
+
+  // A posted completion is taken at once while fewer than two are held. The
+  // bench's count can be one short on the edge that writes one, so a few
+  // cycles are allowed.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_refused <= 0;
+    end else if (ue_hu_cpl_valid && !hu_ue_cpl_ready && expect_cpl.size() < 2) begin
+      cpl_refused <= cpl_refused + 1;
+      if (cpl_refused == CPL_TAKE_LIMIT) begin
+        fail($sformatf("completion not taken with %0d held", expect_cpl.size()));
+      end
+    end else begin
+      cpl_refused <= 0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -605,6 +636,7 @@ module tb_ring;
         check(!hu_pause, "record handed over while paused");
         check(cpl_free(model_cpl_prod, host_cpl_cons, cpl_size) >= 1 + expect_cpl.size(),
               "record handed over without a completion slot");
+        check(expect_cpl.size() <= 1, "record handed over with two completions held");
         engine_busy <= 1'b1;
         engine_wait <= $urandom_range(exec_max);
         ue_hu_cmd_ready <= 1'b0;
@@ -1007,7 +1039,8 @@ module tb_ring;
                     "CPL_PROD after a failed completion write");
       end
       wait_cycles($urandom_range(0, 30));
-      cpl_first_due = expect_cpl.size() > 0;
+      held_to_write = expect_cpl.size();
+      cpl_first_due = held_to_write > 0;
       expect_write(RING_CTRL, 32'h1, 4'h1, 1'b0, "RING_CTRL.RESTART");
       bench_halted = 1'b0;
       restarts++;
@@ -1522,6 +1555,188 @@ module tb_ring;
   endtask
 
   // ===========================================================================
+  // Two completions held while the rings run
+  // ===========================================================================
+  // The first completion's B response waits while the second command ends, so
+  // both are held and the third record must wait for the first to be written.
+  task automatic two_held_running_check();
+    int handed_before;
+    int completed_before;
+    int written_before;
+    int landed_before;
+    int bursts_before;
+    logic [15:0] tags[3];
+    int waited;
+    configure(4, 8);
+    take_pct = 100;
+    exec_max = 8;
+    handed_before    = handed;
+    completed_before = completed;
+    written_before   = written;
+    landed_before    = landed_slot.size();
+    bursts_before    = read_bursts;
+    for (int i = 0; i < 3; i++) write_record(i);
+    for (int i = 0; i < 3; i++) tags[i] = expect_cmd[i].record[63:48];
+    host_prod = 3;
+    expect_write(CMD_PROD, 3, 4'hF, 0, "two held running: CMD_PROD");
+
+    b_hold   = 1'b1;
+    hu_pause = 1'b0;
+    waited   = 0;
+    while (completed != completed_before + 2 && waited < 2000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    wait_cycles(200);
+    check(completed == completed_before + 2 && expect_cpl.size() == 2 && written == written_before,
+          $sformatf("two held running: %0d taken, %0d held, %0d written, expected 2, 2 and 0",
+                    completed - completed_before, expect_cpl.size(), written - written_before));
+    check(handed == handed_before + 2, "two held running: command started with two held");
+    check(read_bursts == bursts_before + 3, $sformatf(
+          "two held running: %0d records fetched, expected the third to wait in the buffer",
+          read_bursts - bursts_before));
+
+    b_hold = 1'b0;
+    drain("two held running");
+    check(handed == handed_before + 3 && landed_slot.size() == landed_before + 3, $sformatf(
+          "two held running: %0d started and %0d written, expected 3 and 3",
+          handed - handed_before, landed_slot.size() - landed_before));
+    if (landed_slot.size() == landed_before + 3) begin
+      for (int i = 0; i < 3; i++) begin
+        check(landed_slot[landed_before+i] == i && landed_tag[landed_before+i] == tags[i],
+              $sformatf("two held running: completion %0d at slot %0d tag 0x%04h, expected 0x%04h",
+                        i, landed_slot[landed_before+i], landed_tag[landed_before+i], tags[i]));
+      end
+    end
+    $display("tb_ring: two held running, %0d cycles until both were taken", waited);
+    take_pct = 40;
+    exec_max = 40;
+  endtask
+
+  // ===========================================================================
+  // Failed completion write with the next command in execution
+  // ===========================================================================
+  // The first completion's B response waits until the second command has been
+  // handed over, then fails. The second command ends while halted. Then
+  // RESTART writes both, or a CPL_BASE_LO write while paused drops both.
+  task automatic two_held_check(bit drop);
+    string what;
+    int handed_before;
+    int completed_before;
+    int written_before;
+    int landed_before;
+    int unsigned first_slot;
+    logic [15:0] tags[2];
+    int waited;
+    what = drop ? "two held, dropped" : "two held, restart";
+    configure(4, 4);
+    handler_on = 1'b0;
+    take_pct   = 100;
+    exec_max   = 8;
+    handed_before    = handed;
+    completed_before = completed;
+    for (int i = 0; i < 3; i++) write_record(i);
+    tags[0] = expect_cmd[0].record[63:48];
+    tags[1] = expect_cmd[1].record[63:48];
+    host_prod = 3;
+    expect_write(CMD_PROD, 3, 4'hF, 0, $sformatf("%s: CMD_PROD", what));
+
+    // First completion written but unanswered, second command in execution
+    b_hold = 1'b1;
+    write_error_pct = 100;
+    hu_pause = 1'b0;
+    wait (completed == completed_before + 1);
+    engine_hold = 1'b1;
+    wait (handed == handed_before + 2);
+    first_slot = model_cpl_prod;
+    wait_cycles(5);
+    b_hold = 1'b0;
+    wait (bench_halted);
+    write_error_pct = 0;
+    check(expect_channel == CHANNEL_CPL && expect_index == first_slot, $sformatf(
+          "%s: halt on channel %0d index %0d, expected the completion write at %0d",
+          what, expect_channel, expect_index, first_slot));
+    written_before = written;
+    landed_before  = landed_slot.size();
+
+    // The second command ends while halted and its completion is taken
+    engine_hold = 1'b0;
+    waited = 0;
+    while (completed != completed_before + 2 && waited < 200) begin
+      wait_cycles(1);
+      waited++;
+    end
+    check(completed == completed_before + 2 && expect_cpl.size() == 2 && !engine_busy,
+          $sformatf("%s: %0d completions taken while halted, %0d held, expected 2 and 2",
+                    what, completed - completed_before - 1, expect_cpl.size()));
+    wait_cycles(100);
+    check(written == written_before, $sformatf("%s: completion written while halted", what));
+    check(handed == handed_before + 2, $sformatf("%s: command started while halted", what));
+    expect_read(RING_ERR_INFO, {6'h0, 10'(first_slot), 12'h0, expect_resp, CHANNEL_CPL}, 0,
+                $sformatf("%s: RING_ERR_INFO", what));
+    expect_read(CPL_PROD, {15'h0, model_phase, 6'h0, 10'(first_slot)}, 0,
+                $sformatf("%s: CPL_PROD while halted", what));
+
+    // The halt holds off no pause
+    hu_pause = 1'b1;
+    wait_paused();
+    check(hu_paused && ring_hu_idle, $sformatf("%s: not paused with both held", what));
+
+    if (drop) begin
+      // Both go with the old ring, and a second register write finds nothing
+      wait (written_slots.size() == 0 && !consumer_busy);
+      expect_write(CPL_BASE_LO, cpl_base[31:0], 4'hF, 0, $sformatf("%s: CPL_BASE_LO", what));
+      expect_cpl.delete();
+      model_cpl_prod = 0;
+      model_phase    = 1'b1;
+      host_cpl_cons  = 0;
+      expect_write(CPL_SIZE, cpl_size, 4'hF, 0, $sformatf("%s: CPL_SIZE", what));
+      expect_read(CPL_PROD, 32'h0001_0000, 0, $sformatf("%s: CPL_PROD after the drop", what));
+      held_to_write = 0;
+      cpl_first_due = 1'b0;
+      expect_write(RING_CTRL, 32'h1, 4'h1, 0, $sformatf("%s: RING_CTRL.RESTART", what));
+      bench_halted = 1'b0;
+      restarts++;
+      expect_read(RING_STATUS, 0, 0, $sformatf("%s: RING_STATUS after the restart", what));
+      wait_cycles(300);
+      check(written == written_before, $sformatf("%s: dropped completion written", what));
+      hu_pause = 1'b0;
+      drain(what);
+      check(landed_slot.size() == landed_before + 1 && landed_slot[landed_before] == 0,
+            $sformatf("%s: %0d written after the drop, expected 1 at slot 0",
+                      what, landed_slot.size() - landed_before));
+    end else begin
+      // Both written in order at consecutive slots before the next command
+      hu_pause = 1'b0;
+      held_to_write = expect_cpl.size();
+      cpl_first_due = 1'b1;
+      expect_write(RING_CTRL, 32'h1, 4'h1, 0, $sformatf("%s: RING_CTRL.RESTART", what));
+      bench_halted = 1'b0;
+      restarts++;
+      drain(what);
+      check(landed_slot.size() == landed_before + 3, $sformatf(
+            "%s: %0d completions after the restart, expected 3",
+            what, landed_slot.size() - landed_before));
+      if (landed_slot.size() >= landed_before + 2) begin
+        check(landed_slot[landed_before] == first_slot
+              && landed_slot[landed_before+1] == ring_next(first_slot, cpl_size)
+              && landed_tag[landed_before] == tags[0] && landed_tag[landed_before+1] == tags[1],
+              $sformatf("%s: slots %0d and %0d, tags 0x%04h and 0x%04h, expected %0d and %0d",
+                        what, landed_slot[landed_before], landed_slot[landed_before+1],
+                        landed_tag[landed_before], landed_tag[landed_before+1], first_slot,
+                        ring_next(first_slot, cpl_size)));
+      end
+    end
+    check(handed == handed_before + 3, $sformatf(
+          "%s: %0d commands started, expected 3", what, handed - handed_before));
+    $display("tb_ring: %s, first completion at slot %0d, %0d written after the halt", what,
+             first_slot, landed_slot.size() - landed_before);
+    handler_on = 1'b1;
+    take_pct   = 40;
+    exec_max   = 40;
+  endtask
+
+  // ===========================================================================
   // Reset in mid-burst
   // ===========================================================================
   task automatic reset_check(bit in_write);
@@ -1570,6 +1785,8 @@ module tb_ring;
     pauser_done   = 1'b1;
     bench_halted  = 1'b0;
     cpl_first_due = 1'b0;
+    held_to_write = 0;
+    b_hold        = 1'b0;
     hu_pause      = 1'b1;
     rvalid_pct    = 60;
     first_access_after_reset();
@@ -1639,6 +1856,9 @@ module tb_ring;
     cpl_off_check();
     drop_check();
     buffer_checks();
+    two_held_running_check();
+    two_held_check(1'b0);
+    two_held_check(1'b1);
 
     // AXI errors and hard faults
     read_error_pct = 15;
