@@ -274,14 +274,29 @@ record buffer, which is also the record offered to the update engine.
 ``dnb_hu_ring_cpl`` offers the address and both data beats of a completion
 from the same edge and takes the B response.
 
-The unit keeps at most one record buffered, one command in execution and one
-completion to write. The buffer is refilled while the engine works on the
+The unit keeps at most one record buffered, one command in execution and two
+completions to write. The buffer is refilled while the engine works on the
 command handed over before, so a fetch overlaps every command but the first.
-A record is offered only when the completion ring has a free slot for its
-completion and for the one held, which is checked against CPL_PROD and
-CPL_CONS in the same cycle. The completion record is built from the TAG and
-ring index kept at the hand-off and the fields posted by the engine. Its phase
-tag is taken from CPL_PROD when the write starts.
+A record is offered only when fewer than two completions are held and the
+completion ring has a free slot for its completion and for every one held,
+which is checked against CPL_PROD and CPL_CONS in the same cycle. The
+completion record is built from the TAG and ring index kept at the hand-off
+and the fields posted by the engine. Its phase tag is taken from CPL_PROD
+when the write starts.
+
+The held completions form a queue of two registers. A completion posted by
+the engine or the sequencer is taken in the cycle it is posted, into the head
+when the queue is empty or the head is written on that edge, and behind the
+head otherwise. Because no command starts while two are held, a command
+never ends with the queue full, so the executor returns to idle after every
+command, also while the rings are halted. The head is written whenever the
+rings run and a slot is free, and an OKAY response shifts the second
+completion into the head. A failed write leaves both in place. A write of
+CPL_BASE_LO, CPL_BASE_HI or CPL_SIZE clears both valid bits. RESTART loads
+``resume_count`` with the number held, less one written on the same edge,
+and each OKAY response counts it down. Fetches and hand-offs wait while it is
+not zero, so both held completions are written, in order, before the next
+command starts. A halt clears it, and the next RESTART counts again.
 
 The ports are listed below.
 
@@ -293,13 +308,13 @@ The ports are listed below.
    "ring_hu_rb_ready, ring_hu_rb_rdata, ring_hu_rb_err", out, "1, 32, 1", "Answer in the first access cycle. Size and index writes are answered in the second, with the check registered"
    ms_init_done, in, 1, "No fetch before the sweep has ended"
    "hu_pause, hu_paused", in, 1 each, "CTRL.PAUSE stops fetches and hand-offs. Base and size writes need STATUS.PAUSED"
-   ring_hu_idle, out, 1, "No burst open and no completion to write, except one held by a halt"
+   ring_hu_idle, out, 1, "No burst open and no completion to write, except those held by a halt"
    "ring_evt_cpl, ring_evt_error", out, 1 each, "Registered pulses for INT_STATUS.CPL and INT_STATUS.RING_ERROR"
    "hu_ue_cmd_valid, hu_ue_cmd", out, "1, 1024", "Buffered record, bit n is bit n % 64 of beat n / 64. Valid may drop without a hand-off when the unit pauses or halts"
    ue_hu_cmd_ready, in, 1, "Record taken on valid and ready"
    "ue_hu_cpl_valid, ue_hu_cpl_status, ue_hu_cpl_reason", in, "1, 4, 8", "Completion of the command in execution"
    "ue_hu_cpl_rule_id, ue_hu_cpl_entries, ue_hu_cpl_moves", in, "10, 10, 16", "Completion fields"
-   hu_ue_cpl_ready, out, 1, "High while a command is in execution and no completion is held"
+   hu_ue_cpl_ready, out, 1, "High while a command is in execution and fewer than two completions are held"
    ue_hu_hard_fault, in, 1, "Sampled with the completion. The rings halt once that completion is written"
 
 The unit's state that verification reads through the bound checker is listed
@@ -311,9 +326,10 @@ below.
    "cmd_prod, cmd_cons, cpl_prod, cpl_cons, cpl_phase", "Ring indices and phase tag as in the registers"
    buffer_valid, "A fetched record waits in the buffer"
    exec_busy, "A command has been handed over and its completion not yet taken"
-   cpl_pending, "A completion has been taken and not yet written with OKAY"
+   cpl_pending, "A completion has been taken and not yet written with OKAY (the head)"
+   cpl_behind, "A second completion waits behind the head"
    halted, "RING_STATUS.HALTED"
-   resume_cpl, "RESTART found a completion held, so fetches wait until it has been written"
+   resume_count, "Completions held at RESTART and not yet written, so fetches and hand-offs wait"
 
 3.10 Hit counters
 -----------------
