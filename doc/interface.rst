@@ -152,12 +152,12 @@ At most one read burst and one write burst are outstanding at a time. The
 block follows the AXI4 handshake rules on every channel and accepts any delay
 of ``awready``, ``wready``, ``arready``, ``rvalid`` and ``bvalid``. Write data
 may be offered before or after the address is accepted. ``rready`` and
-``bready`` may be held low for a while, but never while the reset is asserted,
-and every beat of a started burst is eventually accepted. A response of OKAY
-or EXOKAY is a success, and SLVERR or DECERR is an error (section 8.6). An
-error on any beat of a read burst fails the whole burst, and the remaining
-beats are still accepted. A buffer read waiting for the read channel goes
-ahead of a command fetch waiting for it.
+``bready`` are low while the reset is asserted (section 7), and every beat of
+a started burst is eventually accepted. A response of OKAY or EXOKAY is a
+success, and SLVERR or DECERR is an error (section 8.6). An error on any beat
+of a read burst fails the whole burst, and the remaining beats are still
+accepted. A buffer read waiting for the read channel goes ahead of a command
+fetch waiting for it.
 
 A completion write offers its address and its first data beat on the same
 edge. ``rready`` is high from the edge on which ``arvalid`` rises until the
@@ -361,7 +361,7 @@ is the one checked (section 8.1).
    0x230, CPL_CONS, RW, 0, "Completion consumer index, written by the host, bits 9:0"
    0x240, RING_STATUS, RO, 0, "Bit 0 HALTED, bit 1 FETCHING, bit 2 CPL_WAIT"
    0x244, RING_CTRL, WO, \-, "Bit 0 RESTART: leave the halted state"
-   0x248, RING_ERR_INFO, RO, 0, "Last AXI error: bits 1:0 CHANNEL (0 fetch, 1 completion, 2 re-encode buffer), bits 3:2 RESP, bits 25:16 ring index"
+   0x248, RING_ERR_INFO, RO, 0, "Last AXI error: bits 1:0 CHANNEL (0 fetch, 1 completion, 2 re-encode buffer), bits 3:2 RESP, bits 25:16 ring index (the completion ring slot for CHANNEL 1, the command ring index otherwise)"
    0x24C, RING_ERR_ADDR_LO, RO, 0, "Start address of the failed burst, bits 31:0"
    0x250, RING_ERR_ADDR_HI, RO, 0, "Start address of the failed burst, bits 39:32 in bits 7:0"
    0x300, CNT_CMD, WO, \-, "Counter read, RULE_ID in bits 9:0, bit 16 CLEAR"
@@ -375,6 +375,10 @@ is the one checked (section 8.1).
    0x388, ERRQ_DATA1, RO, 0, "Oldest error record, word 1"
    0x38C, ERRQ_POP, WO, \-, "Bit 0 POP the oldest record, bit 1 CLEAR_OVERFLOW"
 
+A write of PROFILE_EN, BANK_BIND, FAILSAFE or MISS_ACTION0 to 2 applies to
+every key accepted after the cycle in which the write completes. A key in
+flight may use the old or the new value of each of these registers.
+
 4.2 Control and status
 ----------------------
 
@@ -383,12 +387,16 @@ command fetch and no command. STATUS.PAUSED is set once CTRL.PAUSE is set, no
 command is being executed, no AXI burst is outstanding and no completion waits
 to be written (a completion held by a halt, section 8.6, does not count). It
 is set on the edge after these conditions first hold together, and clears in
-the cycle after CTRL.PAUSE is cleared. A command that waits for a completion
-slot (section 8.1) has not started, so it does not hold PAUSED off. A command
-fetched before the pause stays buffered and is executed after it. Direct commands (ENTRY_CMD,
-ACTION_CMD, CODE_CMD, PHASE_CTRL), BANK_BIND writes and writes of the ring
-base and size registers are accepted only while STATUS.PAUSED is set, and are
-refused with PSLVERR otherwise.
+the cycle after CTRL.PAUSE is cleared. A RING_CTRL.RESTART written while
+PAUSED is set and a completion is held by the halt writes that completion as
+soon as a slot is free. PAUSED is then clear from the edge after the RESTART
+completes until the edge after the one that accepts the completion's B
+response, so a direct command written in that time is refused. A command that
+waits for a completion slot (section 8.1) has not started, so it does not hold
+PAUSED off. A command fetched before the pause stays buffered and is executed
+after it. Direct commands (ENTRY_CMD, ACTION_CMD, CODE_CMD, PHASE_CTRL),
+BANK_BIND writes and writes of the ring base and size registers are accepted
+only while STATUS.PAUSED is set, and are refused with PSLVERR otherwise.
 
 STATUS.INIT_DONE is set when the initialization sweep ends and stays set until
 the next reset. STATUS.PHASE is the active code bank.
@@ -416,7 +424,9 @@ and follows a change of either register on the same edge as the register.
 RING_ERROR is set one edge after the edge that accepts the first failing beat
 of a read burst, a failing B response or the OKAY response of a hard-fault
 completion. One halt can therefore set it more than once when bursts in flight
-fail as well. CPL is set one edge after each accepted OKAY response.
+fail as well. CPL is set one edge after each accepted OKAY response. ROW_ERROR
+and CODE_ERROR are set one edge after the result register presents the flagged
+result, on edge n + 10 for a key accepted on edge n (section 2.3).
 
 .. csv-table::
    :header: Bit, Name, Set when
@@ -518,13 +528,16 @@ record names the row whose shadow word it concerns.
    "Row still in error after it was poisoned", "None, the row is a hard fault", "ARRAY, HARD_FAULT"
    "Illegal code in the state copy, row without error", "Copy written from the row", "MIRROR, CORRECTED"
 
-A poisoned row keeps its state and has good parity. It flags every lookup
-that it wins as in section 3.5, no broadcast changes it, and it stays until
-the host rewrites it by direct access while the engine is paused. A rule
-command that needs a broadcast while only hard faults are in error completes
-with UNCORRECTABLE and halts the rings (section 8.6). The record of hard
-faults forgets a row when its contents are rewritten. If the row is still in
-error then, it is repaired, poisoned and recorded again.
+A poisoned row keeps its state and has good parity. It flags every lookup that
+it wins as in section 3.5, no broadcast changes it, and it stays until the
+host rewrites it by direct access while the engine is paused. A rule command
+that needs a broadcast while only hard faults are in error completes with
+UNCORRECTABLE and halts the rings (section 8.6). A broadcast acts on each row
+of an IPv6 pair alone. A RETIRE of a pair with one poisoned row therefore
+leaves that row VALID and frees the other, so the pair matches no key, and its
+position stays taken until the host rewrites the poisoned row. The record of
+hard faults forgets a row when its contents are rewritten. If the row is still
+in error then, it is repaired, poisoned and recorded again.
 
 Requests on one row meet the scrubber as listed below. The scrubber never
 changes a row after one of these without reading it again.
@@ -659,8 +672,10 @@ these fields.
    27, POISON, "Poison bit"
    29:28, STATE, "0 FREE, 1 PENDING, 2 VALID, 3 illegal (read only)"
 
-A write to ENTRY_CMD starts a command. Its fields are ROW in bits 9:0 (bank in
-9:7, row in 6:0) and OP in bits 17:16.
+A write to ENTRY_CMD starts a command. Its fields are ROW in bits 9:0 and OP
+in bits 17:16. With ROWS rows per bank (the ROWS parameter of
+``dnb_acl_top``, 128 by default), ROW is bank x ROWS + row and must be below
+8 x ROWS. With 128 rows the bank is in bits 9:7 and the row in bits 6:0.
 
 .. csv-table::
    :header: OP, Command, Effect
@@ -717,7 +732,9 @@ the other, and once a key has used the new bank no later key uses the old one.
 -----------------------------
 
 Command registers hold ``apb_pready`` low until the command has finished.
-An entry command waits for the next maintenance slot, at most about 16 cycles.
+An entry command completes at the latest in its 21st access cycle. READ_ROW
+and WRITE wait for a maintenance slot, and the slot that falls to the
+scrubber, one in twelve (section 4.6), can make them wait a second frame.
 During the initialization sweep every write to a command register, and every
 write to BANK_BIND, holds ``apb_pready`` low until the sweep has ended. The
 write is then checked (pause, strobes, fields, binding rules) and executed. A
@@ -747,19 +764,21 @@ eight cycles, which is 56 M lookups/s at 64 MHz. Every key offered while
 
 ``rst_n`` is the block's only reset and the block has a single clock domain.
 Asserting ``rst_n`` clears all control state at once. ``key_ready``,
-``apb_pready``, ``res_valid``, ``irq`` and every AXI valid are low while the
-reset is asserted and while the internal synchronizer holds it, which is two
-cycles after ``rst_n`` rises. Results of keys in flight are lost.
+``apb_pready``, ``res_valid``, ``irq``, ``axi_rready``, ``axi_bready`` and
+every AXI valid are low while the reset is asserted and while the internal
+synchronizer holds it, which is two cycles after ``rst_n`` rises. Results of
+keys in flight are lost.
 
 After reset the block sweeps every storage location. Each array row is written
 FREE with zero value, mask, priority, rule ID, version and poison, and every
-action, shadow, rule table and counter word is written to the all-zero word, which is a valid
-SECDED code word. The sweep takes about 2,050 cycles. During it ``key_ready`` is
-low, STATUS.INIT_DONE is clear and command registers wait as given in
-section 5.3. When the sweep ends, STATUS.INIT_DONE and INT_STATUS.INIT_DONE are
-set on the same edge on which ``key_ready`` starts to follow its frame
-pattern. The code tables are cleared by the reset itself to invalid entries
-with good parity, and the phase is 0.
+action, shadow, rule table and counter word is written to the all-zero word,
+which is a valid SECDED code word. The sweep ends on the 2,052nd rising edge
+of ``clk`` after ``rst_n`` rises, whatever the number of rows per bank. During
+it ``key_ready`` is low, STATUS.INIT_DONE is clear and command registers wait
+as given in section 5.3. When the sweep ends, STATUS.INIT_DONE and
+INT_STATUS.INIT_DONE are set on the same edge on which ``key_ready`` starts to
+follow its frame pattern. The code tables are cleared by the reset itself to
+invalid entries with zero bounds and good parity, and the phase is 0.
 
 Register values return to their reset values and the staging registers to
 zero. A reset abandons any AXI burst in flight, so the memory side must be
@@ -902,13 +921,13 @@ because the old entries stay until the swap.
 --------------------------
 
 An INSERT writes its entries PENDING under the version that the rule ID did
-not last use, writes the action word at {version, rule ID}, clears the rule
-ID's counters and makes every entry VALID in one maintenance slot. A MODIFY
-writes the new entries and action word in the same way under the other
-version and swaps the two versions in one slot. A DELETE retires every entry
-of the rule in one slot and completes once every lookup accepted before that
-slot has been counted. Lookups run at full rate throughout, and the latency
-stays 10 cycles.
+not last use (version 1 for the first INSERT of a rule ID after reset), writes
+the action word at {version, rule ID}, clears the rule ID's counters and makes
+every entry VALID in one maintenance slot. A MODIFY writes the new entries and
+action word in the same way under the other version and swaps the two versions
+in one slot. A DELETE retires every entry of the rule in one slot and
+completes once every lookup accepted before that slot has been counted.
+Lookups run at full rate throughout, and the latency stays 10 cycles.
 
 Each lookup sees every command either not at all or entirely. A key accepted
 before the command's record was fetched sees the old table, a key accepted
@@ -917,12 +936,14 @@ seen the new table no later key sees the old one. A command with a status
 other than OK leaves every lookup result as before.
 
 Entries are placed so that overlapping entries keep precedence order. To make
-room the block may move existing entries, each within the range of
-positions where it keeps its order against every entry that it overlaps,
-and a moved entry matches throughout its move. A command makes no more moves
-than the number of existing entries that its rule overlaps. A rule that
-cannot be placed within these limits completes with NO_SLOT. Its own
-entries are then removed in one slot, and moves already made are kept. The
+room the block may move existing entries, each within the range of positions
+where it keeps its order against every entry that it overlaps, and a moved
+entry matches throughout its move. A command makes no more moves than the
+number of existing entries that its rule overlaps. A rule that cannot be
+placed within these limits completes with NO_SLOT. Its own entries are then
+removed in one slot, and moves already made are kept. An INSERT or MODIFY that
+ends in NO_SLOT leaves the action word at the unused version unchanged,
+because the word is written after the last entry has been placed. The
 completion's MOVES field counts the moves of the command.
 
 8.6 Completion record and errors
@@ -943,23 +964,25 @@ every other bit is zero.
    111:96, MOVES, "MOVE operations of the command"
    127, PHASE, "Phase tag"
 
-An error response on a command fetch, a completion write or a re-encode
-buffer read halts both rings. RING_STATUS.HALTED and INT_STATUS.RING_ERROR
-are set, and RING_ERR_INFO and RING_ERR_ADDR record the channel, response,
-ring index and burst address. A read burst halts the rings on its first
-failing beat, records that beat's response and accepts the rest of the
-burst. When a read burst and a completion write fail on the same edge, the
-completion write is the one recorded. A buffer read is not issued while the
-rings are halted, and counts as failed (section 8.7).
-A record whose fetch failed is not executed and CMD_CONS stays on it. A
-command whose completion write failed keeps its effect, and CPL_PROD stays on
-its slot. While the rings are halted the block fetches nothing, starts no
-command and writes no completion. A command already in execution runs to its
-end and its completion waits. A burst already started when the rings halt
-runs to its end. A completion write that then succeeds advances CPL_PROD as
-usual, and one that fails is recorded as a further error. One completion
-posted while halted is held by the block, and a later one waits in the update
-engine.
+An error response on a command fetch, a completion write or a re-encode buffer
+read halts both rings. RING_STATUS.HALTED and INT_STATUS.RING_ERROR are set,
+and RING_ERR_INFO and RING_ERR_ADDR record the channel, response, ring index
+and burst address. A read burst halts the rings on its first failing beat,
+records that beat's response and accepts the rest of the burst. When a read
+burst and a completion write fail on the same edge, the completion write is
+the one recorded. A buffer read is not issued while the rings are halted, and
+counts as failed (section 8.7). A record whose fetch failed is not executed
+and CMD_CONS stays on it. A command whose completion write failed keeps its
+effect, and CPL_PROD stays on its slot. The completion is kept and written
+again to that slot after the restart, unless a write of the completion ring
+registers drops it first (section 8.1). While the rings are halted the block
+fetches nothing, starts no command and writes no completion. A command already
+in execution runs to its end and its completion waits. A burst whose
+``arvalid`` or ``awvalid`` rises on or before the edge that halts the rings
+has started, and runs to its end. A completion write that then succeeds
+advances CPL_PROD as usual, and one that fails is recorded as a further error.
+One completion posted while halted is held by the block, and a later one waits
+in the update engine.
 
 Software restarts the rings by writing RING_CTRL.RESTART while HALTED is set.
 HALTED clears, a completion that waits is written first, and fetching resumes
