@@ -141,13 +141,15 @@ slots, or 42 moves at one overlap search and one MOVE each.
 ----------------
 
 Positions are numbered from 0 to PSIZE - 1 through the profile's banks in
-ascending bank order and then row order, so position p lies in row
-p mod ROWS of the profile's (p / ROWS)-th bank. For IPv6 the positions are
-the rows of the even bank of each pair, and a position is free only when
-both of its rows are FREE. PSIZE is ROWS times the number of the profile's
-banks (pairs for IPv6). Distances between positions are counted in
-positions, so a bank that belongs to another profile lies between two
-neighbouring positions without adding to their distance.
+ascending bank order and then row order, so position p lies in row p mod ROWS
+of the profile's (p / ROWS)-th bank. For IPv6 the positions are the rows of
+the even bank of each pair, and a position is free only when both of its rows
+are FREE. A position whose even row is FREE and whose odd row is not counts as
+an entry of another rule, with the priority and rule ID held in its even row.
+It is never moved, because no overlap search reports it. PSIZE is ROWS times
+the number of the profile's banks (pairs for IPv6). Distances between
+positions are counted in positions, so a bank that belongs to another profile
+lies between two neighbouring positions without adding to their distance.
 
 The moves of a command are limited by its budget vector BV, which holds one
 bit per row of the array. A position's bit is that of its row (the even row
@@ -215,7 +217,9 @@ is chosen as follows.
 An entry that precedes or follows every entry of the other rules is
 therefore packed next to them, and the others are spread by rank.
 
-The engine places the rule's entries one at a time as follows.
+The engine places the rule's entries one at a time, in the order of the
+expansion, with source prefixes in the outer loop and destination prefixes in
+the inner loop, each in ascending order. Each entry is placed as follows.
 
 1. The entry is searched in overlap mode with its value and mask, the rule's
    priority and rule ID as precedence, the profile's banks and the pair flag
@@ -271,13 +275,13 @@ The engine places the rule's entries one at a time as follows.
       chain, so no chain moves an entry of another profile or half of a
       pair.
 
-   Once a candidate has moved, the candidates on the stack move in the
-   reverse order of their search, each into the row that the move before it
-   freed. That row was its bound, so the rows between are free of entries
-   that it overlaps and no further search is needed. Step 2 is then
-   repeated without a new search. If the window holds a free position, the
-   entry is placed by step 3, and otherwise step 4 is applied again to the
-   new hi and lo.
+   Once a candidate has moved, the candidates on the stack move in the reverse
+   order of their search, each into the row that the move before it freed.
+   That row was its bound, so the rows between are free of entries that it
+   overlaps and no further search is needed. Step 2 is then repeated without a
+   new search, and ab, af and t keep the values of the entry's own search. If
+   the window holds a free position, the entry is placed by step 3, and
+   otherwise step 4 is applied again to the new hi and lo.
 6. When neither chain finds room, the command ends with NO_SLOT. One RETIRE
    of the new version frees the entries already written, and moves made are
    kept.
