@@ -385,18 +385,19 @@ flight may use the old or the new value of each of these registers.
 CTRL.PAUSE holds the update engine. While it is set the block starts no
 command fetch and no command. STATUS.PAUSED is set once CTRL.PAUSE is set, no
 command is being executed, no AXI burst is outstanding and no completion waits
-to be written (a completion held by a halt, section 8.6, does not count). It
-is set on the edge after these conditions first hold together, and clears in
-the cycle after CTRL.PAUSE is cleared. A RING_CTRL.RESTART written while
-PAUSED is set and a completion is held by the halt writes that completion as
-soon as a slot is free. PAUSED is then clear from the edge after the RESTART
-completes until the edge after the one that accepts the completion's B
-response, so a direct command written in that time is refused. A command that
-waits for a completion slot (section 8.1) has not started, so it does not hold
-PAUSED off. A command fetched before the pause stays buffered and is executed
-after it. Direct commands (ENTRY_CMD, ACTION_CMD, CODE_CMD, PHASE_CTRL),
-BANK_BIND writes and writes of the ring base and size registers are accepted
-only while STATUS.PAUSED is set, and are refused with PSLVERR otherwise.
+to be written. Completions held by a halt (section 8.6), one or two, do not
+count, and a command whose completion is held has ended. PAUSED is set on the
+edge after these conditions first hold together, and clears in the cycle after
+CTRL.PAUSE is cleared. A RING_CTRL.RESTART written while PAUSED is set and
+completions are held by the halt writes them as soon as slots are free. PAUSED
+is then clear from the edge after the RESTART completes until the edge after
+the one that accepts the last of their B responses, so a direct command
+written in that time is refused. A command that waits for a completion slot
+(section 8.1) has not started, so it does not hold PAUSED off. A command
+fetched before the pause stays buffered and is executed after it. Direct
+commands (ENTRY_CMD, ACTION_CMD, CODE_CMD, PHASE_CTRL), BANK_BIND writes and
+writes of the ring base and size registers are accepted only while
+STATUS.PAUSED is set, and are refused with PSLVERR otherwise.
 
 STATUS.INIT_DONE is set when the initialization sweep ends and stays set until
 the next reset. STATUS.PHASE is the active code bank.
@@ -826,14 +827,16 @@ rings are not halted.
 
 A write of CMD_BASE_LO, CMD_BASE_HI or CMD_SIZE sets CMD_PROD and CMD_CONS to
 zero and drops a record fetched but not yet started. A write of CPL_BASE_LO,
-CPL_BASE_HI or CPL_SIZE sets CPL_PROD and CPL_CONS to zero, sets the phase
-tag to 1 and drops a completion held by a halt. These writes are accepted only
-while STATUS.PAUSED is set. A size other than 0 or 2 to 1,024, and an index
-write of a value not below the ring's size, are refused with PSLVERR. Index
-registers may be written at any time. The size is taken from bits 10:0 and
-the index from bits 9:0 after the strobes are applied, and higher bits are
-ignored. While a ring's size is 0 every write of its index register is
-refused. A refused write changes nothing.
+CPL_BASE_HI or CPL_SIZE sets CPL_PROD and CPL_CONS to zero, sets the phase tag
+to 1 and drops every completion held by a halt, both when two are held. A
+RESTART after such a write therefore writes no completion, and fetching
+resumes at once when CTRL.PAUSE is clear. These writes are accepted only while
+STATUS.PAUSED is set. A size other than 0 or 2 to 1,024, and an index write of
+a value not below the ring's size, are refused with PSLVERR. Index registers
+may be written at any time. The size is taken from bits 10:0 and the index
+from bits 9:0 after the strobes are applied, and higher bits are ignored.
+While a ring's size is 0 every write of its index register is refused. A
+refused write changes nothing.
 
 8.2 Command record
 ------------------
@@ -976,26 +979,31 @@ and CMD_CONS stays on it. A command whose completion write failed keeps its
 effect, and CPL_PROD stays on its slot. The completion is kept and written
 again to that slot after the restart, unless a write of the completion ring
 registers drops it first (section 8.1). While the rings are halted the block
-fetches nothing, starts no command and writes no completion. A command already
-in execution runs to its end and its completion waits. A burst whose
-``arvalid`` or ``awvalid`` rises on or before the edge that halts the rings
-has started, and runs to its end. A completion write that then succeeds
-advances CPL_PROD as usual, and one that fails is recorded as a further error.
-One completion posted while halted is held by the block, and a later one waits
-in the update engine.
+fetches nothing, starts no command and writes no completion. Up to two
+completions are held by the halt: the one whose write failed or waited when
+the rings halted, and the one of the command in execution then, which runs to
+its end. A burst whose ``arvalid`` or ``awvalid`` rises on or before the edge
+that halts the rings has started, and runs to its end. A completion write that
+then succeeds advances CPL_PROD as usual, and one that fails is recorded as a
+further error.
 
 Software restarts the rings by writing RING_CTRL.RESTART while HALTED is set.
-HALTED clears, a completion that waits is written first, and fetching resumes
-at CMD_CONS once its B response has been OKAY. A record fetched before the
-halt is kept and started as usual. RING_ERR_INFO and RING_ERR_ADDR keep their
-values until the next error. A RESTART while HALTED is clear does nothing.
+HALTED clears and the held completions are written in order, the older at
+CPL_PROD and the other at the next slot, each only while a slot is free.
+Fetching resumes at CMD_CONS, and commands start again, once the B response of
+the last of them has been OKAY. If one of these writes fails, the rings halt
+again with the failed completion and any later one still held. A record
+fetched before the halt is kept and started as usual. RING_ERR_INFO and
+RING_ERR_ADDR keep their values until the next error. A RESTART while HALTED
+is clear does nothing.
 
 A row whose parity error stays after it has been poisoned (Danube-ACL Rule
 Management Specification, section 2.2) is a hard fault. A command that waits
 for it completes with UNCORRECTABLE and halts the rings in the same way, with
-CHANNEL and RESP zero and the command's index. The rings halt on the edge
-that accepts that completion's OKAY response, and RING_ERR_ADDR holds the
-address of the command record (CMD_BASE + 128 x INDEX).
+CHANNEL and RESP zero and the command's index. The rings halt on the edge that
+accepts that completion's OKAY response, and RING_ERR_ADDR holds the address
+of the command record (CMD_BASE + 128 x INDEX). A completion behind it stays
+held.
 
 8.7 Re-encode command
 ---------------------
