@@ -8,6 +8,25 @@
 set clock_period 15.625
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# clk comes from an on-chip PLL. Setup allows its period jitter (0.10 ns) and
+# 0.10 ns of skew for the clock tree, which synthesis does not build. Hold
+# allows the skew alone, because launch and capture share one edge and its
+# jitter cancels.
+set clock_jitter 0.10
+set clock_skew   0.10
+set_clock_uncertainty -setup [expr {$clock_jitter + $clock_skew}] [get_clocks clk]
+set_clock_uncertainty -hold  $clock_skew [get_clocks clk]
+
+# -----------------------------------------------------------------------------
+# Port drive and load
+# -----------------------------------------------------------------------------
+# Each input is driven by a small buffer of the kit's library at the edge of
+# the neighbour. Each output sees about four cell inputs of 2.5 fF and 60 um
+# of wire at 0.17 fF/um, so 0.02 pF is its load.
+set port_load 0.02
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
+
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------

@@ -15,6 +15,17 @@ if {[llength $clock_port] > 0} {
   create_clock -name clk -period $clock_period
 }
 
+# clk comes from an on-chip PLL. Setup allows its period jitter (0.10 ns) and
+# 0.10 ns of skew between the clock roots of units, because each unit is laid
+# out with its own tree from its own clk pin and the trees of two neighbours
+# will not match once they are assembled. Hold allows that skew alone,
+# because launch and capture share one edge and its jitter cancels. Both
+# apply to paths inside a unit too, which only adds margin there.
+set clock_jitter 0.10
+set clock_skew   0.10
+set_clock_uncertainty -setup [expr {$clock_jitter + $clock_skew}] [get_clocks clk]
+set_clock_uncertainty -hold  $clock_skew [get_clocks clk]
+
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
@@ -28,6 +39,14 @@ set_input_delay  -clock clk -max $port_max [all_inputs -no_clocks]
 set_input_delay  -clock clk -min $port_min [all_inputs -no_clocks]
 set_output_delay -clock clk -max $port_max [all_outputs]
 set_output_delay -clock clk -min $port_min [all_outputs]
+
+# Port drive and load
+# Each input is driven by a small buffer of the kit's library in the
+# neighbour unit. Each output sees about four cell inputs of 2.5 fF and 60 um
+# of wire at 0.17 fF/um, so 0.02 pF is its load.
+set port_load 0.02
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
 
 # Engine read of the code tables
 # The engine reads the active code bank through a combinational port and
