@@ -1815,10 +1815,11 @@ The five units with a ``ROWS`` parameter (``dnb_ta_array``,
 size that was tried. Every other unit is at full size, so the 14 SRAM macros
 are all laid out, in the five units that hold them, with the macro power grid
 of ``pnr/pdn.tcl``. Two units stay above 40,000 cells and are laid out
-whole: the re-encode sequencer ``dnb_rs_seq`` (47,651 cells) and the
+whole: the re-encode sequencer ``dnb_rs_seq`` (47,876 cells) and the
 re-encoder ``dnb_re_encoder``, whose code tables have no size parameter. The
 array at 2 rows fell from 41,453 to 31,404 cells with the row clock gates,
-which replace the hold multiplexers. The top level holds no logic of its own apart from the two-flop
+which replace the hold multiplexers, before the port drive and load were
+added. The top level holds no logic of its own apart from the two-flop
 reset synchronizer ``dnb_rst_sync``, which is not laid out.
 
 The die of each unit follows from a core utilization of 35%, with a 20 um
@@ -1835,6 +1836,27 @@ of ports differ, as the table below gives.
 
 ``dnb_top_arb`` has no register and no clock port, so its ports are timed
 against a virtual clock of 15.625 ns.
+
+The unit constraints and the block constraints ``syn/dnb_acl.sdc`` give the
+clock the same uncertainty and the ports the same drive and load. The values
+were chosen for a 64 MHz clock from an on-chip PLL before any run with them,
+and are given in the table below.
+
+.. csv-table::
+   :header: Constraint, Value, Reason
+   :widths: 20, 20, 60
+
+   "Setup uncertainty of clk", 0.20 ns, "Period jitter of the PLL (0.10 ns) and 0.10 ns of skew. In the block constraints the skew stands for the clock tree, which synthesis does not build. In the unit constraints it stands for the skew between the clock roots of units laid out alone, each with its own tree from its own clk pin"
+   "Hold uncertainty of clk", 0.10 ns, "The skew alone, because launch and capture share one edge and its jitter cancels"
+   "Drive of every input but clk", "``sg13g2_buf_2``, pin X", "A small buffer of the kit's library at the neighbour's edge"
+   "Load of every output", 0.02 pF, "About four cell inputs of 2.5 fF and 60 um of wire at 0.17 fF/um"
+
+In a unit the uncertainty also applies to paths whose tree the layout has
+built and timed, where it only adds margin. The final timing report of each
+layout (``6_finish.rpt``) shows it as a ``clock uncertainty`` line of
+-0.20 ns on setup paths and 0.10 ns on hold paths, so the slacks of section
+7.4 include it. Hold repair still aims 0.2 ns above every check
+(``HOLD_SLACK_MARGIN``), now counted after the uncertainty.
 
 The port pins of a unit are placed two tracks apart, which leaves a free
 track between neighbours (``PLACE_PINS_ARGS`` in ``pnr/config.mk``). The
@@ -1878,86 +1900,97 @@ fails if any unit failed.
 7.4 Results
 -----------
 
-Every unit of section 7.1 but the arbiter was laid out again on the final
-RTL of this release with the pin spacing of section 7.1, and every unit
-passed all four steps of section 7.3. The table below gives, for each
-unit, the rows per bank, the cells after synthesis, the SRAM macros, the die
-edge, the flow's closing core utilization, the worst slack at the slow and
-fast corners (reset recovery and removal included), the router's DRC count,
-the routed nets, and the wall time of the layout and of the equivalence
-proof. Cells are from ``make pnr-synth``, setup, hold and DRC from ``make
+Every unit of section 7.1 was laid out again on the RTL of this release,
+under the clock uncertainty and the port drive and load of section 7.1 and
+with the pin spacing given there, and every unit passed all four steps of
+section 7.3. The RTL of every unit is the same as that of the earlier
+layouts without these constraints. The table below gives, for each unit,
+the rows per bank, the cells after synthesis, the SRAM macros, the die edge,
+the flow's closing core utilization, the worst slack at the slow and fast
+corners (reset recovery and removal included), the router's DRC count, the
+routed nets, and the wall time of the layout and of the equivalence proof.
+Cells are from ``make pnr-synth``, setup, hold and DRC from ``make
 pnr-check`` and the proof times from ``make lec``. The die (from the
 floorplan log), the utilization (from the final report) and the routed nets
 (from the router's metrics) were written by ``make pnr-layout``. Each unit
-ran the four targets one per make call, with ``PNR_UNIT`` set to the unit,
-``PNR_CORES=2`` and ``SYNTH_THREADS=2``, two units side by side on a shared
-host of 8 cores at a load average of up to about 14, so the times are not
-repeatable.
+ran ``make pnr-synth pnr-layout pnr-check lec`` in one make call with
+``PNR_UNIT`` set to the unit, ``PNR_CORES=2`` and ``SYNTH_THREADS=2``. The
+arbiter ran first and alone, and the other 15 units three at a time, the
+largest first, on a shared host of 8 cores at a load average of up to about
+6, so the times are not repeatable.
 
 .. csv-table::
    :header: Unit, Rows, Cells, Macros, Die (um), Utilization, "Setup slack, slow / fast (ns)", "Hold slack, slow / fast (ns)", DRC, Routed nets, Layout (s), Proof (s)
    :widths: 14, 5, 8, 6, 9, 7, 11, 11, 5, 8, 7, 7
 
-   ``dnb_top_arb``, full, "373", 0, "132 x 132", 91%, "+1.716 / +2.535", "+0.476 / +0.203", 0, "1,057", "40", "1"
-   ``dnb_pr_resolver``, 2, "812", 0, "301 x 301", 51%, "+7.347 / +8.533", "+0.472 / +0.197", 0, "1,989", "49", "under 1"
-   ``dnb_as_store``, full, "1,435", 1, "1257 x 1257", 36%, "+4.548 / +7.362", "+0.382 / +0.194", 0, "2,938", "57", "under 1"
-   ``dnb_hc_counters``, full, "2,897", 3, "1594 x 1594", 36%, "+1.183 / +2.314", "+0.163 / +0.118", 0, "4,867", "71", "1"
-   ``dnb_kb_builder``, full, "3,693", 0, "616 x 616", 47%, "+2.538 / +2.876", "+0.467 / +0.190", 0, "7,842", "50", "1"
-   ``dnb_hu_regs``, full, "4,421", 0, "470 x 470", 48%, "+1.121 / +2.284", "+0.449 / +0.187", 0, "7,854", "51", "2"
-   ``dnb_hu_ring``, full, "4,766", 0, "683 x 683", 46%, "+0.265 / +1.936", "+0.445 / +0.191", 0, "9,261", "46", "1"
-   ``dnb_ms_sched``, 2, "6,077", 0, "597 x 597", 51%, "+2.248 / +2.751", "+0.391 / +0.147", 0, "13,783", "52", "1"
-   ``dnb_sc_scrub``, 2, "6,642", 0, "565 x 565", 49%, "+6.288 / +8.116", "+0.477 / +0.200", 0, "11,536", "59", "1"
-   ``dnb_ss_store``, full, "7,747", 7, "2404 x 2404", 36%, "+1.258 / +2.406", "+0.449 / +0.185", 0, "15,968", "84", "2"
-   ``dnb_ue_rtab``, full, "7,784", 2, "1412 x 1412", 36%, "+1.700 / +2.514", "+0.337 / +0.141", 0, "11,180", "67", "2"
-   ``dnb_sc_errq``, full, "10,272", 0, "778 x 778", 37%, "+1.502 / +2.448", "+0.468 / +0.197", 0, "12,085", "57", "1"
-   ``dnb_ue_engine``, 2, "26,735", 0, "1152 x 1152", 43%, "+0.501 / +2.012", "+0.468 / +0.197", 0, "38,091", "90", "8"
-   ``dnb_ta_array``, 2, "31,404", 0, "1311 x 1311", 42%, "+1.877 / +6.348", "+0.473 / +0.199", 0, "44,034", "78", "6"
-   ``dnb_rs_seq``, full, "47,651", 0, "1518 x 1518", 40%, "+0.332 / +1.965", "+0.466 / +0.196", 0, "62,283", "109", "15"
-   ``dnb_re_encoder``, full, "129,386", 1, "2492 x 2492", 37%, "+1.167 / +6.062", "+0.324 / +0.147", 0, "144,001", "218", "419"
+   ``dnb_top_arb``, full, "370", 0, "131 x 131", 94%, "+0.992 / +2.114", "+0.588 / +0.196", 0, "1,049", "38", "under 1"
+   ``dnb_pr_resolver``, 2, "812", 0, "301 x 301", 54%, "+6.797 / +8.181", "+0.593 / +0.186", 0, "2,110", "31", "1"
+   ``dnb_as_store``, full, "1,427", 1, "1257 x 1257", 36%, "+3.900 / +6.963", "+0.420 / +0.145", 0, "3,134", "38", "1"
+   ``dnb_hc_counters``, full, "2,896", 3, "1594 x 1594", 36%, "+1.259 / +2.235", "+0.412 / +0.143", 0, "5,182", "44", "under 1"
+   ``dnb_kb_builder``, full, "3,693", 0, "616 x 616", 49%, "+1.923 / +2.500", "+0.600 / +0.189", 0, "8,166", "39", "1"
+   ``dnb_hu_regs``, full, "4,414", 0, "469 x 469", 50%, "+0.304 / +1.828", "+0.610 / +0.193", 0, "8,255", "40", "1"
+   ``dnb_hu_ring``, full, "4,765", 0, "683 x 683", 47%, "+0.608 / +1.969", "+0.601 / +0.188", 0, "9,710", "42", "1"
+   ``dnb_ms_sched``, 2, "6,076", 0, "597 x 597", 55%, "+1.769 / +2.437", "+0.593 / +0.169", 0, "14,340", "43", "1"
+   ``dnb_sc_scrub``, 2, "6,642", 0, "565 x 565", 51%, "+5.737 / +7.762", "+0.596 / +0.177", 0, "11,682", "41", "1"
+   ``dnb_ss_store``, full, "7,854", 7, "2404 x 2404", 36%, "+1.562 / +2.348", "+0.590 / +0.182", 0, "16,465", "68", "1"
+   ``dnb_ue_rtab``, full, "7,758", 2, "1412 x 1412", 37%, "+1.091 / +2.140", "+0.450 / +0.155", 0, "11,877", "46", "3"
+   ``dnb_sc_errq``, full, "10,138", 0, "778 x 778", 44%, "+1.141 / +2.171", "+0.595 / +0.194", 0, "14,253", "44", "2"
+   ``dnb_ue_engine``, 2, "26,707", 0, "1152 x 1152", 47%, "+0.171 / +1.831", "+0.583 / +0.180", 0, "42,007", "64", "6"
+   ``dnb_ta_array``, 2, "31,370", 0, "1311 x 1311", 43%, "+1.953 / +6.221", "+0.575 / +0.182", 0, "44,892", "74", "6"
+   ``dnb_rs_seq``, full, "47,876", 0, "1519 x 1519", 43%, "+0.207 / +1.786", "+0.566 / +0.180", 0, "67,286", "91", "11"
+   ``dnb_re_encoder``, full, "129,175", 1, "2489 x 2489", 41%, "+1.228 / +5.945", "+0.602 / +0.182", 0, "164,486", "188", "195"
 
-The arbiter's row is from its layout on the RTL of this release, with the
-one-track spacing that it keeps, on three cores beside other jobs. Its
-sources (``dnb_top_arb.v`` and the two include files that it reads) and its
-settings are unchanged since, so it was not laid out again. The rows of
-``dnb_hu_regs`` and ``dnb_ms_sched`` are from their second runs with one
-track, after their first runs with two tracks had failed, one unit at a time
-on two cores. Every other row is from the runs above. The array at 2 rows holds 32 clock gates and the
-ring unit 32.
+The worst setup slack at the slow corner is that of the engine, +0.171 ns
+from ``re_ue_lo[0]`` to ``u_control.state[2]`` (24 cells, the input buffer
+included), which is the code table read of section 7.1 at the engine's
+end. The sequencer follows with +0.207 ns from ``sc_rs_rule_id[6]`` to
+``rs_sc_listed`` (20 cells), a path through the unit from port to port, and
+the register unit with +0.304 ns from ``apb_psel`` to ``apb_pready``. The
+worst hold slack at the fast corner is +0.143 ns in the hit counters, from
+``byte_low_p3[16]`` into the data pins of a counter SRAM macro. The worst
+hold slack of every unit at the fast corner lies between 0.143 ns and
+0.196 ns, below the repair margin of section 7.1, where it lay between
+0.118 ns and 0.203 ns before the uncertainty. During clock tree
+synthesis hold repair stopped at its buffer limit in the arbiter, the
+action store, the key builder, the scheduler, the resolver, the error queue
+and the engine, and every hold slack at sign-off is positive all the
+same.
 
-``dnb_hu_regs`` and ``dnb_ms_sched`` first failed in ``make pnr-layout`` at
-pin placement with two tracks, after 22 s and 19 s, because the pin placer
-asked for 2,226 um and 3,350 um of die perimeter where their dies have
-1,878 um and 2,388 um. Their figures with one track equal those of their
-earlier layouts on the same sources.
+Against the layouts of the same RTL without the uncertainty and the port
+drive and load, the setup slack at the slow corner moved by -0.817 ns
+(``dnb_hu_regs``) to +0.343 ns (``dnb_hu_ring``), more than the 0.20 ns of
+setup uncertainty in ten units. Hold repair places delay cells on port
+paths whose minimum delay is zero, and some of these also lie on the
+latest path (a delay cell of 0.62 ns on the engine's path above). The
+synthesized cell counts changed by up to 1.4%, because synthesis times the
+ports with their drive and load. The array at 2 rows holds 32 clock gates
+and the ring unit 32.
 
-The engine passed with the wider spacing. Its cells, DRC count and slack
-equal those of an earlier run of the same four targets on three cores, which
-took 67 s for the layout and 7 s for the proof. Against their earlier
-layouts with pins one track apart, the twelve units that passed both times
-have the same cells, macros and die, and their setup slack at the slow
-corner moved by -0.804 ns (``dnb_ue_rtab``) to +0.326 ns
-(``dnb_hc_counters``). The re-encoder's proof took 419 s, against 694 s
-before.
+Synthesized alone, the engine misses the clock before repair by 0.025 ns
+from ``re_ue_hi[2]`` to ``u_control.state[2]`` (15 levels) and meets the
+synthesizer's layout estimate with 0.06 ns. The sequencer meets the clock
+before repair with 0.397 ns (``sc_rs_rule_id[6]`` to ``rs_sc_listed``, 13
+levels) and misses the estimate by 0.04 ns. ``make pnr-synth`` passes such a
+unit on to the layout, whose own timing met the clock in both.
 
-Synthesized alone, the sequencer misses the clock before repair by 0.252 ns
-on its expansion path (``u_place.u_list.u_expand``, ``state`` to
-``dst_mask``, 61 levels) and by 0.006 ns by the synthesizer's layout
-estimate. ``make pnr-synth`` passes such a unit on to the layout, whose
-timing met the clock with 0.332 ns. The engine meets the clock before repair
-with 0.097 ns.
+``dnb_hu_regs`` and ``dnb_ms_sched`` failed in ``make pnr-layout`` at pin
+placement when they were first laid out with two tracks between pins,
+because the pin placer asked for 2,226 um and 3,350 um of die perimeter
+where their dies have 1,878 um and 2,388 um, so they keep one track.
 
-The arbiter's closing utilization of 91% comes from the 460 buffers that
-timing repair placed at its 575 ports, which fill most of its 92 um core.
-The table below gives the remaining results of this release, each with the
-target that measured it.
+The arbiter's closing utilization of 94% comes from the 471 buffers that
+the flow placed at its 575 ports (223 at inputs, 112 at outputs, 120 for
+hold and 16 from setup repair), which fill most of its 91 um core. The
+table below gives the remaining results, each with the target that
+measured it.
 
 .. csv-table::
    :header: Target, Result
    :widths: 16, 84
 
-   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``), synthesized by make gls on the final RTL of this release: 289,664 cells, 49,763 registers and 64 clock gates, worst slack +0.311 ns before repair (``apb_pwrite`` to ``apb_prdata``, 13 levels) and +0.04 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``), on the earlier RTL without the row clock gates: 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
-   make pnr, "Not run as one target on the final RTL. Its four steps (``make pnr-synth``, ``make pnr-layout``, ``make pnr-check`` and ``make lec``) were run one target per make call for each of the 15 units but the arbiter, two units side by side with ``PNR_CORES=2 SYNTH_THREADS=2``, and took 812 s of wall time in all. Thirteen units passed, and ``dnb_hu_regs`` and ``dnb_ms_sched`` failed in ``make pnr-layout`` with two tracks between pins and passed with one, run again on two cores. The aggregate target fails when any unit fails. On earlier RTL, with pins one track apart and ``PNR_UNITS`` set to ``dnb_kb_builder``, ``dnb_pr_resolver`` and ``dnb_ue_engine``, it ran the four steps of the three units and passed in 556 s"
-   make gls, "On the whole block at 2 rows per bank, on the final RTL of this release, reset_known passed in 2 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 2 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch). The target took 51 s with the synthesis of the netlist on three cores"
+   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``), synthesized by make gls on the final RTL of this release before the clock uncertainty and the port drive and load were added, and not synthesized again since: 289,664 cells, 49,763 registers and 64 clock gates, worst slack +0.311 ns before repair (``apb_pwrite`` to ``apb_prdata``, 13 levels) and +0.04 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``), on the earlier RTL without the row clock gates: 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
+   make pnr, "Not run as one target. Its four steps were run for each of the 16 units in one make call per unit (``make pnr-synth pnr-layout pnr-check lec PNR_UNIT=MODULE PNR_CORES=2 SYNTH_THREADS=2``), three units side by side after the arbiter alone, in 431 s of wall time in all (38 s for the arbiter and 393 s for the other 15). Every unit passed. The aggregate target fails when any unit fails"
+   make gls, "On the whole block at 2 rows per bank, on the final RTL of this release and before the clock uncertainty and the port drive and load were added, reset_known passed in 2 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 2 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch). The target took 51 s with the synthesis of the netlist on three cores. It was not run again under the new constraints"
 
 Only the router's own DRC is checked. KLayout's DRC and LVS of the merged GDS
 are not run, and the units are not assembled into one layout, so the paths
