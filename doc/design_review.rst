@@ -85,7 +85,10 @@ chain continue through entries that the rule does not overlap, under a move
 budget, and gave findings R22 to R25 before the change was designed. A
 fifth review worked cases through the placement of re-encoded entries and
 the passes after the flip, and gave findings R26 to R29 before the change to
-a budget over the whole REENCODE was designed.
+a budget over the whole REENCODE was designed. Finding R30 was found in a
+top-level case after release 1.0, and a sixth review worked cases through
+its fix, the holding of two completions by the ring unit, alongside its
+design and gave finding R31.
 
 Findings R10 to R13 are settled as rules in the Danube-ACL Rule Management
 Specification, which binds the rule-management units. Finding R14 is settled
@@ -206,3 +209,23 @@ held in every case that the review worked. The findings are listed below.
    R27, Medium, "The chain depth that bounds a chain of a re-encode was not named, and the plan claimed that a REENCODE whose new entries fit the free rows would complete. The old entries stay until step 6, so a list that nearly fills the free rows leaves the last new entries with long chains.", "CHAIN_DEPTH, the engine's candidate store, bounds every chain of a PLACE. No completion is promised. The completion rate of REENCODE against occupancy and list size is measured with the placement model and published in the Rule Management Specification, section 3.3.", "make place-model, whose completion table (occupancy 70% to 90%, lists of 4, 12 and 36 rules) gives the published rates with ``PLACE_ARGS=large``."
    R28, Medium, "The list is A, B, C. A chain of C moves b, B's old entry pinned to phase 0, past a', A's new entry, which b does not overlap while a' is pinned. If step 6 retired A's old version and unpinned a' while b is still VALID, a' and b would overlap out of priority order until B is retired. No lookup is wrong, but the order assertion and the proof fail. The rollback has the same order.", "Step 6 retires the old version of every listed rule before it unpins any new entry, and the rollback retires every new version before it unpins any old entry (Rule Management Specification, section 4.4, rules 5 and 6). The passes of section 4.2 of that specification already run in this order.", "reencode_r28 builds the case and checks the order of overlapping VALID entries after every array operation of step 6, and reencode_r28_rollback builds it for the rollback after an AXI error on a read of the buffer. dnb_rules_chk checks the same order at every in-place rewrite of a VALID row by the engine, the UNPIN writes included, in every test."
    R29, Medium, "A COMMIT of the new version of a listed rule R cancels a scrub correction pending on R's pinned old entry, which the COMMIT does not change. If the row waited for the next scrub pass, the upset would be corrected about 3.1 ms after it occurred, beyond the required 2 ms.", "The scrubber restarts a cancelled check at once from new reads of the same row, so the correction is delayed by a few slots and not by a pass.", "reencode_r29 cancels a correction of a pinned old entry by the COMMIT of the rule's new version, requires the scrubber's next read to be that row and the upset to be repaired within 2 ms."
+
+8 Findings on Completions Held by a Ring Halt
+=============================================
+
+The ring unit holds up to two completions, so the update engine and the
+re-encode sequencer always return to idle after their command (Interface
+Specification, sections 4.2, 8.1 and 8.6). The review worked a completion
+write failing on the same edge as a fetch or buffer read error, a hard-fault
+completion ahead of a held one, the three completion ring register writes in
+a row, CPL_CONS moved back at the restart, a command ring write while
+completions are held, a REENCODE in execution at the halt, a reset while
+completions are held and a completion ring of two records. The findings are
+listed below.
+
+.. csv-table::
+   :header: No., Severity, Failing case, Fix, Covered by
+   :widths: 5, 8, 32, 32, 23
+
+   R30, High, "A completion write fails while the next command runs. The ring unit held one completion, so the command's completion waited in the update engine (or the re-encode sequencer), STATUS.PAUSED never set, the completion ring registers could not be rewritten and a RESTART wrote the held completion to the same failing address. Only a reset recovered, and a waiting sequencer kept the code table port.", "The ring unit holds up to two completions and takes a command's completion as soon as it ends. No command starts while two are held. A write of the completion ring registers drops both, and a RESTART writes both in order before fetching resumes.", "ring_halt_two_cpl with an INSERT and ring_halt_reencode with a REENCODE as the second command, each recovering by a new completion ring and, in the first, also in place. unit/ring builds both recoveries and a second completion held without a halt, and dnb_ring_chk bounds the wait of a posted completion."
+   R31, Medium, "The specification cleared STATUS.PAUSED only when CTRL.PAUSE was cleared. A RESTART while PAUSED is set makes the held completions pending again, so a host could rewrite the completion ring while they are written and find an old completion in the new ring.", "PAUSED clears on the edge after any of its conditions stops holding, as the register unit computes it in every cycle (Interface Specification, section 4.2).", "No test builds the case. The register unit's rule is read from the RTL, and a check of PSLVERR on a ring register write during the restart is listed in the known issues."

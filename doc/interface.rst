@@ -387,8 +387,8 @@ command fetch and no command. STATUS.PAUSED is set once CTRL.PAUSE is set, no
 command is being executed, no AXI burst is outstanding and no completion waits
 to be written. Completions held by a halt (section 8.6), one or two, do not
 count, and a command whose completion is held has ended. PAUSED is set on the
-edge after these conditions first hold together, and clears in the cycle after
-CTRL.PAUSE is cleared. A RING_CTRL.RESTART written while PAUSED is set and
+edge after these conditions first hold together, and clears on the edge after
+any of them stops holding (CTRL.PAUSE cleared among them). A RING_CTRL.RESTART written while PAUSED is set and
 completions are held by the halt writes them as soon as slots are free. PAUSED
 is then clear from the edge after the RESTART completes until the edge after
 the one that accepts the last of their B responses, so a direct command
@@ -825,12 +825,16 @@ CPL_CONS back. RING_STATUS.CPL_WAIT is set, one cycle after the fact, while a
 fetched command or a completion waits for a slot for these reasons and the
 rings are not halted.
 
-A write of CMD_BASE_LO, CMD_BASE_HI or CMD_SIZE sets CMD_PROD and CMD_CONS to
-zero and drops a record fetched but not yet started. A write of CPL_BASE_LO,
-CPL_BASE_HI or CPL_SIZE sets CPL_PROD and CPL_CONS to zero, sets the phase tag
+An accepted write of CMD_BASE_LO, CMD_BASE_HI or CMD_SIZE, whatever its
+strobes, sets CMD_PROD and CMD_CONS to zero and drops a record fetched but not
+yet started. An accepted write of CPL_BASE_LO, CPL_BASE_HI or CPL_SIZE,
+whatever its strobes, sets CPL_PROD and CPL_CONS to zero, sets the phase tag
 to 1 and drops every completion held by a halt, both when two are held. A
 RESTART after such a write therefore writes no completion, and fetching
-resumes at once when CTRL.PAUSE is clear. These writes are accepted only while
+resumes at once when CTRL.PAUSE is clear. The commands whose completions were
+dropped keep their effect. They are the commands whose INDEX lies between
+that of the last completion read from the old ring and that of the first one
+written to the new ring. These writes are accepted only while
 STATUS.PAUSED is set. A size other than 0 or 2 to 1,024, and an index write of
 a value not below the ring's size, are refused with PSLVERR. Index registers
 may be written at any time. The size is taken from bits 10:0 and the index
@@ -979,8 +983,10 @@ and CMD_CONS stays on it. A command whose completion write failed keeps its
 effect, and CPL_PROD stays on its slot. The completion is kept and written
 again to that slot after the restart, unless a write of the completion ring
 registers drops it first (section 8.1). While the rings are halted the block
-fetches nothing, starts no command and writes no completion. Up to two
-completions are held by the halt: the one whose write failed or waited when
+fetches nothing, starts no command and writes no completion. The completion
+of a command is taken from the update engine or the re-encode sequencer as
+soon as the command ends, halted or not, so neither of them waits for a
+completion slot. Up to two completions are held by the halt: the one whose write failed or waited when
 the rings halted, and the one of the command in execution then, which runs to
 its end. A burst whose ``arvalid`` or ``awvalid`` rises on or before the edge
 that halts the rings has started, and runs to its end. A completion write that
@@ -988,8 +994,9 @@ then succeeds advances CPL_PROD as usual, and one that fails is recorded as a
 further error.
 
 Software restarts the rings by writing RING_CTRL.RESTART while HALTED is set.
-HALTED clears and the held completions are written in order, the older at
-CPL_PROD and the other at the next slot, each only while a slot is free.
+HALTED clears and the held completions are written in order, one after the
+other, the older at CPL_PROD and the other at the next slot, each only while a
+slot is free.
 Fetching resumes at CMD_CONS, and commands start again, once the B response of
 the last of them has been OKAY. If one of these writes fails, the rings halt
 again with the failed completion and any later one still held. A record
