@@ -164,6 +164,9 @@ interface dnb_axi_mem (
   int unsigned stall_percent = 0;
   int unsigned stall_max     = 200;
 
+  // Write responses are held back while set, as a slow memory may hold them
+  bit          hold_b        = 1'b0;
+
   // ===========================================================================
   // Memory and cycle count
   // ===========================================================================
@@ -326,7 +329,7 @@ interface dnb_axi_mem (
       end
       if (!bvalid || bready) begin
         bvalid <= 1'b0;
-        if (b_queue.size() > 0 && offer(valid_percent)) begin
+        if (b_queue.size() > 0 && !hold_b && offer(valid_percent)) begin
           bvalid <= 1'b1;
           bid    <= '0;
           bresp  <= b_queue[0].resp;

@@ -26,6 +26,7 @@
 `include "dnb_tests_chain.svh"
 `include "dnb_tests_reencode_order.svh"
 `include "dnb_tests_reencode_scrub.svh"
+`include "dnb_tests_ring_halt.svh"
 
 // Test groups
 // Each file's tests are dispatched under the group DNB_TESTS_<FILE>. A
@@ -56,6 +57,7 @@
 `define DNB_TESTS_CHAIN
 `define DNB_TESTS_REENCODE_ORDER
 `define DNB_TESTS_REENCODE_SCRUB
+`define DNB_TESTS_RING_HALT
 `endif
 
 // Dispatch
@@ -193,6 +195,10 @@ task automatic run_test(string name, output bit found);
 `endif
 `ifdef DNB_TESTS_REENCODE_SCRUB
     "reencode_r29":           test_reencode_r29();
+`endif
+`ifdef DNB_TESTS_RING_HALT
+    "ring_halt_two_cpl":      test_ring_halt_two_cpl();
+    "ring_halt_reencode":     test_ring_halt_reencode();
 `endif
     default:        found = 1'b0;
   endcase
