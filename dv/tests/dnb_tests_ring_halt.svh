@@ -418,6 +418,8 @@ task automatic rht_two_cpl_case(dnb_stimulus stim, bit move);
   while (kif.cycle < halt + RHT_AFTER_HALT) @(posedge clk);
   rht_expect_idle_bus(halt, what);
   rht_pause(what, paused, pause_seen);
+  $display("%s: %s: first completion written on edge %0d, rings halted on edge %0d, PAUSED %0s on edge %0d",
+           test_name, what, rht_aw_cycle[0], halt, paused ? "seen" : "not seen", pause_seen);
 
   if (move) begin
     if (!paused) begin
@@ -576,6 +578,8 @@ task automatic test_ring_halt_reencode();
   longint halt;
   longint pause_seen;
   longint start;
+  longint list_end;
+  longint flip_seen;
   int unsigned hits;
   int cmd[3];
   int dropped[2];
@@ -618,7 +622,10 @@ task automatic test_ring_halt_reencode();
       if (rht_ar_addr[i] == list_addr) list_reads++;
       if (rht_ar_addr[i] == list_addr && list_reads == 2) second_read = rht_ar_cycle[i];
     end
-    if (second_read >= 0 && rht_r_end.size() > 0 && rht_r_end[$] > second_read) break;
+    if (second_read >= 0 && rht_r_end.size() > 0 && rht_r_end[$] > second_read) begin
+      list_end = rht_r_end[$];
+      break;
+    end
     if (kif.cycle - start > RHT_WAIT_CYCLES) begin
       axi.hold_b = 1'b0;
       rve_abort($sformatf("%s: %0d reads of the list record in %0d cycles with the first completion's B response held, expected two",
@@ -647,9 +654,12 @@ task automatic test_ring_halt_reencode();
       rve_abort($sformatf("%s: STATUS.PHASE not toggled %0d cycles after the halt", what,
                           RHT_WAIT_CYCLES));
   end while (phase_now == phase_before);
+  flip_seen = kif.cycle;
   while (kif.cycle < halt + RHT_AFTER_HALT) @(posedge clk);
   rht_expect_idle_bus(halt, what);
   rht_pause(what, paused, pause_seen);
+  $display("%s: list read twice by edge %0d, rings halted on edge %0d, flip seen on edge %0d, PAUSED %0s on edge %0d",
+           test_name, list_end, halt, flip_seen, paused ? "seen" : "not seen", pause_seen);
   if (!paused) rve_abort({what, ": recovery not run, because the ring registers and the code table commands need PAUSED"});
 
   // Both commands ended, so the model takes them now
