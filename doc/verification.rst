@@ -2002,7 +2002,7 @@ largest first, on a shared host of 8 cores at a load average of up to about
    ``dnb_hc_counters``, full, "2,896", 3, "1594 x 1594", 36%, "+1.259 / +2.235", "+0.412 / +0.143", 0, "5,182", "44", "under 1"
    ``dnb_kb_builder``, full, "3,693", 0, "616 x 616", 49%, "+1.923 / +2.500", "+0.600 / +0.189", 0, "8,166", "39", "1"
    ``dnb_hu_regs``, full, "4,414", 0, "469 x 469", 50%, "+0.304 / +1.828", "+0.610 / +0.193", 0, "8,255", "40", "1"
-   ``dnb_hu_ring``, full, "4,765", 0, "683 x 683", 47%, "+0.608 / +1.969", "+0.601 / +0.188", 0, "9,710", "42", "1"
+   ``dnb_hu_ring``, full, "5,131", 0, "697 x 697", 47%, "+0.596 / +1.966", "+0.555 / +0.169", 0, "10,210", "37", "1"
    ``dnb_ms_sched``, 2, "6,076", 0, "597 x 597", 55%, "+1.769 / +2.437", "+0.593 / +0.169", 0, "14,340", "43", "1"
    ``dnb_sc_scrub``, 2, "6,642", 0, "565 x 565", 51%, "+5.737 / +7.762", "+0.596 / +0.177", 0, "11,682", "41", "1"
    ``dnb_ss_store``, full, "7,854", 7, "2404 x 2404", 36%, "+1.562 / +2.348", "+0.590 / +0.182", 0, "16,465", "68", "1"
@@ -2029,10 +2029,13 @@ action store, the key builder, the scheduler, the resolver, the error queue
 and the engine, and every hold slack at sign-off is positive all the
 same.
 
+The ring unit's row is its layout on the RTL that holds two completions,
+made alone after the other 15 units with the same settings. The other
+units were laid out on RTL that the ring unit's change does not touch.
 Against the layouts of the same RTL without the uncertainty and the port
 drive and load, the setup slack at the slow corner moved by -0.817 ns
-(``dnb_hu_regs``) to +0.343 ns (``dnb_hu_ring``), more than the 0.20 ns of
-setup uncertainty in ten units. Hold repair places delay cells on port
+(``dnb_hu_regs``) to +0.343 ns (the ring unit before its change), more
+than the 0.20 ns of setup uncertainty in ten units. Hold repair places delay cells on port
 paths whose minimum delay is zero, and some of these also lie on the
 latest path (a delay cell of 0.62 ns on the engine's path above). The
 synthesized cell counts changed by up to 1.4%, because synthesis times the
@@ -2061,9 +2064,9 @@ measured it.
    :header: Target, Result
    :widths: 16, 84
 
-   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``), synthesized by make gls on the final RTL of this release before the clock uncertainty and the port drive and load were added, and not synthesized again since: 289,664 cells, 49,763 registers and 64 clock gates, worst slack +0.311 ns before repair (``apb_pwrite`` to ``apb_prdata``, 13 levels) and +0.04 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``), on the earlier RTL without the row clock gates: 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
-   make pnr, "Not run as one target. Its four steps were run for each of the 16 units in one make call per unit (``make pnr-synth pnr-layout pnr-check lec PNR_UNIT=MODULE PNR_CORES=2 SYNTH_THREADS=2``), three units side by side after the arbiter alone, in 431 s of wall time in all (38 s for the arbiter and 393 s for the other 15). Every unit passed. The aggregate target fails when any unit fails"
-   make gls, "On the whole block at 2 rows per bank, on the final RTL of this release and before the clock uncertainty and the port drive and load were added, reset_known passed in 2 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 2 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch). The target took 51 s with the synthesis of the netlist on three cores. It was not run again under the new constraints"
+   make pnr-synth, "Whole block at 2 rows per bank (``PNR_ROWS=2``, no ``PNR_UNIT``), synthesized by make gls on the final RTL under the clock uncertainty and the port drive and load of ``syn/dnb_acl.sdc``: 290,043 cells, 49,836 registers and 64 clock gates, worst slack +0.072 ns before repair (``apb_pwrite`` to the error queue's ``errq_dropped``, 29 levels) and +0.08 ns by the synthesizer's layout estimate. At 8 rows per bank (``PNR_ROWS=8``), on the earlier RTL without the row clock gates: 435,430 cells and 67,761 registers, +0.170 ns before repair and +0.06 ns by the estimate"
+   make pnr, "Not run as one target. Its four steps were run for each of the 16 units in one make call per unit (``make pnr-synth pnr-layout pnr-check lec PNR_UNIT=MODULE PNR_CORES=2 SYNTH_THREADS=2``), three units side by side after the arbiter alone, in 431 s of wall time in all (38 s for the arbiter and 393 s for the other 15), and then the ring unit again on its changed RTL. Every unit passed. The aggregate target fails when any unit fails"
+   make gls, "On the whole block at 2 rows per bank, on the final RTL under the present constraints, reset_known passed in 1 s (10 edges in reset and 2,498 after it watched, no unknown control output) and gate_ipv4 in 3 s (6 rules, 6 entries in 16 rows, 600 keys, 321 hits and 279 misses, no mismatch), with the synthesis of the netlist on three cores"
 
 Only the router's own DRC is checked. KLayout's DRC and LVS of the merged GDS
 are not run, and the units are not assembled into one layout, so the paths
