@@ -13,6 +13,10 @@ module tb_ring;
   // Cycles that a posted completion may wait while fewer than two are held
   localparam int CPL_TAKE_LIMIT = 4;
 
+  // Cycles from CTRL.PAUSE clearing to the fetch of a posted record. This is
+  // the bench's own margin, since the interface gives no figure.
+  localparam int FETCH_LIMIT = 32;
+
   // Ring registers, offsets of the interface specification
   localparam bit [11:0] CMD_BASE_LO = 12'h200;
   localparam bit [11:0] CMD_BASE_HI = 12'h204;
@@ -1073,41 +1077,58 @@ module tb_ring;
     return {1'b0, a} < {1'b0, b} + 41'(b_bytes) && {1'b0, b} < {1'b0, a} + 41'(a_bytes);
   endfunction
 
-  task automatic configure(int unsigned commands, int unsigned completions);
+  task automatic configure_cmd(int unsigned commands);
     bit [39:0] base;
-    hu_pause = 1'b1;
-    wait_paused();
     base = {$urandom, $urandom} & 40'hFF_FFFF_FF80;
     cmd_base = base;
     expect_write(CMD_BASE_LO, base[31:0], 4'hF, 1'b0, "CMD_BASE_LO");
     expect_write(CMD_BASE_HI, {24'h0, base[39:32]}, 4'hF, 1'b0, "CMD_BASE_HI");
     expect_write(CMD_SIZE, commands, 4'hF, 1'b0, "CMD_SIZE");
+    cmd_size  = commands;
+    host_prod = 0;
+  endtask
+
+  // Keep the two rings apart
+  function automatic bit [39:0] draw_cpl_base();
+    bit [39:0] base;
     base = {$urandom, $urandom} & 40'hFF_FFFF_FFF0;
-    // Keep the two rings apart
     if (base[39:20] == cmd_base[39:20]) base[39] = !base[39];
+    return base;
+  endfunction
+
+  task automatic configure_cpl(bit [39:0] base, int unsigned completions);
     cpl_base = base;
     expect_write(CPL_BASE_LO, base[31:0], 4'hF, 1'b0, "CPL_BASE_LO");
     expect_write(CPL_BASE_HI, {24'h0, base[39:32]}, 4'hF, 1'b0, "CPL_BASE_HI");
     expect_write(CPL_SIZE, completions, 4'hF, 1'b0, "CPL_SIZE");
+    cpl_size       = completions;
+    host_cpl_cons  = 0;
+    model_cpl_prod = 0;
+    model_phase    = 1'b1;
+    written_slots.delete();
+  endtask
 
-    // Buffer apart from both rings, filled with random words
+  // Buffer apart from both rings, filled with random words
+  task automatic place_buffer(int unsigned commands, bit [39:0] completion_base,
+                              int unsigned completions);
+    bit [39:0] base;
     do begin
       base = {$urandom, $urandom} & 40'hFF_FFFF_FF80;
     end while (overlaps(
         base, 128 * BUFFER_RECORDS, cmd_base, 128 * commands
     ) || overlaps(
-        base, 128 * BUFFER_RECORDS, cpl_base, 16 * completions
+        base, 128 * BUFFER_RECORDS, completion_base, 16 * completions
     ) || {1'b0, base} + 41'(128 * BUFFER_RECORDS) > 41'h100_0000_0000);
     buffer_base = base;
     for (int w = 0; w < 16 * BUFFER_RECORDS; w++) mem[base[39:3]+37'(w)] = {$urandom, $urandom};
+  endtask
 
-    cmd_size       = commands;
-    cpl_size       = completions;
-    host_prod      = 0;
-    host_cpl_cons  = 0;
-    model_cpl_prod = 0;
-    model_phase    = 1'b1;
-    written_slots.delete();
+  task automatic configure(int unsigned commands, int unsigned completions);
+    hu_pause = 1'b1;
+    wait_paused();
+    configure_cmd(commands);
+    configure_cpl(draw_cpl_base(), completions);
+    place_buffer(commands, cpl_base, completions);
     expect_read(CMD_CONS, 0, 1'b0, "CMD_CONS after set-up");
     expect_read(CPL_PROD, 32'h0001_0000, 1'b0, "CPL_PROD after set-up");
   endtask
@@ -1814,6 +1835,90 @@ module tb_ring;
   endtask
 
   // ===========================================================================
+  // Command ring set up alone after a reset
+  // ===========================================================================
+  // This must run before any completion ring register is written after the
+  // reset, because such a write sets the completion side afresh and the case
+  // checks the state that the reset itself leaves.
+  task automatic cmd_ring_alone_check();
+    bit [39:0] completion_base;
+    int bursts_before;
+    int handed_before;
+    int landed_before;
+    int waited;
+    logic [15:0] tag;
+
+    // Command ring only, completion ring at its reset values
+    hu_pause = 1'b1;
+    wait_paused();
+    configure_cmd(4);
+    completion_base = draw_cpl_base();
+    place_buffer(4, completion_base, 4);
+    cpl_base       = '0;
+    cpl_size       = 0;
+    host_cpl_cons  = 0;
+    model_cpl_prod = 0;
+    model_phase    = 1'b1;
+    expect_read(CPL_SIZE, 0, 0, "command ring alone: CPL_SIZE");
+    expect_read(RING_STATUS, 0, 0, "command ring alone: RING_STATUS before the record");
+
+    bursts_before = read_bursts;
+    handed_before = handed;
+    landed_before = landed_slot.size();
+    write_record(0);
+    tag = expect_cmd[$].record[63:48];
+    host_prod = 1;
+    expect_write(CMD_PROD, 1, 4'hF, 0, "command ring alone: CMD_PROD");
+
+    // Fetch of index 0
+    hu_pause = 1'b0;
+    waited = 0;
+    @(negedge clk);
+    while (!axi_arvalid && waited < FETCH_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(axi_arvalid && axi_araddr == cmd_base, $sformatf(
+          "command ring alone: no fetch of index 0 within %0d cycles (ARVALID %0b at 0x%010h)",
+          FETCH_LIMIT, axi_arvalid, axi_araddr));
+    if (axi_arvalid) begin
+      $display("tb_ring: command ring alone, fetch %0d cycles after CTRL.PAUSE cleared", waited);
+    end
+
+    // Last beat taken, then the command waits for a slot
+    waited = 0;
+    while ((read_bursts == bursts_before || read_open) && waited < STALL_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(read_bursts == bursts_before + 1 && !read_open, "command ring alone: fetch never ended");
+    expect_read(CMD_CONS, 1, 0, "command ring alone: CMD_CONS after the fetch");
+    expect_read(RING_STATUS, 32'h1 << DNB_RSTAT_CPL_WAIT, 0,
+                "command ring alone: RING_STATUS after the fetch");
+    wait_cycles(300);
+    check(handed == handed_before, "command ring alone: command started with no completion ring");
+    check(read_bursts == bursts_before + 1, $sformatf(
+          "command ring alone: %0d fetches, expected 1", read_bursts - bursts_before));
+    expect_read(RING_STATUS, 32'h1 << DNB_RSTAT_CPL_WAIT, 0,
+                "command ring alone: RING_STATUS with the command waiting");
+
+    // Completion ring set up under the waiting record
+    hu_pause = 1'b1;
+    wait_paused();
+    configure_cpl(completion_base, 4);
+    expect_read(CPL_PROD, 32'h0001_0000, 0, "command ring alone: CPL_PROD after set-up");
+    expect_read(CMD_CONS, 1, 0, "command ring alone: CMD_CONS kept over the set-up");
+    hu_pause = 1'b0;
+    drain("command ring alone");
+    check(handed == handed_before + 1 && read_bursts == bursts_before + 1, $sformatf(
+          "command ring alone: %0d started and %0d fetched, expected 1 and 1",
+          handed - handed_before, read_bursts - bursts_before));
+    check(landed_slot.size() == landed_before + 1 && landed_slot[$] == 0 && landed_tag[$] == tag,
+          "command ring alone: completion not written at slot 0 with the command's tag");
+    expect_read(RING_STATUS, 0, 0, "command ring alone: RING_STATUS after the completion");
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -1931,6 +2036,9 @@ module tb_ring;
       error_handler();
       sequencer();
     join_none
+
+    // Command ring alone, before any completion ring write since the reset
+    cmd_ring_alone_check();
     traffic("after a reset in a fetch", 4, 4, 12);
     reset_check(1'b1);
     fork
