@@ -20,6 +20,16 @@ localparam bit [1:0] RHT_DECERR       = 2'b11;
 // second command has surely started when the write fails
 localparam int       RHT_B_HOLD       = 64;
 
+// In a RESTART while paused, each held completion's B response is held this
+// long after its write address, so that the refused accesses fall between
+// the RESTART and the last response
+localparam int       RHT_RESTART_HOLD = 200;
+
+// Recoveries of ring_halt_two_cpl
+localparam int       RHT_RING_MOVED   = 0;
+localparam int       RHT_IN_PLACE     = 1;
+localparam int       RHT_PAUSED       = 2;
+
 // Bursts on the AXI4 port since the case began, in handshake order
 longint    rht_aw_cycle[$];
 bit [39:0] rht_aw_addr[$];
@@ -369,13 +379,63 @@ task automatic rht_expect_moved_completion(int cmd, int dropped[2], string what)
   ring.check_cpl_prod();
 endtask
 
+// STATUS.PAUSED with the edge that completed the read
+task automatic rht_poll_paused(ref longint at[$], ref bit seen[$]);
+  bit [31:0] status;
+  apb.read_ok(DNB_REG_STATUS, status);
+  at.push_back(kif.cycle);
+  seen.push_back(status[DNB_STATUS_PAUSED]);
+endtask
+
+// A write that must be refused while PAUSED is clear
+task automatic rht_expect_refused(bit [11:0] addr, bit [31:0] wdata, string name, string what,
+                                  ref longint at[$], ref string names[$]);
+  bit [31:0] unused;
+  bit slverr;
+  rht_apb(1'b1, addr, wdata, {what, ": ", name}, unused, slverr);
+  at.push_back(kif.cycle);
+  names.push_back(name);
+  check(slverr, $sformatf("%s: %s accepted with PAUSED clear during the restart, expected PSLVERR",
+                          what, name));
+endtask
+
+// Each held completion's B response kept back for RHT_RESTART_HOLD cycles
+// after its write address. hold_b changes on the falling edge, because the
+// memory samples it on the rising one, and it is set again as soon as the
+// first response is offered, so that only that one goes out.
+task automatic rht_hold_responses(int first_write, string what);
+  longint start;
+  for (int k = 0; k < 2; k++) begin
+    start = kif.cycle;
+    while (rht_aw_cycle.size() <= first_write + k) begin
+      @(negedge clk);
+      if (kif.cycle - start > RHT_WAIT_CYCLES) begin
+        axi.hold_b = 1'b0;
+        rve_abort($sformatf("%s: held completion %0d not written %0d cycles after %s", what, k,
+                            RHT_WAIT_CYCLES, k == 0 ? "the RESTART" : "the first OKAY"));
+      end
+    end
+    while (kif.cycle < rht_aw_cycle[first_write+k] + RHT_RESTART_HOLD) @(negedge clk);
+    axi.hold_b = 1'b0;
+    start = kif.cycle;
+    while (axi.bvalid !== 1'b1) begin
+      @(negedge clk);
+      if (kif.cycle - start > RHT_WAIT_CYCLES)
+        rve_abort($sformatf("%s: no B response offered for held completion %0d %0d cycles after its release",
+                            what, k, RHT_WAIT_CYCLES));
+    end
+    axi.hold_b = k == 0;
+  end
+endtask
+
 // =============================================================================
 // ring_halt_two_cpl
 // =============================================================================
 // Two INSERTs posted together. The first completion write fails while the
 // second INSERT runs, which ends while the rings are halted. Recovered once
-// by moving the completion ring and, after a reset, once in place.
-task automatic rht_two_cpl_case(dnb_stimulus stim, bit move);
+// by moving the completion ring and, after a reset each, once in place and
+// once in place with the engine paused.
+task automatic rht_two_cpl_case(dnb_stimulus stim, int recovery);
   dnb_rule_t first;
   dnb_rule_t second;
   dnb_rule_t third;
@@ -390,7 +450,11 @@ task automatic rht_two_cpl_case(dnb_stimulus stim, bit move);
   int dropped[2];
   string what;
 
-  what = move ? "ring moved" : "restart in place";
+  case (recovery)
+    RHT_RING_MOVED: what = "ring moved";
+    RHT_IN_PLACE:   what = "restart in place";
+    default:        what = "restart while paused";
+  endcase
   rht_setup(stim, 1'b0);
   first = rht_rule(6, {what, ": first INSERT"});
   second = rht_rule(17, {what, ": second INSERT"});
@@ -421,7 +485,7 @@ task automatic rht_two_cpl_case(dnb_stimulus stim, bit move);
   $display("%s: %s: first completion written on edge %0d, rings halted on edge %0d, PAUSED %0s on edge %0d",
            test_name, what, rht_aw_cycle[0], halt, paused ? "seen" : "not seen", pause_seen);
 
-  if (move) begin
+  if (recovery == RHT_RING_MOVED) begin
     if (!paused) begin
       apb.write_ok(DNB_REG_CTRL, 32'h0);
       $display("%s: %s: recovery not run, because the ring registers need PAUSED", test_name,
@@ -449,7 +513,7 @@ task automatic rht_two_cpl_case(dnb_stimulus stim, bit move);
     rht_expect_hits(probe, first, 3, hits, {what, ": first INSERT after recovery"});
     rht_probe(stim, second, no_ports, probe, hits);
     rht_expect_hits(probe, second, 3, hits, {what, ": second INSERT after recovery"});
-  end else begin
+  end else if (recovery == RHT_IN_PLACE) begin
     bit [39:0] fetch_addr;
     longint fetch_at;
     int first_write;
@@ -503,6 +567,206 @@ task automatic rht_two_cpl_case(dnb_stimulus stim, bit move);
           $sformatf("%s: third record fetched on edge %0d, the OKAY of the second held completion on edge %0d",
                     what, fetch_at, rht_b_cycle.size() >= first_write + 2 ? rht_b_cycle[first_write+1] : -1));
     ring.check_cpl_prod();
+  end else begin
+    bit [39:0] fetch_addr;
+    bit [31:0] cmd_word;
+    bit [31:0] staged_meta;
+    bit [31:0] staged_bounds;
+    bit [31:0] entry_status;
+    bit [31:0] code_status;
+    bit [31:0] cpl_base_lo;
+    longint restart_at;
+    longint resume_at;
+    longint last_b;
+    longint fetch_at;
+    longint start;
+    longint poll_at[$];
+    bit poll_seen[$];
+    longint refused_at[$];
+    string refused_name[$];
+    int first_write;
+    int in_window;
+    int first_after;
+    int first_set;
+    int set_in_window;
+    bit timed_out;
+
+    if (!paused) rve_abort({what, ": case not built, because RESTART must be written while PAUSED is set"});
+
+    // The second INSERT has ended, which keys from it show once the model has it
+    rht_probe(stim, second, no_ports, probe, hits);
+
+    // A third command waits while halted and paused
+    rules_known[int'(third.rule_id)] = third;
+    ring.post(rule_record(DNB_CMD_INSERT, third), cmd[2]);
+    ring_expect_quiet(RHT_QUIET_CYCLES, {what, ": halted and paused with a command posted"});
+
+    // Registers that a direct read would load
+    staged_meta = 32'h1abc_5a5a;
+    staged_bounds = 32'hbeef_1234;
+    apb.write_ok(DNB_REG_ENTRY_META, staged_meta);
+    apb.write_ok(DNB_REG_CODE_BOUNDS, staged_bounds);
+    apb.read_ok(DNB_REG_ENTRY_STATUS, entry_status);
+    apb.read_ok(DNB_REG_CODE_STATUS, code_status);
+
+    // RESTART with the memory accepting again and the responses held back
+    axi.store.faults.delete();
+    first_write = rht_aw_cycle.size();
+    axi.hold_b = 1'b1;
+    fork
+      rht_hold_responses(first_write, what);
+    join_none
+    apb.write_ok(DNB_REG_RING_CTRL, 32'h1 << DNB_RCTRL_RESTART);
+    restart_at = kif.cycle;
+
+    // Polls and refused accesses while the held completions are written
+    rht_poll_paused(poll_at, poll_seen);
+    ring_status(data);
+    check(!data[DNB_RSTAT_HALTED], {what, ": HALTED clear after RESTART"});
+    rht_expect_refused(DNB_REG_CPL_SIZE, 32'(RHT_RECORDS / 2), "CPL_SIZE write", what,
+                       refused_at, refused_name);
+    rht_poll_paused(poll_at, poll_seen);
+    rht_expect_refused(DNB_REG_CPL_BASE_LO, ring.cpl_base[31:0] ^ 32'h0000_1000,
+                       "CPL_BASE_LO write", what, refused_at, refused_name);
+    rht_poll_paused(poll_at, poll_seen);
+    cmd_word = '0;
+    cmd_word[DNB_ECMD_OP+:2] = DNB_ECMD_READ_ROW;
+    rht_expect_refused(DNB_REG_ENTRY_CMD, cmd_word, "ENTRY_CMD READ_ROW", what, refused_at,
+                       refused_name);
+    rht_poll_paused(poll_at, poll_seen);
+    cmd_word = '0;
+    cmd_word[DNB_CCMD_ACTIVE] = 1'b1;
+    rht_expect_refused(DNB_REG_CODE_CMD, cmd_word, "CODE_CMD read", what, refused_at,
+                       refused_name);
+
+    // Polled on until one poll falls after the edge that sets PAUSED again.
+    // Without the last response every poll counts as made before it, and
+    // the polls are checked before the run ends.
+    start = kif.cycle;
+    timed_out = 1'b0;
+    do begin
+      rht_poll_paused(poll_at, poll_seen);
+      timed_out = kif.cycle - start > RHT_WAIT_CYCLES;
+    end while (!timed_out && (rht_b_cycle.size() < first_write + 2 ||
+                              poll_at[$] < rht_b_cycle[first_write+1] + 2));
+    last_b = timed_out ? kif.cycle : rht_b_cycle[first_write+1];
+    if (!timed_out)
+      $display("%s: %s: RESTART on edge %0d, held completions answered on edges %0d and %0d",
+               test_name, what, restart_at, rht_b_cycle[first_write], last_b);
+
+    // PAUSED clear up to the edge after the last response, then set
+    in_window = 0;
+    set_in_window = 0;
+    first_set = -1;
+    first_after = -1;
+    foreach (poll_at[i]) begin
+      if (poll_at[i] <= last_b + 1) begin
+        in_window++;
+        if (poll_seen[i]) begin
+          set_in_window++;
+          if (first_set < 0) first_set = i;
+        end
+      end else if (first_after < 0) begin
+        first_after = i;
+        check(poll_seen[i], $sformatf(
+              "%s: STATUS.PAUSED clear at the poll on edge %0d, the first after the last held B response on edge %0d",
+              what, poll_at[i], last_b));
+      end
+    end
+    check(set_in_window == 0, $sformatf(
+          "%s: STATUS.PAUSED set at %0d of %0d polls after the RESTART on edge %0d, the first on edge %0d, with %0d of 2 held B responses accepted by edge %0d",
+          what, set_in_window, in_window, restart_at, first_set >= 0 ? poll_at[first_set] : -1,
+          rht_b_cycle.size() - first_write, last_b));
+    if (first_after >= 0)
+      $display("%s: %s: %0d STATUS polls up to edge %0d, %0d with PAUSED set, then PAUSED %0s at the poll on edge %0d",
+               test_name, what, in_window, last_b + 1, set_in_window,
+               poll_seen[first_after] ? "set" : "clear", poll_at[first_after]);
+    check(in_window >= 5, $sformatf("%s: %0d STATUS polls before the last held B response, expected at least 5",
+                                    what, in_window));
+    foreach (refused_at[i])
+      check(refused_at[i] <= last_b, $sformatf(
+            "%s: %s ended on edge %0d, after the last held B response on edge %0d", what,
+            refused_name[i], refused_at[i], last_b));
+    if (timed_out)
+      rve_abort($sformatf("%s: %0d of 2 held completions answered %0d cycles after the RESTART",
+                          what, rht_b_cycle.size() - first_write, kif.cycle - restart_at));
+
+    // Held completions in order at slots 0 and 1, each held back
+    check(rht_aw_cycle.size() == first_write + 2 && rht_b_cycle.size() == first_write + 2,
+          $sformatf("%s: %0d completion writes and %0d B responses after RESTART, expected 2",
+                    what, rht_aw_cycle.size() - first_write, rht_b_cycle.size() - first_write));
+    for (int k = 0; k < 2 && first_write + k < rht_aw_cycle.size(); k++) begin
+      check(rht_aw_addr[first_write+k] == ring.cpl_base + 40'(DNB_CPL_BYTES * k) &&
+            rht_w_tag[first_write+k] == ring.tag[cmd[k]] && rht_b_resp[first_write+k] == RHT_OKAY,
+            $sformatf("%s: write %0d after RESTART at 0x%010h with tag 0x%04h and response %0d, expected slot %0d (0x%010h) with tag 0x%04h",
+                      what, k, rht_aw_addr[first_write+k], rht_w_tag[first_write+k],
+                      rht_b_resp[first_write+k], k, ring.cpl_base + 40'(DNB_CPL_BYTES * k),
+                      ring.tag[cmd[k]]));
+      check(rht_b_cycle[first_write+k] - rht_aw_cycle[first_write+k] >= RHT_RESTART_HOLD,
+            $sformatf("%s: held completion %0d answered %0d cycles after its address, expected %0d or more",
+                      what, k, rht_b_cycle[first_write+k] - rht_aw_cycle[first_write+k],
+                      RHT_RESTART_HOLD));
+    end
+    ring.collect(cmd[1] + 1, RHT_WAIT_CYCLES);
+    for (int k = 0; k < 2; k++) begin
+      rules_expect(cmd[k], DNB_CS_OK, DNB_CR_NONE, $sformatf("%s: held completion %0d", what, k));
+      check(ring.result[cmd[k]].entries == 10'(RHT_ENTRIES) &&
+            ring.result[cmd[k]].index == 10'(k) && ring.result[cmd[k]].phase == 1'b1,
+            $sformatf("%s: held completion %0d with ENTRIES %0d, INDEX %0d and phase tag %0b", what,
+                      k, ring.result[cmd[k]].entries, ring.result[cmd[k]].index,
+                      ring.result[cmd[k]].phase));
+    end
+    rht_expect_hits(probe, second, 2, hits, {what, ": second INSERT while halted"});
+
+    // Nothing changed by the refused accesses
+    apb.read_ok(DNB_REG_CPL_SIZE, data);
+    check(data == 32'(RHT_RECORDS), $sformatf("%s: CPL_SIZE %0d after the refused write, expected %0d",
+                                              what, data, RHT_RECORDS));
+    cpl_base_lo = {ring.cpl_base[31:4], 4'h0};
+    apb.read_ok(DNB_REG_CPL_BASE_LO, data);
+    check(data == cpl_base_lo, $sformatf("%s: CPL_BASE_LO 0x%08h after the refused write, expected 0x%08h",
+                                         what, data, cpl_base_lo));
+    apb.read_ok(DNB_REG_ENTRY_META, data);
+    check(data == staged_meta, $sformatf("%s: ENTRY_META 0x%08h after the refused READ_ROW, expected 0x%08h",
+                                         what, data, staged_meta));
+    apb.read_ok(DNB_REG_ENTRY_STATUS, data);
+    check(data == entry_status, $sformatf("%s: ENTRY_STATUS 0x%08h after the refused READ_ROW, was 0x%08h",
+                                          what, data, entry_status));
+    apb.read_ok(DNB_REG_CODE_BOUNDS, data);
+    check(data == staged_bounds, $sformatf("%s: CODE_BOUNDS 0x%08h after the refused read, expected 0x%08h",
+                                           what, data, staged_bounds));
+    apb.read_ok(DNB_REG_CODE_STATUS, data);
+    check(data == code_status, $sformatf("%s: CODE_STATUS 0x%08h after the refused read, was 0x%08h",
+                                         what, data, code_status));
+
+    // Fetching stays held by the pause
+    ring_expect_quiet(RHT_QUIET_CYCLES, {what, ": paused after the held completions"});
+    apb.read_ok(DNB_REG_STATUS, data);
+    check(data[DNB_STATUS_PAUSED], {what, ": STATUS.PAUSED set with CTRL.PAUSE after the held completions"});
+    apb.read_ok(DNB_REG_CMD_CONS, data);
+    check(data[9:0] == 10'(ring.index[cmd[2]]), $sformatf(
+          "%s: CMD_CONS %0d while paused, expected %0d", what, data[9:0], ring.index[cmd[2]]));
+
+    // Released, the third command runs
+    apb.write_ok(DNB_REG_CTRL, 32'h0);
+    resume_at = kif.cycle;
+    ring.collect(cmd[2] + 1, RHT_WAIT_CYCLES);
+    rules_expect(cmd[2], DNB_CS_OK, DNB_CR_NONE, {what, ": third INSERT"});
+    check(rht_aw_cycle.size() == first_write + 3 &&
+          rht_aw_addr[rht_aw_addr.size()-1] == ring.cpl_base + 40'(2 * DNB_CPL_BYTES) &&
+          rht_w_tag[rht_w_tag.size()-1] == ring.tag[cmd[2]], $sformatf(
+          "%s: %0d completion writes after RESTART, the last at 0x%010h, expected the third at slot 2 (0x%010h)",
+          what, rht_aw_cycle.size() - first_write, rht_aw_addr[rht_aw_addr.size()-1],
+          ring.cpl_base + 40'(2 * DNB_CPL_BYTES)));
+    fetch_addr = ring.cmd_base + 40'(DNB_CMD_BYTES * ring.index[cmd[2]]);
+    fetch_at = -1;
+    foreach (rht_ar_addr[i])
+      if (rht_ar_addr[i] == fetch_addr && rht_ar_cycle[i] > halt && fetch_at < 0)
+        fetch_at = rht_ar_cycle[i];
+    check(fetch_at > resume_at, $sformatf(
+          "%s: third record fetched on edge %0d, CTRL.PAUSE cleared on edge %0d", what, fetch_at,
+          resume_at));
+    ring.check_cpl_prod();
   end
   rules_traffic_stop();
   sb.settle();
@@ -512,18 +776,27 @@ task automatic test_ring_halt_two_cpl();
   dnb_stimulus stim;
   stim = new();
   shuffle_rule_ids();
-  rht_two_cpl_case(stim, 1'b1);
+  rht_two_cpl_case(stim, RHT_RING_MOVED);
   rules_report("ring_halt_two_cpl, ring moved");
 
-  // Reset between the two recoveries
+  // Reset between the recoveries
   axi.hold_b = 1'b0;
   axi.store.faults.delete();
   reset_dut();
   wait_init();
-  rht_two_cpl_case(stim, 1'b0);
+  rht_two_cpl_case(stim, RHT_IN_PLACE);
   apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
   apb.write_ok(DNB_REG_INT_ENABLE, 32'h0);
   rules_report("ring_halt_two_cpl, restart in place");
+
+  axi.hold_b = 1'b0;
+  axi.store.faults.delete();
+  reset_dut();
+  wait_init();
+  rht_two_cpl_case(stim, RHT_PAUSED);
+  apb.write_ok(DNB_REG_INT_STATUS, 32'h3ff);
+  apb.write_ok(DNB_REG_INT_ENABLE, 32'h0);
+  rules_report("ring_halt_two_cpl, restart while paused");
 endtask
 
 // =============================================================================
