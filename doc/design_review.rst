@@ -228,4 +228,4 @@ listed below.
    :widths: 5, 8, 32, 32, 23
 
    R30, High, "A completion write fails while the next command runs. The ring unit held one completion, so the command's completion waited in the update engine (or the re-encode sequencer), STATUS.PAUSED never set, the completion ring registers could not be rewritten and a RESTART wrote the held completion to the same failing address. Only a reset recovered, and a waiting sequencer kept the code table port.", "The ring unit holds up to two completions and takes a command's completion as soon as it ends. No command starts while two are held. A write of the completion ring registers drops both, and a RESTART writes both in order before fetching resumes.", "ring_halt_two_cpl with an INSERT and ring_halt_reencode with a REENCODE as the second command, each recovering by a new completion ring and, in the first, also in place. unit/ring builds both recoveries and a second completion held without a halt, and dnb_ring_chk bounds the wait of a posted completion."
-   R31, Medium, "The specification cleared STATUS.PAUSED only when CTRL.PAUSE was cleared. A RESTART while PAUSED is set makes the held completions pending again, so a host could rewrite the completion ring while they are written and find an old completion in the new ring.", "PAUSED clears on the edge after any of its conditions stops holding, as the register unit computes it in every cycle (Interface Specification, section 4.2).", "No test builds the case. The register unit's rule is read from the RTL, and a check of PSLVERR on a ring register write during the restart is listed in the known issues."
+   R31, Medium, "The specification cleared STATUS.PAUSED only when CTRL.PAUSE was cleared. A RESTART while PAUSED is set makes the held completions pending again, so a host could rewrite the completion ring while they are written and find an old completion in the new ring.", "PAUSED clears on the edge after any of its conditions stops holding, as the register unit computes it in every cycle (Interface Specification, section 4.2).", "The restart while paused in ring_halt_two_cpl, which polls PAUSED clear until the last held B response and has ring register writes and direct commands refused in that time."

@@ -335,7 +335,7 @@ testbenches they make up ``make test``, which reports their results.
    ring_errors, dv/tests, "An error response on a fetch leaves CMD_CONS on the record, which is not executed, and sets HALTED, RING_ERROR, irq and the error registers. An error on a completion write keeps the command's effect and CPL_PROD on its slot. While halted nothing is fetched or written, and after RESTART the waiting completion is written first and fetching resumes. Each rule is drawn again until the model accepts it and it overlaps no entry of its profile, so that every INSERT must end OK whatever the draws, and every command is compared with the placement model."
    ring_wrap, dv/tests, "Rings of three and two records wrap many times with random delays and the phase tag toggles at each wrap. A completion ring whose records are not consumed stalls the block with CPL_WAIT set, the slot before CPL_CONS is never written, and each record consumed lets exactly one more completion in."
    reset_cmd, dv/tests, "rst_n asserted while a 900-entry INSERT runs and keys are in flight. Outputs and AXI valids stay low, a key and an APB access in the first cycle after the sweep are served, the rings read as unconfigured and the rule table is empty."
-   ring_halt_two_cpl, dv/tests, "Two INSERTs of 30 entries posted with one CMD_PROD write on rings of eight records, every completion write answered with DECERR. The first completion write fails while the second INSERT runs, the rings halt with RING_ERROR and the error registers set, and the second INSERT ends while halted. PAUSED must be set at the first STATUS poll after CTRL.PAUSE, 3,000 cycles after the halt. After a move of the completion ring and RESTART neither held completion is written anywhere, and the next completion lands in slot 0 of the new ring with phase tag 1. After a reset the same halt is restarted in place, the two held completions are written in order at the failed slot and the next one, and the next record is fetched only after the second OKAY. Keys built from each INSERT must hit it as the model gives, while halted and after recovery."
+   ring_halt_two_cpl, dv/tests, "Two INSERTs of 30 entries posted with one CMD_PROD write on rings of eight records, every completion write answered with DECERR. The first completion write fails while the second INSERT runs, the rings halt with RING_ERROR and the error registers set, and the second INSERT ends while halted. PAUSED must be set at the first STATUS poll after CTRL.PAUSE, 3,000 cycles after the halt. After a move of the completion ring and RESTART neither held completion is written anywhere, and the next completion lands in slot 0 of the new ring with phase tag 1. After a reset the same halt is restarted in place, the two held completions are written in order at the failed slot and the next one, and the next record is fetched only after the second OKAY. After a second reset the halt is restarted in place with CTRL.PAUSE set, and each held B response is held back 200 cycles after its address. STATUS.PAUSED must read clear at every poll from the RESTART to the edge after the last held response and set at the next poll. Writes of CPL_SIZE and CPL_BASE_LO, an ENTRY_CMD READ_ROW and a CODE_CMD read made in that time must be refused with PSLVERR and change no register. Both completions must then be written in order at slots 0 and 1, nothing may be fetched while paused, and the third INSERT must complete at slot 2 once CTRL.PAUSE is cleared. Keys built from each INSERT must hit it as the model gives, while halted and after recovery."
    ring_halt_reencode, dv/tests, "The same halt with a REENCODE of the first INSERT's rule as the second command. The first B response is held until the REENCODE has read its list twice, so that at the halt it has read its buffer and not yet flipped. It flips and ends while halted, PAUSED must be set as in ring_halt_two_cpl, and a CODE_CMD read of each bank and a PHASE_CTRL flip must complete without PSLVERR within 2,000 cycles. The completion ring is then moved as in ring_halt_two_cpl and a second REENCODE completes in slot 0 of the new ring. Keys on the old and new bounds of the source range are checked against the model."
    delete_counters, dv/tests, "(R13) A rule R of four entries takes about half of the keys, offered in every cycle, while it is read and cleared, deleted, refused with MALFORMED and EXISTS, and inserted again, twice. Counts are checked against a ledger built from the model's answer for each key under the first table of its window that gives its result. Right after each DELETE completes, R must read the counts of every lookup that matched it, those accepted inside the DELETE's window included, and a MALFORMED INSERT must leave them. An INSERT over unread counts reads zero before the first hit, and reads under traffic must be a prefix of the ledger. Some counted results of R must be accepted inside the first DELETE's window. The background rules and the address of R are drawn again, up to 40 times, until R wins at least 12 of 48 keys built from it by the model, and keys that R wins must be counted in the ledger."
    move_chain_bank, dv/tests, "An IPv4 profile of banks 0 and 2, filled with single-entry rules that overlap nothing, a head rule and eight group rules that a new 4-entry rule overlaps, its precedence between them. Candidate fills are played into the placement model alone until one makes the new rule move a group entry from one bank to the other, and that fill then runs on the block with every command compared with the placement model. The new rule, inserted with a key offered in every cycle, must be OK with MOVES equal to the model's and to the MOVE operations seen on ms_ta_op. Keys of every group rule must then return the new rule."
