@@ -2189,6 +2189,19 @@ of A and X, which the model completes, and reencode_flip_full seed 1
 times were measured one row at a time with the command of ``make mutants``
 at a load average of 5 to 10 on 8 cores.
 
+M109 to M112 were drawn by ``CHANGED_SINCE=926bf6a UNITS=hu
+scripts/mutants/draw.sh 4 held-completions``, on the lines of the ring unit
+that hold two completions, and were committed before any run. The table
+now holds 76 rows, 39 of them in control logic. unit/ring seed 1 kills
+M110 (a completion ring register write that leaves a completion held, found
+by ``dnb_ring_chk``), M111 (a fetch error that does not halt the rings) and
+M112 (a RESTART that leaves them halted). M109 starts the restart count at
+all ones after reset, which holds fetching off until a completion ring
+register is written. It survived the first run of unit/ring, whose setup
+writes those registers first, and the bench's case of a command ring set up
+alone after a reset, added for it, kills it within 32 cycles of the posted
+record. Each run took under 2 s.
+
 The processor time of each part of ``make mutants`` is listed below, from a
 run of every row with the test's first line and the runs above measured
 apart. Each figure is the user and system time of one run on a host shared
