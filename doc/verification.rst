@@ -1202,39 +1202,35 @@ other mutant against its shortest killing run (section 8).
 The CI runs of this release are listed below. Both ran in fresh clones with
 an empty HOME, at the same time on one host of 8 cores, the first pinned to
 two cores (``taskset -c 0,1``, so that ``nproc`` gives 2) and the second to
-the other six. The 6-core run was made on the final tree. The 2-core run was
-made on the tree before the last change of the rule checker, which narrowed
-the rewrite order check of ``dnb_rules_chk`` to the engine's rewrites after
-it had failed scrub_target in that run (section 1.3). The change adds no run
-time, and the 2-core run was not repeated. No 8-core run was made. Six cores
-give each step three jobs where eight give four, so the time on 8 cores is
-expected to be shorter than the 6-core figure, which is within the aim of
-half an hour.
+the other six. Both were made on the tree before the restart-while-paused
+phase of ring_halt_two_cpl was added, which adds about 4 s of processor
+time and which passed alone on the final tree, with ring_halt_reencode and
+unit/ring. No 8-core run was made. Six cores give each step three jobs
+where eight give four, so the time on 8 cores is expected to be shorter
+than the 6-core figure, which is within the aim of half an hour.
 
 .. csv-table::
    :header: Step, "2 cores, wall", "2 cores, CPU", "6 cores, wall", "6 cores, CPU"
 
-   make lint, 861 s, 116 s, 372 s, 131 s
-   make elab, 81 s, 11 s, 37 s, 12 s
-   make test, "4,900 s", "3,789 s", "1,760 s", "4,009 s"
-   make coverage, "2,159 s", "2,421 s", "1,677 s", "2,874 s"
-   make formal, "4,490 s", "2,003 s", "1,866 s", "2,193 s"
-   make mutants, "3,125 s", "1,336 s", 857 s, "1,351 s"
-   .ci/run, "4,900 s", "9,676 s", "1,865 s", "10,570 s"
+   make lint, 800 s, 109 s, 439 s, 108 s
+   make elab, 81 s, 12 s, 54 s, 12 s
+   make test, "4,610 s", "3,677 s", "1,623 s", "3,387 s"
+   make coverage, "2,008 s", "2,209 s", "1,238 s", "2,221 s"
+   make formal, "3,963 s", "1,879 s", "1,622 s", "1,672 s"
+   make mutants, "2,881 s", "1,187 s", "1,100 s", "1,226 s"
+   .ci/run, "4,610 s", "9,073 s", "1,624 s", "8,626 s"
 
-On six cores every step passed. The top-level suite gave 110 passed runs
-and the 2 runs of the listed known issues failed as listed (reencode_random
-seed 5, place_fill seed 2). Coverage gave 92.7% of lines and 93.4% of
-branches with every required cover point hit, and the mutants 64 killed, 6
-proved equivalent and 2 waived of 72. Of the proofs, place_order_short took
-530 s of processor time, place_count_short 559 s, slot_bmc 362 s,
-decide_short 340 s, grant_prove 114 s, free_prove 114 s, count_prove 85 s
-and exec_prove 71 s. On two cores lint, elab, coverage, formal and mutants
-passed with the same counts and figures, and the test step failed only on
-scrub_target, in 4,900 s (82 minutes), within 100 minutes on two cores and
-within the 120 minutes that CI is allowed. The test step, with one job on
+On both core counts every step passed. The top-level suite gave 112 passed
+runs and the 2 runs of the listed known issues failed as listed
+(reencode_random seed 5, place_fill seed 2). Coverage gave 92.7% of lines
+and 93.5% of branches with every required cover point hit, and the mutants
+68 killed, 6 proved equivalent and 2 waived of 76. Of the proofs on six
+cores, place_count_short took 429 s of processor time, place_order_short
+425 s, slot_bmc 291 s, decide_short 245 s, grant_prove 86 s, free_prove 85
+s, count_prove 51 s and exec_prove 43 s. The whole run took 4,610 s (77
+minutes) on two cores, within the 120 minutes that CI is allowed. The test step, with one job on
 two cores, took the whole of that time and ended last, after the proofs
-(4,490 s), the mutants (3,125 s) and the coverage step (2,159 s).
+(3,963 s), the mutants (2,881 s) and the coverage step (2,008 s).
 
 5.6 Known issues
 ----------------
